@@ -1,0 +1,561 @@
+Alpheratz-SCPPM code and decoder specification
+###############################################
+
+Alpheratz-SCPPM carries user frames over a photon-counting optical link with a
+serially concatenated pulse-position-modulation code. An outer (5,7)
+convolutional code is followed by a block interleaver, an accumulator and a
+PPM mapping. The decoder alternates soft-in soft-out passes over the inner and
+the outer trellis. This document defines the code, the slot stream and the
+fixed-point decoder bit-exactly. The encoder, the C reference model and the RTL
+all follow it. What is seen at the ports and registers is specified in the
+interface specification.
+
+Notation
+********
+
+Bits are numbered from 0 in transmission order. A word written as an integer
+from bits ``b_0 .. b_(n-1)`` has ``b_0`` as its most significant bit. ``M`` is
+the PPM order and ``m = log2 M`` (4, 5, 6 or 7). ``mod`` is the non-negative
+remainder. ``sat_n(x)`` clamps an integer to the symmetric range
+``-(2^(n-1) - 1) .. 2^(n-1) - 1``.
+
+Code definition
+***************
+
+Frame
+=====
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - rate 1/2
+     - rate 2/3
+   * - user data
+     - 940 bytes (7,520 bits)
+     - 1,255 bytes (10,040 bits)
+   * - fill (zero)
+     - 6 bits
+     - 6 bits
+   * - CRC-32
+     - 32 bits
+     - 32 bits
+   * - tail (zero)
+     - 2 bits
+     - 2 bits
+   * - trellis inputs ``T``
+     - 7,560
+     - 10,080
+
+User bytes are sent in order, each most significant bit first. The info bits
+``u_0 .. u_(T-1)`` are the data bits, the fill bits, the CRC bits and the two
+tail bits, in that order.
+
+The CRC uses the polynomial 0x04C11DB7, is not reflected, starts from
+0xFFFFFFFF and has no final inversion. It runs over the data and fill bits,
+one bit at a time (the register shifts left and the polynomial is added when
+the bit shifted out differs from the input bit). The 32-bit result is sent
+most significant bit first. The receiver passes a frame when the CRC register,
+run over bits ``u_0 .. u_(T-3)`` (data, fill and the received CRC field), ends
+at zero. The preset keeps an all-zero decision vector from passing.
+
+Outer code
+==========
+
+The outer code is the feedforward (5,7) code with four states. The state
+before step ``t`` is ``S_t = 2 u_(t-1) + u_(t-2)`` with ``u_(-1) = u_(-2) = 0``.
+Step ``t`` emits
+
+* ``c0_t = u_t xor u_(t-2)`` (octal 5),
+* ``c1_t = u_t xor u_(t-1) xor u_(t-2)`` (octal 7),
+
+and moves to ``S_(t+1) = 2 u_t + u_(t-1)``. The two tail bits return the
+trellis to state 0.
+
+Coded-bit order and puncturing
+==============================
+
+Both rates give exactly 15,120 coded bits ``x = 0 .. 15119``.
+
+* Rate 1/2: step ``t`` gives coded bits ``2t`` (``c0_t``) and ``2t + 1``
+  (``c1_t``).
+* Rate 2/3: ``c0`` of every odd step is punctured. Steps ``2p`` and ``2p + 1``
+  give coded bits ``3p`` (``c0_2p``), ``3p + 1`` (``c1_2p``) and ``3p + 2``
+  (``c1_(2p+1)``).
+
+Interleaver
+===========
+
+Coded bit ``x`` becomes inner bit ``y = pi(x)``, with the quadratic
+permutation polynomial
+
+``pi(x) = (11 x + 210 x^2) mod 15120``.
+
+210 contains every prime factor of 15120 and 11 is coprime to it, so ``pi`` is
+a bijection. For every ``B`` that divides 15120, ``pi(x) mod B`` depends only on
+``x mod B``, which makes the banked memories conflict-free (see the memory
+layout below). In particular ``pi(x) mod 4 = x mod 4``.
+
+The permutation is evaluated incrementally in hardware. With
+``d(x) = pi(x + 1) - pi(x) = 11 + 210 (2x + 1)``, taken mod 15120, each step
+adds ``d(x)`` to ``pi(x)`` and ``420`` to ``d(x)``, both mod 15120.
+
+Inner code
+==========
+
+The accumulator starts in state 0 at every codeword and is not terminated.
+Inner bits ``b_0 .. b_15119`` are grouped ``m`` at a time into
+``S = 15120 / m`` PPM symbols (3,780, 3,024, 2,520 and 2,160 for M = 16, 32,
+64 and 128). Symbol ``k`` takes the input bits ``u_i = b_(mk+i)``,
+``i = 0 .. m-1``. With the accumulator state ``s`` before the symbol, the
+accumulated bits are
+
+``a_i = s xor u_0 xor .. xor u_i``
+
+and the state after the symbol is ``a_(m-1)``. The accumulated word
+``A = a_0 .. a_(m-1)`` selects the pulse slot through the anti-Gray table.
+
+Anti-Gray table
+===============
+
+Slot ``j`` of a symbol carries the label ``L(j)``, an m-bit word. With
+``g(i) = i xor (i >> 1)`` on ``m - 1`` bits,
+
+* ``L(2i) = g(i)`` (most significant bit 0),
+* ``L(2i + 1) = not L(2i)`` (all m bits inverted).
+
+The pulse goes into the slot whose label equals ``A``. The table is a bijection
+for every m, because the even slots take every word with a leading 0 exactly
+once and the odd slots their complements. Slots ``2i`` and ``2i + 1`` differ in
+all m bits and slots ``2i + 1`` and ``2i + 2`` in ``m - 1`` bits. Because
+``L`` of state 1 is the complement of ``L`` of state 0 for the same input word,
+the two edges that reach a slot come from different states.
+
+The labels for M = 16 are, slot 0 first:
+0, 15, 1, 14, 3, 12, 2, 13, 6, 9, 7, 8, 5, 10, 4, 11.
+
+Slot stream and marker
+**********************
+
+The slot stream carries 16 slots a beat. Lane ``i`` of a beat is bits
+``4i + 3 .. 4i`` of the 64-bit data word, and bit ``i`` of the 16-bit user
+word marks that lane erased. Every PPM symbol starts on lane 0 of a beat, so
+a symbol takes ``M / 16`` beats and slot ``j`` sits in beat ``j div 16`` of
+the symbol, lane ``j mod 16``. A count saturates at 15.
+
+Every codeword is preceded by a marker of 32 PPM symbols. The frame period is
+therefore
+
+.. list-table::
+   :header-rows: 1
+
+   * - M
+     - marker beats
+     - codeword beats
+     - frame period (beats)
+   * - 16
+     - 32
+     - 3,780
+     - 3,812
+   * - 32
+     - 64
+     - 6,048
+     - 6,112
+   * - 64
+     - 128
+     - 10,080
+     - 10,208
+   * - 128
+     - 256
+     - 17,280
+     - 17,536
+
+Marker symbol ``j`` (``j = 0 .. 31``) has its pulse in slot ``p_j``. The
+pulse positions are taken from the sequence of the generator
+``x^15 + x^14 + 1``. The 15-bit register starts at all ones, each step
+outputs ``r_14 xor r_13`` and shifts that bit in at ``r_0``. The first 1,288
+outputs are discarded, and ``p_j`` is the m-bit word formed by outputs
+``1288 + mj .. 1288 + mj + m - 1``. This offset gives the lowest symbol-shift
+sidelobes (3, 2, 1 and 1 coinciding pulses for M = 16 to 128) among the first
+2,000 offsets.
+
+.. list-table:: Marker pulse slots
+   :header-rows: 1
+
+   * - M
+     - ``p_0 .. p_31``
+   * - 16
+     - 9 8 0 15 5 0 2 3 14 0 12 8 4 2 11 1 8 15 10 5 2 1 13 14 12 4 12 6 9 10 9 7
+   * - 32
+     - 19 0 7 21 0 8 31 0 25 1 1 11 3 3 29 5 4 7 15 12 9 17 20 26 18 29 15 23 7 16 25 8
+   * - 64
+     - 38 0 61 16 8 62 3 8 16 43 6 15 41 18 7 30 49 12 26 26 37 53 61 51 48 50 34 10 60 51 56 42
+   * - 128
+     - 76 3 106 2 31 3 16 66 88 99 116 82 14 123 9 70 77 37 107 119 30 12 81 10 121 79 69 40 39 124 52 2
+
+A marker of 32 symbols at every M keeps the number of marker pulses
+independent of M. A marker of fixed slot length would leave only four pulses
+at M = 128, too few to tell a marker from data at a low signal level.
+
+Correlation metric
+==================
+
+The correlator is evaluated at every beat ``t`` as a candidate marker start.
+Its metric ``H(t)`` is the number of marker symbols ``j`` whose pulse slot
+``p_j`` holds a count of at least 1 and is not erased. An erased slot adds
+nothing. A hit is ``H(t) >= threshold``.
+
+Acquisition uses the threshold ``ACQ_THR`` and the check at an expected
+marker position uses ``LOCK_THR``. Their reset values for each M and the
+false-hit probability per frame on random data at those values are given in
+the sync analysis section, together with the probability of detecting a
+marker at a stated signal level.
+
+Sync states
+===========
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - behaviour
+   * - SEARCH
+     - The correlator runs at every beat. A hit at ``ACQ_THR`` enters
+       VERIFY at that position, and the codeword after the marker is
+       taken provisionally.
+   * - VERIFY
+     - One frame period after the first hit, ``H >= LOCK_THR`` at exactly
+       that beat commits the provisional codeword and enters LOCK. A miss
+       discards the provisional codeword without a record and returns to
+       SEARCH.
+   * - LOCK
+     - A marker check at every expected position. A hit keeps LOCK, a miss
+       enters FLYWHEEL with one miss counted. Every codeword is accepted.
+   * - FLYWHEEL
+     - Codewords are still accepted at the old position. A hit at the
+       expected position returns to LOCK. ``LOSS_COUNT`` consecutive misses
+       return to SEARCH. The correlator keeps running at every beat, and a
+       hit at ``ACQ_THR`` at any other position enters VERIFY there.
+   * - any
+     - A hit that enters VERIFY while a codeword is still filling at the old
+       position ends that codeword at once. It is released as failed with
+       its sync-lost flag, in its normal order and without a decode, and its
+       channel buffer is freed. The provisional codeword then starts.
+
+With clean input the first complete codeword after the first complete marker
+is decoded, and lock is declared at the second complete marker.
+
+Channel metric
+**************
+
+Partial statistics
+==================
+
+The compressor reduces every PPM symbol to
+
+* up to ``NZ_MAX`` pairs (slot, count): the largest counts among the slots
+  that are observed (not erased) and nonzero, with ties going to the lower
+  slot. The pairs are stored by count descending and then slot ascending.
+  Unused pairs are (0, 0);
+* an erasure span: a valid bit and the first and last erased slot of the
+  symbol (both 0 when no slot is erased);
+* an overflow flag, set when more than ``NZ_MAX`` slots are observed and
+  nonzero.
+
+Erasures never use a pair, so they never cause an overflow. A codeword with at
+least one overflowed symbol is decoded normally and reported failed with its
+overflow flag.
+
+Slot metric
+===========
+
+The channel metric of slot ``j`` of a symbol, in units of 1/8, is
+
+* the job's erasure metric ``E`` when the span is valid and
+  ``first <= j <= last``,
+* else ``count * SCALE`` when ``j`` is the slot of a stored pair,
+* else 0.
+
+``SCALE`` is the job's unsigned 8-bit LLR scale with 3 fraction bits
+(nominally ``ln(1 + Ks / Kb)`` per photon) and ``E`` is its unsigned 12-bit
+erasure metric with 3 fraction bits (nominally the signal count ``Ks``). The
+metric is at most 4,095.
+
+An erased slot carries no observation, so its likelihood ratio against the
+observed slots is that of a slot whose count is unknown. The term ``-Ks`` that
+every slot shares has been dropped from all of them, which leaves ``Ks`` on an
+erased slot. The span is exact for the contiguous bursts that dead time and
+saturation produce. Counts of observed slots between two separate bursts of one
+symbol are ignored, and a fully erased symbol has equal metrics on every slot.
+
+Fixed-point decoder
+*******************
+
+Formats
+=======
+
+Every metric is an integer in units of 1/8 (3 fraction bits).
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - format
+     - rule
+   * - count
+     - 4 bits unsigned
+     - saturated at 15 by the detector
+   * - ``SCALE``
+     - 8 bits unsigned
+     - per job
+   * - ``E``
+     - 12 bits unsigned
+     - per job
+   * - extrinsic and prior LLR
+     - ``LLR_W`` bits signed (default 6)
+     - ``sat_LLR_W`` when written to the extrinsic memory
+   * - alpha and beta
+     - ``SM_W`` bits signed (default 8)
+     - differences to state 0, ``sat_SM_W`` after every step
+   * - gammas, super gammas, sums, APP
+     - exact integers
+     - never saturated
+
+``SM_W = 8`` gives alpha and beta five integer bits and a range of 127/8.
+The reference design's clipping at ``w = 5`` and ``p = 3`` is read as five
+integer bits. With only five bits in all (range 15/8) the outer metrics of a
+long run of ones saturate together, and the coded-bit extrinsics of such a
+run collapse to 0.
+
+Let ``SAT = 2^(SM_W-1) - 1``. A known state is written as ``-SAT`` on every
+other state, and an unknown state as 0 on every state.
+
+Maxstar
+=======
+
+``maxstar(a, b) = max(a, b) + LUT[|a - b|]`` with the 21-entry table, for
+``d = 0 .. 20``,
+
+6 5 5 4 4 3 3 3 3 2 2 2 2 1 1 1 1 1 1 1 1
+
+and 0 for ``d >= 21``. The table is the definition. Its entries are
+``round(8 ln(1 + exp(-d/8)))``, which would give 1 at ``d = 21``.
+
+A maxstar tree over an ordered list of ``2^k`` values reduces adjacent pairs
+level by level: level 1 forms ``maxstar(v_0, v_1)``, ``maxstar(v_2, v_3)``
+and so on, and the next level does the same with those results. Maxstar is
+not associative with the table, so the leaf order below is part of the
+definition.
+
+Inner SISO
+==========
+
+Edges
+-----
+
+The inner trellis has two states. From state ``s``, input word ``U`` (the
+integer of ``u_0 .. u_(m-1)``) leads to state ``s xor parity(U)`` through the
+slot with label ``A(s, U)``. There are ``M`` edges from each state and
+``M / 2`` parallel edges for each of the four state pairs.
+
+The gamma of edge ``(s, U)`` of symbol ``k`` is
+
+``G(s, U) = ch(slot(A(s, U))) + sum of L_i over i with u_i = 1``
+
+where ``L_i`` is the prior of inner bit ``mk + i``. The first inner pass of a
+codeword uses ``L_i = 0`` whatever the extrinsic memory holds.
+
+The super gamma ``SG(s, s')`` is the maxstar tree over the gammas of the
+``M / 2`` edges from ``s`` with ``parity(U) = s xor s'``, in ascending ``U``.
+
+Recursions
+----------
+
+Alpha and beta are kept as one difference each, ``dA = alpha(1) - alpha(0)``
+and ``dB = beta(1) - beta(0)``. With state 0 at zero:
+
+* ``a0 = maxstar(SG(0,0), dA + SG(1,0))``,
+  ``a1 = maxstar(SG(0,1), dA + SG(1,1))``,
+  ``dA' = sat_SM_W(a1 - a0)`` is the difference after the symbol;
+* ``b0 = maxstar(SG(0,0), SG(0,1) + dB')``,
+  ``b1 = maxstar(SG(1,0), SG(1,1) + dB')``,
+  ``dB = sat_SM_W(b1 - b0)`` is the difference before the symbol, from
+  ``dB'`` after it.
+
+Extrinsics
+----------
+
+For the edge ``(s, U)`` of symbol ``k``, let
+``V(s, U) = alpha_k(s) + G(s, U) + beta_(k+1)(s xor parity(U))`` with
+``alpha(0) = beta(0) = 0``. For bit ``i``, ``P_i(b)`` is the maxstar tree over
+the ``M`` values ``V(s, U)`` with ``u_i = b``, in ascending ``U`` and, for
+each ``U``, state 0 before state 1. The extrinsic written for inner bit
+``mk + i`` is
+
+``sat_LLR_W(P_i(1) - P_i(0) - L_i)``.
+
+Outer SISO
+==========
+
+Edges and gammas
+----------------
+
+Each outer step has eight edges, from state ``S`` with input ``u`` to state
+``2u + (S >> 1)``, with outputs ``c0`` and ``c1`` as defined above. The
+gamma of an edge is ``c0 * L(c0) + c1 * L(c1)``, with the priors of the two
+coded bits of the step read from the extrinsic memory. A punctured ``c0`` has
+prior 0.
+
+Recursions
+----------
+
+Alpha and beta are kept as three differences ``d_S = metric(S) - metric(0)``
+for ``S = 1, 2, 3``. Forward, each new state takes the maxstar of its two
+incoming edges (maxstar is symmetric, so their order does not matter), then
+every state subtracts the new state 0 value, and the three differences are
+saturated to ``SM_W``. Backward is the same with outgoing edges.
+
+Extrinsics and decisions
+------------------------
+
+With ``V(e) = alpha_t(S) + gamma_t(e) + beta_(t+1)(S')`` for the eight edges
+``e`` in the order ``S = 0 .. 3`` and, for each ``S``, ``u = 0`` before
+``u = 1``:
+
+* for each coded bit ``c`` of the step that is not punctured,
+  ``sat_LLR_W(P_c(1) - P_c(0) - L(c))``, where ``P_c(b)`` is the maxstar tree
+  over the four ``V(e)`` with ``c = b`` in that order;
+* the decision on ``u_t`` is 1 exactly when ``P_u(1) - P_u(0) > 0``, with
+  ``P_u`` formed the same way. A zero APP decides 0.
+
+Segments and windows
+====================
+
+Each pass splits its trellis into segments that advance in lockstep, and each
+segment into windows of ``WIN_LEN`` steps (32) from its start. The last window
+of a segment may be shorter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SISO
+     - mode
+     - segments
+     - steps per segment
+   * - inner
+     - M = 16, 32, 64
+     - ``64 / M``
+     - ``S * M / 64`` (945, 1,512, 2,520)
+   * - inner
+     - M = 128
+     - 1
+     - 2,160
+   * - outer
+     - rate 1/2, 2/3
+     - ``N_OUTER``
+     - ``L = ceil(T / N_OUTER)``, the last segment ``T - (N_OUTER - 1) L``
+
+At rate 1/2 with 16 engines ``L`` is 473 and the last engine has 465 steps. At
+rate 2/3 ``L`` is even at every legal ``N_OUTER``, so step pairs never straddle
+segments.
+
+Alpha runs forward through a segment without a break. Beta runs backward over
+each window from its end. The initial values are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - source
+   * - alpha at the trellis start
+     - state 0 known
+   * - alpha at the start of any other segment
+     - the alpha at that position from the previous pass of the same SISO on
+       this codeword, 0 at the first pass
+   * - beta at a window end inside a segment
+     - the beta at that position from the previous pass, 0 at the first pass
+   * - beta at a segment end that is not the trellis end
+     - the beta at that position from the current pass, computed by the next
+       segment's first window
+   * - inner beta at the codeword end
+     - 0 (unknown state)
+   * - outer beta at the trellis end
+     - state 0 known
+
+"Previous pass" means the last pass of the same SISO on the same codeword,
+which is one iteration earlier. A position's beta is the value that the
+backward recursion of the window starting there reached. The boundary values
+are kept per extrinsic-memory slot.
+
+Iterations and stopping
+=======================
+
+An iteration is an inner pass followed by an outer pass. After every outer
+pass the CRC of the decisions is checked. The codeword stops
+
+* after an outer pass whose CRC passes, when early stopping is on for its
+  job;
+* after the outer pass of the job's iteration limit (1 to 16);
+* at once on a double-bit ECC error in its channel buffer or extrinsic memory,
+  on abort of its job or on its watchdog, which cancel a pass in progress.
+
+The record reports the iterations used (outer passes completed) and the CRC
+result of the last completed outer pass. A codeword is good only when that
+CRC passed, no symbol overflowed, no double-bit error was seen and it was not
+cancelled. Its decisions are those of the last completed outer pass.
+
+Extrinsic memory layout
+***********************
+
+One codeword slot holds the 15,120 LLRs in inner order. Inner position ``y``
+is in bank ``y mod B`` at address ``y div B``. ``B`` is 16, or 48 when
+``N_OUTER = 16``. A pass reads each entry before it writes it, and the next
+pass on a slot starts only after the last write of the previous one has
+retired.
+
+Per cycle the inner side accesses the bits of one symbol of each segment and
+the outer side the coded bits of one step of each engine. These sets always
+fall into distinct banks:
+
+* inner, M = 16: ``y = 3780t + 4k + i`` covers all 16 residues; M = 32:
+  ``y = 7560t + 5k + i`` gives two runs of five, eight apart; M = 64 and 128:
+  consecutive positions;
+* outer, rate 1/2: ``x = 2 L e + 2j + d``; rate 2/3: ``x = (3 L / 2) e + 3q + d``
+  with the one or two coded bits of the current step.
+
+The test suite checks the bijection and every access set exhaustively for
+every M, both rates and ``N_OUTER = 4, 8, 16``.
+
+Parameters
+**********
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - legal
+     - tested
+   * - ``NZ_MAX``
+     - 4
+     - 2 to 8
+     - 2 to 8
+   * - ``LLR_W``
+     - 6
+     - 5 to 8
+     - 5 to 8
+   * - ``SM_W``
+     - 8
+     - 5 to 10
+     - 5 to 8
+   * - ``N_OUTER``
+     - 8
+     - 4, 8, 16
+     - 4, 8, 16
+   * - ``WIN_LEN``
+     - 32
+     - 32
+     - 32
+
+One build ships, with the defaults. The build with ``N_OUTER = 16`` uses 48
+banks of flops and is a test configuration.

@@ -1,0 +1,72 @@
+module apz_fifo #(
+  parameter int unsigned WIDTH = 8,
+  parameter int unsigned DEPTH = 4
+) (
+  input  logic                       i_clk,
+  input  logic                       i_rst_n,
+  input  logic                       i_valid,
+  output logic                       o_ready,
+  input  logic [WIDTH-1:0]           i_data,
+  output logic                       o_valid,
+  input  logic                       i_ready,
+  output logic [WIDTH-1:0]           o_data,
+  output logic [$clog2(DEPTH+1)-1:0] o_count
+);
+
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+
+  logic [WIDTH-1:0] entries_r[DEPTH];
+  logic [PTR_W-1:0] wr_ptr_r;
+  logic [PTR_W-1:0] wr_ptr_nxt;
+  logic [PTR_W-1:0] rd_ptr_r;
+  logic [PTR_W-1:0] rd_ptr_nxt;
+  logic [CNT_W-1:0] count_r;
+  logic [CNT_W-1:0] count_nxt;
+  logic             push;
+  logic             pop;
+
+  assign o_ready = (count_r != CNT_W'(DEPTH));
+  assign o_valid = (count_r != '0);
+  assign o_data = entries_r[rd_ptr_r];
+  assign o_count = count_r;
+  assign push = i_valid && o_ready;
+  assign pop = o_valid && i_ready;
+
+  always_comb begin
+    wr_ptr_nxt = wr_ptr_r;
+    rd_ptr_nxt = rd_ptr_r;
+    count_nxt = count_r;
+    if (push) wr_ptr_nxt = (wr_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_r + 1'b1;
+    if (pop) rd_ptr_nxt = (rd_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_r + 1'b1;
+    if (push && !pop) count_nxt = count_r + 1'b1;
+    else if (pop && !push) count_nxt = count_r - 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+      count_r <= '0;
+    end else begin
+      wr_ptr_r <= wr_ptr_nxt;
+      rd_ptr_r <= rd_ptr_nxt;
+      count_r <= count_nxt;
+    end
+  end
+
+  // storage needs no reset, the count guards it
+  always_ff @(posedge i_clk) begin
+    if (push) entries_r[wr_ptr_r] <= i_data;
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH))
+  else $error("apz_fifo: count out of range");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid && $stable(
+      o_data))
+  else $error("apz_fifo: head changed while stalled");
+`endif
+
+endmodule

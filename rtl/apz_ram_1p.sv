@@ -1,0 +1,29 @@
+module apz_ram_1p #(
+  parameter int unsigned WIDTH = 8,
+  parameter int unsigned DEPTH = 16,
+  parameter int unsigned AW = $clog2(DEPTH)
+) (
+  input  logic             i_clk,
+  input  logic             i_en,
+  input  logic             i_we,
+  input  logic [AW-1:0]    i_addr,
+  input  logic [WIDTH-1:0] i_wdata,
+  output logic [WIDTH-1:0] o_rdata
+);
+
+  // behavioral model, also the flop mapping below 4,096 bits
+  logic [WIDTH-1:0] mem_r[DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      if (i_we) mem_r[i_addr] <= i_wdata;
+      else o_rdata <= mem_r[i_addr];
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) i_en |-> int'(i_addr) < DEPTH)
+  else $error("apz_ram_1p: address %0d out of range", i_addr);
+`endif
+
+endmodule

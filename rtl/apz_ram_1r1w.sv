@@ -1,0 +1,37 @@
+module apz_ram_1r1w #(
+  parameter int unsigned WIDTH = 8,
+  parameter int unsigned DEPTH = 16,
+  parameter int unsigned AW = $clog2(DEPTH)
+) (
+  input  logic             i_clk,
+  input  logic             i_re,
+  input  logic [AW-1:0]    i_raddr,
+  output logic [WIDTH-1:0] o_rdata,
+  input  logic             i_we,
+  input  logic [AW-1:0]    i_waddr,
+  input  logic [WIDTH-1:0] i_wdata,
+  input  logic [WIDTH-1:0] i_wmask
+);
+
+  // behavioral model, also the flop mapping below 4,096 bits
+  logic [WIDTH-1:0] mem_r[DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (i_we) mem_r[i_waddr] <= (mem_r[i_waddr] & ~i_wmask) | (i_wdata & i_wmask);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_re) o_rdata <= mem_r[i_raddr];
+  end
+
+  // the register-file macros leave a same-address read undefined
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) !(i_re && i_we && i_raddr == i_waddr))
+  else $error("apz_ram_1r1w: read and write of address %0d in one cycle", i_raddr);
+
+  assert property (@(posedge i_clk) (i_re |-> int'(i_raddr) < DEPTH) and (i_we |-> int'(i_waddr) <
+                                                                          DEPTH))
+  else $error("apz_ram_1r1w: address out of range");
+`endif
+
+endmodule

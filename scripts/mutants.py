@@ -1,0 +1,141 @@
+#!/usr/bin/env python3
+"""Draws one-line RTL faults into dv/mutants/mutants.tsv and runs each against its test.
+
+These are deliberate test bugs. Each is applied to a copy of the tree, never to the product.
+"""
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\n"
+
+# operator list, tried in order of the shuf draw; each rewrites the first match on the line
+OPERATORS = [
+    (r"==", "!="), (r"!=", "=="), (r"&&", "||"), (r"\|\|", "&&"),
+    (r"(?<![<>=!])<(?![<=])", ">="), (r"(?<![<>=!-])>(?![>=])", "<="),
+    (r"<=(?= )", "<"), (r">=", ">"), (r"(?<![+])\+(?![+:])", "-"), (r"(?<![-])-(?![-:>])", "+"),
+    (r"1'b1", "1'b0"), (r"1'b0", "1'b1"), (r"\^", "|"), (r"!(?!=)", ""), (r"~(?!\^)", ""),
+]
+CONTROL = re.compile(r"\b(if|case|state|valid|ready|busy|done|start|cancel|count|cnt|full|empty|"
+                     r"first|last|stop|abort|lock|hit|owner|free)\w*", re.IGNORECASE)
+SKIP = re.compile(r"^\s*(//|`|assert|cover|assume|else \$|\$error|import|module|endmodule|input|"
+                  r"output|parameter|localparam|typedef|function|end|begin|\)|\(|logic\s|case\s*\(|"
+                  r"default:|always|initial|genvar|for\s*\(|\.|property)")
+
+
+def candidate_lines(files):
+    out = []
+    for path in files:
+        in_assert = False
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                if text.startswith("`ifndef SYNTHESIS"):
+                    in_assert = True
+                if text.startswith("`endif"):
+                    in_assert = False
+                if in_assert or SKIP.match(text) or not text.strip():
+                    continue
+                code = text.split("//")[0]
+                if any(re.search(op, code) for op, _ in OPERATORS):
+                    out.append((path, number, text.rstrip("\n")))
+    return out
+
+
+def shuf(items, count):
+    if not items:
+        return []
+    data = "\n".join(str(i) for i in range(len(items))) + "\n"
+    picked = subprocess.run(["shuf", "-n", str(count)], input=data, capture_output=True,
+                            text=True, check=True).stdout.split()
+    return [items[int(i)] for i in picked]
+
+
+def mutate(text):
+    code = text.split("//")[0]
+    order = shuf(list(range(len(OPERATORS))), len(OPERATORS))
+    for index in order:
+        op, new = OPERATORS[index]
+        match = re.search(op, code)
+        if match:
+            return code[:match.start()] + new + code[match.end():]
+    return None
+
+
+def draw(unit, count, test, files):
+    lines = candidate_lines(files)
+    control = [line for line in lines if CONTROL.search(line[2].split("//")[0])]
+    data = [line for line in lines if line not in control]
+    half = count // 2
+    picks = [("control", line) for line in shuf(control, count - half)]
+    picks += [("datapath", line) for line in shuf(data, half)]
+    if not os.path.exists(TABLE):
+        with open(TABLE, "w") as handle:
+            handle.write(HEADER)
+    with open(TABLE) as handle:
+        next_id = sum(1 for _ in handle)
+    with open(TABLE, "a") as handle:
+        for kind, (path, number, text) in picks:
+            new = mutate(text)
+            if new is None:
+                continue
+            handle.write(f"{next_id}\t{unit}\t{path}\t{number}\t{kind}\t{text.strip()}\t"
+                         f"{new.strip()}\t{test}\n")
+            next_id += 1
+
+
+def run_one(fields):
+    ident, unit, path, number, kind, old, new, test = fields
+    work = os.path.join("build", "mutants", ident)
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+    target = os.path.join(work, path)
+    with open(target) as handle:
+        text = handle.readlines()
+    if int(number) > len(text) or text[int(number) - 1].strip() != old:
+        return "line gone"
+    line = text[int(number) - 1]
+    text[int(number) - 1] = line[:len(line) - len(line.lstrip())] + new + "\n"
+    with open(target, "w") as handle:
+        handle.writelines(text)
+    proc = subprocess.run(["timeout", "600", "make", "--no-print-directory", "-C", work, test,
+                           "BUILD=build"], capture_output=True, text=True)
+    output = proc.stdout + proc.stderr
+    with open(os.path.join(work, "mutant.log"), "w") as handle:
+        handle.write(output)
+    # a kill needs the testbench to have run: a failed check, an assertion or the cycle watchdog
+    ran = re.search(r"\d+ passed, \d+ failed|watchdog|Assertion failed|%Fatal|%Error: \S+\.sv:\d+",
+                    output)
+    if proc.returncode == 0:
+        return "SURVIVED"
+    if proc.returncode == 124:
+        return "timeout (no kill)"
+    return "killed" if ran else "no build (no kill)"
+
+
+def run(units, jobs):
+    rows = []
+    with open(TABLE) as handle:
+        next(handle)
+        for row in handle:
+            fields = row.rstrip("\n").split("\t")
+            if fields[1] in units:
+                rows.append(fields)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(run_one, rows))
+    for fields, status in zip(rows, results):
+        print(f"{fields[0]:>3} {fields[1]:<10} {fields[2]}:{fields[3]} {status}")
+    killed = results.count("killed")
+    print(f"mutants: {killed} killed of {len(rows)}")
+    print(f"{killed} passed, {len(rows) - killed} failed")
+    return 0 if rows and killed == len(rows) else 1
+
+
+if __name__ == "__main__":
+    if sys.argv[1] == "draw":
+        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5:])
+    elif sys.argv[1] == "run":
+        sys.exit(run(sys.argv[2].split(), int(os.environ.get("JOBS", "4"))))
