@@ -20,7 +20,9 @@ KNOWN_FAIL :=
 LINT_TOPS :=
 MUTANT_UNITS :=
 
-include $(sort $(wildcard dv/mk/*.mk))
+# the model's fragment defines the sources the others link
+include dv/mk/model.mk
+include $(filter-out dv/mk/model.mk,$(sort $(wildcard dv/mk/*.mk)))
 
 .PHONY: all lint test elab mutants clean $(TESTS)
 

@@ -206,10 +206,51 @@ Its metric ``H(t)`` is the number of marker symbols ``j`` whose pulse slot
 nothing. A hit is ``H(t) >= threshold``.
 
 Acquisition uses the threshold ``ACQ_THR`` and the check at an expected
-marker position uses ``LOCK_THR``. Their reset values for each M and the
-false-hit probability per frame on random data at those values are given in
-the sync analysis section, together with the probability of detecting a
-marker at a stated signal level.
+marker position uses ``LOCK_THR``. Both are registers. Their reset values
+(16 and 13) suit M = 16, and software loads the values below for the other
+orders. ``ACQ_THR`` is the lowest threshold whose false-hit probability per
+frame on random data is below 1e-6 at a background of 0.01 photons per slot
+with a bright signal. ``LOCK_THR`` is the lowest whose false-hit probability
+at one position is below 1e-6. The detection probabilities are for a mean of
+one signal photon per pulse. The sync analysis gives the derivation and the
+figures at other backgrounds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - M
+     - ``ACQ_THR``
+     - false hits per frame
+     - detection at ``ACQ_THR``
+     - ``LOCK_THR``
+     - detection at ``LOCK_THR``
+   * - 16
+     - 16
+     - 3.8e-7
+     - 0.960
+     - 13
+     - 0.998
+   * - 32
+     - 13
+     - 9.1e-7
+     - 0.998
+     - 10
+     - > 0.999
+   * - 64
+     - 12
+     - 1.0e-7
+     - 0.999
+     - 9
+     - > 0.999
+   * - 128
+     - 11
+     - 8.5e-8
+     - > 0.999
+     - 8
+     - > 0.999
+
+``LOSS_COUNT`` (reset value 3) consecutive misses at the expected position
+drop lock.
 
 Sync states
 ===========
@@ -262,7 +303,10 @@ The compressor reduces every PPM symbol to
 * an overflow flag, set when more than ``NZ_MAX`` slots are observed and
   nonzero.
 
-Erasures never use a pair, so they never cause an overflow. A codeword with at
+Erasures never use a pair, so they never cause an overflow. An observed slot
+that lies inside the span of a symbol with two separate bursts is still
+eligible for a pair and counts toward the overflow, although its metric is
+``E``. A codeword with at
 least one overflowed symbol is decoded normally and reported failed with its
 overflow flag.
 
@@ -276,10 +320,11 @@ The channel metric of slot ``j`` of a symbol, in units of 1/8, is
 * else ``count * SCALE`` when ``j`` is the slot of a stored pair,
 * else 0.
 
-``SCALE`` is the job's unsigned 8-bit LLR scale with 3 fraction bits
-(nominally ``ln(1 + Ks / Kb)`` per photon) and ``E`` is its unsigned 12-bit
-erasure metric with 3 fraction bits (nominally the signal count ``Ks``). The
-metric is at most 4,095.
+``SCALE`` is the job's unsigned 8-bit LLR scale with 3 fraction bits and ``E``
+is its unsigned 12-bit erasure metric with 3 fraction bits. For a signal of
+``Ks`` and a background of ``Kb`` photons per slot, software sets
+``SCALE = round(8 ln(1 + Ks / Kb))``, limited to 255, and ``E = round(8 Ks)``,
+limited to 4,095. The metric is at most 4,095.
 
 An erased slot carries no observation, so its likelihood ratio against the
 observed slots is that of a slot whose count is unknown. The term ``-Ks`` that
@@ -312,7 +357,7 @@ Every metric is an integer in units of 1/8 (3 fraction bits).
      - 12 bits unsigned
      - per job
    * - extrinsic and prior LLR
-     - ``LLR_W`` bits signed (default 6)
+     - ``LLR_W`` bits signed (default 7)
      - ``sat_LLR_W`` when written to the extrinsic memory
    * - alpha and beta
      - ``SM_W`` bits signed (default 8)
@@ -483,8 +528,9 @@ each window from its end. The initial values are:
      - state 0 known
 
 "Previous pass" means the last pass of the same SISO on the same codeword,
-which is one iteration earlier. A position's beta is the value that the
-backward recursion of the window starting there reached. The boundary values
+which is one iteration earlier. A position's alpha is the value that the
+forward recursion of the segment ending there reached, and its beta is the
+value that the backward recursion of the window starting there reached. The boundary values
 are kept per extrinsic-memory slot.
 
 Iterations and stopping
@@ -541,7 +587,7 @@ Parameters
      - 2 to 8
      - 2 to 8
    * - ``LLR_W``
-     - 6
+     - 7
      - 5 to 8
      - 5 to 8
    * - ``SM_W``
@@ -557,5 +603,7 @@ Parameters
      - 32
      - 32
 
-One build ships, with the defaults. The build with ``N_OUTER = 16`` uses 48
+``LLR_W`` is 7 because with 6 bits the fixed-point decoder leaves a few wrong
+bits in codewords that the floating-point decoder corrects, mostly at rate
+2/3. One build ships, with the defaults. The build with ``N_OUTER = 16`` uses 48
 banks of flops and is a test configuration.

@@ -2,7 +2,7 @@
 `define APZ_NZ_MAX 4
 `endif
 `ifndef APZ_LLR_W
-`define APZ_LLR_W 6
+`define APZ_LLR_W 7
 `endif
 `ifndef APZ_SM_W
 `define APZ_SM_W 8

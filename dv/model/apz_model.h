@@ -1,0 +1,101 @@
+#ifndef APZ_MODEL_H
+#define APZ_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/*
+ * Every LLR and metric is an integer in units of 1/8. A context is named by a
+ * small handle. Out-of-range arguments and reads of results that were never
+ * computed stop the simulation with a message on stderr.
+ */
+
+/* contexts */
+int apz_m_new(int m_log2, int rate23, int nz_max, int llr_w, int sm_w, int n_outer, int win_len);
+void apz_m_free(int h);
+
+/* frame data and encoder */
+int apz_m_data_bytes(int h);
+void apz_m_data_random(int h, int seed);
+void apz_m_set_data_byte(int h, int idx, int val);
+int apz_m_data_byte(int h, int idx);
+void apz_m_encode(int h);
+int apz_m_info_bit(int h, int t);
+int apz_m_coded_bit(int h, int x);
+int apz_m_inner_bit(int h, int y);
+int apz_m_sym_slot(int h, int k);
+int apz_m_frame_beats(int h);
+int apz_m_tx_count(int h, int beat, int lane, int pulse);
+
+/*
+ * Beat 0 is the first marker beat. A burst starts in a beat with probability
+ * burst_ppm / 1e6 at a uniformly drawn lane and erases burst_slots slots from
+ * there, across beats. Erased slots keep their drawn counts.
+ */
+void apz_m_channel(int h, int seed, int ks_milli, int kb_milli, int burst_ppm, int burst_slots);
+void apz_m_channel_clean(int h, int pulse);
+void apz_m_set_rx(int h, int beat, int lane, int count, int erased);
+int apz_m_rx_count(int h, int beat, int lane);
+int apz_m_rx_erased(int h, int beat, int lane);
+
+/* partial statistics */
+void apz_m_compress(int h);
+int apz_m_cs_pair_slot(int h, int k, int n);
+int apz_m_cs_pair_count(int h, int k, int n);
+int apz_m_cs_span_valid(int h, int k);
+int apz_m_cs_span_first(int h, int k);
+int apz_m_cs_span_last(int h, int k);
+int apz_m_cs_overflow(int h, int k);
+int apz_m_cs_ovf_count(int h);
+
+/*
+ * Bit-exact fixed-point decoder, pass p = 1, 2, ..., odd p inner, even p
+ * outer. apz_m_dec_init compresses the received stream again and
+ * apz_m_decode restarts from pass 1. The alpha of a boundary is the value the
+ * forward recursion reached there (at a segment start, the one the previous
+ * segment computed, which the next pass starts from). The beta of a boundary
+ * is the value the backward recursion of its window reached there. Both read
+ * the known or unknown initial value at the trellis ends.
+ */
+void apz_m_dec_init(int h, int scale, int erase);
+int apz_m_dec_pass(int h);
+int apz_m_ext(int h, int p, int y);
+int apz_m_dec_bit(int h, int p, int t);
+int apz_m_crc_ok(int h, int p);
+int apz_m_decode(int h, int iter_limit, int early_stop);
+int apz_m_dbg_inner_alpha(int h, int p, int k);
+int apz_m_dbg_inner_beta(int h, int p, int k);
+int apz_m_dbg_outer_alpha(int h, int p, int t, int s);
+int apz_m_dbg_outer_beta(int h, int p, int t, int s);
+
+/* floating-point log-MAP decoder from the full received counts */
+int apz_m_decode_float(int h, int ks_milli, int kb_milli, int iter_limit, int early_stop);
+int apz_m_float_dec_bit(int h, int t);
+
+/* tables and helpers */
+int apz_m_qpp(int x);
+int apz_m_label(int m_log2, int slot);
+int apz_m_marker_slot(int m_log2, int j);
+int apz_m_maxstar(int a, int b);
+int apz_m_crc_ok_bits(int h);
+
+/* sizes, error counts and nominal job settings */
+int apz_m_info_bits(int h);
+int apz_m_symbols(int h);
+int apz_m_marker_beats(int h);
+int apz_m_dec_passes(int h);
+int apz_m_dec_last_crc(int h);
+int apz_m_dec_bit_errors(int h, int p);
+int apz_m_float_crc_ok(int h);
+int apz_m_float_bit_errors(int h);
+int apz_m_ch_metric(int h, int k, int slot);
+int apz_m_nominal_scale(int ks_milli, int kb_milli);
+int apz_m_nominal_erase(int ks_milli);
+int apz_m_slot_of_label(int m_log2, int label);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

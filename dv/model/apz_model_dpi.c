@@ -1,0 +1,536 @@
+#include <math.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "apz_model_internal.h"
+
+static struct apz_context *contexts[APZ_MAX_HANDLES];
+
+struct apz_context *apz_ctx(int h, const char *func) {
+  if (h < 0 || h >= APZ_MAX_HANDLES || !contexts[h] || !contexts[h]->in_use) {
+    apz_fail(func, "handle %d is not live", h);
+  }
+  return contexts[h];
+}
+
+static void *allocate(size_t bytes) {
+  void *memory = calloc(1, bytes);
+  if (!memory) {
+    apz_fail("apz_m_new", "out of memory");
+  }
+  return memory;
+}
+
+static void need(int condition, const char *func, const char *what) {
+  if (!condition) {
+    apz_fail(func, "%s", what);
+  }
+}
+
+static void release(struct apz_context *c) {
+  free(c->rx_count);
+  free(c->rx_erased);
+  free(c->stats);
+  free(c->metric);
+  free(c->ext);
+  free(c->decision);
+  free(c->inner_alpha);
+  free(c->inner_beta);
+  free(c->outer_alpha);
+  free(c->outer_beta);
+  free(c);
+}
+
+/* contexts */
+
+int apz_m_new(int m_log2, int rate23, int nz_max, int llr_w, int sm_w, int n_outer, int win_len) {
+  struct apz_context *c;
+  int h;
+  int t;
+
+  if (m_log2 < 4 || m_log2 > 7 || (rate23 != 0 && rate23 != 1) || nz_max < 2 || nz_max > 8 ||
+      llr_w < 5 || llr_w > 8 || sm_w < 5 || sm_w > 10 ||
+      (n_outer != 4 && n_outer != 8 && n_outer != 16) || win_len != APZ_WIN_LEN) {
+    return -1;
+  }
+  for (h = 0; h < APZ_MAX_HANDLES; h++) {
+    if (!contexts[h]) {
+      break;
+    }
+  }
+  if (h == APZ_MAX_HANDLES) {
+    apz_fail("apz_m_new", "more than %d live handles", APZ_MAX_HANDLES);
+  }
+
+  apz_tables_init();
+  c = (struct apz_context *)allocate(sizeof(*c));
+  c->in_use = 1;
+  c->m_log2 = m_log2;
+  c->slots = 1 << m_log2;
+  c->rate23 = rate23;
+  c->nz_max = nz_max;
+  c->llr_w = llr_w;
+  c->sm_w = sm_w;
+  c->n_outer = n_outer;
+  c->win_len = win_len;
+
+  c->data_bytes = rate23 ? 1255 : 940;
+  c->data_bits = 8 * c->data_bytes;
+  c->info_bits = c->data_bits + 40;
+  c->symbols = APZ_CODED_BITS / m_log2;
+  c->beats_per_symbol = c->slots / APZ_LANES;
+  c->marker_beats = APZ_MARKER_SYMBOLS * c->beats_per_symbol;
+  c->frame_beats = c->marker_beats + c->symbols * c->beats_per_symbol;
+
+  for (t = 0; t < c->info_bits; t++) {
+    if (!rate23) {
+      c->step_x0[t] = (int16_t)(2 * t);
+      c->step_x1[t] = (int16_t)(2 * t + 1);
+    } else if (t % 2 == 0) {
+      c->step_x0[t] = (int16_t)(3 * (t / 2));
+      c->step_x1[t] = (int16_t)(3 * (t / 2) + 1);
+    } else {
+      c->step_x0[t] = -1;
+      c->step_x1[t] = (int16_t)(3 * (t / 2) + 2);
+    }
+  }
+
+  c->rx_count = (uint8_t *)allocate((size_t)c->frame_beats * APZ_LANES);
+  c->rx_erased = (uint8_t *)allocate((size_t)c->frame_beats * APZ_LANES);
+  c->stats = (struct apz_symbol_stats *)allocate(sizeof(struct apz_symbol_stats) * c->symbols);
+  c->metric = (uint16_t *)allocate(sizeof(uint16_t) * c->symbols * c->slots);
+  c->ext = (int8_t *)allocate((size_t)(APZ_MAX_PASSES + 1) * APZ_CODED_BITS);
+  c->decision = (uint8_t *)allocate((size_t)APZ_MAX_ITERATIONS * APZ_MAX_INFO_BITS);
+  c->inner_alpha = (int16_t *)allocate(sizeof(int16_t) * APZ_MAX_ITERATIONS * (c->symbols + 1));
+  c->inner_beta = (int16_t *)allocate(sizeof(int16_t) * APZ_MAX_ITERATIONS * (c->symbols + 1));
+  c->outer_alpha =
+      (int16_t *)allocate(sizeof(int16_t) * APZ_MAX_ITERATIONS * 4 * (c->info_bits + 1));
+  c->outer_beta =
+      (int16_t *)allocate(sizeof(int16_t) * APZ_MAX_ITERATIONS * 4 * (c->info_bits + 1));
+
+  contexts[h] = c;
+  return h;
+}
+
+void apz_m_free(int h) {
+  struct apz_context *c = apz_ctx(h, "apz_m_free");
+  release(c);
+  contexts[h] = NULL;
+}
+
+/* frame data and encoder */
+
+static void data_changed(struct apz_context *c) {
+  c->encoded = 0;
+}
+
+int apz_m_data_bytes(int h) {
+  return apz_ctx(h, "apz_m_data_bytes")->data_bytes;
+}
+
+void apz_m_data_random(int h, int seed) {
+  struct apz_context *c = apz_ctx(h, "apz_m_data_random");
+  struct apz_prng prng;
+  int i;
+  apz_prng_seed(&prng, (uint64_t)(uint32_t)seed ^ 0x64617461ull);
+  for (i = 0; i < c->data_bytes; i++) {
+    c->data[i] = (uint8_t)(apz_prng_next(&prng) >> 56);
+  }
+  data_changed(c);
+}
+
+void apz_m_set_data_byte(int h, int idx, int val) {
+  struct apz_context *c = apz_ctx(h, "apz_m_set_data_byte");
+  apz_check_range("apz_m_set_data_byte", "idx", idx, 0, c->data_bytes - 1);
+  apz_check_range("apz_m_set_data_byte", "val", val, 0, 255);
+  c->data[idx] = (uint8_t)val;
+  data_changed(c);
+}
+
+int apz_m_data_byte(int h, int idx) {
+  struct apz_context *c = apz_ctx(h, "apz_m_data_byte");
+  apz_check_range("apz_m_data_byte", "idx", idx, 0, c->data_bytes - 1);
+  return c->data[idx];
+}
+
+void apz_m_encode(int h) {
+  apz_encode(apz_ctx(h, "apz_m_encode"));
+}
+
+static struct apz_context *encoded_ctx(int h, const char *func) {
+  struct apz_context *c = apz_ctx(h, func);
+  need(c->encoded, func, "frame not encoded since the data last changed");
+  return c;
+}
+
+int apz_m_info_bit(int h, int t) {
+  struct apz_context *c = encoded_ctx(h, "apz_m_info_bit");
+  apz_check_range("apz_m_info_bit", "t", t, 0, c->info_bits - 1);
+  return c->info[t];
+}
+
+int apz_m_coded_bit(int h, int x) {
+  struct apz_context *c = encoded_ctx(h, "apz_m_coded_bit");
+  apz_check_range("apz_m_coded_bit", "x", x, 0, APZ_CODED_BITS - 1);
+  return c->coded[x];
+}
+
+int apz_m_inner_bit(int h, int y) {
+  struct apz_context *c = encoded_ctx(h, "apz_m_inner_bit");
+  apz_check_range("apz_m_inner_bit", "y", y, 0, APZ_CODED_BITS - 1);
+  return c->inner[y];
+}
+
+int apz_m_sym_slot(int h, int k) {
+  struct apz_context *c = encoded_ctx(h, "apz_m_sym_slot");
+  apz_check_range("apz_m_sym_slot", "k", k, 0, c->symbols - 1);
+  return c->sym_slot[k];
+}
+
+int apz_m_frame_beats(int h) {
+  return apz_ctx(h, "apz_m_frame_beats")->frame_beats;
+}
+
+int apz_m_tx_count(int h, int beat, int lane, int pulse) {
+  struct apz_context *c = encoded_ctx(h, "apz_m_tx_count");
+  apz_check_range("apz_m_tx_count", "beat", beat, 0, c->frame_beats - 1);
+  apz_check_range("apz_m_tx_count", "lane", lane, 0, APZ_LANES - 1);
+  return apz_tx_pulse(c, beat, lane) ? pulse : 0;
+}
+
+/* channel */
+
+static void rx_changed(struct apz_context *c) {
+  c->received = 1;
+  c->compressed = 0;
+  c->initialized = 0;
+  c->float_done = 0;
+}
+
+void apz_m_channel(int h, int seed, int ks_milli, int kb_milli, int burst_ppm, int burst_slots) {
+  struct apz_context *c = encoded_ctx(h, "apz_m_channel");
+  need(ks_milli >= 0 && kb_milli >= 0, "apz_m_channel", "negative photon rate");
+  apz_check_range("apz_m_channel", "burst_ppm", burst_ppm, 0, 1000000);
+  need(burst_slots >= 0, "apz_m_channel", "negative burst length");
+  apz_channel_poisson(c, (uint64_t)(uint32_t)seed, ks_milli / 1000.0, kb_milli / 1000.0, burst_ppm,
+                      burst_slots);
+  rx_changed(c);
+}
+
+void apz_m_channel_clean(int h, int pulse) {
+  struct apz_context *c = encoded_ctx(h, "apz_m_channel_clean");
+  apz_check_range("apz_m_channel_clean", "pulse", pulse, 0, 15);
+  apz_channel_clean(c, pulse);
+  rx_changed(c);
+}
+
+void apz_m_set_rx(int h, int beat, int lane, int count, int erased) {
+  struct apz_context *c = apz_ctx(h, "apz_m_set_rx");
+  apz_check_range("apz_m_set_rx", "beat", beat, 0, c->frame_beats - 1);
+  apz_check_range("apz_m_set_rx", "lane", lane, 0, APZ_LANES - 1);
+  apz_check_range("apz_m_set_rx", "count", count, 0, 15);
+  c->rx_count[beat * APZ_LANES + lane] = (uint8_t)count;
+  c->rx_erased[beat * APZ_LANES + lane] = erased != 0;
+  rx_changed(c);
+}
+
+static struct apz_context *received_ctx(int h, const char *func, int beat, int lane) {
+  struct apz_context *c = apz_ctx(h, func);
+  need(c->received, func, "no received stream");
+  apz_check_range(func, "beat", beat, 0, c->frame_beats - 1);
+  apz_check_range(func, "lane", lane, 0, APZ_LANES - 1);
+  return c;
+}
+
+int apz_m_rx_count(int h, int beat, int lane) {
+  struct apz_context *c = received_ctx(h, "apz_m_rx_count", beat, lane);
+  return c->rx_count[beat * APZ_LANES + lane];
+}
+
+int apz_m_rx_erased(int h, int beat, int lane) {
+  struct apz_context *c = received_ctx(h, "apz_m_rx_erased", beat, lane);
+  return c->rx_erased[beat * APZ_LANES + lane];
+}
+
+/* partial statistics */
+
+void apz_m_compress(int h) {
+  struct apz_context *c = apz_ctx(h, "apz_m_compress");
+  need(c->received, "apz_m_compress", "no received stream");
+  apz_compress(c);
+}
+
+static const struct apz_symbol_stats *stats_of(int h, int k, const char *func) {
+  struct apz_context *c = apz_ctx(h, func);
+  need(c->compressed, func, "stream not compressed since it last changed");
+  apz_check_range(func, "k", k, 0, c->symbols - 1);
+  return &c->stats[k];
+}
+
+int apz_m_cs_pair_slot(int h, int k, int n) {
+  const struct apz_symbol_stats *stats = stats_of(h, k, "apz_m_cs_pair_slot");
+  apz_check_range("apz_m_cs_pair_slot", "n", n, 0, apz_ctx(h, "apz_m_cs_pair_slot")->nz_max - 1);
+  return stats->pair_slot[n];
+}
+
+int apz_m_cs_pair_count(int h, int k, int n) {
+  const struct apz_symbol_stats *stats = stats_of(h, k, "apz_m_cs_pair_count");
+  apz_check_range("apz_m_cs_pair_count", "n", n, 0, apz_ctx(h, "apz_m_cs_pair_count")->nz_max - 1);
+  return stats->pair_count[n];
+}
+
+int apz_m_cs_span_valid(int h, int k) {
+  return stats_of(h, k, "apz_m_cs_span_valid")->span_valid;
+}
+
+int apz_m_cs_span_first(int h, int k) {
+  return stats_of(h, k, "apz_m_cs_span_first")->span_first;
+}
+
+int apz_m_cs_span_last(int h, int k) {
+  return stats_of(h, k, "apz_m_cs_span_last")->span_last;
+}
+
+int apz_m_cs_overflow(int h, int k) {
+  return stats_of(h, k, "apz_m_cs_overflow")->overflow;
+}
+
+int apz_m_cs_ovf_count(int h) {
+  struct apz_context *c = apz_ctx(h, "apz_m_cs_ovf_count");
+  int total = 0;
+  int k;
+  need(c->compressed, "apz_m_cs_ovf_count", "stream not compressed since it last changed");
+  for (k = 0; k < c->symbols; k++) {
+    total += c->stats[k].overflow;
+  }
+  return total;
+}
+
+/* fixed-point decoder */
+
+void apz_m_dec_init(int h, int scale, int erase) {
+  struct apz_context *c = apz_ctx(h, "apz_m_dec_init");
+  need(c->received, "apz_m_dec_init", "no received stream");
+  apz_check_range("apz_m_dec_init", "scale", scale, 0, 255);
+  apz_check_range("apz_m_dec_init", "erase", erase, 0, 4095);
+  apz_compress(c);
+  apz_fixed_init(c, scale, erase);
+}
+
+int apz_m_dec_pass(int h) {
+  struct apz_context *c = apz_ctx(h, "apz_m_dec_pass");
+  int p;
+  need(c->initialized, "apz_m_dec_pass", "decoder not initialized");
+  if (c->passes >= APZ_MAX_PASSES) {
+    apz_fail("apz_m_dec_pass", "more than %d passes", APZ_MAX_PASSES);
+  }
+  p = c->passes + 1;
+  if (p % 2) {
+    apz_fixed_inner_pass(c, p);
+  } else {
+    apz_fixed_outer_pass(c, p);
+  }
+  c->passes = p;
+  return p;
+}
+
+static struct apz_context *pass_ctx(int h, int p, int parity, const char *func) {
+  struct apz_context *c = apz_ctx(h, func);
+  need(c->initialized, func, "decoder not initialized");
+  if (p < 1 || p > c->passes || p % 2 != parity) {
+    apz_fail(func, "pass %d is not a completed %s pass (%d passes run)", p,
+             parity ? "inner" : "outer", c->passes);
+  }
+  return c;
+}
+
+int apz_m_ext(int h, int p, int y) {
+  struct apz_context *c = apz_ctx(h, "apz_m_ext");
+  need(c->initialized, "apz_m_ext", "decoder not initialized");
+  apz_check_range("apz_m_ext", "p", p, 0, c->passes);
+  apz_check_range("apz_m_ext", "y", y, 0, APZ_CODED_BITS - 1);
+  return c->ext[p * APZ_CODED_BITS + y];
+}
+
+int apz_m_dec_bit(int h, int p, int t) {
+  struct apz_context *c = pass_ctx(h, p, 0, "apz_m_dec_bit");
+  apz_check_range("apz_m_dec_bit", "t", t, 0, c->info_bits - 1);
+  return c->decision[(p / 2 - 1) * APZ_MAX_INFO_BITS + t];
+}
+
+int apz_m_crc_ok(int h, int p) {
+  struct apz_context *c = pass_ctx(h, p, 0, "apz_m_crc_ok");
+  return c->crc_pass[p / 2 - 1];
+}
+
+/* restarts from the first inner pass with the metrics of the last apz_m_dec_init */
+int apz_m_decode(int h, int iter_limit, int early_stop) {
+  struct apz_context *c = apz_ctx(h, "apz_m_decode");
+  int iteration;
+  need(c->initialized, "apz_m_decode", "decoder not initialized");
+  apz_check_range("apz_m_decode", "iter_limit", iter_limit, 1, APZ_MAX_ITERATIONS);
+  c->passes = 0;
+  for (iteration = 1; iteration <= iter_limit; iteration++) {
+    apz_m_dec_pass(h);
+    apz_m_dec_pass(h);
+    if (early_stop && c->crc_pass[iteration - 1]) {
+      break;
+    }
+  }
+  return c->passes / 2;
+}
+
+int apz_m_dbg_inner_alpha(int h, int p, int k) {
+  struct apz_context *c = pass_ctx(h, p, 1, "apz_m_dbg_inner_alpha");
+  apz_check_range("apz_m_dbg_inner_alpha", "k", k, 0, c->symbols);
+  return c->inner_alpha[(p - 1) / 2 * (c->symbols + 1) + k];
+}
+
+int apz_m_dbg_inner_beta(int h, int p, int k) {
+  struct apz_context *c = pass_ctx(h, p, 1, "apz_m_dbg_inner_beta");
+  apz_check_range("apz_m_dbg_inner_beta", "k", k, 0, c->symbols);
+  return c->inner_beta[(p - 1) / 2 * (c->symbols + 1) + k];
+}
+
+int apz_m_dbg_outer_alpha(int h, int p, int t, int s) {
+  struct apz_context *c = pass_ctx(h, p, 0, "apz_m_dbg_outer_alpha");
+  apz_check_range("apz_m_dbg_outer_alpha", "t", t, 0, c->info_bits);
+  apz_check_range("apz_m_dbg_outer_alpha", "s", s, 1, 3);
+  return c->outer_alpha[(p / 2 - 1) * 4 * (c->info_bits + 1) + 4 * t + s];
+}
+
+int apz_m_dbg_outer_beta(int h, int p, int t, int s) {
+  struct apz_context *c = pass_ctx(h, p, 0, "apz_m_dbg_outer_beta");
+  apz_check_range("apz_m_dbg_outer_beta", "t", t, 0, c->info_bits);
+  apz_check_range("apz_m_dbg_outer_beta", "s", s, 1, 3);
+  return c->outer_beta[(p / 2 - 1) * 4 * (c->info_bits + 1) + 4 * t + s];
+}
+
+/* floating-point decoder */
+
+int apz_m_decode_float(int h, int ks_milli, int kb_milli, int iter_limit, int early_stop) {
+  struct apz_context *c = apz_ctx(h, "apz_m_decode_float");
+  need(c->received, "apz_m_decode_float", "no received stream");
+  need(ks_milli > 0 && kb_milli > 0, "apz_m_decode_float", "photon rates must be positive");
+  apz_check_range("apz_m_decode_float", "iter_limit", iter_limit, 1, APZ_MAX_ITERATIONS);
+  return apz_float_decode(c, ks_milli / 1000.0, kb_milli / 1000.0, iter_limit, early_stop);
+}
+
+int apz_m_float_dec_bit(int h, int t) {
+  struct apz_context *c = apz_ctx(h, "apz_m_float_dec_bit");
+  need(c->float_done, "apz_m_float_dec_bit", "floating-point decode not run");
+  apz_check_range("apz_m_float_dec_bit", "t", t, 0, c->info_bits - 1);
+  return c->float_decision[t];
+}
+
+/* tables and helpers */
+
+int apz_m_qpp(int x) {
+  apz_check_range("apz_m_qpp", "x", x, 0, APZ_CODED_BITS - 1);
+  return apz_pi(x);
+}
+
+int apz_m_label(int m_log2, int slot) {
+  apz_check_range("apz_m_label", "m_log2", m_log2, 4, 7);
+  apz_check_range("apz_m_label", "slot", slot, 0, (1 << m_log2) - 1);
+  return apz_label_of(m_log2, slot);
+}
+
+int apz_m_marker_slot(int m_log2, int j) {
+  apz_check_range("apz_m_marker_slot", "m_log2", m_log2, 4, 7);
+  apz_check_range("apz_m_marker_slot", "j", j, 0, APZ_MARKER_SYMBOLS - 1);
+  return apz_marker_of(m_log2, j);
+}
+
+int apz_m_maxstar(int a, int b) {
+  return apz_maxstar_fixed(a, b);
+}
+
+int apz_m_crc_ok_bits(int h) {
+  struct apz_context *c = encoded_ctx(h, "apz_m_crc_ok_bits");
+  return apz_crc_check(c->info, c->info_bits);
+}
+
+/* sizes, error counts and nominal job settings */
+
+int apz_m_info_bits(int h) {
+  return apz_ctx(h, "apz_m_info_bits")->info_bits;
+}
+
+int apz_m_symbols(int h) {
+  return apz_ctx(h, "apz_m_symbols")->symbols;
+}
+
+int apz_m_marker_beats(int h) {
+  return apz_ctx(h, "apz_m_marker_beats")->marker_beats;
+}
+
+int apz_m_dec_passes(int h) {
+  struct apz_context *c = apz_ctx(h, "apz_m_dec_passes");
+  need(c->initialized, "apz_m_dec_passes", "decoder not initialized");
+  return c->passes;
+}
+
+int apz_m_dec_last_crc(int h) {
+  struct apz_context *c = apz_ctx(h, "apz_m_dec_last_crc");
+  need(c->initialized && c->passes >= 2, "apz_m_dec_last_crc", "no outer pass run");
+  return c->crc_pass[c->passes / 2 - 1];
+}
+
+int apz_m_dec_bit_errors(int h, int p) {
+  struct apz_context *c = pass_ctx(h, p, 0, "apz_m_dec_bit_errors");
+  const uint8_t *decision = &c->decision[(p / 2 - 1) * APZ_MAX_INFO_BITS];
+  int errors = 0;
+  int t;
+  need(c->encoded, "apz_m_dec_bit_errors", "frame not encoded since the data last changed");
+  for (t = 0; t < c->info_bits; t++) {
+    errors += decision[t] != c->info[t];
+  }
+  return errors;
+}
+
+int apz_m_float_crc_ok(int h) {
+  struct apz_context *c = apz_ctx(h, "apz_m_float_crc_ok");
+  need(c->float_done, "apz_m_float_crc_ok", "floating-point decode not run");
+  return c->float_crc;
+}
+
+int apz_m_float_bit_errors(int h) {
+  struct apz_context *c = apz_ctx(h, "apz_m_float_bit_errors");
+  int errors = 0;
+  int t;
+  need(c->float_done, "apz_m_float_bit_errors", "floating-point decode not run");
+  need(c->encoded, "apz_m_float_bit_errors", "frame not encoded since the data last changed");
+  for (t = 0; t < c->info_bits; t++) {
+    errors += c->float_decision[t] != c->info[t];
+  }
+  return errors;
+}
+
+int apz_m_ch_metric(int h, int k, int slot) {
+  struct apz_context *c = apz_ctx(h, "apz_m_ch_metric");
+  need(c->initialized, "apz_m_ch_metric", "decoder not initialized");
+  apz_check_range("apz_m_ch_metric", "k", k, 0, c->symbols - 1);
+  apz_check_range("apz_m_ch_metric", "slot", slot, 0, c->slots - 1);
+  return c->metric[k * c->slots + slot];
+}
+
+int apz_m_nominal_scale(int ks_milli, int kb_milli) {
+  double scale;
+  need(ks_milli >= 0 && kb_milli > 0, "apz_m_nominal_scale", "rates out of range");
+  scale = floor(8.0 * log(1.0 + (double)ks_milli / kb_milli) + 0.5);
+  return scale > 255 ? 255 : (int)scale;
+}
+
+int apz_m_nominal_erase(int ks_milli) {
+  int erase;
+  need(ks_milli >= 0, "apz_m_nominal_erase", "negative rate");
+  erase = (ks_milli * 8 + 500) / 1000;
+  return erase > 4095 ? 4095 : erase;
+}
+
+int apz_m_slot_of_label(int m_log2, int label) {
+  apz_check_range("apz_m_slot_of_label", "m_log2", m_log2, 4, 7);
+  apz_check_range("apz_m_slot_of_label", "label", label, 0, (1 << m_log2) - 1);
+  return apz_slot_of(m_log2, label);
+}

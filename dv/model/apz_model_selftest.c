@@ -1,0 +1,997 @@
+#include <math.h>
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include <time.h>
+
+#include "apz_model_internal.h"
+
+static int passed;
+static int failed;
+
+static void check(int ok, const char *fmt, ...) {
+  va_list args;
+  if (ok) {
+    passed++;
+    return;
+  }
+  failed++;
+  printf("FAIL ");
+  va_start(args, fmt);
+  vprintf(fmt, args);
+  va_end(args);
+  printf("\n");
+}
+
+static int popcount(int value) {
+  int count = 0;
+  while (value) {
+    count += value & 1;
+    value >>= 1;
+  }
+  return count;
+}
+
+static double seconds(void) {
+  return (double)clock() / CLOCKS_PER_SEC;
+}
+
+/* tables */
+
+static void test_labels(void) {
+  static const int labels16[16] = {0, 15, 1, 14, 3, 12, 2, 13, 6, 9, 7, 8, 5, 10, 4, 11};
+  int m;
+  int j;
+
+  for (j = 0; j < 16; j++) {
+    check(apz_m_label(4, j) == labels16[j], "label M=16 slot %d", j);
+  }
+  for (m = 4; m <= 7; m++) {
+    int slots = 1 << m;
+    int seen[APZ_MAX_SLOTS] = {0};
+    int unique = 1;
+    int close = 1;
+    int inverse = 1;
+    for (j = 0; j < slots; j++) {
+      int label = apz_m_label(m, j);
+      if (label < 0 || label >= slots || seen[label]) {
+        unique = 0;
+      } else {
+        seen[label] = 1;
+      }
+      if (apz_m_slot_of_label(m, label) != j) {
+        inverse = 0;
+      }
+      if (j + 1 < slots && popcount(label ^ apz_m_label(m, j + 1)) < m - 1) {
+        close = 0;
+      }
+      if (j % 2 == 0 && popcount(label ^ apz_m_label(m, j + 1)) != m) {
+        close = 0;
+      }
+    }
+    check(unique, "anti-gray bijection m=%d", m);
+    check(inverse, "anti-gray inverse m=%d", m);
+    check(close, "anti-gray distances m=%d", m);
+  }
+}
+
+static void test_marker(void) {
+  static const int table[4][32] = {
+      {9, 8, 0, 15, 5, 0, 2, 3, 14, 0, 12, 8, 4, 2, 11, 1,
+       8, 15, 10, 5, 2, 1, 13, 14, 12, 4, 12, 6, 9, 10, 9, 7},
+      {19, 0, 7, 21, 0, 8, 31, 0, 25, 1, 1, 11, 3, 3, 29, 5,
+       4, 7, 15, 12, 9, 17, 20, 26, 18, 29, 15, 23, 7, 16, 25, 8},
+      {38, 0, 61, 16, 8, 62, 3, 8, 16, 43, 6, 15, 41, 18, 7, 30,
+       49, 12, 26, 26, 37, 53, 61, 51, 48, 50, 34, 10, 60, 51, 56, 42},
+      {76, 3, 106, 2, 31, 3, 16, 66, 88, 99, 116, 82, 14, 123, 9, 70,
+       77, 37, 107, 119, 30, 12, 81, 10, 121, 79, 69, 40, 39, 124, 52, 2}};
+  int m;
+  int j;
+  for (m = 4; m <= 7; m++) {
+    int equal = 1;
+    for (j = 0; j < 32; j++) {
+      if (apz_m_marker_slot(m, j) != table[m - 4][j]) {
+        equal = 0;
+        printf("marker m=%d j=%d model %d table %d\n", m, j, apz_m_marker_slot(m, j),
+               table[m - 4][j]);
+      }
+    }
+    check(equal, "marker table m=%d", m);
+  }
+}
+
+static void test_lut(void) {
+  static const int table[21] = {6, 5, 5, 4, 4, 3, 3, 3, 3, 2, 2, 2, 2, 1, 1, 1, 1, 1, 1, 1, 1};
+  int d;
+  int a;
+  int ok = 1;
+  for (d = 0; d < 21; d++) {
+    int formula = (int)floor(8.0 * log(1.0 + exp(-d / 8.0)) + 0.5);
+    check(apz_m_maxstar(0, -d) == table[d], "lut entry %d", d);
+    check(formula == table[d], "lut entry %d against the formula", d);
+  }
+  for (d = 21; d < 64; d++) {
+    if (apz_m_maxstar(5, 5 - d) != 5) {
+      ok = 0;
+    }
+  }
+  check(ok, "lut zero from 21");
+  ok = 1;
+  for (a = -300; a <= 300; a += 7) {
+    for (d = -40; d <= 40; d++) {
+      int b = a + d;
+      int expect = (a > b ? a : b) + (abs(d) < 21 ? table[abs(d)] : 0);
+      if (apz_m_maxstar(a, b) != expect || apz_m_maxstar(b, a) != expect) {
+        ok = 0;
+      }
+    }
+  }
+  check(ok, "maxstar over a grid");
+}
+
+static void test_qpp(void) {
+  static uint8_t seen[APZ_CODED_BITS];
+  int unique = 1;
+  int residue = 1;
+  int incremental = 1;
+  int value = 0;
+  int step = 11 + 210;
+  int x;
+  memset(seen, 0, sizeof(seen));
+  for (x = 0; x < APZ_CODED_BITS; x++) {
+    int y = apz_m_qpp(x);
+    if (y < 0 || y >= APZ_CODED_BITS || seen[y]) {
+      unique = 0;
+    } else {
+      seen[y] = 1;
+    }
+    if (y % 4 != x % 4 || y % 16 != apz_m_qpp(x % 16) % 16 || y % 48 != apz_m_qpp(x % 48) % 48) {
+      residue = 0;
+    }
+    if (y != value) {
+      incremental = 0;
+    }
+    value = (value + step) % APZ_CODED_BITS;
+    step = (step + 420) % APZ_CODED_BITS;
+  }
+  check(unique, "qpp bijection");
+  check(residue, "qpp residues mod 4, 16 and 48");
+  check(incremental, "qpp incremental form");
+}
+
+/* crc by the bytewise table method, independent of the model */
+static uint32_t crc_table[256];
+
+static void crc_table_init(void) {
+  uint32_t i;
+  for (i = 0; i < 256; i++) {
+    uint32_t reg = i << 24;
+    int k;
+    for (k = 0; k < 8; k++) {
+      reg = (reg & 0x80000000u) ? (reg << 1) ^ 0x04c11db7u : reg << 1;
+    }
+    crc_table[i] = reg;
+  }
+}
+
+static uint32_t crc_bytes(uint32_t reg, const uint8_t *bytes, int count) {
+  int i;
+  for (i = 0; i < count; i++) {
+    reg = (reg << 8) ^ crc_table[((reg >> 24) ^ bytes[i]) & 0xff];
+  }
+  return reg;
+}
+
+static void test_crc(void) {
+  const char *text = "123456789";
+  uint8_t bits[72];
+  uint8_t message[4] = {0, 0, 0, 0};
+  uint8_t zero_bits[32];
+  int i;
+  int h;
+  uint32_t reg;
+  uint32_t sent;
+  int t;
+
+  crc_table_init();
+  for (i = 0; i < 72; i++) {
+    bits[i] = (uint8_t)((text[i / 8] >> (7 - i % 8)) & 1);
+  }
+  check(crc_bytes(0xffffffffu, (const uint8_t *)text, 9) == 0x0376e6e7u,
+        "bytewise crc check value");
+  check(apz_crc_bits(bits, 72) == 0x0376e6e7u, "model crc of 123456789");
+  memset(zero_bits, 0, sizeof(zero_bits));
+  check(apz_crc_bits(zero_bits, 32) == crc_bytes(0xffffffffu, message, 4),
+        "model crc of 32 zero bits");
+
+  /* crc field of a frame: bytes, then six fill bits one at a time */
+  h = apz_m_new(4, 0, 4, 6, 8, 8, 32);
+  apz_m_data_random(h, 77);
+  apz_m_encode(h);
+  {
+    uint8_t data[APZ_MAX_DATA_BYTES];
+    int bytes = apz_m_data_bytes(h);
+    for (i = 0; i < bytes; i++) {
+      data[i] = (uint8_t)apz_m_data_byte(h, i);
+    }
+    reg = crc_bytes(0xffffffffu, data, bytes);
+    for (i = 0; i < 6; i++) {
+      reg = (reg & 0x80000000u) ? (reg << 1) ^ 0x04c11db7u : reg << 1;
+    }
+    sent = 0;
+    for (t = 8 * bytes + 6; t < 8 * bytes + 38; t++) {
+      sent = (sent << 1) | (uint32_t)apz_m_info_bit(h, t);
+    }
+    check(sent == reg, "frame crc field %08x against %08x", sent, reg);
+  }
+  check(apz_m_crc_ok_bits(h) == 1, "frame crc passes");
+  {
+    struct apz_context *c = apz_ctx(h, "selftest");
+    uint8_t zeros[APZ_MAX_INFO_BITS];
+    memset(zeros, 0, sizeof(zeros));
+    check(!apz_crc_check(zeros, c->info_bits), "all-zero decisions fail the crc");
+    c->info[100] ^= 1;
+    check(!apz_crc_check(c->info, c->info_bits), "one flipped bit fails the crc");
+    c->info[100] ^= 1;
+  }
+  apz_m_free(h);
+}
+
+/* encoder checked in the receive direction */
+static void test_encoder(int m_log2, int rate23) {
+  static const int periods[4] = {3812, 6112, 10208, 17536};
+  int h = apz_m_new(m_log2, rate23, 4, 6, 8, 8, 32);
+  int bytes = apz_m_data_bytes(h);
+  int steps = apz_m_info_bits(h);
+  int slots = 1 << m_log2;
+  int symbols = APZ_CODED_BITS / m_log2;
+  int ok;
+  int t;
+  int x;
+  int k;
+  int i;
+  int state;
+  int beat;
+  int x_next;
+
+  check(bytes == (rate23 ? 1255 : 940), "data bytes");
+  check(steps == (rate23 ? 10080 : 7560), "trellis steps");
+  check(apz_m_frame_beats(h) == periods[m_log2 - 4], "frame period M=%d", slots);
+  apz_m_data_random(h, 1000 + m_log2 * 2 + rate23);
+  apz_m_encode(h);
+
+  ok = 1;
+  for (t = 0; t < steps; t++) {
+    int expect = 0;
+    if (t < 8 * bytes) {
+      expect = (apz_m_data_byte(h, t / 8) >> (7 - t % 8)) & 1;
+    } else if (t < 8 * bytes + 6 || t >= steps - 2) {
+      expect = 0;
+    } else {
+      continue;
+    }
+    if (apz_m_info_bit(h, t) != expect) {
+      ok = 0;
+    }
+  }
+  check(ok, "info bits M=%d rate23=%d", slots, rate23);
+
+  /* generator taps 101 and 111 on u_t, u_(t-1), u_(t-2) */
+  ok = 1;
+  x_next = 0;
+  for (t = 0; t < steps; t++) {
+    int window[3];
+    int c0;
+    int c1;
+    for (i = 0; i < 3; i++) {
+      window[i] = t - i >= 0 ? apz_m_info_bit(h, t - i) : 0;
+    }
+    c0 = window[0] ^ window[2];
+    c1 = window[0] ^ window[1] ^ window[2];
+    if (!rate23 || t % 2 == 0) {
+      ok &= apz_m_coded_bit(h, x_next++) == c0;
+    }
+    ok &= apz_m_coded_bit(h, x_next++) == c1;
+  }
+  ok &= x_next == APZ_CODED_BITS;
+  check(ok, "coded bits M=%d rate23=%d", slots, rate23);
+
+  ok = 1;
+  for (x = 0; x < APZ_CODED_BITS; x++) {
+    ok &= apz_m_inner_bit(h, apz_m_qpp(x)) == apz_m_coded_bit(h, x);
+  }
+  check(ok, "interleaved bits M=%d rate23=%d", slots, rate23);
+
+  /* recover the inner bits from the pulse labels */
+  ok = 1;
+  state = 0;
+  for (k = 0; k < symbols; k++) {
+    int label = apz_m_label(m_log2, apz_m_sym_slot(h, k));
+    int previous = state;
+    for (i = 0; i < m_log2; i++) {
+      int a = (label >> (m_log2 - 1 - i)) & 1;
+      ok &= apz_m_inner_bit(h, m_log2 * k + i) == (a ^ previous);
+      previous = a;
+    }
+    state = label & 1;
+  }
+  check(ok, "pulse labels M=%d rate23=%d", slots, rate23);
+
+  /* one pulse per symbol in the slot stream */
+  ok = 1;
+  for (beat = 0; beat < apz_m_frame_beats(h); beat += slots / 16) {
+    int symbol = beat / (slots / 16);
+    int pulses = 0;
+    int where = -1;
+    int j;
+    for (j = 0; j < slots; j++) {
+      if (apz_m_tx_count(h, beat + j / 16, j % 16, 3) == 3) {
+        pulses++;
+        where = j;
+      }
+    }
+    ok &= pulses == 1;
+    if (symbol < 32) {
+      ok &= where == apz_m_marker_slot(m_log2, symbol);
+    } else {
+      ok &= where == apz_m_sym_slot(h, symbol - 32);
+    }
+  }
+  check(ok, "slot stream M=%d rate23=%d", slots, rate23);
+  apz_m_free(h);
+}
+
+/* partial statistics */
+
+static int cs_matches(int h, int k, const int *slot, const int *count, int pairs, int overflow,
+                      int span_valid, int first, int last) {
+  struct apz_context *c = apz_ctx(h, "selftest");
+  int n;
+  int ok = 1;
+  for (n = 0; n < c->nz_max; n++) {
+    int expect_slot = n < pairs ? slot[n] : 0;
+    int expect_count = n < pairs ? count[n] : 0;
+    ok &= apz_m_cs_pair_slot(h, k, n) == expect_slot;
+    ok &= apz_m_cs_pair_count(h, k, n) == expect_count;
+  }
+  ok &= apz_m_cs_overflow(h, k) == overflow;
+  ok &= apz_m_cs_span_valid(h, k) == span_valid;
+  ok &= apz_m_cs_span_first(h, k) == first;
+  ok &= apz_m_cs_span_last(h, k) == last;
+  return ok;
+}
+
+static void set_symbol(int h, int k, const int *counts, const int *erased) {
+  struct apz_context *c = apz_ctx(h, "selftest");
+  int j;
+  for (j = 0; j < c->slots; j++) {
+    apz_m_set_rx(h, c->marker_beats + k * c->beats_per_symbol + j / 16, j % 16, counts[j],
+                 erased ? erased[j] : 0);
+  }
+}
+
+/* every observed nonzero slot sorted by count, then slot */
+static int brute_force_check(int h, int k) {
+  struct apz_context *c = apz_ctx(h, "selftest");
+  int slot[APZ_MAX_SLOTS];
+  int count[APZ_MAX_SLOTS];
+  int first = 0;
+  int last = 0;
+  int valid = 0;
+  int found = 0;
+  int j;
+  int a;
+  int b;
+  for (j = 0; j < c->slots; j++) {
+    int beat = c->marker_beats + k * c->beats_per_symbol + j / 16;
+    int value = apz_m_rx_count(h, beat, j % 16);
+    if (apz_m_rx_erased(h, beat, j % 16)) {
+      if (!valid) {
+        first = j;
+      }
+      valid = 1;
+      last = j;
+    } else if (value) {
+      slot[found] = j;
+      count[found] = value;
+      found++;
+    }
+  }
+  for (a = 0; a < found; a++) {
+    for (b = a + 1; b < found; b++) {
+      if (count[b] > count[a] || (count[b] == count[a] && slot[b] < slot[a])) {
+        int swap_slot = slot[a];
+        int swap_count = count[a];
+        slot[a] = slot[b];
+        count[a] = count[b];
+        slot[b] = swap_slot;
+        count[b] = swap_count;
+      }
+    }
+  }
+  return cs_matches(h, k, slot, count, found < c->nz_max ? found : c->nz_max, found > c->nz_max,
+                    valid, first, last);
+}
+
+static void test_pstat(void) {
+  int h = apz_m_new(4, 0, 4, 6, 8, 8, 32);
+  int counts[16];
+  int erased[16];
+  int config;
+
+  apz_m_data_random(h, 5);
+  apz_m_encode(h);
+  apz_m_channel_clean(h, 1);
+
+  /* ties to the lower slot, overflow */
+  memset(counts, 0, sizeof(counts));
+  counts[3] = 2;
+  counts[7] = 5;
+  counts[1] = 2;
+  counts[12] = 2;
+  counts[9] = 1;
+  set_symbol(h, 0, counts, NULL);
+  /* four nonzero slots, no overflow */
+  counts[9] = 0;
+  set_symbol(h, 1, counts, NULL);
+  /* erased slots take no pair and cause no overflow */
+  memset(counts, 0, sizeof(counts));
+  memset(erased, 0, sizeof(erased));
+  counts[0] = 15;
+  counts[4] = 9;
+  counts[5] = 9;
+  counts[6] = 9;
+  counts[15] = 1;
+  counts[14] = 1;
+  counts[13] = 1;
+  counts[12] = 1;
+  erased[4] = erased[5] = erased[6] = 1;
+  set_symbol(h, 2, counts, erased);
+  /* two bursts give one span */
+  memset(counts, 0, sizeof(counts));
+  memset(erased, 0, sizeof(erased));
+  erased[2] = erased[3] = erased[10] = erased[11] = 1;
+  counts[7] = 4;
+  set_symbol(h, 3, counts, erased);
+  /* nothing */
+  memset(counts, 0, sizeof(counts));
+  set_symbol(h, 4, counts, NULL);
+  apz_m_compress(h);
+
+  {
+    int slot0[4] = {7, 1, 3, 12};
+    int count0[4] = {5, 2, 2, 2};
+    int slot2[4] = {0, 12, 13, 14};
+    int count2[4] = {15, 1, 1, 1};
+    int slot3[1] = {7};
+    int count3[1] = {4};
+    check(cs_matches(h, 0, slot0, count0, 4, 1, 0, 0, 0), "pstat ties and overflow");
+    check(cs_matches(h, 1, slot0, count0, 4, 0, 0, 0, 0), "pstat four pairs");
+    check(cs_matches(h, 2, slot2, count2, 4, 1, 1, 4, 6), "pstat erasures");
+    check(cs_matches(h, 3, slot3, count3, 1, 0, 1, 2, 11), "pstat two bursts");
+    check(cs_matches(h, 4, slot3, count3, 0, 0, 0, 0, 0), "pstat empty symbol");
+    check(apz_m_cs_ovf_count(h) == 2, "pstat overflow count");
+  }
+
+  /* slot metrics */
+  apz_m_dec_init(h, 33, 24);
+  check(apz_m_ch_metric(h, 0, 7) == 5 * 33 && apz_m_ch_metric(h, 0, 9) == 0 &&
+            apz_m_ch_metric(h, 0, 12) == 2 * 33,
+        "metrics of stored pairs");
+  check(apz_m_ch_metric(h, 3, 7) == 24 && apz_m_ch_metric(h, 3, 2) == 24 &&
+            apz_m_ch_metric(h, 3, 11) == 24 && apz_m_ch_metric(h, 3, 12) == 0 &&
+            apz_m_ch_metric(h, 3, 1) == 0,
+        "metrics of an erasure span");
+  apz_m_free(h);
+
+  /* random symbols against a brute-force selection */
+  for (config = 0; config < 8; config++) {
+    int m_log2 = 4 + config % 4;
+    int nz_max = 2 + config;
+    int g = apz_m_new(m_log2, config % 2, nz_max > 8 ? 8 : nz_max, 6, 8, 8, 32);
+    int k;
+    int ok = 1;
+    apz_m_data_random(g, config);
+    apz_m_encode(g);
+    apz_m_channel(g, 300 + config, 6000, 400 / (1 << (m_log2 - 4)), 20000, 5 + 7 * config);
+    apz_m_compress(g);
+    for (k = 0; k < apz_m_symbols(g); k++) {
+      ok &= brute_force_check(g, k);
+    }
+    check(ok, "pstat against brute force M=%d nz_max=%d", 1 << m_log2, nz_max > 8 ? 8 : nz_max);
+    apz_m_free(g);
+  }
+}
+
+/* decoding */
+
+struct decode_case {
+  int m_log2;
+  int rate23;
+  int nz_max;
+  int llr_w;
+  int n_outer;
+  int ks_milli;
+  int kb_milli;
+  int burst_ppm;
+  int burst_slots;
+};
+
+static int memory_sane(int h) {
+  struct apz_context *c = apz_ctx(h, "selftest");
+  int limit = (1 << (c->llr_w - 1)) - 1;
+  int sat = (1 << (c->sm_w - 1)) - 1;
+  int p;
+  int y;
+  int i;
+  int ok = 1;
+  for (p = 1; p <= c->passes; p++) {
+    for (y = 0; y < APZ_CODED_BITS; y++) {
+      int value = apz_m_ext(h, p, y);
+      ok &= value >= -limit && value <= limit;
+    }
+    if (p % 2) {
+      ok &= apz_m_dbg_inner_alpha(h, p, 0) == -sat;
+      ok &= apz_m_dbg_inner_beta(h, p, c->symbols) == 0;
+      for (i = 0; i <= c->symbols; i++) {
+        ok &= abs(apz_m_dbg_inner_alpha(h, p, i)) <= sat;
+        ok &= abs(apz_m_dbg_inner_beta(h, p, i)) <= sat;
+      }
+    } else {
+      for (i = 1; i < 4; i++) {
+        ok &= apz_m_dbg_outer_alpha(h, p, 0, i) == -sat;
+        ok &= apz_m_dbg_outer_beta(h, p, c->info_bits, i) == -sat;
+      }
+      for (y = 0; y <= c->info_bits; y++) {
+        for (i = 1; i < 4; i++) {
+          ok &= abs(apz_m_dbg_outer_alpha(h, p, y, i)) <= sat;
+          ok &= abs(apz_m_dbg_outer_beta(h, p, y, i)) <= sat;
+        }
+      }
+    }
+  }
+  return ok;
+}
+
+static void run_decode_case(const struct decode_case *d, int seed) {
+  int h = apz_m_new(d->m_log2, d->rate23, d->nz_max, d->llr_w, 8, d->n_outer, 32);
+  int steps = apz_m_info_bits(h);
+  int iterations;
+  int float_iterations;
+  int overflow;
+  int agree = 1;
+  int t;
+  double start;
+  double fixed_time;
+
+  apz_m_data_random(h, seed);
+  apz_m_encode(h);
+  apz_m_channel(h, seed + 1, d->ks_milli, d->kb_milli, d->burst_ppm, d->burst_slots);
+  apz_m_compress(h);
+  overflow = apz_m_cs_ovf_count(h);
+  apz_m_dec_init(h, apz_m_nominal_scale(d->ks_milli, d->kb_milli),
+                 apz_m_nominal_erase(d->ks_milli));
+  start = seconds();
+  iterations = apz_m_decode(h, 16, 1);
+  fixed_time = seconds() - start;
+  float_iterations = apz_m_decode_float(h, d->ks_milli, d->kb_milli, 16, 1);
+  for (t = 0; t < steps; t++) {
+    agree &= apz_m_dec_bit(h, 2 * iterations, t) == apz_m_float_dec_bit(h, t);
+  }
+
+  printf("decode M=%3d rate=%s nz_max=%d llr_w=%d n_outer=%2d Ks=%.3f Kb=%.4f bursts=%d/%d "
+         "overflow=%d: fixed %d it crc %d errors %d (%.2f s), float %d it crc %d errors %d\n",
+         1 << d->m_log2, d->rate23 ? "2/3" : "1/2", d->nz_max, d->llr_w, d->n_outer,
+         d->ks_milli / 1000.0, d->kb_milli / 1000.0, d->burst_ppm, d->burst_slots, overflow,
+         iterations, apz_m_dec_last_crc(h), apz_m_dec_bit_errors(h, 2 * iterations), fixed_time,
+         float_iterations, apz_m_float_crc_ok(h), apz_m_float_bit_errors(h));
+
+  check(apz_m_dec_last_crc(h) && apz_m_dec_bit_errors(h, 2 * iterations) == 0,
+        "fixed decode M=%d rate23=%d nz_max=%d llr_w=%d n_outer=%d", 1 << d->m_log2, d->rate23,
+        d->nz_max, d->llr_w, d->n_outer);
+  check(apz_m_float_crc_ok(h) && apz_m_float_bit_errors(h) == 0,
+        "float decode M=%d rate23=%d nz_max=%d llr_w=%d n_outer=%d", 1 << d->m_log2, d->rate23,
+        d->nz_max, d->llr_w, d->n_outer);
+  check(agree, "fixed and float decisions agree");
+  check(memory_sane(h), "extrinsic and state-metric ranges");
+  apz_m_free(h);
+}
+
+static void test_decode(void) {
+  static const int background[4] = {50, 25, 13, 6};
+  struct decode_case d;
+  int m;
+  int r;
+  int value;
+
+  /* every order and rate at default widths */
+  for (m = 4; m <= 7; m++) {
+    for (r = 0; r < 2; r++) {
+      d.m_log2 = m;
+      d.rate23 = r;
+      d.nz_max = 4;
+      d.llr_w = 6;
+      d.n_outer = 8;
+      d.ks_milli = r ? 5000 : 2000;
+      d.kb_milli = background[m - 4];
+      d.burst_ppm = 0;
+      d.burst_slots = 0;
+      run_decode_case(&d, 10 * m + r);
+    }
+  }
+
+  /* parameter ranges at M = 16 */
+  d.m_log2 = 4;
+  d.rate23 = 0;
+  d.kb_milli = 50;
+  d.llr_w = 6;
+  d.n_outer = 8;
+  d.ks_milli = 2000;
+  for (value = 2; value <= 8; value++) {
+    d.nz_max = value;
+    run_decode_case(&d, 100 + value);
+  }
+  d.nz_max = 4;
+  for (value = 5; value <= 8; value++) {
+    d.llr_w = value;
+    d.ks_milli = value == 5 ? 4500 : 2000;
+    run_decode_case(&d, 200 + value);
+  }
+  d.llr_w = 6;
+  for (value = 4; value <= 16; value *= 2) {
+    d.n_outer = value;
+    d.rate23 = 0;
+    d.ks_milli = 2000;
+    run_decode_case(&d, 300 + value);
+    d.rate23 = 1;
+    d.ks_milli = 5000;
+    run_decode_case(&d, 400 + value);
+  }
+
+  /* erasure bursts */
+  d.n_outer = 8;
+  d.rate23 = 0;
+  d.ks_milli = 3000;
+  d.burst_ppm = 3000;
+  d.burst_slots = 24;
+  run_decode_case(&d, 500);
+}
+
+/*
+ * Every recorded state metric, extrinsic and decision is recomputed here from
+ * its neighbours and the initial-value table of the segments and windows,
+ * with a maxstar tree written as a recursive split.
+ */
+
+static int own_sat(int value, int width) {
+  int limit = (1 << (width - 1)) - 1;
+  return value > limit ? limit : value < -limit ? -limit : value;
+}
+
+static int own_maxstar(int a, int b) {
+  static const int table[21] = {6, 5, 5, 4, 4, 3, 3, 3, 3, 2, 2, 2, 2, 1, 1, 1, 1, 1, 1, 1, 1};
+  int d = abs(a - b);
+  return (a > b ? a : b) + (d < 21 ? table[d] : 0);
+}
+
+static int own_tree(const int *values, int count) {
+  if (count == 1) {
+    return values[0];
+  }
+  return own_maxstar(own_tree(values, count / 2), own_tree(values + count / 2, count / 2));
+}
+
+static int inner_alpha_used(int h, int p, int k, int length, int sat) {
+  if (k == 0) {
+    return -sat;
+  }
+  if (k % length == 0) {
+    return p >= 3 ? apz_m_dbg_inner_alpha(h, p - 2, k) : 0;
+  }
+  return apz_m_dbg_inner_alpha(h, p, k);
+}
+
+static int inner_beta_used(int h, int p, int k, int length, int symbols) {
+  if (k == symbols) {
+    return 0;
+  }
+  if (k % length != 0 && (k % length) % 32 == 0) {
+    return p >= 3 ? apz_m_dbg_inner_beta(h, p - 2, k) : 0;
+  }
+  return apz_m_dbg_inner_beta(h, p, k);
+}
+
+static int check_inner_pass(int h, int p) {
+  struct apz_context *c = apz_ctx(h, "selftest");
+  int m = c->m_log2;
+  int slots = 1 << m;
+  int sat = (1 << (c->sm_w - 1)) - 1;
+  int length = c->symbols / (slots <= 64 ? 64 / slots : 1);
+  int ok = 1;
+  int k;
+
+  for (k = 0; k < c->symbols; k++) {
+    int prior[APZ_MAX_M_LOG2];
+    int gamma[2][APZ_MAX_SLOTS];
+    int list[4][APZ_MAX_SLOTS];
+    int fill[4] = {0, 0, 0, 0};
+    int sg[2][2];
+    int alpha = inner_alpha_used(h, p, k, length, sat);
+    int beta = inner_beta_used(h, p, k + 1, length, c->symbols);
+    int word;
+    int state;
+    int i;
+
+    for (i = 0; i < m; i++) {
+      prior[i] = p == 1 ? 0 : apz_m_ext(h, p - 1, m * k + i);
+    }
+    for (state = 0; state < 2; state++) {
+      for (word = 0; word < slots; word++) {
+        int accumulated = state;
+        int label = 0;
+        int parity = 0;
+        gamma[state][word] = 0;
+        for (i = 0; i < m; i++) {
+          int bit = (word >> (m - 1 - i)) & 1;
+          accumulated ^= bit;
+          parity ^= bit;
+          label = 2 * label + accumulated;
+          gamma[state][word] += bit ? prior[i] : 0;
+        }
+        gamma[state][word] += apz_m_ch_metric(h, k, apz_m_slot_of_label(m, label));
+        list[2 * state + (state ^ parity)][fill[2 * state + (state ^ parity)]++] =
+            gamma[state][word];
+      }
+    }
+    for (state = 0; state < 4; state++) {
+      sg[state >> 1][state & 1] = own_tree(list[state], slots / 2);
+    }
+
+    ok &= apz_m_dbg_inner_alpha(h, p, k + 1) ==
+          own_sat(own_maxstar(sg[0][1], alpha + sg[1][1]) - own_maxstar(sg[0][0], alpha + sg[1][0]),
+                  c->sm_w);
+    ok &= apz_m_dbg_inner_beta(h, p, k) ==
+          own_sat(own_maxstar(sg[1][0], sg[1][1] + beta) - own_maxstar(sg[0][0], sg[0][1] + beta),
+                  c->sm_w);
+
+    for (i = 0; i < m; i++) {
+      int leaves[2][2 * APZ_MAX_SLOTS];
+      int count[2] = {0, 0};
+      for (word = 0; word < slots; word++) {
+        int bit = (word >> (m - 1 - i)) & 1;
+        int parity = apz_parity(word);
+        for (state = 0; state < 2; state++) {
+          leaves[bit][count[bit]++] =
+              (state ? alpha : 0) + gamma[state][word] + ((state ^ parity) ? beta : 0);
+        }
+      }
+      ok &= apz_m_ext(h, p, m * k + i) ==
+            own_sat(own_tree(leaves[1], slots) - own_tree(leaves[0], slots) - prior[i], c->llr_w);
+    }
+  }
+  return ok;
+}
+
+static int outer_used(int h, int p, int t, int s, int forward, int length, int steps, int sat) {
+  int before = p >= 4;
+  if (forward) {
+    if (t == 0) {
+      return s ? -sat : 0;
+    }
+    if (s == 0) {
+      return 0;
+    }
+    if (t % length == 0) {
+      return before ? apz_m_dbg_outer_alpha(h, p - 2, t, s) : 0;
+    }
+    return apz_m_dbg_outer_alpha(h, p, t, s);
+  }
+  if (t == steps) {
+    return s ? -sat : 0;
+  }
+  if (s == 0) {
+    return 0;
+  }
+  if (t % length != 0 && (t % length) % 32 == 0) {
+    return before ? apz_m_dbg_outer_beta(h, p - 2, t, s) : 0;
+  }
+  return apz_m_dbg_outer_beta(h, p, t, s);
+}
+
+static int check_outer_pass(int h, int p) {
+  struct apz_context *c = apz_ctx(h, "selftest");
+  int steps = c->info_bits;
+  int sat = (1 << (c->sm_w - 1)) - 1;
+  int length = (steps + c->n_outer - 1) / c->n_outer;
+  int ok = 1;
+  int t;
+
+  for (t = 0; t < steps; t++) {
+    int x0 = c->rate23 ? (t % 2 ? -1 : 3 * (t / 2)) : 2 * t;
+    int x1 = c->rate23 ? 3 * (t / 2) + 1 + t % 2 : 2 * t + 1;
+    int prior0 = x0 >= 0 ? apz_m_ext(h, p - 1, apz_m_qpp(x0)) : 0;
+    int prior1 = apz_m_ext(h, p - 1, apz_m_qpp(x1));
+    int alpha[4];
+    int beta[4];
+    int forward[4];
+    int backward[4];
+    int leaves[3][2][4];
+    int count[3][2] = {{0, 0}, {0, 0}, {0, 0}};
+    int state;
+    int u;
+    int n;
+
+    for (state = 0; state < 4; state++) {
+      alpha[state] = outer_used(h, p, t, state, 1, length, steps, sat);
+      beta[state] = outer_used(h, p, t + 1, state, 0, length, steps, sat);
+      forward[state] = -100000;
+      backward[state] = -100000;
+    }
+    for (state = 0; state < 4; state++) {
+      for (u = 0; u < 2; u++) {
+        int u1 = state >> 1;
+        int u2 = state & 1;
+        int c0 = u ^ u2;
+        int c1 = u ^ u1 ^ u2;
+        int next = 2 * u + u1;
+        int gamma = c0 * prior0 + c1 * prior1;
+        int value = alpha[state] + gamma + beta[next];
+        forward[next] = forward[next] == -100000 ? alpha[state] + gamma
+                                                 : own_maxstar(forward[next], alpha[state] + gamma);
+        backward[state] = backward[state] == -100000 ? gamma + beta[next]
+                                                     : own_maxstar(backward[state], gamma + beta[next]);
+        leaves[0][u][count[0][u]++] = value;
+        leaves[1][c0][count[1][c0]++] = value;
+        leaves[2][c1][count[2][c1]++] = value;
+      }
+    }
+    for (n = 1; n < 4; n++) {
+      ok &= apz_m_dbg_outer_alpha(h, p, t + 1, n) == own_sat(forward[n] - forward[0], c->sm_w);
+      ok &= apz_m_dbg_outer_beta(h, p, t, n) == own_sat(backward[n] - backward[0], c->sm_w);
+    }
+    ok &= apz_m_dec_bit(h, p, t) == (own_tree(leaves[0][1], 4) - own_tree(leaves[0][0], 4) > 0);
+    if (x0 >= 0) {
+      ok &= apz_m_ext(h, p, apz_m_qpp(x0)) ==
+            own_sat(own_tree(leaves[1][1], 4) - own_tree(leaves[1][0], 4) - prior0, c->llr_w);
+    }
+    ok &= apz_m_ext(h, p, apz_m_qpp(x1)) ==
+          own_sat(own_tree(leaves[2][1], 4) - own_tree(leaves[2][0], 4) - prior1, c->llr_w);
+  }
+  return ok;
+}
+
+static void test_recurrences(void) {
+  static const int configs[6][5] = {
+      {4, 0, 16, 6, 2000}, {4, 1, 8, 5, 3000}, {5, 0, 4, 7, 1800},
+      {6, 1, 16, 8, 2500}, {7, 0, 8, 6, 1800}, {4, 0, 8, 6, 1500}};
+  int i;
+  for (i = 0; i < 6; i++) {
+    const int *config = configs[i];
+    int h = apz_m_new(config[0], config[1], 4, config[3], 8 - (i == 5) * 2, config[2], 32);
+    int ok_inner = 1;
+    int ok_outer = 1;
+    int p;
+    apz_m_data_random(h, 700 + i);
+    apz_m_encode(h);
+    apz_m_channel(h, 710 + i, config[4], 50 >> (config[0] - 4), 1000, 12);
+    apz_m_dec_init(h, apz_m_nominal_scale(config[4], 50 >> (config[0] - 4)),
+                   apz_m_nominal_erase(config[4]));
+    apz_m_decode(h, 3, 0);
+    for (p = 1; p <= 6; p++) {
+      if (p % 2) {
+        ok_inner &= check_inner_pass(h, p);
+      } else {
+        ok_outer &= check_outer_pass(h, p);
+      }
+    }
+    check(ok_inner, "inner recurrences and boundaries M=%d", 1 << config[0]);
+    check(ok_outer, "outer recurrences and boundaries M=%d rate23=%d n_outer=%d", 1 << config[0],
+          config[1], config[2]);
+    apz_m_free(h);
+  }
+}
+
+/* stepwise passes equal a full decode, and clean and erased corner cases */
+static void test_schedule(void) {
+  int h = apz_m_new(4, 1, 4, 6, 8, 8, 32);
+  int8_t snapshot[APZ_CODED_BITS];
+  int same = 1;
+  int p;
+  int y;
+  int iterations;
+  int beat;
+  int lane;
+  double start;
+
+  apz_m_data_random(h, 900);
+  apz_m_encode(h);
+  apz_m_channel(h, 901, 2500, 50, 0, 0);
+  apz_m_dec_init(h, apz_m_nominal_scale(2500, 50), apz_m_nominal_erase(2500));
+  check(apz_m_decode(h, 4, 0) == 4, "fixed iterations without early stop");
+  for (y = 0; y < APZ_CODED_BITS; y++) {
+    snapshot[y] = (int8_t)apz_m_ext(h, 8, y);
+  }
+  apz_m_dec_init(h, apz_m_nominal_scale(2500, 50), apz_m_nominal_erase(2500));
+  for (p = 1; p <= 8; p++) {
+    same &= apz_m_dec_pass(h) == p;
+  }
+  for (y = 0; y < APZ_CODED_BITS; y++) {
+    same &= snapshot[y] == apz_m_ext(h, 8, y);
+    same &= apz_m_ext(h, 0, y) == 0;
+  }
+  check(same, "stepwise passes equal a decode");
+
+  /* clean channel passes at iteration 1 */
+  apz_m_channel_clean(h, 1);
+  apz_m_dec_init(h, 34, 24);
+  iterations = apz_m_decode(h, 16, 1);
+  check(iterations == 1 && apz_m_crc_ok(h, 2) && apz_m_dec_bit_errors(h, 2) == 0,
+        "clean codeword passes at iteration 1");
+
+  /* all erased runs to the limit and fails */
+  for (beat = 0; beat < apz_m_frame_beats(h); beat++) {
+    for (lane = 0; lane < 16; lane++) {
+      apz_m_set_rx(h, beat, lane, 0, 1);
+    }
+  }
+  apz_m_dec_init(h, 34, 24);
+  iterations = apz_m_decode(h, 16, 1);
+  check(iterations == 16 && !apz_m_dec_last_crc(h), "all-erased codeword fails at the limit");
+  apz_m_free(h);
+
+  /* a full 16-iteration decode per order */
+  for (p = 4; p <= 7; p++) {
+    h = apz_m_new(p, 0, 4, 6, 8, 8, 32);
+    apz_m_data_random(h, 950 + p);
+    apz_m_encode(h);
+    apz_m_channel(h, 960 + p, 2500, 50, 0, 0);
+    apz_m_dec_init(h, apz_m_nominal_scale(2500, 50), apz_m_nominal_erase(2500));
+    start = seconds();
+    apz_m_decode(h, 16, 0);
+    printf("time of 16 fixed-point iterations at M=%d: %.2f s\n", 1 << p, seconds() - start);
+    check(seconds() - start < 2.0, "16 iterations within 2 s at M=%d", 1 << p);
+    apz_m_free(h);
+  }
+}
+
+static void test_handles(void) {
+  int handles[16];
+  int i;
+  int ok = 1;
+  check(apz_m_new(3, 0, 4, 6, 8, 8, 32) == -1, "illegal m_log2");
+  check(apz_m_new(4, 2, 4, 6, 8, 8, 32) == -1, "illegal rate");
+  check(apz_m_new(4, 0, 9, 6, 8, 8, 32) == -1, "illegal nz_max");
+  check(apz_m_new(4, 0, 4, 4, 8, 8, 32) == -1, "illegal llr_w");
+  check(apz_m_new(4, 0, 4, 6, 11, 8, 32) == -1, "illegal sm_w");
+  check(apz_m_new(4, 0, 4, 6, 8, 6, 32) == -1, "illegal n_outer");
+  check(apz_m_new(4, 0, 4, 6, 8, 8, 16) == -1, "illegal win_len");
+  for (i = 0; i < 16; i++) {
+    handles[i] = apz_m_new(4 + i % 4, i % 2, 4, 6, 8, 8, 32);
+    ok &= handles[i] >= 0;
+  }
+  for (i = 0; i < 16; i++) {
+    ok &= apz_m_data_bytes(handles[i]) == (i % 2 ? 1255 : 940);
+    apz_m_free(handles[i]);
+  }
+  check(ok, "sixteen live handles");
+}
+
+int main(void) {
+  test_handles();
+  test_labels();
+  test_marker();
+  test_lut();
+  test_qpp();
+  test_crc();
+  test_encoder(4, 0);
+  test_encoder(5, 1);
+  test_encoder(6, 0);
+  test_encoder(7, 1);
+  test_pstat();
+  test_recurrences();
+  test_schedule();
+  test_decode();
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

@@ -1,0 +1,221 @@
+package apz_model_pkg;
+
+  // contexts
+  import "DPI-C" function int apz_m_new(
+    input int m_log2,
+    input int rate23,
+    input int nz_max,
+    input int llr_w,
+    input int sm_w,
+    input int n_outer,
+    input int win_len
+  );
+  import "DPI-C" function void apz_m_free(input int h);
+
+  // frame data and encoder
+  import "DPI-C" function int apz_m_data_bytes(input int h);
+  import "DPI-C" function void apz_m_data_random(
+    input int h,
+    input int seed
+  );
+  import "DPI-C" function void apz_m_set_data_byte(
+    input int h,
+    input int idx,
+    input int val
+  );
+  import "DPI-C" function int apz_m_data_byte(
+    input int h,
+    input int idx
+  );
+  import "DPI-C" function void apz_m_encode(input int h);
+  import "DPI-C" function int apz_m_info_bit(
+    input int h,
+    input int t
+  );
+  import "DPI-C" function int apz_m_coded_bit(
+    input int h,
+    input int x
+  );
+  import "DPI-C" function int apz_m_inner_bit(
+    input int h,
+    input int y
+  );
+  import "DPI-C" function int apz_m_sym_slot(
+    input int h,
+    input int k
+  );
+  import "DPI-C" function int apz_m_frame_beats(input int h);
+  import "DPI-C" function int apz_m_tx_count(
+    input int h,
+    input int beat,
+    input int lane,
+    input int pulse
+  );
+
+  // channel
+  import "DPI-C" function void apz_m_channel(
+    input int h,
+    input int seed,
+    input int ks_milli,
+    input int kb_milli,
+    input int burst_ppm,
+    input int burst_slots
+  );
+  import "DPI-C" function void apz_m_channel_clean(
+    input int h,
+    input int pulse
+  );
+  import "DPI-C" function void apz_m_set_rx(
+    input int h,
+    input int beat,
+    input int lane,
+    input int count,
+    input int erased
+  );
+  import "DPI-C" function int apz_m_rx_count(
+    input int h,
+    input int beat,
+    input int lane
+  );
+  import "DPI-C" function int apz_m_rx_erased(
+    input int h,
+    input int beat,
+    input int lane
+  );
+
+  // partial statistics
+  import "DPI-C" function void apz_m_compress(input int h);
+  import "DPI-C" function int apz_m_cs_pair_slot(
+    input int h,
+    input int k,
+    input int n
+  );
+  import "DPI-C" function int apz_m_cs_pair_count(
+    input int h,
+    input int k,
+    input int n
+  );
+  import "DPI-C" function int apz_m_cs_span_valid(
+    input int h,
+    input int k
+  );
+  import "DPI-C" function int apz_m_cs_span_first(
+    input int h,
+    input int k
+  );
+  import "DPI-C" function int apz_m_cs_span_last(
+    input int h,
+    input int k
+  );
+  import "DPI-C" function int apz_m_cs_overflow(
+    input int h,
+    input int k
+  );
+  import "DPI-C" function int apz_m_cs_ovf_count(input int h);
+
+  // bit-exact fixed-point decoder, odd passes inner
+  import "DPI-C" function void apz_m_dec_init(
+    input int h,
+    input int scale,
+    input int erase
+  );
+  import "DPI-C" function int apz_m_dec_pass(input int h);
+  import "DPI-C" function int apz_m_ext(
+    input int h,
+    input int p,
+    input int y
+  );
+  import "DPI-C" function int apz_m_dec_bit(
+    input int h,
+    input int p,
+    input int t
+  );
+  import "DPI-C" function int apz_m_crc_ok(
+    input int h,
+    input int p
+  );
+  import "DPI-C" function int apz_m_decode(
+    input int h,
+    input int iter_limit,
+    input int early_stop
+  );
+  import "DPI-C" function int apz_m_dbg_inner_alpha(
+    input int h,
+    input int p,
+    input int k
+  );
+  import "DPI-C" function int apz_m_dbg_inner_beta(
+    input int h,
+    input int p,
+    input int k
+  );
+  import "DPI-C" function int apz_m_dbg_outer_alpha(
+    input int h,
+    input int p,
+    input int t,
+    input int s
+  );
+  import "DPI-C" function int apz_m_dbg_outer_beta(
+    input int h,
+    input int p,
+    input int t,
+    input int s
+  );
+
+  // floating-point log-MAP decoder
+  import "DPI-C" function int apz_m_decode_float(
+    input int h,
+    input int ks_milli,
+    input int kb_milli,
+    input int iter_limit,
+    input int early_stop
+  );
+  import "DPI-C" function int apz_m_float_dec_bit(
+    input int h,
+    input int t
+  );
+
+  // tables and helpers
+  import "DPI-C" function int apz_m_qpp(input int x);
+  import "DPI-C" function int apz_m_label(
+    input int m_log2,
+    input int slot
+  );
+  import "DPI-C" function int apz_m_marker_slot(
+    input int m_log2,
+    input int j
+  );
+  import "DPI-C" function int apz_m_maxstar(
+    input int a,
+    input int b
+  );
+  import "DPI-C" function int apz_m_crc_ok_bits(input int h);
+
+  // sizes, error counts and nominal settings
+  import "DPI-C" function int apz_m_info_bits(input int h);
+  import "DPI-C" function int apz_m_symbols(input int h);
+  import "DPI-C" function int apz_m_marker_beats(input int h);
+  import "DPI-C" function int apz_m_dec_passes(input int h);
+  import "DPI-C" function int apz_m_dec_last_crc(input int h);
+  import "DPI-C" function int apz_m_dec_bit_errors(
+    input int h,
+    input int p
+  );
+  import "DPI-C" function int apz_m_float_crc_ok(input int h);
+  import "DPI-C" function int apz_m_float_bit_errors(input int h);
+  import "DPI-C" function int apz_m_ch_metric(
+    input int h,
+    input int k,
+    input int slot
+  );
+  import "DPI-C" function int apz_m_nominal_scale(
+    input int ks_milli,
+    input int kb_milli
+  );
+  import "DPI-C" function int apz_m_nominal_erase(input int ks_milli);
+  import "DPI-C" function int apz_m_slot_of_label(
+    input int m_log2,
+    input int label
+  );
+
+endpackage
