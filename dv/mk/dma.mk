@@ -1,0 +1,21 @@
+# output dma: ring records, axi4 protocol, errors and soft reset against a behavioural slave
+
+TESTS += test-dma
+LINT_TOPS += apz_dma:rtl/apz_dma.f
+
+DMA_DIR := $(BUILD)/dma
+DMA_TB := dv/tb/dma/tb_dma_slave.sv dv/tb/dma/tb_dma_axi_check.sv dv/tb/dma/tb_dma.sv
+DMA_TESTS := basic random full stall axi_err soft soft_late timeout
+
+$(DMA_DIR)/Vtb_dma: rtl/apz_dma.f $(shell cat rtl/apz_dma.f) $(DMA_TB)
+	mkdir -p $(DMA_DIR)
+	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_dma -Mdir $(DMA_DIR) -o Vtb_dma \
+		-f rtl/apz_dma.f $(DMA_TB) >$(DMA_DIR).build.log 2>&1 \
+		|| (tail -n 30 $(DMA_DIR).build.log; false)
+
+test-dma: $(DMA_DIR)/Vtb_dma
+	@status=0; for t in $(DMA_TESTS); do \
+		$(DMA_DIR)/Vtb_dma +test=$$t +seed=7 +verilator+seed+7 +verilator+rand+reset+2 \
+			>$(DMA_DIR)/$$t.log 2>&1 || status=1; \
+		echo "dma $$t: $$(grep -E '^[0-9]+ passed' $(DMA_DIR)/$$t.log || echo 'no summary')"; \
+	done; exit $$status

@@ -1,0 +1,492 @@
+module apz_dma
+  import apz_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_dp_rst_n,
+
+    // ring settings and software read index
+    input  logic        i_cfg_enable,
+    // the ring base is 2 KiB aligned, its low bits are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [39:0] i_cfg_ring_base,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [15:0] i_cfg_ring_entries,
+    input  logic [15:0] i_cfg_ring_rd_idx,
+    input  logic [31:0] i_cfg_bresp_timeout,
+    output logic [15:0] o_ring_wr_idx,
+
+    // completions and decision buffers
+    input  logic                        i_cmp_valid,
+    output logic                        o_cmp_ready,
+    input  cw_result_t                  i_cmp,
+    output logic                        o_dec_rd_valid,
+    output decbuf_t                     o_dec_rd_buf,
+    output logic       [DEC_ADDR_W-1:0] o_dec_rd_word,
+    input  logic       [DEC_WORD_W-1:0] i_dec_rd_data,
+    output logic                        o_dec_free_valid,
+    output decbuf_t                     o_dec_free_buf,
+
+    // soft reset sequencing with the job manager
+    input  logic i_soft_req,
+    output logic o_drained,
+    input  logic i_lost_valid,
+    input  seq_t i_lost_upto,
+    output seq_t o_oldest_unreported,
+
+    // axi4 write master
+    output logic         o_m_awvalid,
+    input  logic         i_m_awready,
+    output logic [ 39:0] o_m_awaddr,
+    output logic [  7:0] o_m_awlen,
+    output logic [  2:0] o_m_awsize,
+    output logic [  1:0] o_m_awburst,
+    output logic [  3:0] o_m_awid,
+    output logic [  3:0] o_m_awcache,
+    output logic [  2:0] o_m_awprot,
+    output logic         o_m_wvalid,
+    input  logic         i_m_wready,
+    output logic [127:0] o_m_wdata,
+    output logic [ 15:0] o_m_wstrb,
+    output logic         o_m_wlast,
+    input  logic         i_m_bvalid,
+    output logic         o_m_bready,
+    input  logic [  1:0] i_m_bresp,
+    input  logic [  3:0] i_m_bid,
+
+    // status and interrupt events
+    output logic o_halted,
+    output logic o_ev_record,
+    output logic o_ev_axi_err,
+    output logic o_ev_timeout
+);
+
+  localparam int unsigned BEAT_BYTES = DEC_WORD_W / 8;
+  localparam int unsigned ENTRY_SHIFT = 11;
+  localparam int unsigned IDX_W = 16;
+  localparam int unsigned ADDR_W = 40;
+  localparam int unsigned MAX_BURST = 16;
+  localparam int unsigned BEATS_W = $clog2(DEC_WORDS + 1);
+  localparam int unsigned FRAME_OFFSET = 0;
+  localparam int unsigned STATUS_OFFSET = 'h7E0;
+  localparam int unsigned STATUS_BEATS = 2;
+  localparam int unsigned OWED_W = 5;
+  localparam int unsigned OWED_MAX = 8;
+  localparam int unsigned W_AHEAD = 4;
+  localparam logic [3:0] AXI_ID = 4'd0;
+  localparam logic [3:0] AXI_CACHE = 4'b0011;
+  localparam logic [2:0] AXI_PROT = 3'b000;
+
+  typedef enum logic [2:0] {
+    ST_IDLE        = 3'd0,
+    ST_SPACE       = 3'd1,
+    ST_DATA        = 3'd2,
+    ST_DATA_RESP   = 3'd3,
+    ST_STATUS      = 3'd4,
+    ST_STATUS_RESP = 3'd5
+  } state_e;
+
+  logic dp_rst_n;
+  assign dp_rst_n = i_rst_n && i_dp_rst_n;
+
+  // status record, byte k of the record in bits 8k+7 .. 8k
+  localparam int unsigned REC_SEQ = 0;
+  localparam int unsigned REC_JOB = 16;
+  localparam int unsigned REC_MODE = 24;
+  localparam int unsigned REC_RATE = 28;
+  localparam int unsigned REC_EARLY = 29;
+  localparam int unsigned REC_ITERS = 32;
+  localparam int unsigned REC_LIMIT = 40;
+  localparam int unsigned REC_OVF = 48;
+  localparam int unsigned REC_FLAGS = 64;
+  localparam int unsigned REC_LENGTH = 96;
+  localparam int unsigned REC_ERASE = 112;
+  localparam int unsigned REC_SCALE = 128;
+  localparam int unsigned REC_W = STATUS_BEATS * DEC_WORD_W;
+
+  typedef struct packed {
+    logic [21:0] reserved;
+    logic        has_data;
+    logic        lost_reset;
+    logic        sync_lost;
+    logic        aborted;
+    logic        watchdog;
+    logic        ecc_ded;
+    logic        ecc_sec;
+    logic        overflow;
+    logic        crc_ok;
+    logic        good;
+  } rec_flags_t;
+
+  // the decision buffer number is not part of the record
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [REC_W-1:0] status_image(input cw_result_t result);
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic       [REC_W-1:0] image;
+    rec_flags_t             flags;
+    logic       [     15:0] length;
+    flags = '{
+        reserved: '0,
+        has_data: result.has_data,
+        lost_reset: 1'b0,
+        sync_lost: result.sync_lost,
+        aborted: result.aborted,
+        watchdog: result.watchdog,
+        ecc_ded: result.ecc_ded,
+        ecc_sec: result.ecc_sec,
+        overflow: (result.ovf_count != '0),
+        crc_ok: result.crc_ok,
+        good: result.good
+    };
+    length = '0;
+    if (result.has_data) length = 16'(rate_data_bytes(result.desc.rate));
+    image = '0;
+    image[REC_SEQ+:SEQ_W] = result.desc.seq;
+    image[REC_JOB+:JOB_W] = result.desc.job;
+    image[REC_MODE+:2] = result.desc.mode;
+    image[REC_RATE] = result.desc.rate;
+    image[REC_EARLY] = result.desc.early_stop;
+    image[REC_ITERS+:ITER_W] = result.iters;
+    image[REC_LIMIT+:ITER_W] = result.desc.iter_limit;
+    image[REC_OVF+:OVF_CNT_W] = result.ovf_count;
+    image[REC_FLAGS+:32] = flags;
+    image[REC_LENGTH+:16] = length;
+    image[REC_ERASE+:ERASE_W] = result.desc.erase;
+    image[REC_SCALE+:SCALE_W] = result.desc.scale;
+    return image;
+  endfunction
+
+  // a lost-to-reset record carries its number and the flag only
+  function automatic logic [REC_W-1:0] lost_image(input seq_t seq);
+    logic       [REC_W-1:0] image;
+    rec_flags_t             flags;
+    flags = '0;
+    flags.lost_reset = 1'b1;
+    image = '0;
+    image[REC_SEQ+:SEQ_W] = seq;
+    image[REC_FLAGS+:32] = flags;
+    return image;
+  endfunction
+
+  // hard-domain bookkeeping
+  logic       [       IDX_W-1:0]                 wr_idx_r;
+  logic       [       IDX_W-1:0]                 wr_idx_next;
+  seq_t                                          oldest_r;
+  logic                                          lost_pend_r;
+  logic                                          commit;
+  logic                                          lost_done;
+
+  // datapath state
+  state_e                                        state_r;
+  cw_result_t                                    cmp_r;
+  logic                                          lost_r;
+  logic                                          lost_have_r;
+  seq_t                                          lost_upto_r;
+  logic                                          halt_err_r;
+  logic                                          ev_axi_err_r;
+  logic                                          ev_record_r;
+  logic                                          free_valid_r;
+  decbuf_t                                       free_buf_r;
+  logic       [      ADDR_W-1:0]                 entry_addr_r;
+  logic       [      ADDR_W-1:0]                 burst_addr_r;
+  logic       [      ADDR_W-1:0]                 status_addr_r;
+  logic       [     BEATS_W-1:0]                 beats_left_r;
+  logic       [  DEC_ADDR_W-1:0]                 word_r;
+  logic       [      OWED_W-1:0]                 pending_r;
+  logic       [STATUS_BEATS-1:0][DEC_WORD_W-1:0] status_r;
+
+  // write engine and response tracker
+  logic                                          drain;
+  logic                                          halted;
+  logic                                          timed_out;
+  logic       [      OWED_W-1:0]                 owed;
+  logic                                          resp_valid;
+  logic                                          resp_err;
+  logic                                          aw_done;
+  logic                                          wlast_done;
+  logic                                          cmd_valid;
+  logic                                          cmd_ready;
+  logic                                          cmd_done;
+  logic       [      ADDR_W-1:0]                 cmd_addr;
+  logic       [             3:0]                 cmd_len;
+  logic                                          cmd_status;
+  logic       [  DEC_ADDR_W-1:0]                 cmd_word;
+  logic       [  BEAT_BYTES-1:0]                 cmd_last_strb;
+
+  assign halted = halt_err_r || timed_out;
+  assign drain  = i_soft_req || halted;
+
+  // ring space
+  logic ring_space;
+
+  assign wr_idx_next = (wr_idx_r + 1'b1 >= i_cfg_ring_entries) ? '0 : wr_idx_r + 1'b1;
+  assign ring_space  = (wr_idx_next != i_cfg_ring_rd_idx);
+
+  // frame geometry
+  logic [   BEATS_W-1:0] frame_beats;
+  logic [BEAT_BYTES-1:0] frame_last_strb;
+  logic [   BEATS_W-1:0] burst_beats;
+  logic                  burst_final;
+
+  always_comb begin
+    if (cmp_r.desc.rate == RATE_2_3) begin
+      frame_beats = BEATS_W'((DATA_BYTES_RATE23 + BEAT_BYTES - 1) / BEAT_BYTES);
+      frame_last_strb = BEAT_BYTES'((1 << (DATA_BYTES_RATE23 % BEAT_BYTES)) - 1);
+    end else begin
+      frame_beats = BEATS_W'((DATA_BYTES_RATE12 + BEAT_BYTES - 1) / BEAT_BYTES);
+      frame_last_strb = BEAT_BYTES'((1 << (DATA_BYTES_RATE12 % BEAT_BYTES)) - 1);
+    end
+  end
+
+  // every burst is 16 beats except the last of the frame
+  assign burst_beats = (beats_left_r < BEATS_W'(MAX_BURST)) ? beats_left_r : BEATS_W'(MAX_BURST);
+  assign burst_final = (burst_beats == beats_left_r);
+
+  // burst commands
+  always_comb begin
+    cmd_valid = 1'b0;
+    cmd_addr = burst_addr_r;
+    cmd_len = 4'(burst_beats - 1'b1);
+    cmd_status = 1'b0;
+    cmd_word = word_r;
+    cmd_last_strb = burst_final ? frame_last_strb : '1;
+    if (!drain) begin
+      if (state_r == ST_DATA) cmd_valid = 1'b1;
+      if (state_r == ST_STATUS) begin
+        cmd_valid = 1'b1;
+        cmd_addr = status_addr_r;
+        cmd_len = 4'(STATUS_BEATS - 1);
+        cmd_status = 1'b1;
+        cmd_word = '0;
+        cmd_last_strb = '1;
+      end
+    end
+  end
+
+  assign cmd_done = cmd_valid && cmd_ready;
+
+  // record sequencer
+  logic start_lost;
+  logic take_cmp;
+
+  assign lost_done = (state_r == ST_IDLE) && lost_pend_r && lost_have_r && (oldest_r == lost_upto_r);
+  assign start_lost = (state_r == ST_IDLE) && lost_pend_r && lost_have_r && (oldest_r != lost_upto_r) &&
+      i_cfg_enable && !drain;
+  assign take_cmp = i_cmp_valid && o_cmp_ready;
+  assign o_cmp_ready = dp_rst_n && (state_r == ST_IDLE) && !lost_pend_r && i_cfg_enable && !drain;
+  assign commit = (state_r == ST_STATUS_RESP) && (pending_r == '0) && !halted;
+
+  always_ff @(posedge i_clk) begin
+    if (!dp_rst_n) begin
+      state_r <= ST_IDLE;
+      lost_r <= 1'b0;
+      pending_r <= '0;
+      beats_left_r <= '0;
+      word_r <= '0;
+    end else begin
+      if (cmd_done && !resp_valid) pending_r <= pending_r + 1'b1;
+      else if (!cmd_done && resp_valid) pending_r <= pending_r - 1'b1;
+
+      case (state_r)
+        ST_IDLE: begin
+          if (take_cmp) begin
+            lost_r  <= 1'b0;
+            state_r <= ST_SPACE;
+          end else if (start_lost) begin
+            lost_r  <= 1'b1;
+            state_r <= ST_SPACE;
+          end
+        end
+        ST_SPACE: begin
+          if (ring_space && !drain && i_cfg_enable) begin
+            state_r <= (!lost_r && cmp_r.has_data) ? ST_DATA : ST_STATUS;
+          end
+          beats_left_r <= frame_beats;
+          word_r <= '0;
+        end
+        ST_DATA: begin
+          if (cmd_done) begin
+            beats_left_r <= beats_left_r - burst_beats;
+            word_r <= word_r + DEC_ADDR_W'(burst_beats);
+            if (burst_final) state_r <= ST_DATA_RESP;
+          end
+        end
+        ST_DATA_RESP: begin
+          if ((pending_r == '0) && !halted) state_r <= ST_STATUS;
+        end
+        ST_STATUS: begin
+          if (cmd_done) state_r <= ST_STATUS_RESP;
+        end
+        ST_STATUS_RESP: begin
+          if (commit) state_r <= ST_IDLE;
+        end
+        default: state_r <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // addresses of the current entry
+  always_ff @(posedge i_clk) begin
+    entry_addr_r <= {i_cfg_ring_base[ADDR_W-1:ENTRY_SHIFT], ENTRY_SHIFT'(0)} +
+        ADDR_W'({wr_idx_r, ENTRY_SHIFT'(0)});
+    if (state_r == ST_SPACE) begin
+      burst_addr_r  <= entry_addr_r + ADDR_W'(FRAME_OFFSET);
+      status_addr_r <= entry_addr_r + ADDR_W'(STATUS_OFFSET);
+    end else if ((state_r == ST_DATA) && cmd_done) begin
+      burst_addr_r <= burst_addr_r + ADDR_W'({burst_beats, 4'd0});
+    end
+  end
+
+  // completion and status record
+  always_ff @(posedge i_clk) begin
+    if (take_cmp) cmp_r <= i_cmp;
+    if (state_r == ST_SPACE) status_r <= lost_r ? lost_image(oldest_r) : status_image(cmp_r);
+  end
+
+  // lost-to-reset range
+  always_ff @(posedge i_clk) begin
+    if (!dp_rst_n) begin
+      lost_have_r <= 1'b0;
+    end else if (lost_pend_r && !lost_have_r && i_lost_valid) begin
+      lost_have_r <= 1'b1;
+      lost_upto_r <= i_lost_upto;
+    end
+  end
+
+  // errors and events
+  always_ff @(posedge i_clk) begin
+    if (!dp_rst_n) begin
+      halt_err_r   <= 1'b0;
+      ev_axi_err_r <= 1'b0;
+      ev_record_r  <= 1'b0;
+      free_valid_r <= 1'b0;
+    end else begin
+      halt_err_r   <= halt_err_r || (resp_valid && resp_err);
+      ev_axi_err_r <= resp_valid && resp_err;
+      ev_record_r  <= commit;
+      free_valid_r <= commit && !lost_r && cmp_r.has_data;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (commit) free_buf_r <= cmp_r.decbuf;
+  end
+
+  assign o_halted = halted;
+  assign o_ev_axi_err = ev_axi_err_r;
+  assign o_ev_record = ev_record_r;
+  assign o_dec_free_valid = free_valid_r;
+  assign o_dec_free_buf = free_buf_r;
+
+  // ring index, oldest unreported number and the lost-record flag outlive the soft reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_idx_r <= '0;
+      oldest_r <= '0;
+      lost_pend_r <= 1'b0;
+    end else begin
+      if (commit) begin
+        wr_idx_r <= wr_idx_next;
+        oldest_r <= oldest_r + 1'b1;
+      end
+      if (i_soft_req) lost_pend_r <= 1'b1;
+      else if (lost_done) lost_pend_r <= 1'b0;
+    end
+  end
+
+  assign o_ring_wr_idx = wr_idx_r;
+  assign o_oldest_unreported = oldest_r;
+
+  apz_dma_wr #(
+      .STATUS_BEATS(STATUS_BEATS),
+      .W_AHEAD     (W_AHEAD),
+      .OWED_W      (OWED_W),
+      .OWED_MAX    (OWED_MAX),
+      .AXI_ID      (AXI_ID),
+      .AXI_CACHE   (AXI_CACHE),
+      .AXI_PROT    (AXI_PROT)
+  ) u_wr (
+      .i_clk          (i_clk),
+      .i_rst_n        (dp_rst_n),
+      .i_drain        (drain),
+      .i_owed         (owed),
+      .i_cmd_valid    (cmd_valid),
+      .o_cmd_ready    (cmd_ready),
+      .i_cmd_addr     (cmd_addr),
+      .i_cmd_len      (cmd_len),
+      .i_cmd_status   (cmd_status),
+      .i_cmd_buf      (cmp_r.decbuf),
+      .i_cmd_word     (cmd_word),
+      .i_cmd_last_strb(cmd_last_strb),
+      .i_status_data  (status_r),
+      .o_dec_rd_valid (o_dec_rd_valid),
+      .o_dec_rd_buf   (o_dec_rd_buf),
+      .o_dec_rd_word  (o_dec_rd_word),
+      .i_dec_rd_data  (i_dec_rd_data),
+      .o_m_awvalid    (o_m_awvalid),
+      .i_m_awready    (i_m_awready),
+      .o_m_awaddr     (o_m_awaddr),
+      .o_m_awlen      (o_m_awlen),
+      .o_m_awsize     (o_m_awsize),
+      .o_m_awburst    (o_m_awburst),
+      .o_m_awid       (o_m_awid),
+      .o_m_awcache    (o_m_awcache),
+      .o_m_awprot     (o_m_awprot),
+      .o_m_wvalid     (o_m_wvalid),
+      .i_m_wready     (i_m_wready),
+      .o_m_wdata      (o_m_wdata),
+      .o_m_wstrb      (o_m_wstrb),
+      .o_m_wlast      (o_m_wlast),
+      .o_aw_done      (aw_done),
+      .o_wlast_done   (wlast_done),
+      .o_drained      (o_drained)
+  );
+
+  apz_dma_resp #(
+      .OWED_W  (OWED_W),
+      .OWED_MAX(OWED_MAX)
+  ) u_resp (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_dp_rst_n         (i_dp_rst_n),
+      .i_cfg_bresp_timeout(i_cfg_bresp_timeout),
+      .i_aw_done          (aw_done),
+      .i_wlast_done       (wlast_done),
+      .i_m_bvalid         (i_m_bvalid),
+      .o_m_bready         (o_m_bready),
+      .i_m_bresp          (i_m_bresp),
+      .i_m_bid            (i_m_bid),
+      .o_resp_valid       (resp_valid),
+      .o_resp_err         (resp_err),
+      .o_owed             (owed),
+      .o_timed_out        (timed_out),
+      .o_ev_timeout       (o_ev_timeout)
+  );
+
+  generate
+    if (!PARAMS_OK) begin : g_params_bad
+      $error("apz_dma: build parameters out of range");
+    end
+  endgenerate
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n) take_cmp |-> (i_cmp.desc.seq == oldest_r))
+  else $error("apz_dma: completion out of sequence order");
+
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n) commit |->
+      (status_r[0][REC_SEQ+:SEQ_W] == oldest_r))
+  else $error("apz_dma: record written out of sequence order");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && (i_soft_req || !i_dp_rst_n) |-> o_m_bready)
+  else $error("apz_dma: bready low during a soft reset");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(i_dp_rst_n) |-> $past(o_drained))
+  else $error("apz_dma: datapath reset before the write channels drained");
+
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n) (state_r == ST_STATUS) |-> (pending_r == '0))
+  else $error("apz_dma: status record started with frame responses outstanding");
+`endif
+
+endmodule

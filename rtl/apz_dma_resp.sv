@@ -1,0 +1,157 @@
+module apz_dma_resp #(
+    parameter int unsigned OWED_W   = 5,
+    parameter int unsigned OWED_MAX = 8
+) (
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic        i_dp_rst_n,
+    input logic [31:0] i_cfg_bresp_timeout,
+
+    // handshakes seen on the address and data channels
+    input logic i_aw_done,
+    input logic i_wlast_done,
+
+    // write response channel
+    input  logic       i_m_bvalid,
+    output logic       o_m_bready,
+    input  logic [1:0] i_m_bresp,
+    // ids are not checked, every burst uses one id
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [3:0] i_m_bid,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // responses passed on to the datapath, stale ones removed
+    output logic              o_resp_valid,
+    output logic              o_resp_err,
+    output logic [OWED_W-1:0] o_owed,
+    output logic              o_timed_out,
+    output logic              o_ev_timeout
+);
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+
+  logic                          b_done;
+  logic [            OWED_W-1:0] owed_r;
+  logic [            OWED_W-1:0] owed_nxt;
+  logic [            OWED_W-1:0] due_r;
+  logic [            OWED_W-1:0] due_nxt;
+  logic [            OWED_W-1:0] stale_r;
+  logic [            OWED_W-1:0] stale_nxt;
+  logic                          deliver;
+  logic                          resp_valid_r;
+  logic                          resp_err_r;
+  logic                          deadline_ready;
+  logic [$clog2(OWED_MAX+1)-1:0] deadline_count;
+  logic                          timed_out_r;
+  logic                          timeout_hit;
+  logic                          ev_timeout_r;
+
+  // Bready follows the hard reset alone, so it is high through every soft reset and already in the
+  // first cycle after the hard reset ends.
+  assign o_m_bready = i_rst_n;
+  assign b_done = i_m_bvalid && i_rst_n;
+
+  // outstanding and due responses
+  always_comb begin
+    owed_nxt = owed_r;
+    if (i_aw_done && !b_done) owed_nxt = owed_r + 1'b1;
+    else if (!i_aw_done && b_done) owed_nxt = owed_r - 1'b1;
+
+    due_nxt = due_r;
+    if (i_wlast_done && !b_done) due_nxt = due_r + 1'b1;
+    else if (!i_wlast_done && b_done) due_nxt = due_r - 1'b1;
+  end
+
+  // Responses still owed while the datapath is in reset belong to bursts of the old epoch. They
+  // are counted off as they arrive so that none of them completes a later frame.
+  always_comb begin
+    stale_nxt = stale_r;
+    if (!i_dp_rst_n) stale_nxt = owed_nxt;
+    else if (b_done && (stale_r != '0)) stale_nxt = stale_r - 1'b1;
+  end
+
+  assign deliver = b_done && i_dp_rst_n && (stale_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+      due_r <= '0;
+      stale_r <= '0;
+      resp_valid_r <= 1'b0;
+      resp_err_r <= 1'b0;
+    end else begin
+      owed_r <= owed_nxt;
+      due_r <= due_nxt;
+      stale_r <= stale_nxt;
+      resp_valid_r <= deliver;
+      resp_err_r <= deliver && (i_m_bresp != RESP_OKAY);
+    end
+  end
+
+  assign o_resp_valid = resp_valid_r;
+  assign o_resp_err = resp_err_r;
+  assign o_owed = owed_r;
+
+  // response deadlines, oldest first
+  logic [31:0] cycle_r;
+  logic [31:0] deadline;
+  logic        deadline_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cycle_r <= '0;
+    else cycle_r <= cycle_r + 1'b1;
+  end
+
+  // Each burst's deadline is fixed when its last beat is accepted, so a later change of the limit
+  // applies to later bursts only. A popped head is never followed by a deadline already passed,
+  // because deadlines are pushed in time order, so an equality test is enough.
+  apz_fifo #(
+      .WIDTH(32),
+      .DEPTH(OWED_MAX)
+  ) u_deadline (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_wlast_done),
+      .o_ready(deadline_ready),
+      .i_data (cycle_r + i_cfg_bresp_timeout),
+      .o_valid(deadline_valid),
+      .i_ready(b_done),
+      .o_data (deadline),
+      .o_count(deadline_count)
+  );
+
+  assign timeout_hit = (i_cfg_bresp_timeout != '0) && deadline_valid && !b_done &&
+      (cycle_r == deadline) && !timed_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      timed_out_r  <= 1'b0;
+      ev_timeout_r <= 1'b0;
+    end else begin
+      timed_out_r  <= timed_out_r || timeout_hit;
+      ev_timeout_r <= timeout_hit;
+    end
+  end
+
+  assign o_timed_out  = timed_out_r;
+  assign o_ev_timeout = ev_timeout_r;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_done |-> (owed_r != '0) || i_aw_done)
+  else $error("apz_dma_resp: write response without an accepted address");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_done |-> (due_r != '0))
+  else $error("apz_dma_resp: write response before the last data beat");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wlast_done |-> deadline_ready)
+  else $error("apz_dma_resp: more responses due than bursts allowed");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) OWED_W'(deadline_count) == due_r)
+  else $error("apz_dma_resp: deadline queue out of step with the due count");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (due_r <= owed_r) && (stale_r <= owed_r))
+  else $error("apz_dma_resp: response counts out of order");
+
+`endif
+
+endmodule
