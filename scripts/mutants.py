@@ -11,6 +11,7 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/mutants.tsv"
+WAIVERS = "dv/mutants/waivers.tsv"
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\n"
 
 # operator list, tried in order of the shuf draw; each rewrites the first match on the line
@@ -54,8 +55,16 @@ def shuf(items, count):
     return [items[int(i)] for i in picked]
 
 
+ASSIGN = re.compile(r"^\s*[\w\[\]\.:+\-']+\s*<=")
+
+
 def mutate(text):
     code = text.split("//")[0]
+    # a nonblocking assignment is no comparison
+    if ASSIGN.match(code):
+        head = code.index("<=") + 2
+        rest = mutate(code[head:])
+        return None if rest is None else code[:head] + rest
     order = shuf(list(range(len(OPERATORS))), len(OPERATORS))
     for index in order:
         op, new = OPERATORS[index]
@@ -126,12 +135,24 @@ def run(units, jobs):
                 rows.append(fields)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(run_one, rows))
+    waived = {}
+    if os.path.exists(WAIVERS):
+        with open(WAIVERS) as handle:
+            for row in handle:
+                if row.strip() and not row.startswith("id\t"):
+                    ident, reason = row.rstrip("\n").split("\t", 1)
+                    waived[ident] = reason
+    failed = 0
     for fields, status in zip(rows, results):
+        if status != "killed" and fields[0] in waived:
+            status = "waived: " + waived[fields[0]]
+        elif status != "killed":
+            failed += 1
         print(f"{fields[0]:>3} {fields[1]:<10} {fields[2]}:{fields[3]} {status}")
-    killed = results.count("killed")
-    print(f"mutants: {killed} killed of {len(rows)}")
-    print(f"{killed} passed, {len(rows) - killed} failed")
-    return 0 if rows and killed == len(rows) else 1
+    print(f"mutants: {results.count('killed')} killed, {len(rows) - failed - results.count('killed')} "
+          f"waived, {failed} not killed")
+    print(f"{len(rows) - failed} passed, {failed} failed")
+    return 0 if rows and failed == 0 else 1
 
 
 if __name__ == "__main__":

@@ -1,0 +1,1154 @@
+Alpheratz-SCPPM interface specification
+#######################################
+
+Alpheratz-SCPPM (top module ``apz_scppm``) decodes codewords from a slot
+stream and writes the decoded frames with a status record each into a ring in
+memory. It also encodes user frames into a slot stream, which leaves the block
+or, in loopback, feeds its own decoder. Software controls it through APB4
+registers. The code, the slot stream format and the decoder arithmetic are
+defined in the code and decoder specification. This document specifies what is
+seen at the ports and in the registers.
+
+Everything runs on one clock, ``i_clk`` (533 MHz). There is no clock crossing.
+Every reset is synchronous and active low.
+
+Ports
+*****
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - clock of every port and register
+   * - ``i_rst_n``
+     - in
+     - 1
+     - hard reset, synchronous, active low
+   * - ``i_slot_tvalid``
+     - in
+     - 1
+     - slot input beat valid
+   * - ``o_slot_tready``
+     - out
+     - 1
+     - slot input ready, high whenever the datapath is out of reset
+   * - ``i_slot_tdata``
+     - in
+     - 64
+     - 16 slot counts, lane ``i`` in bits ``4i+3 .. 4i``
+   * - ``i_slot_tuser``
+     - in
+     - 16
+     - erasure mask, bit ``i`` marks lane ``i`` erased
+   * - ``i_data_tvalid``
+     - in
+     - 1
+     - user frame beat valid
+   * - ``o_data_tready``
+     - out
+     - 1
+     - user frame beat ready
+   * - ``i_data_tdata``
+     - in
+     - 64
+     - eight user bytes, byte ``k`` of the beat in bits ``8k+7 .. 8k``
+   * - ``i_data_tkeep``
+     - in
+     - 8
+     - byte ``k`` present
+   * - ``i_data_tlast``
+     - in
+     - 1
+     - last beat of a user frame
+   * - ``o_tx_tvalid``
+     - out
+     - 1
+     - encoded slot beat valid
+   * - ``i_tx_tready``
+     - in
+     - 1
+     - encoded slot beat ready
+   * - ``o_tx_tdata``
+     - out
+     - 64
+     - 16 slot counts, same lane order as the slot input
+   * - ``o_tx_tlast``
+     - out
+     - 1
+     - last beat of a codeword
+   * - ``o_m_awvalid``
+     - out
+     - 1
+     - AXI4 write address valid
+   * - ``i_m_awready``
+     - in
+     - 1
+     - write address ready
+   * - ``o_m_awaddr``
+     - out
+     - 40
+     - burst start address, 16-byte aligned
+   * - ``o_m_awlen``
+     - out
+     - 8
+     - beats minus one, 0 to 15
+   * - ``o_m_awsize``
+     - out
+     - 3
+     - always 4 (16 bytes a beat)
+   * - ``o_m_awburst``
+     - out
+     - 2
+     - always 1 (INCR)
+   * - ``o_m_awid``
+     - out
+     - 4
+     - always 0
+   * - ``o_m_awcache``
+     - out
+     - 4
+     - always 0011 (normal, non-cacheable, bufferable)
+   * - ``o_m_awprot``
+     - out
+     - 3
+     - always 000 (unprivileged, secure, data)
+   * - ``o_m_wvalid``
+     - out
+     - 1
+     - write data valid
+   * - ``i_m_wready``
+     - in
+     - 1
+     - write data ready
+   * - ``o_m_wdata``
+     - out
+     - 128
+     - write data, byte ``k`` in bits ``8k+7 .. 8k``
+   * - ``o_m_wstrb``
+     - out
+     - 16
+     - byte strobes
+   * - ``o_m_wlast``
+     - out
+     - 1
+     - last beat of a burst
+   * - ``i_m_bvalid``
+     - in
+     - 1
+     - write response valid
+   * - ``o_m_bready``
+     - out
+     - 1
+     - write response ready, always high
+   * - ``i_m_bresp``
+     - in
+     - 2
+     - write response, OKAY (0) or an error
+   * - ``i_m_bid``
+     - in
+     - 4
+     - response id, expected 0 and not checked
+   * - ``i_apb_psel``
+     - in
+     - 1
+     - APB select
+   * - ``i_apb_penable``
+     - in
+     - 1
+     - APB access phase
+   * - ``i_apb_pwrite``
+     - in
+     - 1
+     - APB write
+   * - ``i_apb_paddr``
+     - in
+     - 12
+     - byte address, bits 1 and 0 ignored
+   * - ``i_apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``i_apb_pstrb``
+     - in
+     - 4
+     - byte strobes of a write
+   * - ``i_apb_pprot``
+     - in
+     - 3
+     - ignored
+   * - ``o_apb_pready``
+     - out
+     - 1
+     - always high (no wait states)
+   * - ``o_apb_prdata``
+     - out
+     - 32
+     - read data in the access phase of a read, else 0
+   * - ``o_apb_pslverr``
+     - out
+     - 1
+     - error response in the access phase, else 0
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt, high while an enabled interrupt status bit is set
+
+Resets
+******
+
+The hard reset (``i_rst_n`` low) resets every flip-flop of the block, so every
+register takes the reset value given in the register map, the job queue is
+empty, the next sequence number and the oldest unreported sequence number are
+0 and the ring write index is 0. The register block accepts an APB access
+in the first cycle after ``i_rst_n`` is sampled high.
+
+The soft reset is requested by software through ``CTRL.SOFT_RESET``. It resets
+every datapath unit (ingest and sync, compressor, channel store, both SISOs,
+interleaver, iteration controller, encoder, and the frame and burst state of
+the output DMA). It keeps the registers and their settings, the job queue, the
+error counters, the interrupt status, the ring pointers, the next sequence
+number, the oldest unreported sequence number and the count of outstanding
+write responses. The datapath reset (internal signal ``dp_rst_n``) is low
+during the hard reset and during the soft-reset hold below, so the datapath
+leaves a hard reset in the same cycle as the register block.
+
+No port accepts a transfer while the logic behind it is in reset.
+``o_slot_tready`` and ``o_data_tready`` are low and ``o_tx_tvalid`` is low
+while the datapath reset is asserted. Slot beats offered meanwhile are not
+taken and not counted.
+
+Soft-reset sequence
+===================
+
+A soft reset runs these steps in order.
+
+1. The job manager stops codeword acceptance in the cycle after the write to
+   ``CTRL.SOFT_RESET``. A codeword committed in the cycle of the write is
+   still accepted.
+2. One cycle later, with acceptance stopped, the next sequence number is
+   captured as ``LOST_UPTO``.
+3. The DMA is asked to drain. It keeps a raised AWVALID until the address is
+   accepted and sends every W beat it owes for the addresses it has raised,
+   with WLAST in place. A beat already offered is held unchanged until it is
+   accepted, and every beat not yet offered goes out with WSTRB cleared. It
+   starts no new burst. When no AWVALID is raised and no W beat is owed it
+   reports drained. BREADY stays high throughout.
+4. The datapath reset is asserted for 4 cycles and released.
+5. In the first cycle after the release the DMA is given ``LOST_UPTO``. It
+   then writes a status record with the ``LOST_RESET`` flag, and no frame
+   bytes, for every sequence number from the oldest unreported one up to
+   ``LOST_UPTO - 1`` (modulo 2^16), in increasing order, one ring entry
+   each, before any other record. From the next cycle on
+   ``CTRL.SOFT_RESET`` reads 0, ``IRQ_STATUS.SOFT_DONE`` reads 1 and the
+   job queue accepts codewords again.
+
+Write responses that are still owed when the reset ends are counted off and
+discarded as they arrive, so a late response is never taken for a burst of a
+later frame. A response that never arrives keeps its count owed, and only the
+hard reset clears it. An address that the interconnect never accepts keeps
+the soft reset in step 3 for good, which also needs the hard reset.
+
+The job at the head of the queue ends at the soft reset (``JOB_STATUS``
+records the reason), and a queued second job stays and starts when the soft
+reset is complete. The encoder discards the rest of a user frame that the
+soft reset interrupted: after the reset it takes and drops beats up to and
+including the next TLAST, then encodes the frame after it. Sync returns to
+SEARCH.
+
+Slot input
+**********
+
+The slot input carries 16 slots a beat in the format of the code and decoder
+specification. It is never back-pressured: ``o_slot_tready`` is high in every
+cycle in which the datapath is out of reset. A beat is taken in every cycle
+with ``i_slot_tvalid`` high. A cycle with
+``i_slot_tvalid`` low carries no slots and advances no slot timing. Lane
+``i`` is erased when ``i_slot_tuser[i]`` is 1. An erased slot contributes
+nothing to the marker correlation, whatever its count, and is decoded with
+the job's erasure metric. There is no TLAST on this input. Codeword timing
+comes from the marker.
+
+The ingest searches for the marker of the PPM order of the job at the head of
+the queue (or of the last job, when the queue is empty). Sync follows the
+states of the code and decoder specification with the thresholds in
+``SYNC_CFG``. A codeword is accepted only while a job is active and accepting
+(see `Jobs`_). A codeword whose marker arrives while no channel buffer is free
+is dropped whole. It takes no sequence number and counts once in
+``CNT_DROP_CW``, and each of its beats counts in ``CNT_DROP_BEAT``.
+Codewords that arrive while no job accepts are neither accepted nor counted.
+
+In loopback (``CTRL.LOOPBACK`` = 1) the ingest takes the encoder's stream
+instead, and the encoder is back-pressured between codewords when no channel
+buffer is free, so no codeword is dropped. The external slot input is then
+ignored: ``o_slot_tready`` stays high, and its beats are discarded without
+being counted. ``o_tx_tvalid`` stays low. ``CTRL.LOOPBACK`` may only change
+while no job is active and the encoder is idle.
+
+User frame input and encoded output
+***********************************
+
+The encoder takes user frames on the 64-bit input. A frame is 940 bytes at
+rate 1/2 or 1,255 bytes at rate 2/3 (``ENC_CTRL.RATE``). User byte ``8n+k`` is
+byte ``k`` of beat ``n``, and the first user byte is sent first (its most
+significant bit is the first info bit). ``i_data_tkeep`` is all ones on every
+beat except the last, where it is contiguous from byte 0 (``0x0F`` for a
+940-byte frame and ``0x7F`` for a 1,255-byte frame). ``i_data_tlast`` marks
+the last beat. A frame of any other length is encoded padded with zero bytes
+or cut after the frame length, and ``CNT_ENC_LEN_ERR`` and
+``IRQ_STATUS.ENC_LEN_ERR`` record it. Bytes beyond the frame length are
+discarded up to TLAST. ``o_data_tready`` is low while the encoder cannot take
+a beat.
+
+``ENC_CTRL`` (M, rate, pulse count) is sampled at the first beat of every
+frame. With ``ENC_CTRL.ENABLE`` at 0 the encoder takes no new frame, and a
+frame already started finishes.
+
+The encoded output sends one frame period of beats per user frame: the 32
+marker symbols, then the codeword. ``o_tx_tlast`` marks the last beat of the
+codeword. A pulse slot carries the count ``ENC_CTRL.PULSE`` and every other
+slot carries 0. ``o_tx_tvalid`` is low between frames when no user frame is
+waiting. ``i_tx_tready`` may be low in any cycle, and the encoder then holds
+its beat. At M = 16 the encoder produces one codeword in 3,780 cycles, so a
+frame (3,812 beats) follows the previous one without a gap when frames are
+offered back to back and ``i_tx_tready`` stays high.
+
+Jobs
+****
+
+Decoder work is organised in jobs. A job gives the PPM order M, the code rate,
+the iteration limit (1 to 16), early stopping, the LLR scale, the erasure
+metric, a codeword count and an 8-bit job id. Software writes them into
+``JOB_CFG``, ``JOB_LLR`` and ``JOB_COUNT`` and pushes them with
+``JOB_CMD.PUSH``. The queue holds two jobs: the head job, which accepts
+codewords, and one waiting job. ``JOB_STATUS.COUNT`` gives the number of jobs
+held (0, 1 or 2).
+
+The head job accepts codewords while ``CTRL.ENABLE`` is 1 and no soft reset is
+in progress. Every accepted codeword takes the next sequence number (16 bits,
+wrapping, starting from 0 after the hard reset) and carries the head job's
+settings to its status record, so a later job, or a change of the job
+registers, never affects a codeword already accepted. A job ends in one of
+four ways, and the waiting job then becomes the head:
+
+.. list-table::
+   :header-rows: 1
+
+   * - end
+     - ``JOB_STATUS.LAST_END``
+     - when
+   * - count
+     - 0
+     - ``JOB_COUNT`` codewords have been accepted (a count of 0 never ends
+       the job this way)
+   * - flush
+     - 1
+     - ``JOB_CMD.FLUSH``. Acceptance stops, and the accepted codewords are
+       decoded and reported normally.
+   * - abort
+     - 2
+     - ``JOB_CMD.ABORT`` with ``JOB_CMD.ABORT_JOB`` equal to the head job's
+       id. Acceptance stops, and accepted codewords of the job are stopped
+       as described below.
+   * - soft reset
+     - 3
+     - a soft reset
+
+Every job end sets ``IRQ_STATUS.JOB_END``. The job manager keeps acceptance
+off for at least one cycle between two jobs, and the first codeword of a new
+job is the first committed after that.
+
+An abort acts on a job id. ``JOB_CMD.ABORT`` stops every codeword with job id
+``ABORT_JOB`` accepted before the abort, whether it is waiting, filling,
+decoding or waiting for the DMA: a decode pass in progress is cancelled, and
+a codeword not yet started is reported without a decode. Such codewords are
+reported failed with the ``ABORTED`` flag. An abort of an id that is not the
+head job's still stops the codewords in flight with that id. Codewords of a
+later job that reuses the id may also be stopped, so software gives
+consecutive jobs distinct ids.
+
+The watchdog counts the cycles from the binding of a codeword to an
+extrinsic-memory slot, which precedes its first decode pass. When
+``WDOG_CYCLES`` cycles pass before the codeword completes, its pass is
+cancelled and it is reported failed with the ``WATCHDOG`` flag.
+``WDOG_CYCLES`` = 0 disables the watchdog. When any cancelled pass (watchdog,
+abort or double-bit error) is not acknowledged by its SISO within 1,024
+cycles, the iteration controller reports it stuck until the next datapath
+reset. ``IRQ_STATUS.WDOG_STUCK`` then sets and cannot be cleared while the
+condition lasts, and software recovers with a soft reset.
+
+Decoded output
+**************
+
+Every accepted codeword yields exactly one status record, in acceptance order
+(increasing sequence number). A codeword is reported good only when the CRC
+of its decisions passed, no symbol overflowed, no double-bit ECC error was
+seen and it was not cancelled.
+
+Ring
+====
+
+The DMA writes into a ring of ``RING_ENTRIES`` entries of 2 KiB at
+``RING_BASE`` (2 KiB aligned). Entry ``i`` starts at ``RING_BASE + 2048 i``.
+``RING_WR_IDX`` is the entry the DMA writes next, and ``RING_RD_IDX`` is the
+entry software reads next. Both count from 0 to ``RING_ENTRIES - 1`` and
+wrap. The entries from ``RING_RD_IDX`` up to ``RING_WR_IDX - 1`` hold complete
+records for software.
+
+The ring is full when ``(RING_WR_IDX + 1) mod RING_ENTRIES`` equals
+``RING_RD_IDX``, so at most ``RING_ENTRIES - 1`` entries are unread. A full
+ring stalls the DMA before it writes anything into entry ``RING_WR_IDX``.
+The stall backs up the decoder: the decision buffers fill, the decoder takes
+no new codeword and the ingest drops codewords at their markers. No accepted
+codeword is lost. Software advances ``RING_RD_IDX`` after reading entries and
+never moves it past ``RING_WR_IDX``. ``RING_ENTRIES`` is 2 to 65,535.
+``RING_BASE`` and ``RING_ENTRIES`` may only change while the ring is empty
+(``RING_RD_IDX`` = ``RING_WR_IDX``) and no record is pending, and the new
+values apply from the next record.
+
+An entry holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - length
+     - content
+   * - 0x000
+     - 940 or 1,255 bytes
+     - the decoded user bytes, in order, when the record has data
+   * - 0x7E0
+     - 32 bytes
+     - the status record
+
+The frame bytes come from the decisions of the codeword's last completed outer
+pass. They are written in beats of 16 bytes at offsets 0, 16, 32 and so on:
+59 beats at rate 1/2, whose last beat has ``WSTRB = 0x0FFF``, or 79 beats at
+rate 2/3, whose last beat has ``WSTRB = 0x007F``. Every other frame beat has
+all strobes set. The bursts of a frame are 16 beats long except the last one
+(16, 16, 16, 11 or 16, 16, 16, 16, 15). The status record is one 2-beat
+burst at offset 0x7E0 with all strobes set, and it is issued only after every
+write response of its frame has returned OKAY. A record without data
+(``HAS_DATA`` = 0) has no frame beats. No burst crosses a 4 KiB boundary,
+because every burst stays within its 2 KiB entry. Bytes of the entry not
+listed here are never written.
+
+``RING_WR_IDX`` advances, ``IRQ_STATUS.RECORD`` sets and ``CNT_RECORDS``
+counts when the write response of the status record returns OKAY.
+
+Status record
+=============
+
+Multi-byte fields are little-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - bytes
+     - field
+     - content
+   * - 0x00
+     - 2
+     - ``SEQ``
+     - sequence number
+   * - 0x02
+     - 1
+     - ``JOB``
+     - job id
+   * - 0x03
+     - 1
+     - ``MODE``
+     - bits 1..0 PPM order (0: M = 16, 1: 32, 2: 64, 3: 128), bit 4 rate
+       (0: 1/2, 1: 2/3), bit 5 early stopping enabled
+   * - 0x04
+     - 1
+     - ``ITERS``
+     - iterations used (outer passes completed), 0 to 16
+   * - 0x05
+     - 1
+     - ``ITER_LIMIT``
+     - the job's iteration limit, 1 to 16
+   * - 0x06
+     - 2
+     - ``OVF_COUNT``
+     - number of overflowed symbols, 0 to 3,780
+   * - 0x08
+     - 4
+     - ``FLAGS``
+     - see below
+   * - 0x0C
+     - 2
+     - ``LENGTH``
+     - frame bytes written: 0, 940 or 1,255
+   * - 0x0E
+     - 2
+     - ``ERASE``
+     - the job's erasure metric (12 bits)
+   * - 0x10
+     - 1
+     - ``SCALE``
+     - the job's LLR scale
+   * - 0x11
+     - 15
+     - reserved
+     - written as 0
+
+.. list-table:: ``FLAGS``
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set when
+   * - 0
+     - ``GOOD``
+     - the final status is good (see above), else the frame failed
+   * - 1
+     - ``CRC_OK``
+     - the CRC of the last completed outer pass passed
+   * - 2
+     - ``OVERFLOW``
+     - ``OVF_COUNT`` is not 0
+   * - 3
+     - ``ECC_SEC``
+     - a single-bit error was corrected in the codeword's channel buffer or
+       extrinsic memory
+   * - 4
+     - ``ECC_DED``
+     - a double-bit error stopped the codeword
+   * - 5
+     - ``WATCHDOG``
+     - the watchdog stopped the codeword
+   * - 6
+     - ``ABORTED``
+     - an abort stopped the codeword
+   * - 7
+     - ``SYNC_LOST``
+     - a re-acquisition ended the codeword while it was filling, and it was
+       not decoded
+   * - 8
+     - ``LOST_RESET``
+     - a soft reset discarded the codeword
+   * - 9
+     - ``HAS_DATA``
+     - the entry holds frame bytes
+   * - 31..10
+     - reserved
+     - 0
+
+A lost-to-reset record carries only ``SEQ`` and ``FLAGS`` = 0x100, and every
+other field is 0, because the codeword's descriptor was lost with the
+datapath.
+
+AXI4 write master
+=================
+
+Every burst is INCR with 16-byte beats (``AWSIZE`` = 4), 1 to 16 beats long,
+16-byte aligned, and inside one 2 KiB entry. ``AWID``, ``AWCACHE`` and
+``AWPROT`` are constant (see `Ports`_). The W beats follow the order of the
+addresses, and a burst's first beat may be offered before its address is
+accepted. Up to 8 bursts may be outstanding (address issued, response not yet
+received). All bursts use id 0, so responses return in order.
+
+``BREADY`` is always high. A response other than OKAY halts the DMA: it starts
+no new burst, finishes the W beats it owes, counts ``CNT_AXI_ERR``, sets
+``IRQ_STATUS.AXI_ERR`` and ``STATUS.HALTED``, and writes no further record.
+The decoder then backs up as for a full ring. A soft reset clears the halt
+and writes the lost-to-reset records, which include the frame whose write
+failed.
+
+A response is overdue when ``BRESP_TIMEOUT`` cycles pass after the last W beat
+of the oldest outstanding burst was accepted without its response. The DMA
+then halts as above, counts ``CNT_BRESP_TIMEOUT`` and sets
+``IRQ_STATUS.TIMEOUT``, and only the hard reset clears this halt.
+``BRESP_TIMEOUT`` = 0 disables the check.
+
+Registers
+*********
+
+The registers are 32 bits wide on APB4 with a 12-bit byte address. ``PREADY``
+is always high, so every access completes in its first access-phase cycle.
+A read returns the value that the register held in the setup-phase cycle of
+the transfer. Reads have no side effects. A write changes only the bytes whose
+``PSTRB`` bit is set (counters are the exception, see below), and for
+``JOB_CMD`` and ``INJ_CMD`` a byte without its ``PSTRB`` bit counts as 0.
+``PSLVERR`` is high in the access phase of:
+
+* any access to an address not in the map (a read returns 0);
+* a write to a read-only register (it changes nothing);
+* a ``JOB_CMD`` write with ``PUSH`` set that the queue refuses (see
+  ``JOB_CMD``).
+
+Reserved bits read as 0 and ignore writes. The access types are RW
+(read-write), RO (read-only), W1C (write 1 to clear), WO (write-only, reads
+0 without error), W1S (write 1 to start) and RC (read-only, any write clears
+the whole counter).
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4150_5A01
+   * - 0x004
+     - ``PARAMS``
+     - RO
+     - the build's parameters
+   * - 0x008
+     - ``CTRL``
+     - RW, W1S
+     - 0x0000_0000
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0x0000_0000
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0x0000_0000
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0x0000_0000
+   * - 0x020
+     - ``JOB_CFG``
+     - RW
+     - 0x0000_0820
+   * - 0x024
+     - ``JOB_LLR``
+     - RW
+     - 0x0028_0010
+   * - 0x028
+     - ``JOB_COUNT``
+     - RW
+     - 0x0000_0000
+   * - 0x02C
+     - ``JOB_CMD``
+     - WO
+     - 0x0000_0000
+   * - 0x030
+     - ``JOB_STATUS``
+     - RO
+     - 0x0000_0000
+   * - 0x034
+     - ``JOB_ACCEPTED``
+     - RO
+     - 0x0000_0000
+   * - 0x038
+     - ``NEXT_SEQ``
+     - RO
+     - 0x0000_0000
+   * - 0x03C
+     - ``OLDEST_SEQ``
+     - RO
+     - 0x0000_0000
+   * - 0x040
+     - ``SYNC_CFG``
+     - RW
+     - 0x0003_0C12
+   * - 0x044
+     - ``WDOG_CYCLES``
+     - RW
+     - 0x0004_0000
+   * - 0x048
+     - ``BRESP_TIMEOUT``
+     - RW
+     - 0x0010_0000
+   * - 0x04C
+     - ``INJ_CMD``
+     - WO
+     - 0x0000_0000
+   * - 0x050
+     - ``RING_BASE_LO``
+     - RW
+     - 0x0000_0000
+   * - 0x054
+     - ``RING_BASE_HI``
+     - RW
+     - 0x0000_0000
+   * - 0x058
+     - ``RING_ENTRIES``
+     - RW
+     - 0x0000_0010
+   * - 0x05C
+     - ``RING_RD_IDX``
+     - RW
+     - 0x0000_0000
+   * - 0x060
+     - ``RING_WR_IDX``
+     - RO
+     - 0x0000_0000
+   * - 0x070
+     - ``ENC_CTRL``
+     - RW
+     - 0x0000_1000
+   * - 0x100 .. 0x140
+     - error counters
+     - RC
+     - 0x0000_0000
+
+Every other address in 0x000 .. 0xFFF is unmapped.
+
+Fields
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 10 62
+
+   * - register
+     - field
+     - bits
+     - meaning
+   * - ``PARAMS``
+     - ``NZ_MAX``
+     - 3..0
+     - pairs kept per symbol
+   * -
+     - ``LLR_W``
+     - 7..4
+     - extrinsic width
+   * -
+     - ``SM_W``
+     - 11..8
+     - alpha and beta width
+   * -
+     - ``N_OUTER``
+     - 20..16
+     - outer window engines
+   * -
+     - ``WIN_LEN``
+     - 29..24
+     - window length
+   * - ``CTRL``
+     - ``ENABLE``
+     - 0
+     - 1 lets the head job accept codewords and the DMA start records. At 0
+       acceptance pauses (the job stays at the head) and the DMA starts no
+       new record, while a record already started finishes.
+   * -
+     - ``LOOPBACK``
+     - 1
+     - 1 feeds the encoder's stream to the decoder
+   * -
+     - ``SOFT_RESET``
+     - 2
+     - W1S. Writing 1 starts a soft reset. Reads 1 until the soft reset is
+       complete. Writing 1 while it reads 1 has no further effect.
+   * - ``STATUS``
+     - ``SYNC``
+     - 1..0
+     - sync state: 0 SEARCH, 1 VERIFY, 2 LOCK, 3 FLYWHEEL
+   * -
+     - ``BUSY``
+     - 4
+     - a codeword is being decoded or waits for the DMA
+   * -
+     - ``HALTED``
+     - 5
+     - the DMA is halted by an error response or a timeout
+   * -
+     - ``SOFT_BUSY``
+     - 6
+     - a soft reset is in progress (same as ``CTRL.SOFT_RESET``)
+   * -
+     - ``JOB_ACTIVE``
+     - 7
+     - the queue holds a head job
+   * - ``IRQ_STATUS``, ``IRQ_ENABLE``
+     - one bit a source
+     - 12..0
+     - see `Interrupts`_
+   * - ``JOB_CFG``
+     - ``MODE``
+     - 1..0
+     - PPM order of the next job pushed (0: M = 16, 1: 32, 2: 64, 3: 128)
+   * -
+     - ``RATE``
+     - 4
+     - 0 rate 1/2, 1 rate 2/3
+   * -
+     - ``EARLY_STOP``
+     - 5
+     - stop a codeword at its first passing CRC
+   * -
+     - ``ITER_LIMIT``
+     - 12..8
+     - iteration limit, 1 to 16 (reset 8)
+   * -
+     - ``JOB_ID``
+     - 31..24
+     - job id
+   * - ``JOB_LLR``
+     - ``SCALE``
+     - 7..0
+     - LLR scale per photon, unsigned with 3 fraction bits (reset 16, 2.0)
+   * -
+     - ``ERASE``
+     - 27..16
+     - erasure metric, unsigned with 3 fraction bits (reset 40, 5.0)
+   * - ``JOB_COUNT``
+     - ``COUNT``
+     - 31..0
+     - codewords the job accepts, 0 for no limit
+   * - ``JOB_CMD``
+     - ``PUSH``
+     - 0
+     - push ``JOB_CFG``, ``JOB_LLR`` and ``JOB_COUNT`` as a new job
+   * -
+     - ``FLUSH``
+     - 1
+     - end the head job after the codewords it has accepted
+   * -
+     - ``ABORT``
+     - 2
+     - abort job ``ABORT_JOB``
+   * -
+     - ``ABORT_JOB``
+     - 15..8
+     - job id for ``ABORT``
+   * - ``JOB_STATUS``
+     - ``COUNT``
+     - 1..0
+     - jobs in the queue (0, 1 or 2)
+   * -
+     - ``HEAD_JOB``
+     - 15..8
+     - id of the head job (0 when empty)
+   * -
+     - ``LAST_JOB``
+     - 23..16
+     - id of the job that ended last
+   * -
+     - ``LAST_END``
+     - 25..24
+     - how it ended: 0 count, 1 flush, 2 abort, 3 soft reset
+   * -
+     - ``ENDED``
+     - 26
+     - a job has ended since the hard reset
+   * - ``JOB_ACCEPTED``
+     - ``ACCEPTED``
+     - 31..0
+     - codewords accepted by the head job so far (0 when empty)
+   * - ``NEXT_SEQ``
+     - ``SEQ``
+     - 15..0
+     - sequence number of the next accepted codeword
+   * - ``OLDEST_SEQ``
+     - ``SEQ``
+     - 15..0
+     - oldest sequence number without a record (equals ``NEXT_SEQ`` when
+       every accepted codeword is reported)
+   * - ``SYNC_CFG``
+     - ``ACQ_THR``
+     - 5..0
+     - acquisition threshold, 0 to 32 (reset 16)
+   * -
+     - ``LOCK_THR``
+     - 13..8
+     - threshold at the expected marker position, 0 to 32 (reset 13)
+   * -
+     - ``LOSS_COUNT``
+     - 19..16
+     - consecutive misses that drop lock, 1 to 15 (reset 3)
+   * - ``WDOG_CYCLES``
+     - ``CYCLES``
+     - 31..0
+     - watchdog limit in cycles, 0 disables (reset 262,144)
+   * - ``BRESP_TIMEOUT``
+     - ``CYCLES``
+     - 31..0
+     - write-response limit in cycles, 0 disables (reset 1,048,576)
+   * - ``INJ_CMD``
+     - ``CHSTORE``
+     - 0
+     - arm an error injection into the next channel-store row write
+   * -
+     - ``EXTR``
+     - 1
+     - arm an error injection into the next extrinsic-memory write
+   * -
+     - ``DOUBLE``
+     - 4
+     - inject two flipped bits instead of one
+   * - ``RING_BASE_LO``
+     - ``BASE``
+     - 31..11
+     - ring base address bits 31..11 (bits 10..0 read 0)
+   * - ``RING_BASE_HI``
+     - ``BASE``
+     - 7..0
+     - ring base address bits 39..32
+   * - ``RING_ENTRIES``
+     - ``ENTRIES``
+     - 15..0
+     - ring entries, 2 to 65,535 (reset 16)
+   * - ``RING_RD_IDX``
+     - ``IDX``
+     - 15..0
+     - next entry software reads
+   * - ``RING_WR_IDX``
+     - ``IDX``
+     - 15..0
+     - next entry the DMA writes
+   * - ``ENC_CTRL``
+     - ``ENABLE``
+     - 0
+     - encoder takes user frames
+   * -
+     - ``MODE``
+     - 5..4
+     - encoder PPM order, coded as in ``JOB_CFG``
+   * -
+     - ``RATE``
+     - 8
+     - encoder rate, 0 rate 1/2, 1 rate 2/3
+   * -
+     - ``PULSE``
+     - 15..12
+     - count sent in a pulse slot (reset 1)
+
+Job queue
+=========
+
+A ``JOB_CMD`` write acts on the fields whose bits are set, in the order abort,
+flush, push. ``PUSH`` is refused, with ``PSLVERR`` and with
+``IRQ_STATUS.JOB_REJECT`` set, when the queue holds two jobs at the start of
+the access cycle or when ``JOB_CFG.ITER_LIMIT`` is 0 or above 16. A refused
+push changes nothing else, and abort or flush in the same write still act. A
+job that ends in the cycle of a push does not make room for that push.
+Pushing into an empty queue makes the job the head at once, and it starts
+accepting in the next cycle when ``CTRL.ENABLE`` is 1.
+
+``FLUSH`` and ``ABORT`` in one write both act: the head job ends (as an abort
+when ``ABORT_JOB`` is its id, else as a flush), and the codewords with id
+``ABORT_JOB`` are stopped. ``FLUSH`` on an empty queue has no effect. A job
+that reaches its count in the cycle of an abort or flush write ends by count,
+with every codeword it accepted, and the abort still stops those codewords.
+An abort during a soft reset reaches no codeword, because the datapath is
+discarded anyway.
+
+Interrupts
+==========
+
+``IRQ_STATUS`` bit ``n`` sets when its event occurs, whatever
+``IRQ_ENABLE`` holds, and clears when software writes 1 to it. When a write of
+1 meets a new event of the same bit in one cycle, the event wins and the bit
+stays set. ``o_irq`` is high in the cycle after ``IRQ_STATUS & IRQ_ENABLE``
+becomes nonzero and low in the cycle after it becomes zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - name
+     - event
+   * - 0
+     - ``RECORD``
+     - a status record was written (its response returned)
+   * - 1
+     - ``JOB_END``
+     - a job ended
+   * - 2
+     - ``JOB_REJECT``
+     - a push was refused
+   * - 3
+     - ``LOCK``
+     - sync entered LOCK from VERIFY
+   * - 4
+     - ``LOSS``
+     - sync dropped lock (LOSS_COUNT misses, or a re-acquisition)
+   * - 5
+     - ``DROP``
+     - a codeword was dropped
+   * - 6
+     - ``ECC_SEC``
+     - a single-bit error was corrected (either memory)
+   * - 7
+     - ``ECC_DED``
+     - a double-bit error was detected (either memory)
+   * - 8
+     - ``AXI_ERR``
+     - a write response other than OKAY
+   * - 9
+     - ``TIMEOUT``
+     - a write response is overdue
+   * - 10
+     - ``WDOG_STUCK``
+     - a cancelled pass was not acknowledged in time
+   * - 11
+     - ``SOFT_DONE``
+     - a soft reset completed
+   * - 12
+     - ``ENC_LEN_ERR``
+     - a user frame had the wrong length
+
+Error counters
+==============
+
+Every counter is 32 bits, counts at most one event a cycle and saturates at
+0xFFFF_FFFF. Any write clears it, whatever ``PSTRB`` holds. When the
+clear meets an event in the same cycle the counter reads 1 afterwards, so no
+event is lost. Counters keep counting during a soft reset (its events stop
+because the datapath is held).
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - counts
+   * - 0x100
+     - ``CNT_DROP_CW``
+     - codewords dropped at their marker for want of a channel buffer
+   * - 0x104
+     - ``CNT_DROP_BEAT``
+     - slot beats of dropped codewords
+   * - 0x108
+     - ``CNT_LOCK``
+     - entries into LOCK from VERIFY
+   * - 0x10C
+     - ``CNT_LOCK_LOSS``
+     - losses of lock
+   * - 0x110
+     - ``CNT_CH_SEC``
+     - single-bit errors corrected in the channel store (per symbol read)
+   * - 0x114
+     - ``CNT_CH_DED``
+     - double-bit errors detected in the channel store (per symbol read)
+   * - 0x118
+     - ``CNT_EXT_SEC``
+     - single-bit errors corrected in the extrinsic memory (per entry read)
+   * - 0x11C
+     - ``CNT_EXT_DED``
+     - double-bit errors detected in the extrinsic memory (per entry read)
+   * - 0x120
+     - ``CNT_OVF_CW``
+     - codewords reported with at least one overflowed symbol
+   * - 0x124
+     - ``CNT_GOOD``
+     - codewords reported good
+   * - 0x128
+     - ``CNT_FAILED``
+     - codewords reported failed, lost-to-reset records excluded
+   * - 0x12C
+     - ``CNT_WDOG``
+     - codewords stopped by the watchdog
+   * - 0x130
+     - ``CNT_RECORDS``
+     - status records written, lost-to-reset records included
+   * - 0x134
+     - ``CNT_ENC_FRAMES``
+     - user frames encoded
+   * - 0x138
+     - ``CNT_ENC_LEN_ERR``
+     - user frames of the wrong length
+   * - 0x13C
+     - ``CNT_AXI_ERR``
+     - write responses other than OKAY
+   * - 0x140
+     - ``CNT_BRESP_TIMEOUT``
+     - overdue write responses
+
+``CNT_OVF_CW``, ``CNT_GOOD``, ``CNT_FAILED`` and ``CNT_WDOG`` count when the
+iteration controller hands the codeword's result to the DMA, which can be
+earlier than its record.
+
+Error injection
+===============
+
+A write to ``INJ_CMD`` with ``CHSTORE`` or ``EXTR`` set arms that memory (both
+when both are set). The armed memory flips bit 0, and also bit 1 when
+``DOUBLE`` was set, of the stored code word (data and check bits together) of
+the lowest-numbered symbol or entry of its next write, and then disarms. A
+second arm before that write replaces the first. An arm written while the
+datapath is in reset is lost, and a soft reset disarms both memories. A single
+flip is corrected and counted on every read of that entry. A double flip is
+detected on read and stops the codeword that reads it.
+
+Simultaneous requests
+=====================
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests meeting
+     - outcome
+   * - W1C write and a new event on one ``IRQ_STATUS`` bit
+     - the event wins, the bit stays set
+   * - write to ``IRQ_ENABLE`` and a new event
+     - both take effect, ``o_irq`` follows one cycle later
+   * - counter clear and a counter event
+     - the counter reads 1
+   * - counter event at 0xFFFF_FFFF
+     - the counter stays at 0xFFFF_FFFF
+   * - push with two jobs held, or in the cycle the head job ends
+     - refused (see `Job queue`_)
+   * - abort and flush in one write
+     - both act (see `Job queue`_)
+   * - abort or flush and the head job's last codeword
+     - the job ends by count
+   * - codeword commit in the cycle of an abort, flush or soft-reset write
+     - the codeword is accepted by the head job (and then aborted or
+       reported lost to reset)
+   * - ``RING_RD_IDX`` write and the DMA's full check
+     - the check in the write cycle uses the old index, the next cycle the
+       new one, so an advance can delay the DMA by one cycle only
+   * - soft-reset write and the head job's last codeword
+     - the head job ends by count, and the waiting job stays queued and
+       starts after the soft reset
+   * - ``CTRL.SOFT_RESET`` written while a soft reset runs
+     - no effect, the running soft reset continues
+   * - hard reset during a soft reset
+     - the hard reset wins and resets everything
+   * - push, register writes or ``INJ_CMD`` during a soft reset
+     - register writes and pushes act normally, and an injection arm is lost
+   * - ``CTRL.ENABLE`` cleared during a job
+     - acceptance pauses and resumes when it is set again
+   * - events of two sources on one ``IRQ_STATUS`` bit
+     - the bit sets once
+   * - ``SYNC_CFG`` write while the ingest tracks a marker
+     - the ingest uses the new thresholds from its next check
+   * - ``ENC_CTRL`` write while a frame is encoded
+     - applies from the next frame
+
+Rules for the units
+*******************
+
+The top-level behaviour above relies on these rules between units.
+
+* The job manager holds ``i_desc`` (the head job's settings and the next
+  sequence number) stable while ``i_desc_valid`` is high, except for the
+  sequence number, which advances in the cycle after ``o_desc_take``.
+  ``i_desc_valid`` is low for at least one cycle between two jobs.
+* The ingest pulses ``o_desc_take`` only in a cycle with ``i_desc_valid``
+  high, and the codeword takes the descriptor shown in that cycle. When
+  ``i_desc_valid`` falls while a provisional codeword waits for VERIFY, that
+  codeword is discarded without a record.
+* The iteration controller stops every codeword with job id ``i_abort_job``
+  accepted before the ``i_abort`` pulse, including codewords still in the
+  channel store or waiting for the DMA. It measures the watchdog from the
+  binding of a codeword to a slot, treats ``i_wdog_cycles`` = 0 as
+  disabled, and raises ``o_wdog_stuck`` as described in `Jobs`_.
+* The DMA reports drained only when no AWVALID is raised and no W beat is
+  owed. It writes the lost-to-reset records from ``o_oldest_unreported`` up
+  to ``i_lost_upto - 1`` after the ``i_lost_valid`` pulse, and its
+  ``o_ev_record`` pulses once for every record (lost-to-reset records
+  included) when the record's response returns OKAY.
+* The channel store and the interleaver treat ``i_inj_arm`` as a one-cycle
+  pulse that arms them, with ``i_inj_double`` sampled in the same cycle.
+* Every unit's event outputs are one-cycle pulses, one per event, except
+  ``o_wdog_stuck``, which is a level. An interrupt status bit sets in every
+  cycle in which its event input is high.

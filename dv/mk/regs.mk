@@ -1,0 +1,21 @@
+# registers and job manager: register map, interrupts, counters, job queue, soft-reset sequence
+
+TESTS += test-regs
+LINT_TOPS += apz_regs:rtl/apz_ctrl.f apz_jobmgr:rtl/apz_ctrl.f
+
+REGS_DIR := $(BUILD)/regs
+
+$(REGS_DIR)/Vtb_regs: rtl/apz_ctrl.f $(shell cat rtl/apz_ctrl.f) dv/tb/regs/tb_regs.sv
+	mkdir -p $(REGS_DIR)
+	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_regs -Mdir $(REGS_DIR) -o Vtb_regs \
+		-f rtl/apz_ctrl.f dv/tb/regs/tb_regs.sv >$(REGS_DIR).build.log 2>&1 \
+		|| (tail -n 30 $(REGS_DIR).build.log; false)
+
+$(REGS_DIR)/regs_header_test: sw/apz_regs.h dv/tb/regs/regs_header_test.c
+	mkdir -p $(REGS_DIR)
+	$(CC) -O2 -Wall -Wextra -Werror -std=c11 -Isw -o $@ dv/tb/regs/regs_header_test.c
+	g++ -O2 -Wall -Wextra -Werror -std=c++11 -fsyntax-only -x c++ sw/apz_regs.h
+
+test-regs: $(REGS_DIR)/Vtb_regs $(REGS_DIR)/regs_header_test
+	$(REGS_DIR)/regs_header_test
+	$(REGS_DIR)/Vtb_regs +verilator+seed+1 +verilator+rand+reset+2

@@ -1,0 +1,153 @@
+#include <stdio.h>
+#include <string.h>
+
+#include "apz_regs.h"
+
+static int passed;
+static int failed;
+
+static void check_eq(unsigned long got, unsigned long expected, const char *what) {
+  if (got == expected) {
+    passed++;
+  } else {
+    failed++;
+    printf("FAIL %s: got 0x%lx expected 0x%lx\n", what, got, expected);
+  }
+}
+
+#define CHECK(macro, value) check_eq((unsigned long)(macro), (unsigned long)(value), #macro)
+
+int main(void) {
+  /* register map */
+  CHECK(APZ_ID, 0x000);
+  CHECK(APZ_PARAMS, 0x004);
+  CHECK(APZ_CTRL, 0x008);
+  CHECK(APZ_STATUS, 0x00C);
+  CHECK(APZ_IRQ_STATUS, 0x010);
+  CHECK(APZ_IRQ_ENABLE, 0x014);
+  CHECK(APZ_JOB_CFG, 0x020);
+  CHECK(APZ_JOB_LLR, 0x024);
+  CHECK(APZ_JOB_COUNT, 0x028);
+  CHECK(APZ_JOB_CMD, 0x02C);
+  CHECK(APZ_JOB_STATUS, 0x030);
+  CHECK(APZ_JOB_ACCEPTED, 0x034);
+  CHECK(APZ_NEXT_SEQ, 0x038);
+  CHECK(APZ_OLDEST_SEQ, 0x03C);
+  CHECK(APZ_SYNC_CFG, 0x040);
+  CHECK(APZ_WDOG_CYCLES, 0x044);
+  CHECK(APZ_BRESP_TIMEOUT, 0x048);
+  CHECK(APZ_INJ_CMD, 0x04C);
+  CHECK(APZ_RING_BASE_LO, 0x050);
+  CHECK(APZ_RING_BASE_HI, 0x054);
+  CHECK(APZ_RING_ENTRIES, 0x058);
+  CHECK(APZ_RING_RD_IDX, 0x05C);
+  CHECK(APZ_RING_WR_IDX, 0x060);
+  CHECK(APZ_ENC_CTRL, 0x070);
+  CHECK(APZ_CNT_DROP_CW, 0x100);
+  CHECK(APZ_CNT_DROP_BEAT, 0x104);
+  CHECK(APZ_CNT_LOCK, 0x108);
+  CHECK(APZ_CNT_LOCK_LOSS, 0x10C);
+  CHECK(APZ_CNT_CH_SEC, 0x110);
+  CHECK(APZ_CNT_CH_DED, 0x114);
+  CHECK(APZ_CNT_EXT_SEC, 0x118);
+  CHECK(APZ_CNT_EXT_DED, 0x11C);
+  CHECK(APZ_CNT_OVF_CW, 0x120);
+  CHECK(APZ_CNT_GOOD, 0x124);
+  CHECK(APZ_CNT_FAILED, 0x128);
+  CHECK(APZ_CNT_WDOG, 0x12C);
+  CHECK(APZ_CNT_RECORDS, 0x130);
+  CHECK(APZ_CNT_ENC_FRAMES, 0x134);
+  CHECK(APZ_CNT_ENC_LEN_ERR, 0x138);
+  CHECK(APZ_CNT_AXI_ERR, 0x13C);
+  CHECK(APZ_CNT_BRESP_TIMEOUT, 0x140);
+  CHECK(APZ_ID_VALUE, 0x41505A01);
+
+  /* fields */
+  CHECK(APZ_CTRL_ENABLE | APZ_CTRL_LOOPBACK | APZ_CTRL_SOFT_RESET, 0x7);
+  CHECK(APZ_FIELD_MASK(APZ_STATUS_SYNC), 0x3);
+  CHECK(APZ_STATUS_BUSY | APZ_STATUS_HALTED | APZ_STATUS_SOFT_BUSY | APZ_STATUS_JOB_ACTIVE, 0xF0);
+  CHECK(APZ_IRQ_ALL, 0x1FFF);
+  CHECK(APZ_IRQ_SOFT_DONE, 1u << 11);
+  CHECK(APZ_IRQ_WDOG_STUCK, 1u << 10);
+  CHECK(APZ_FIELD_MASK(APZ_JOB_CFG_MODE) | APZ_FIELD_MASK(APZ_JOB_CFG_RATE) |
+            APZ_FIELD_MASK(APZ_JOB_CFG_EARLY_STOP) | APZ_FIELD_MASK(APZ_JOB_CFG_ITER_LIMIT) |
+            APZ_FIELD_MASK(APZ_JOB_CFG_JOB_ID),
+        0xFF001F33);
+  CHECK(APZ_FIELD_MASK(APZ_JOB_LLR_SCALE) | APZ_FIELD_MASK(APZ_JOB_LLR_ERASE), 0x0FFF00FF);
+  CHECK(APZ_JOB_CMD_PUSH | APZ_JOB_CMD_FLUSH | APZ_JOB_CMD_ABORT |
+            APZ_FIELD_SET(APZ_JOB_CMD_ABORT_JOB, 0x5A),
+        0x5A07);
+  CHECK(APZ_FIELD_MASK(APZ_JOB_STATUS_COUNT) | APZ_FIELD_MASK(APZ_JOB_STATUS_HEAD_JOB) |
+            APZ_FIELD_MASK(APZ_JOB_STATUS_LAST_JOB) | APZ_FIELD_MASK(APZ_JOB_STATUS_LAST_END) |
+            APZ_JOB_STATUS_ENDED,
+        0x07FFFF03);
+  CHECK(APZ_FIELD_MASK(APZ_SYNC_CFG_ACQ_THR) | APZ_FIELD_MASK(APZ_SYNC_CFG_LOCK_THR) |
+            APZ_FIELD_MASK(APZ_SYNC_CFG_LOSS_COUNT),
+        0x000F3F3F);
+  CHECK(APZ_INJ_CHSTORE | APZ_INJ_EXTR | APZ_INJ_DOUBLE, 0x13);
+  CHECK(APZ_ENC_CTRL_ENABLE | APZ_FIELD_MASK(APZ_ENC_CTRL_MODE) |
+            APZ_FIELD_MASK(APZ_ENC_CTRL_RATE) | APZ_FIELD_MASK(APZ_ENC_CTRL_PULSE),
+        0x0000F131);
+  CHECK(APZ_FIELD_MASK(APZ_PARAMS_NZ_MAX) | APZ_FIELD_MASK(APZ_PARAMS_LLR_W) |
+            APZ_FIELD_MASK(APZ_PARAMS_SM_W) | APZ_FIELD_MASK(APZ_PARAMS_N_OUTER) |
+            APZ_FIELD_MASK(APZ_PARAMS_WIN_LEN),
+        0x3F1F0FFF);
+  CHECK(APZ_RING_BASE_LO_MASK, 0xFFFFF800);
+  CHECK(APZ_FIELD_GET(APZ_JOB_CFG_ITER_LIMIT, APZ_JOB_CFG_RESET), 8);
+  CHECK(APZ_FIELD_GET(APZ_JOB_CFG_EARLY_STOP, APZ_JOB_CFG_RESET), 1);
+  CHECK(APZ_FIELD_GET(APZ_JOB_LLR_SCALE, APZ_JOB_LLR_RESET), 16);
+  CHECK(APZ_FIELD_GET(APZ_JOB_LLR_ERASE, APZ_JOB_LLR_RESET), 40);
+  CHECK(APZ_FIELD_GET(APZ_SYNC_CFG_ACQ_THR, APZ_SYNC_CFG_RESET), 16);
+  CHECK(APZ_FIELD_GET(APZ_SYNC_CFG_LOCK_THR, APZ_SYNC_CFG_RESET), 13);
+  CHECK(APZ_FIELD_GET(APZ_SYNC_CFG_LOSS_COUNT, APZ_SYNC_CFG_RESET), 3);
+  CHECK(APZ_FIELD_GET(APZ_ENC_CTRL_PULSE, APZ_ENC_CTRL_RESET), 1);
+  CHECK(APZ_WDOG_CYCLES_RESET, 262144);
+  CHECK(APZ_BRESP_TIMEOUT_RESET, 1048576);
+  CHECK(APZ_RING_ENTRIES_RESET, 16);
+
+  /* ring entry and status record */
+  CHECK(APZ_RECORD_OFFSET, 0x7E0);
+  CHECK(APZ_RING_ENTRY_BYTES, 2048);
+  CHECK(APZ_FRAME_BYTES_RATE_1_2, 940);
+  CHECK(APZ_FRAME_BYTES_RATE_2_3, 1255);
+  CHECK(APZ_REC_LOST_RESET, 0x100);
+  CHECK(APZ_REC_HAS_DATA, 0x200);
+
+  {
+    /* a record image laid out byte by byte as the specification gives it */
+    unsigned char image[32];
+    struct apz_record record;
+    memset(image, 0, sizeof image);
+    image[0x00] = 0x34;
+    image[0x01] = 0x12;
+    image[0x02] = 0x5A;
+    image[0x03] = 0x31;
+    image[0x04] = 7;
+    image[0x05] = 16;
+    image[0x06] = 0xC4;
+    image[0x07] = 0x0E;
+    image[0x08] = 0x0B;
+    image[0x09] = 0x02;
+    image[0x0C] = 0xE7;
+    image[0x0D] = 0x04;
+    image[0x0E] = 0x28;
+    image[0x0F] = 0x00;
+    image[0x10] = 0x10;
+    memcpy(&record, image, sizeof record);
+    CHECK(record.seq, 0x1234);
+    CHECK(record.job, 0x5A);
+    CHECK(record.mode & APZ_REC_MODE_M_MASK, APZ_MODE_M32);
+    CHECK((record.mode & APZ_REC_MODE_RATE) != 0, 1);
+    CHECK((record.mode & APZ_REC_MODE_EARLY_STOP) != 0, 1);
+    CHECK(record.iters, 7);
+    CHECK(record.iter_limit, 16);
+    CHECK(record.ovf_count, 3780);
+    CHECK(record.flags, APZ_REC_GOOD | APZ_REC_CRC_OK | APZ_REC_ECC_SEC | APZ_REC_HAS_DATA);
+    CHECK(record.length, 1255);
+    CHECK(record.erase, 40);
+    CHECK(record.scale, 16);
+  }
+
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed != 0;
+}
