@@ -221,7 +221,8 @@ leaves a hard reset in the same cycle as the register block.
 
 No port accepts a transfer while the logic behind it is in reset.
 ``o_slot_tready`` and ``o_data_tready`` are low and ``o_tx_tvalid`` is low
-while the datapath reset is asserted. Slot beats offered meanwhile are not
+while the datapath reset is asserted, except that a slot-stream beat already
+offered when a soft reset begins is held unchanged until it is accepted. Slot beats offered meanwhile are not
 taken and not counted.
 
 Soft-reset sequence
@@ -306,6 +307,14 @@ or cut after the frame length, and ``CNT_ENC_LEN_ERR`` and
 discarded up to TLAST. ``o_data_tready`` is low while the encoder cannot take
 a beat.
 
+A beat contributes the bytes before its first cleared ``i_data_tkeep`` bit, so a
+sparse last beat such as ``0xF7`` gives three bytes and a short frame. The
+codeword of a frame is released only after the frame's TLAST beat has been
+taken, so a frame that runs long delays the slot stream until its tail is
+drained. ``CNT_ENC_FRAMES`` and ``CNT_ENC_LEN_ERR`` count once the TLAST beat of the
+codeword's slot stream has been accepted, so a frame lost to a soft reset is
+not counted.
+
 ``ENC_CTRL`` (M, rate, pulse count) is sampled at the first beat of every
 frame. With ``ENC_CTRL.ENABLE`` at 0 the encoder takes no new frame, and a
 frame already started finishes.
@@ -314,7 +323,8 @@ The encoded output sends one frame period of beats per user frame: the 32
 marker symbols, then the codeword. ``o_tx_tlast`` marks the last beat of the
 codeword. A pulse slot carries the count ``ENC_CTRL.PULSE`` and every other
 slot carries 0. ``o_tx_tvalid`` is low between frames when no user frame is
-waiting. ``i_tx_tready`` may be low in any cycle, and the encoder then holds
+waiting. A soft reset during the output ends the stream after the beat on
+offer, so the receiver sees a short frame without TLAST. ``i_tx_tready`` may be low in any cycle, and the encoder then holds
 its beat. At M = 16 the encoder produces one codeword in 3,780 cycles, so a
 frame (3,812 beats) follows the previous one without a gap when frames are
 offered back to back and ``i_tx_tready`` stays high.
@@ -410,7 +420,8 @@ codeword is lost. Software advances ``RING_RD_IDX`` after reading entries and
 never moves it past ``RING_WR_IDX``. ``RING_ENTRIES`` is 2 to 65,535.
 ``RING_BASE`` and ``RING_ENTRIES`` may only change while the ring is empty
 (``RING_RD_IDX`` = ``RING_WR_IDX``) and no record is pending, and the new
-values apply from the next record.
+values apply from the next record. The write index keeps its value, so a new
+``RING_ENTRIES`` must be larger than ``RING_WR_IDX``.
 
 An entry holds:
 
@@ -556,15 +567,20 @@ addresses, and a burst's first beat may be offered before its address is
 accepted. Up to 8 bursts may be outstanding (address issued, response not yet
 received). All bursts use id 0, so responses return in order.
 
-``BREADY`` is always high. A response other than OKAY halts the DMA: it starts
-no new burst, finishes the W beats it owes, counts ``CNT_AXI_ERR``, sets
+``BREADY`` is high in every cycle out of the hard reset. A response other than
+OKAY halts the DMA: it starts no new burst, sends the W beats it owes with
+strobes cleared (a beat already offered is held unchanged), counts
+``CNT_AXI_ERR`` for every such response, sets
 ``IRQ_STATUS.AXI_ERR`` and ``STATUS.HALTED``, and writes no further record.
 The decoder then backs up as for a full ring. A soft reset clears the halt
 and writes the lost-to-reset records, which include the frame whose write
 failed.
 
 A response is overdue when ``BRESP_TIMEOUT`` cycles pass after the last W beat
-of the oldest outstanding burst was accepted without its response. The DMA
+of the oldest outstanding burst was accepted without its response. With that
+beat accepted in cycle ``c``, a response in cycle ``c + BRESP_TIMEOUT`` is in
+time, and the timeout is raised in the cycle after. Responses discarded after
+a soft reset are not counted. The DMA
 then halts as above, counts ``CNT_BRESP_TIMEOUT`` and sets
 ``IRQ_STATUS.TIMEOUT``, and only the hard reset clears this halt.
 ``BRESP_TIMEOUT`` = 0 disables the check.
@@ -1147,6 +1163,10 @@ The top-level behaviour above relies on these rules between units.
   to ``i_lost_upto - 1`` after the ``i_lost_valid`` pulse, and its
   ``o_ev_record`` pulses once for every record (lost-to-reset records
   included) when the record's response returns OKAY.
+* The DMA returns the decision buffer of a record with data after the
+  record's status write. A codeword that completes without data
+  (``HAS_DATA`` = 0) holds no decision buffer when it reaches the DMA, so the
+  iteration controller frees any buffer it bound to it.
 * The channel store and the interleaver treat ``i_inj_arm`` as a one-cycle
   pulse that arms them, with ``i_inj_double`` sampled in the same cycle.
 * Every unit's event outputs are one-cycle pulses, one per event, except

@@ -1,0 +1,98 @@
+module apz_ileave_check
+  import apz_pkg::*;
+#(
+    parameter int unsigned OL_LANES = 2 * N_OUTER
+) (
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input logic     [IL_LANES-1:0] i_in_rd_en,
+    input slot_id_t                i_in_rd_slot,
+    input pos_t     [IL_LANES-1:0] i_in_rd_pos,
+    input logic                    i_in_rd_new,
+    input logic     [IL_LANES-1:0] i_in_wr_en,
+    input slot_id_t                i_in_wr_slot,
+    input pos_t     [IL_LANES-1:0] i_in_wr_pos,
+    input logic     [OL_LANES-1:0] i_ol_rd_en,
+    input slot_id_t                i_ol_rd_slot,
+    input pos_t     [OL_LANES-1:0] i_ol_rd_pos,
+    input logic                    i_ol_rd_new,
+    input logic     [OL_LANES-1:0] i_ol_wr_en,
+    input slot_id_t                i_ol_wr_slot,
+    input pos_t     [OL_LANES-1:0] i_ol_wr_pos
+);
+
+  // a pass starts at its first read (symbol 0 of segment 0, or outer step 0) and is checked
+  // from there; writes from the other side without such a read start an unchecked pass
+  // one flag per entry and slot; the wide clears below are meant
+  /* verilator lint_off WIDTHCONCAT */
+  logic [N_CODED-1:0] read_seen_r  [N_SLOT];
+  logic [ N_SLOT-1:0] checking_r;
+  logic [ N_SLOT-1:0] outer_side_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checking_r   <= '0;
+      outer_side_r <= '0;
+    end else begin
+      for (int s = 0; s < N_SLOT; s++) begin
+        logic [N_CODED-1:0] seen;
+        logic               checking;
+        logic               outer_side;
+        seen       = read_seen_r[s];
+        checking   = checking_r[s];
+        outer_side = outer_side_r[s];
+
+        // pass starts
+        if (i_in_rd_new && (|i_in_rd_en) && (i_in_rd_slot == slot_id_t'(s))) begin
+          seen       = '0;
+          checking   = 1'b1;
+          outer_side = 1'b0;
+        end
+        if (i_ol_rd_new && (|i_ol_rd_en) && (i_ol_rd_slot == slot_id_t'(s))) begin
+          seen       = '0;
+          checking   = 1'b1;
+          outer_side = 1'b1;
+        end
+        if ((|i_in_wr_en) && (i_in_wr_slot == slot_id_t'(s)) && outer_side) begin
+          checking   = 1'b0;
+          outer_side = 1'b0;
+        end
+        if ((|i_ol_wr_en) && (i_ol_wr_slot == slot_id_t'(s)) && !outer_side) begin
+          checking   = 1'b0;
+          outer_side = 1'b1;
+        end
+
+        // reads
+        for (int n = 0; n < IL_LANES; n++) begin
+          if (i_in_rd_en[n] && (i_in_rd_slot == slot_id_t'(s))) seen[i_in_rd_pos[n]] = 1'b1;
+        end
+        for (int n = 0; n < OL_LANES; n++) begin
+          if (i_ol_rd_en[n] && (i_ol_rd_slot == slot_id_t'(s))) seen[i_ol_rd_pos[n]] = 1'b1;
+        end
+
+        // writes of entries not yet read in the pass
+        for (int n = 0; n < IL_LANES; n++) begin
+          if (checking && i_in_wr_en[n] && (i_in_wr_slot == slot_id_t'(s))) begin
+            a_inner_read_first :
+            assert (seen[i_in_wr_pos[n]])
+            else $error("apz_ileave: slot %0d entry %0d written before read", s, i_in_wr_pos[n]);
+          end
+        end
+        for (int n = 0; n < OL_LANES; n++) begin
+          if (checking && i_ol_wr_en[n] && (i_ol_wr_slot == slot_id_t'(s))) begin
+            a_outer_read_first :
+            assert (seen[i_ol_wr_pos[n]])
+            else $error("apz_ileave: slot %0d entry %0d written before read", s, i_ol_wr_pos[n]);
+          end
+        end
+
+        read_seen_r[s]  <= seen;
+        checking_r[s]   <= checking;
+        outer_side_r[s] <= outer_side;
+      end
+    end
+  end
+
+  /* verilator lint_on WIDTHCONCAT */
+
+endmodule

@@ -1,0 +1,620 @@
+module apz_iterctl
+  import apz_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // ready codewords from the channel store, in acceptance order
+    input  logic                   i_rdy_valid,
+    output logic                   o_rdy_ready,
+    input  chbuf_t                 i_rdy_buf,
+    input  desc_t                  i_rdy_desc,
+    input  logic   [OVF_CNT_W-1:0] i_rdy_ovf_count,
+    input  logic                   i_rdy_sync_lost,
+    output logic                   o_rel_valid,
+    output chbuf_t                 o_rel_buf,
+
+    // ecc events
+    input logic     i_ch_ecc_sec,
+    input logic     i_ch_ecc_ded,
+    input chbuf_t   i_ch_ecc_buf,
+    input logic     i_il_ecc_sec,
+    input logic     i_il_ecc_ded,
+    input slot_id_t i_il_ecc_slot,
+
+    // inner siso
+    output logic     o_in_start,
+    output slot_id_t o_in_slot,
+    output chbuf_t   o_in_buf,
+    output desc_t    o_in_desc,
+    output logic     o_in_first,
+    output logic     o_in_cancel,
+    input  logic     i_in_busy,
+    input  logic     i_in_done,
+
+    // outer siso
+    output logic     o_out_start,
+    output slot_id_t o_out_slot,
+    output decbuf_t  o_out_dec,
+    output desc_t    o_out_desc,
+    output logic     o_out_first,
+    output logic     o_out_cancel,
+    input  logic     i_out_busy,
+    input  logic     i_out_done,
+
+    // decisions from the outer siso
+    input logic                  i_dec_valid,
+    input decbuf_t               i_dec_buf,
+    input step_t                 i_dec_step,
+    input logic    [N_OUTER-1:0] i_dec_bits,
+    input logic    [N_OUTER-1:0] i_dec_use,
+
+    // completions to the output dma, in acceptance order
+    output logic                        o_cmp_valid,
+    input  logic                        i_cmp_ready,
+    output cw_result_t                  o_cmp,
+    input  logic                        i_dec_rd_valid,
+    input  decbuf_t                     i_dec_rd_buf,
+    input  logic       [DEC_ADDR_W-1:0] i_dec_rd_word,
+    output logic       [DEC_WORD_W-1:0] o_dec_rd_data,
+    input  logic                        i_dec_free_valid,
+    input  decbuf_t                     i_dec_free_buf,
+
+    // job control
+    input  logic        i_abort,
+    input  job_t        i_abort_job,
+    input  logic [31:0] i_wdog_cycles,
+    output logic        o_wdog_stuck,
+    output logic        o_idle
+);
+
+  // codewords from acceptance to their record: two decoding, the rest waiting in order
+  localparam int unsigned N_CTX = 4;
+  localparam int unsigned CTX_W = $clog2(N_CTX);
+
+  // a cancelled pass stops issuing and drains at most two windows of a 128-ary inner pass
+  // (two cycles a symbol) plus its pipelines, a few hundred cycles; 1,024 leaves margin
+  localparam int unsigned CANCEL_LIMIT = 1024;
+  localparam int unsigned CANCEL_W = $clog2(CANCEL_LIMIT + 1);
+
+  typedef logic [CTX_W-1:0] ctx_idx_t;
+
+  typedef enum logic [2:0] {
+    CTX_WAIT_INNER = 3'd0,
+    CTX_INNER      = 3'd1,
+    CTX_WAIT_OUTER = 3'd2,
+    CTX_OUTER      = 3'd3,
+    CTX_CHECK      = 3'd4,
+    CTX_DONE       = 3'd5
+  } ctx_state_e;
+
+  typedef struct packed {
+    ctx_state_e           state;
+    desc_t                desc;
+    chbuf_t               chbuf;
+    slot_id_t             slot;
+    decbuf_t              dec;
+    logic                 bound;
+    logic [OVF_CNT_W-1:0] ovf;
+    logic                 sync_lost;
+    iter_t                iters;
+    logic                 crc_ok;
+    logic                 sec;
+    logic                 ded;
+    logic                 wdog;
+    logic                 aborted;
+    logic                 stop;
+    logic                 has_data;
+    logic                 rel_pend;
+  } ctx_t;
+
+  ctx_t                 ctx_r     [N_CTX];
+  ctx_t                 ctx_nxt   [N_CTX];
+  ctx_idx_t             head_r;
+  ctx_idx_t             head_nxt;
+  logic     [  CTX_W:0] count_r;
+  logic     [  CTX_W:0] count_nxt;
+  logic     [N_CTX-1:0] live;
+
+  always_comb begin
+    for (int i = 0; i < N_CTX; i++) live[i] = {1'b0, ctx_idx_t'(i - int'(head_r))} < count_r;
+  end
+
+  // resources held by live codewords
+  logic     [  N_SLOT-1:0] slot_busy;
+  logic     [N_DECBUF-1:0] dec_bound;
+  logic     [N_DECBUF-1:0] dec_dma_r;
+  logic     [N_DECBUF-1:0] dec_dma_nxt;
+  slot_id_t                free_slot;
+  logic                    free_slot_any;
+  decbuf_t                 free_dec;
+  logic                    free_dec_any;
+
+  always_comb begin
+    slot_busy = '0;
+    dec_bound = '0;
+    for (int i = 0; i < N_CTX; i++) begin
+      if (live[i] && ctx_r[i].bound) begin
+        dec_bound[ctx_r[i].dec] = 1'b1;
+        if (ctx_r[i].state != CTX_DONE) slot_busy[ctx_r[i].slot] = 1'b1;
+      end
+    end
+    free_slot_any = 1'b0;
+    free_slot     = '0;
+    for (int s = N_SLOT - 1; s >= 0; s--) begin
+      if (!slot_busy[s]) begin
+        free_slot_any = 1'b1;
+        free_slot     = slot_id_t'(s);
+      end
+    end
+    free_dec_any = 1'b0;
+    free_dec     = '0;
+    for (int d = N_DECBUF - 1; d >= 0; d--) begin
+      if (!dec_bound[d] && !dec_dma_r[d]) begin
+        free_dec_any = 1'b1;
+        free_dec     = decbuf_t'(d);
+      end
+    end
+  end
+
+  // decode-time watchdog per slot
+  logic [N_SLOT-1:0][31:0] wdog_count_r;
+  logic [N_SLOT-1:0]       wdog_fire;
+
+  always_comb begin
+    for (int s = 0; s < N_SLOT; s++) begin
+      wdog_fire[s] = slot_busy[s] && (i_wdog_cycles != '0) && (wdog_count_r[s] >= i_wdog_cycles);
+    end
+  end
+
+  // errors, aborts and the watchdog of live codewords
+  logic [N_CTX-1:0] sec_now;
+  logic [N_CTX-1:0] ded_now;
+  logic [N_CTX-1:0] abort_now;
+  logic [N_CTX-1:0] wdog_now;
+  logic [N_CTX-1:0] stopping;
+
+  always_comb begin
+    for (int i = 0; i < N_CTX; i++) begin
+      logic held;
+      logic slot_events;
+      logic chbuf_events;
+      held = live[i] && ctx_r[i].bound && ctx_r[i].state != CTX_DONE;
+      // the first inner pass reads whatever the slot holds and ignores it
+      slot_events = held && (i_il_ecc_slot == ctx_r[i].slot) &&
+          !(ctx_r[i].state == CTX_INNER && ctx_r[i].iters == '0);
+      chbuf_events = held && (i_ch_ecc_buf == ctx_r[i].chbuf);
+      sec_now[i] = (i_ch_ecc_sec && chbuf_events) || (i_il_ecc_sec && slot_events);
+      ded_now[i] = (i_ch_ecc_ded && chbuf_events) || (i_il_ecc_ded && slot_events);
+      abort_now[i] = held && i_abort && (ctx_r[i].desc.job == i_abort_job);
+      wdog_now[i] = held && wdog_fire[ctx_r[i].slot];
+      stopping[i] = ctx_r[i].stop || ded_now[i] || abort_now[i] || wdog_now[i];
+    end
+  end
+
+  // decision buffers and the crc of each outer pass
+  logic    dec_idle;
+  logic    crc_valid;
+  logic    crc_ok;
+  decbuf_t crc_buf;
+
+  apz_decbuf u_decbuf (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_dec_valid (i_dec_valid),
+      .i_dec_buf   (i_dec_buf),
+      .i_dec_step  (i_dec_step),
+      .i_dec_bits  (i_dec_bits),
+      .i_dec_use   (i_dec_use),
+      .i_rate      (o_out_desc.rate),
+      .i_pass_start(o_out_start),
+      .o_crc_valid (crc_valid),
+      .o_crc_ok    (crc_ok),
+      .o_crc_buf   (crc_buf),
+      .o_idle      (dec_idle),
+      .i_rd_valid  (i_dec_rd_valid),
+      .i_rd_buf    (i_dec_rd_buf),
+      .i_rd_word   (i_dec_rd_word),
+      .o_rd_data   (o_dec_rd_data)
+  );
+
+  // pass bookkeeping
+  logic     inner_active_r;
+  ctx_idx_t inner_ctx_r;
+  logic     outer_active_r;
+  ctx_idx_t outer_ctx_r;
+  logic     out_cancel_sent_r;
+  logic     crc_seen_r;
+  logic     crc_pass_r;
+  logic     crc_seen_nxt;
+  logic     crc_pass_nxt;
+  logic     crc_hit;
+  logic     start_inner;
+  ctx_idx_t start_inner_ctx;
+  logic     start_outer;
+  ctx_idx_t start_outer_ctx;
+  logic     take;
+  logic     take_direct;
+  logic     abort_hit;
+  logic     rel_any;
+  ctx_idx_t rel_ctx;
+  logic     pop;
+
+  // codewords of an aborted job may still sit in the channel store, so the abort
+  // stays armed until a codeword of another job is offered
+  logic abort_armed_r;
+  job_t abort_job_r;
+
+  assign abort_hit = (i_abort && (i_rdy_desc.job == i_abort_job)) ||
+      (abort_armed_r && (i_rdy_desc.job == abort_job_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_armed_r <= 1'b0;
+      abort_job_r   <= '0;
+    end else if (i_abort) begin
+      abort_armed_r <= 1'b1;
+      abort_job_r   <= i_abort_job;
+    end else if (take && (i_rdy_desc.job != abort_job_r)) begin
+      abort_armed_r <= 1'b0;
+    end
+  end
+  assign take_direct = i_rdy_sync_lost || abort_hit;
+  assign o_rdy_ready = (count_r < (CTX_W + 1)'(N_CTX)) &&
+      (take_direct || (free_slot_any && free_dec_any));
+  assign take = i_rdy_valid && o_rdy_ready;
+  assign crc_hit     = crc_valid && live[outer_ctx_r] && ctx_r[outer_ctx_r].bound &&
+      (ctx_r[outer_ctx_r].state == CTX_OUTER || ctx_r[outer_ctx_r].state == CTX_CHECK) &&
+      (crc_buf == ctx_r[outer_ctx_r].dec);
+
+  // record of the oldest codeword
+  assign o_cmp_valid = (count_r != '0) && (ctx_r[head_r].state == CTX_DONE) && !ctx_r[head_r].rel_pend;
+  assign pop = o_cmp_valid && i_cmp_ready;
+
+  always_comb begin
+    o_cmp.desc = ctx_r[head_r].desc;
+    o_cmp.iters = ctx_r[head_r].iters;
+    o_cmp.crc_ok = ctx_r[head_r].crc_ok;
+    o_cmp.good      = ctx_r[head_r].crc_ok && (ctx_r[head_r].ovf == '0) && !ctx_r[head_r].ded &&
+        !ctx_r[head_r].stop && !ctx_r[head_r].sync_lost;
+    o_cmp.ovf_count = ctx_r[head_r].ovf;
+    o_cmp.ecc_sec = ctx_r[head_r].sec;
+    o_cmp.ecc_ded = ctx_r[head_r].ded;
+    o_cmp.watchdog = ctx_r[head_r].wdog;
+    o_cmp.aborted = ctx_r[head_r].aborted;
+    o_cmp.sync_lost = ctx_r[head_r].sync_lost;
+    o_cmp.has_data = ctx_r[head_r].has_data;
+    o_cmp.decbuf = ctx_r[head_r].dec;
+  end
+
+  // oldest waiting codeword for each siso
+  always_comb begin
+    start_inner     = 1'b0;
+    start_inner_ctx = '0;
+    start_outer     = 1'b0;
+    start_outer_ctx = '0;
+    for (int k = N_CTX - 1; k >= 0; k--) begin
+      ctx_idx_t i;
+      i = head_r + ctx_idx_t'(k);
+      if (live[i] && ctx_r[i].state == CTX_WAIT_INNER && !stopping[i]) begin
+        start_inner     = 1'b1;
+        start_inner_ctx = i;
+      end
+      if (live[i] && ctx_r[i].state == CTX_WAIT_OUTER && !stopping[i]) begin
+        start_outer     = 1'b1;
+        start_outer_ctx = i;
+      end
+    end
+    if (inner_active_r || i_in_busy || o_in_start) start_inner = 1'b0;
+    if (outer_active_r || i_out_busy || o_out_start || !dec_idle) start_outer = 1'b0;
+  end
+
+  // chbuf releases, one a cycle
+  always_comb begin
+    rel_any = 1'b0;
+    rel_ctx = '0;
+    for (int i = N_CTX - 1; i >= 0; i--) begin
+      if (live[i] && ctx_r[i].rel_pend) begin
+        rel_any = 1'b1;
+        rel_ctx = ctx_idx_t'(i);
+      end
+    end
+  end
+
+  // codeword state
+  always_comb begin
+    iter_t    iters;
+    ctx_idx_t tail;
+    iters = '0;
+    tail  = head_r + ctx_idx_t'(count_r);
+    for (int i = 0; i < N_CTX; i++) ctx_nxt[i] = ctx_r[i];
+    head_nxt     = head_r;
+    count_nxt    = count_r;
+    dec_dma_nxt  = dec_dma_r;
+    crc_seen_nxt = crc_seen_r;
+    crc_pass_nxt = crc_pass_r;
+
+    // errors, aborts and the watchdog
+    for (int i = 0; i < N_CTX; i++) begin
+      if (sec_now[i]) ctx_nxt[i].sec = 1'b1;
+      if (ded_now[i]) ctx_nxt[i].ded = 1'b1;
+      if (abort_now[i]) ctx_nxt[i].aborted = 1'b1;
+      if (wdog_now[i]) ctx_nxt[i].wdog = 1'b1;
+      if (stopping[i] && live[i] && ctx_r[i].state != CTX_DONE) ctx_nxt[i].stop = 1'b1;
+    end
+
+    // crc of the running outer pass
+    if (crc_hit) begin
+      crc_seen_nxt = 1'b1;
+      crc_pass_nxt = crc_ok;
+    end
+
+    // pass ends
+    // a pass is cancelled only if the siso was told so; a later stop acts after it
+    if (inner_active_r && i_in_done) begin
+      if (ctx_nxt[inner_ctx_r].stop) begin
+        ctx_nxt[inner_ctx_r].state    = CTX_DONE;
+        ctx_nxt[inner_ctx_r].rel_pend = 1'b1;
+      end else begin
+        ctx_nxt[inner_ctx_r].state = CTX_WAIT_OUTER;
+      end
+    end
+    if (outer_active_r && i_out_done) begin
+      if (out_cancel_sent_r || o_out_cancel) begin
+        // decisions of a cancelled outer pass are partly overwritten
+        ctx_nxt[outer_ctx_r].has_data = 1'b0;
+        ctx_nxt[outer_ctx_r].state    = CTX_DONE;
+        ctx_nxt[outer_ctx_r].rel_pend = 1'b1;
+      end else begin
+        ctx_nxt[outer_ctx_r].state = CTX_CHECK;
+      end
+    end
+
+    // stop rules once the crc is known
+    for (int i = 0; i < N_CTX; i++) begin
+      if (live[i] && ctx_r[i].state == CTX_CHECK && crc_seen_r) begin
+        iters               = ctx_r[i].iters + 1'b1;
+        ctx_nxt[i].iters    = iters;
+        ctx_nxt[i].crc_ok   = crc_pass_r;
+        ctx_nxt[i].has_data = 1'b1;
+        if (ctx_nxt[i].stop || (ctx_r[i].desc.early_stop && crc_pass_r) ||
+            (iters >= ctx_r[i].desc.iter_limit)) begin
+          ctx_nxt[i].state    = CTX_DONE;
+          ctx_nxt[i].rel_pend = 1'b1;
+        end else begin
+          ctx_nxt[i].state = CTX_WAIT_INNER;
+        end
+      end
+    end
+
+    // stops between passes take effect at once
+    for (int i = 0; i < N_CTX; i++) begin
+      if (live[i] && ctx_nxt[i].stop && (ctx_r[i].state == CTX_WAIT_INNER ||
+                                         ctx_r[i].state == CTX_WAIT_OUTER)) begin
+        ctx_nxt[i].state    = CTX_DONE;
+        ctx_nxt[i].rel_pend = 1'b1;
+      end
+    end
+
+    // pass starts
+    if (start_inner) ctx_nxt[start_inner_ctx].state = CTX_INNER;
+    if (start_outer) begin
+      ctx_nxt[start_outer_ctx].state = CTX_OUTER;
+      crc_seen_nxt = 1'b0;
+    end
+
+    if (rel_any) ctx_nxt[rel_ctx].rel_pend = 1'b0;
+
+    // record hand-over; a buffer without decisions comes straight back
+    if (pop) begin
+      if (ctx_r[head_r].bound && ctx_r[head_r].has_data) dec_dma_nxt[ctx_r[head_r].dec] = 1'b1;
+      head_nxt  = head_r + 1'b1;
+      count_nxt = count_nxt - 1'b1;
+    end
+    if (i_dec_free_valid) dec_dma_nxt[i_dec_free_buf] = 1'b0;
+
+    // acceptance
+    if (take) begin
+      ctx_nxt[tail]       = '0;
+      ctx_nxt[tail].desc  = i_rdy_desc;
+      ctx_nxt[tail].chbuf = i_rdy_buf;
+      ctx_nxt[tail].ovf   = i_rdy_ovf_count;
+      ctx_nxt[tail].slot  = free_slot;
+      ctx_nxt[tail].dec   = free_dec;
+      if (take_direct) begin
+        ctx_nxt[tail].sync_lost = i_rdy_sync_lost;
+        ctx_nxt[tail].aborted   = abort_hit;
+        ctx_nxt[tail].stop      = abort_hit;
+        ctx_nxt[tail].state     = CTX_DONE;
+        ctx_nxt[tail].rel_pend  = 1'b1;
+      end else begin
+        ctx_nxt[tail].bound = 1'b1;
+        ctx_nxt[tail].state = CTX_WAIT_INNER;
+      end
+      count_nxt = count_nxt + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < N_CTX; i++) ctx_r[i] <= '0;
+      head_r     <= '0;
+      count_r    <= '0;
+      dec_dma_r  <= '0;
+      crc_seen_r <= 1'b0;
+      crc_pass_r <= 1'b0;
+    end else begin
+      for (int i = 0; i < N_CTX; i++) ctx_r[i] <= ctx_nxt[i];
+      head_r     <= head_nxt;
+      count_r    <= count_nxt;
+      dec_dma_r  <= dec_dma_nxt;
+      crc_seen_r <= crc_seen_nxt;
+      crc_pass_r <= crc_pass_nxt;
+    end
+  end
+
+  // siso pass control
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inner_active_r    <= 1'b0;
+      inner_ctx_r       <= '0;
+      outer_active_r    <= 1'b0;
+      outer_ctx_r       <= '0;
+      o_in_start        <= 1'b0;
+      o_out_start       <= 1'b0;
+      out_cancel_sent_r <= 1'b0;
+      o_in_slot         <= '0;
+      o_in_buf          <= '0;
+      o_in_desc         <= '0;
+      o_in_first        <= 1'b0;
+      o_out_slot        <= '0;
+      o_out_dec         <= '0;
+      o_out_desc        <= '0;
+      o_out_first       <= 1'b0;
+    end else begin
+      o_in_start  <= start_inner;
+      o_out_start <= start_outer;
+      if (start_outer) out_cancel_sent_r <= 1'b0;
+      else if (o_out_cancel) out_cancel_sent_r <= 1'b1;
+      if (start_inner) begin
+        inner_active_r <= 1'b1;
+        inner_ctx_r    <= start_inner_ctx;
+        o_in_slot      <= ctx_r[start_inner_ctx].slot;
+        o_in_buf       <= ctx_r[start_inner_ctx].chbuf;
+        o_in_desc      <= ctx_r[start_inner_ctx].desc;
+        o_in_first     <= ctx_r[start_inner_ctx].iters == '0;
+      end else if (i_in_done) begin
+        inner_active_r <= 1'b0;
+      end
+      if (start_outer) begin
+        outer_active_r <= 1'b1;
+        outer_ctx_r    <= start_outer_ctx;
+        o_out_slot     <= ctx_r[start_outer_ctx].slot;
+        o_out_dec      <= ctx_r[start_outer_ctx].dec;
+        o_out_desc     <= ctx_r[start_outer_ctx].desc;
+        o_out_first    <= ctx_r[start_outer_ctx].iters == '0;
+      end else if (i_out_done) begin
+        outer_active_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_in_cancel  = inner_active_r && i_in_busy && ctx_r[inner_ctx_r].stop;
+  assign o_out_cancel = outer_active_r && i_out_busy && ctx_r[outer_ctx_r].stop;
+
+  // channel buffer releases
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rel_valid <= 1'b0;
+      o_rel_buf   <= '0;
+    end else begin
+      o_rel_valid <= rel_any;
+      if (rel_any) o_rel_buf <= ctx_r[rel_ctx].chbuf;
+    end
+  end
+
+  // watchdog counters start when a slot is bound
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wdog_count_r <= '0;
+    end else begin
+      for (int s = 0; s < N_SLOT; s++) begin
+        if (take && !take_direct && free_slot == slot_id_t'(s)) wdog_count_r[s] <= '0;
+        else if (slot_busy[s] && wdog_count_r[s] != '1) wdog_count_r[s] <= wdog_count_r[s] + 1'b1;
+      end
+    end
+  end
+
+  // a cancel that is never acknowledged needs a soft reset
+  logic [CANCEL_W-1:0] in_cancel_count_r;
+  logic [CANCEL_W-1:0] out_cancel_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_cancel_count_r  <= '0;
+      out_cancel_count_r <= '0;
+      o_wdog_stuck       <= 1'b0;
+    end else begin
+      if (!o_in_cancel) in_cancel_count_r <= '0;
+      else if (in_cancel_count_r != CANCEL_W'(CANCEL_LIMIT))
+        in_cancel_count_r <= in_cancel_count_r + 1'b1;
+      if (!o_out_cancel) out_cancel_count_r <= '0;
+      else if (out_cancel_count_r != CANCEL_W'(CANCEL_LIMIT))
+        out_cancel_count_r <= out_cancel_count_r + 1'b1;
+      if (in_cancel_count_r == CANCEL_W'(CANCEL_LIMIT) || out_cancel_count_r == CANCEL_W'(CANCEL_LIMIT))
+        o_wdog_stuck <= 1'b1;
+    end
+  end
+
+  assign o_idle = (count_r == '0) && !inner_active_r && !outer_active_r && dec_idle;
+
+`ifndef SYNTHESIS
+  logic [N_SLOT-1:0] slot_dup;
+
+  always_comb begin
+    slot_dup = '0;
+    for (int i = 0; i < N_CTX; i++) begin
+      for (int k = i + 1; k < N_CTX; k++) begin
+        if (live[i] && live[k] && ctx_r[i].bound && ctx_r[k].bound &&
+            ctx_r[i].state != CTX_DONE && ctx_r[k].state != CTX_DONE &&
+            ctx_r[i].slot == ctx_r[k].slot)
+          slot_dup[ctx_r[i].slot] = 1'b1;
+      end
+    end
+  end
+
+  a_slot_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_dup == '0)
+  else $error("apz_iterctl: two codewords on one slot");
+
+  a_cmp_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cmp_valid && !i_cmp_ready |=> o_cmp_valid && $stable(
+      o_cmp
+  ))
+  else $error("apz_iterctl: record changed before it was taken");
+
+  a_rdy_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rdy_valid && !o_rdy_ready |=> i_rdy_valid)
+  else $error("apz_iterctl: ready codeword withdrawn");
+
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_in_start |-> !i_in_busy)
+  else $error("apz_iterctl: inner start while busy");
+
+  a_start_idle_outer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_out_start |-> !i_out_busy)
+  else $error("apz_iterctl: outer start while busy");
+
+  a_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_in_done |-> inner_active_r) and (i_out_done |-> outer_active_r))
+  else $error("apz_iterctl: siso done without a pass");
+
+  a_free_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dec_free_valid |-> dec_dma_r[i_dec_free_buf])
+  else $error("apz_iterctl: decision buffer returned that the dma does not hold");
+
+  a_read_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dec_rd_valid |-> dec_dma_r[i_dec_rd_buf])
+  else $error("apz_iterctl: dma reads a decision buffer it does not hold");
+
+  a_decisions_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dec_valid |-> outer_active_r && i_dec_buf == o_out_dec)
+  else $error("apz_iterctl: decisions outside the outer pass");
+
+  a_free_slot_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_in_start && o_out_start |-> o_in_slot != o_out_slot)
+  else $error("apz_iterctl: both sisos started on one slot");
+`endif
+
+  if (!PARAMS_OK) begin : g_params
+    $error("apz_iterctl: illegal build parameters");
+  end
+
+endmodule
