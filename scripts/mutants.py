@@ -116,8 +116,10 @@ def run_one(fields):
     with open(os.path.join(work, "mutant.log"), "w") as handle:
         handle.write(output)
     # a kill needs the testbench to have run: a failed check, an assertion or the cycle watchdog
-    ran = re.search(r"\d+ passed, \d+ failed|watchdog|Assertion failed|%Fatal|%Error: \S+\.sv:\d+",
-                    output)
+    ran = re.search(r"\d+ passed, [1-9]\d* failed|watchdog|Assertion failed|%Fatal|"
+                    r"%Error: \S+\.sv:\d+: ", output)
+    if re.search(r"%Error: Exiting due to|No rule to make", output):
+        ran = None
     if proc.returncode == 0:
         return "SURVIVED"
     if proc.returncode == 124:
