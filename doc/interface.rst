@@ -672,7 +672,7 @@ the whole counter).
    * - 0x040
      - ``SYNC_CFG``
      - RW
-     - 0x0003_0C12
+     - 0x0003_0D10
    * - 0x044
      - ``WDOG_CYCLES``
      - RW

@@ -209,7 +209,8 @@ Acquisition uses the threshold ``ACQ_THR`` and the check at an expected
 marker position uses ``LOCK_THR``. Both are registers. Their reset values
 (16 and 13) suit M = 16, and software loads the values below for the other
 orders. ``ACQ_THR`` is the lowest threshold whose false-hit probability per
-frame on random data is below 1e-6 at a background of 0.01 photons per slot
+frame is below 1e-6, counting random data and the positions that overlap the
+marker itself, at a background of 0.01 photons per slot
 with a bright signal. ``LOCK_THR`` is the lowest whose false-hit probability
 at one position is below 1e-6. The detection probabilities are for a mean of
 one signal photon per pulse. The sync analysis gives the derivation and the
@@ -226,25 +227,25 @@ figures at other backgrounds.
      - detection at ``LOCK_THR``
    * - 16
      - 16
-     - 3.8e-7
+     - 3.7e-7
      - 0.960
      - 13
      - 0.998
    * - 32
-     - 13
-     - 9.1e-7
-     - 0.998
+     - 14
+     - 5.9e-8
+     - 0.993
      - 10
      - > 0.999
    * - 64
      - 12
-     - 1.0e-7
+     - 1.2e-7
      - 0.999
      - 9
      - > 0.999
    * - 128
      - 11
-     - 8.5e-8
+     - 8.4e-8
      - > 0.999
      - 8
      - > 0.999
@@ -369,8 +370,8 @@ Every metric is an integer in units of 1/8 (3 fraction bits).
 ``SM_W = 8`` gives alpha and beta five integer bits and a range of 127/8.
 The reference design's clipping at ``w = 5`` and ``p = 3`` is read as five
 integer bits. With only five bits in all (range 15/8) the outer metrics of a
-long run of ones saturate together, and the coded-bit extrinsics of such a
-run collapse to 0.
+long run of ones saturate together, and with full-scale priors the outer
+extrinsics of the c1 bits of such a run collapse to 0.
 
 Let ``SAT = 2^(SM_W-1) - 1``. A known state is written as ``-SAT`` on every
 other state, and an unknown state as 0 on every state.

@@ -79,13 +79,15 @@ def draw(unit, count, test, files):
     control = [line for line in lines if CONTROL.search(line[2].split("//")[0])]
     data = [line for line in lines if line not in control]
     half = count // 2
-    picks = [("control", line) for line in shuf(control, count - half)]
-    picks += [("datapath", line) for line in shuf(data, half)]
+    picks = [("control", line) for line in shuf(control, len(control))]
+    picks = [p for p in picks if mutate(p[1][2])][:count - half]
+    more = [("datapath", line) for line in shuf(data, len(data))]
+    picks += [p for p in more if mutate(p[1][2])][:half]
     if not os.path.exists(TABLE):
         with open(TABLE, "w") as handle:
             handle.write(HEADER)
     with open(TABLE) as handle:
-        next_id = sum(1 for _ in handle)
+        next_id = 1 + max([0] + [int(row.split("\t")[0]) for row in handle if row[0].isdigit()])
     with open(TABLE, "a") as handle:
         for kind, (path, number, text) in picks:
             new = mutate(text)

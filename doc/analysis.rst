@@ -1,0 +1,365 @@
+Alpheratz-SCPPM performance analysis
+####################################
+
+This document gives the figures behind three choices of the code and decoder
+specification: the marker thresholds, the background range of the default
+``NZ_MAX`` and the loss of the fixed-point decoder against floating point. The
+marker and overflow figures are produced by ``make analysis``, which runs the
+programs ``dv/checks/sync_analysis.c`` and ``dv/checks/overflow_analysis.c``.
+The frame-error comparison is produced by ``make fer``
+(``dv/checks/fer_compare.c``). Neither target is part of CI. The marker
+Monte Carlo runs and the frame-error run use the C reference model's encoder,
+Poisson channel and decoders.
+
+Marker correlation
+******************
+
+Method
+======
+
+At a candidate beat the correlator counts the marker symbols whose pulse slot
+holds a count of at least 1 (the metric ``H`` of the specification, section
+"Correlation metric"). On random data a slot is nonzero with probability
+
+``q = (1/M) (1 - exp(-(Ks + Kb))) + (1 - 1/M) (1 - exp(-Kb))``
+
+because it carries the pulse of its symbol with probability ``1/M``. The
+worst case is a bright signal (``Ks`` towards infinity), which gives
+``q = 1/M + (1 - 1/M) (1 - exp(-Kb))``. At a candidate away from the real
+marker ``H`` is binomial with 32 trials and probability ``q``.
+
+Every beat of a frame period except the marker's own is a candidate. A
+candidate that overlaps the real marker sees the marker's own pulses: a
+candidate pulse slot that meets a marker pulse is a sure hit, one that meets
+another marker slot is a background slot, and the rest are data slots. The
+figures per frame are exact sums over these positions (each a sum of
+independent binomials), combined as independent events over the frame period.
+The per-position figure is the random-data tail alone, which is what
+``LOCK_THR`` faces at the expected position.
+
+False hits
+==========
+
+===  =========  =================  =========  =========  =======================
+M    threshold  per frame, Kb = 0  Kb = 0.01  Kb = 0.05  per position, Kb = 0.01
+===  =========  =================  =========  =========  =======================
+16   12         9.24e-04           4.08e-03   2.39e-01   1.09e-06
+16   13         9.35e-05           4.79e-04   4.84e-02   1.27e-07
+16   14         8.37e-06           4.97e-05   7.96e-03   1.32e-08
+16   15         6.63e-07           4.56e-06   1.14e-03   1.21e-09
+16   16         4.65e-08           3.71e-07   1.45e-04   9.87e-11
+16   17         2.90e-09           2.68e-08   1.63e-05   7.12e-12
+32   10         2.17e-04           2.85e-03   5.22e-01   3.67e-07
+32   11         1.30e-05           2.37e-04   1.18e-01   3.10e-08
+32   12         6.95e-07           1.70e-05   1.86e-02   2.29e-09
+32   13         3.34e-08           1.07e-06   2.47e-03   1.49e-10
+32   14         1.43e-09           5.91e-08   2.87e-04   8.56e-12
+32   15         5.50e-11           2.90e-09   2.95e-05   4.35e-13
+64   9          1.39e-05           8.09e-04   7.22e-01   7.31e-08
+64   10         5.15e-07           4.92e-05   1.78e-01   4.35e-09
+64   11         1.64e-08           2.60e-06   2.59e-02   2.25e-10
+64   12         4.53e-10           1.20e-07   3.08e-03   1.02e-11
+64   13         1.09e-11           4.88e-09   3.20e-04   4.08e-13
+64   14         2.30e-13           1.75e-10   2.93e-05   1.44e-14
+128  8          2.12e-06           1.19e-03   9.95e-01   6.89e-08
+128  9          4.44e-08           5.67e-05   5.66e-01   3.28e-09
+128  10         8.01e-10           2.33e-06   1.06e-01   1.35e-10
+128  11         1.26e-11           8.35e-08   1.31e-02   4.85e-12
+128  12         1.73e-13           2.62e-09   1.35e-03   1.52e-13
+128  13         2.09e-15           7.23e-11   1.22e-04   4.20e-15
+===  =========  =================  =========  =========  =======================
+
+The detection probability of a real marker at a mean of ``Ks`` signal photons
+per pulse is the binomial tail with probability ``1 - exp(-(Ks + Kb))``. It
+does not depend on ``M``.
+
+=========  ===========  ===========  ===========
+threshold  Ks = 1       Ks = 2       Ks = 4
+=========  ===========  ===========  ===========
+8          > 0.9999     > 0.9999     > 0.9999
+11         0.9998       > 0.9999     > 0.9999
+12         0.9993       > 0.9999     > 0.9999
+13         0.9976       > 0.9999     > 0.9999
+14         0.9931       > 0.9999     > 0.9999
+16         0.9604       > 0.9999     > 0.9999
+=========  ===========  ===========  ===========
+
+The figures are at ``Kb = 0.01``.
+
+Thresholds
+==========
+
+``ACQ_THR`` is the lowest threshold whose false-hit probability per frame is
+below 1e-6 at ``Kb = 0.01`` with a bright signal, and ``LOCK_THR`` the lowest
+whose probability at one position is below 1e-6. The specification's values
+are in parentheses, and detection is at ``Ks = 1``.
+
+===  ==================  ==================  ======================  ===================  ======================
+M    ``ACQ_THR``         false hits a frame  detection at ACQ_THR    ``LOCK_THR``         detection at LOCK_THR
+===  ==================  ==================  ======================  ===================  ======================
+16   16 (16)             3.7e-7              0.960                   13 (13)              0.998
+32   14 (13)             5.9e-8              0.993                   10 (10)              > 0.999
+64   12 (12)             1.2e-7              0.999                   9 (9)                > 0.999
+128  11 (11)             8.4e-8              > 0.999                 8 (8)                > 0.999
+===  ==================  ==================  ======================  ===================  ======================
+
+Every value agrees with the specification except ``ACQ_THR`` at M = 32. There
+the random-data positions alone give 9.1e-7 a frame at threshold 13, which is
+the specification's figure, but the candidates that overlap the real marker
+add 1.6e-7 and bring the total to 1.07e-6. Threshold 14 meets the rule
+(5.9e-8) and lowers the detection probability at ``Ks = 1`` from 0.998 to
+0.993. Threshold 13 meets a bound of 1.1e-6. The specification must either
+raise the value to 14 or state the rule for random data alone.
+
+Monte Carlo
+===========
+
+The Monte Carlo run encodes random frames with the model, passes them through
+its Poisson channel at ``Ks = 30`` (bright) and ``Kb = 0.01``, joins each frame
+to the next and evaluates ``H`` at every beat of the first frame period other
+than its marker. It counts the candidates over each threshold and the frames
+with at least one. The run covers only the thresholds where hits are frequent
+enough to count, and it confirms the exact figures there, including the
+overlapping positions.
+
+===  ======  =========  =================  =========  =================  =======
+M    frames  threshold  positions a frame  exact      frames with a hit  exact
+===  ======  =========  =================  =========  =================  =======
+16   3000    9          1.162e+00          1.174e+00  0.68667            0.69093
+16   3000    10         1.860e-01          2.034e-01  0.16600            0.18403
+16   3000    11         2.567e-02          3.078e-02  0.02500            0.03031
+16   3000    12         1.667e-03          4.092e-03  0.00167            0.00408
+32   2000    7          1.714e+00          1.843e+00  0.82850            0.84448
+32   2000    8          2.340e-01          2.535e-01  0.20600            0.22437
+32   2000    9          2.350e-02          2.927e-02  0.02350            0.02885
+32   2000    10         1.500e-03          2.853e-03  0.00150            0.00285
+64   1200    6          1.441e+00          1.448e+00  0.76417            0.76525
+64   1200    7          1.350e-01          1.404e-01  0.12917            0.13098
+64   1200    8          1.667e-02          1.152e-02  0.01667            0.01145
+64   1200    9          8.333e-04          8.096e-04  0.00083            0.00081
+128  800     6          3.513e-01          3.234e-01  0.29375            0.27635
+128  800     7          1.875e-02          2.136e-02  0.01875            0.02113
+===  ======  =========  =================  =========  =================  =======
+
+The counts of coded data run slightly below the binomial figures at the
+higher thresholds (for M = 16 at threshold 11, 77 candidates against 92
+expected), because the code's symbols are not independent. The binomial model
+is the conservative one. Detection at the acquisition threshold was measured on
+2,000 markers for each signal level: 0.960 (M = 16, ``ACQ_THR`` 16) and 0.991
+(M = 32, threshold 14) at ``Ks = 1``, and every marker was detected at
+``Ks = 2`` and 4 and at every ``LOCK_THR``.
+
+Lock time
+=========
+
+With clean input that starts at a uniformly drawn beat, the first complete
+marker arrives after half a frame period on average, and lock is declared at
+the end of the next marker. The expected time from the start of the input to
+LOCK is therefore 1.5 frame periods plus one marker, that is 1.508 (M = 16),
+1.510 (32), 1.513 (64) and 1.515 (128) frame periods. The worst case starts one
+beat into a marker and takes two frame periods plus the marker less one beat
+(2.008 at M = 16). With a marker hit probability ``pa`` at ``ACQ_THR`` and
+``pl`` at ``LOCK_THR`` the expected number of markers from the first complete
+one to lock is ``(1 + pa (1 - pl)) / (pa pl)``, which gives 1.555 frame periods
+at M = 16 and ``Ks = 1`` and at most 1.517 at the other orders.
+
+Partial-statistics overflow
+***************************
+
+A symbol overflows when more than ``NZ_MAX`` of its observed slots are
+nonzero, the pulse slot included. With the pulse slot nonzero with probability
+``1 - exp(-(Ks + Kb))`` and every other slot with ``1 - exp(-Kb)``, the symbol
+probability is a binomial tail over the ``M - 1`` other slots, and a codeword
+of ``15120 / m`` symbols overflows when any of them does. The tables are at
+``Ks = 2``.
+
+======  ========  ========  ========  ========  ========  ========  ========
+Kb      NZ_MAX 2  NZ_MAX 3  NZ_MAX 4  NZ_MAX 5  NZ_MAX 6  NZ_MAX 7  NZ_MAX 8
+======  ========  ========  ========  ========  ========  ========  ========
+0.0001  3.42e-03  1.49e-06  4.46e-10  9.80e-14  1.63e-17  2.10e-21  2.10e-25
+0.0002  1.36e-02  1.19e-05  7.12e-09  3.13e-12  1.04e-15  2.69e-19  5.37e-23
+0.0005  8.19e-02  1.85e-04  2.77e-07  3.05e-10  2.54e-13  1.63e-16  8.18e-20
+0.001   2.88e-01  1.47e-03  4.42e-06  9.71e-09  1.62e-11  2.08e-14  2.08e-17
+0.002   7.40e-01  1.16e-02  6.99e-05  3.08e-07  1.03e-09  2.64e-12  5.28e-15
+0.005   1.00e+00  1.62e-01  2.65e-03  2.91e-05  2.43e-07  1.56e-09  7.82e-12
+0.01    1.00e+00  7.40e-01  3.95e-02  8.84e-04  1.48e-05  1.90e-07  1.90e-09
+0.02    1.00e+00  1.00e+00  4.41e-01  2.52e-02  8.51e-04  2.20e-05  4.41e-07
+0.05    1.00e+00  1.00e+00  1.00e+00  8.39e-01  1.42e-01  9.85e-03  5.00e-04
+0.1     1.00e+00  1.00e+00  1.00e+00  1.00e+00  9.97e-01  5.35e-01  7.54e-02
+======  ========  ========  ========  ========  ========  ========  ========
+
+======  ========  ========  ========  ========  ========  ========  ========
+Kb      NZ_MAX 2  NZ_MAX 3  NZ_MAX 4  NZ_MAX 5  NZ_MAX 6  NZ_MAX 7  NZ_MAX 8
+======  ========  ========  ========  ========  ========  ========  ========
+0.0001  1.21e-02  1.17e-05  8.21e-09  4.43e-12  1.92e-15  6.86e-19  2.06e-22
+0.0002  4.73e-02  9.36e-05  1.31e-07  1.42e-10  1.23e-13  8.76e-17  5.26e-20
+0.0005  2.60e-01  1.45e-03  5.08e-06  1.37e-08  2.97e-11  5.31e-14  7.96e-17
+0.001   6.97e-01  1.14e-02  8.04e-05  4.34e-07  1.88e-09  6.71e-12  2.01e-14
+0.002   9.91e-01  8.62e-02  1.26e-03  1.36e-05  1.18e-07  8.39e-10  5.03e-12
+0.005   1.00e+00  7.33e-01  4.49e-02  1.23e-03  2.67e-05  4.77e-07  7.15e-09
+0.01    1.00e+00  1.00e+00  4.82e-01  3.46e-02  1.52e-03  5.42e-05  1.62e-06
+0.02    1.00e+00  1.00e+00  1.00e+00  5.91e-01  7.40e-02  5.45e-03  3.28e-04
+0.05    1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  8.07e-01  2.18e-01
+0.1     1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00
+======  ========  ========  ========  ========  ========  ========  ========
+
+======  ========  ========  ========  ========  ========  ========  ========
+Kb      NZ_MAX 2  NZ_MAX 3  NZ_MAX 4  NZ_MAX 5  NZ_MAX 6  NZ_MAX 7  NZ_MAX 8
+======  ========  ========  ========  ========  ========  ========  ========
+0.0001  4.15e-02  8.61e-05  1.29e-07  1.52e-10  1.47e-13  1.20e-16  8.40e-20
+0.0002  1.55e-01  6.86e-04  2.06e-06  4.85e-09  9.38e-12  1.53e-14  2.14e-17
+0.0005  6.48e-01  1.05e-02  7.92e-05  4.67e-07  2.26e-09  9.18e-12  3.21e-14
+0.001   9.83e-01  7.95e-02  1.24e-03  1.46e-05  1.41e-07  1.15e-09  8.01e-12
+0.002   1.00e+00  4.70e-01  1.87e-02  4.44e-04  8.57e-06  1.39e-07  1.95e-09
+0.005   1.00e+00  1.00e+00  4.73e-01  3.68e-02  1.80e-03  7.29e-05  2.55e-06
+0.01    1.00e+00  1.00e+00  1.00e+00  6.09e-01  8.57e-02  7.21e-03  5.04e-04
+0.02    1.00e+00  1.00e+00  1.00e+00  1.00e+00  9.70e-01  4.28e-01  7.43e-02
+0.05    1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00
+0.1     1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00
+======  ========  ========  ========  ========  ========  ========  ========
+
+======  ========  ========  ========  ========  ========  ========  ========
+Kb      NZ_MAX 2  NZ_MAX 3  NZ_MAX 4  NZ_MAX 5  NZ_MAX 6  NZ_MAX 7  NZ_MAX 8
+======  ========  ========  ========  ========  ========  ========  ========
+0.0001  1.38e-01  6.17e-04  1.91e-06  4.70e-09  9.55e-12  1.65e-14  2.48e-17
+0.0002  4.45e-01  4.88e-03  3.03e-05  1.49e-07  6.05e-10  2.09e-12  6.27e-15
+0.0005  9.73e-01  7.17e-02  1.15e-03  1.41e-05  1.43e-07  1.24e-09  9.27e-12
+0.001   1.00e+00  4.34e-01  1.74e-02  4.29e-04  8.70e-06  1.50e-07  2.25e-09
+0.002   1.00e+00  9.85e-01  2.25e-01  1.23e-02  5.02e-04  1.73e-05  5.17e-07
+0.005   1.00e+00  1.00e+00  9.99e-01  5.93e-01  8.61e-02  7.66e-03  5.72e-04
+0.01    1.00e+00  1.00e+00  1.00e+00  1.00e+00  9.69e-01  4.42e-01  8.24e-02
+0.02    1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00
+0.05    1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00
+0.1     1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00
+======  ========  ========  ========  ========  ========  ========  ========
+
+The background at which the overflow probability reaches 1e-3 per codeword:
+
+===  ========  ========  ========  ========  ========  ========  ========
+M    NZ_MAX 2  NZ_MAX 3  NZ_MAX 4  NZ_MAX 5  NZ_MAX 6  NZ_MAX 7  NZ_MAX 8
+===  ========  ========  ========  ========  ========  ========  ========
+16   5.40e-05  8.79e-04  3.91e-03  1.03e-02  2.06e-02  3.53e-02  5.48e-02
+32   2.87e-05  4.41e-04  1.89e-03  4.79e-03  9.30e-03  1.55e-02  2.32e-02
+64   1.53e-05  2.27e-04  9.48e-04  2.36e-03  4.52e-03  7.40e-03  1.10e-02
+128  8.19e-06  1.18e-04  4.83e-04  1.19e-03  2.25e-03  3.66e-03  5.39e-03
+===  ========  ========  ========  ========  ========  ========  ========
+
+The default ``NZ_MAX = 4`` keeps the overflow below 1e-3 per codeword up to a
+background of 3.9e-3 photons per slot at M = 16, 1.9e-3 at M = 32, 9.5e-4 at
+M = 64 and 4.8e-4 at M = 128.
+
+Fixed-point loss
+****************
+
+The fixed-point decoder and the floating-point log-MAP decoder of the C
+reference model decode the same frames from the same Poisson channel, at
+rate 1/2 with an iteration limit of 16 and CRC early stopping. The fixed-point
+decoder runs the default build (``NZ_MAX`` 4, ``LLR_W`` 7, ``SM_W`` 8,
+``N_OUTER`` 8) with ``SCALE`` and ``E`` set from the true ``Ks`` and ``Kb`` as
+the specification prescribes. The floating-point decoder sees the full slot
+counts with the same ``Ks`` and ``Kb``. A frame is in error when any decided
+info bit differs from the sent one, and for the fixed-point decoder also when a
+symbol overflowed. The background is ``Kb = 0.001`` at both orders. At the
+signal levels of the crossing the overflow probability per codeword is
+3.1e-6 at M = 16 and 9e-4 at M = 64, so overflow stays below 1e-3 and the
+comparison measures the arithmetic. Note that at M = 64 this background sits
+close to the ``NZ_MAX = 4`` limit (9.5e-4 at ``Ks = 2``).
+
+The run walks down from a start level in steps of 0.1 dB of ``Ks`` until both
+decoders fail at least 10% of the frames. A point runs up to 600 frames at
+M = 16 and 250 at M = 64, and stops early once both decoders have 50 frame
+errors. The level at a frame error rate of 1e-2 is interpolated linearly in
+the logarithm of the error rate between the two grid points around it (a point
+with no error counts as half an error). The 95% range comes from the
+Clopper-Pearson bounds of the two points. The M = 16 part took 693 s of one core,
+and M = 64 takes longer per frame, so a whole run exceeds 15 minutes.
+
+.. list-table:: ``make fer`` at M = 16
+   :header-rows: 1
+
+   * - Ks (dB)
+     - frames
+     - fixed-point errors
+     - floating-point errors
+     - fixed only
+     - floating only
+   * - -0.2
+     - 600
+     - 0
+     - 0
+     - 0
+     - 0
+   * - -0.3
+     - 600
+     - 4
+     - 4
+     - 0
+     - 0
+   * - -0.4
+     - 600
+     - 42
+     - 32
+     - 11
+     - 1
+   * - -0.5
+     - 245
+     - 50
+     - 50
+     - 2
+     - 2
+
+.. list-table:: Level at a frame error rate of 1e-2
+   :header-rows: 1
+
+   * - M
+     - fixed point
+     - floating point
+     - gap
+     - target
+   * - 16
+     - -0.32 dB (-0.35 .. -0.25)
+     - -0.32 dB (-0.36 .. -0.25)
+     - 0.002 dB
+     - 0.2 dB
+   * - 64
+     - not measured
+     - not measured
+     - not measured
+     - 0.2 dB
+
+At M = 16 the fixed-point decoder is within 0.01 dB of floating point, well
+inside the 0.2 dB target. Each decoder's crossing is known only to about
++-0.05 dB with 600 frames a point, but the decoders see the same frames, so the
+gap is known far better than either level. Of the 600 frames at -0.4 dB, 11
+failed only in fixed point and 1 only in floating point, which puts the
+fixed-point error rate about 1.3 times higher at that level. On a waterfall
+that falls a decade in about 0.1 dB this is near 0.01 dB. The M = 64 figures
+are not in this document yet.
+
+State-metric width
+******************
+
+The check ``test-smw-check`` (part of CI) decodes a rate 1/2 frame of all-one
+user bytes at M = 16 from a clean channel (pulse count 15, ``SCALE`` 64). The
+inner extrinsics of the coded bits of the run reach full scale (-63 for c0 and
++63 for c1 at ``LLR_W = 7``) at 7,286 of the steps 100 to 7,400. The steps left
+out lie next to an inner segment start, where the first pass knows no state. A
+first outer pass written from the specification's outer SISO reproduces the
+model's extrinsics exactly at ``SM_W`` 8 and 5.
+
+===========================================  ==================  ==========
+outer pass                                   c1 extrinsic         zero
+===========================================  ==================  ==========
+``SM_W = 8`` (default)                       62 to 63            none
+``SM_W = 5``, the same full-scale priors     0                   all
+``SM_W = 5`` in both SISOs                   0 and 24 alternate  half
+===========================================  ==================  ==========
+
+With five bits the outer alpha and beta of every state saturate at 15/8 within
+a few steps and stop telling the states apart, so the c1 extrinsics of the run
+fall to 0. When the inner SISO also runs at ``SM_W = 5`` its extrinsics for the
+first bit of every symbol are limited to -15, because they depend on the inner
+state metric. The outer pass then sees weaker priors on every other c0 and
+settles in a different pattern, with 0 and 24 in turn. Either way the run
+loses most of its information, which is why the specification reads the
+reference design's ``w = 5`` as five integer bits and sets ``SM_W = 8``.

@@ -1,0 +1,117 @@
+Alpheratz-SCPPM top-level test plan
+###################################
+
+The top-level testbench instantiates ``apz_scppm`` by its ports with the
+reusable testbench components: a slot-stream source, a user-frame source, an
+encoded-stream sink with random back-pressure, an AXI4 write slave with a
+sparse memory, stalls, response delays, error injection and a slave-side
+protocol checker, an APB4 driver and a cycle watchdog. Expected values come
+from the C reference model over DPI. Every test is a make target that prints
+the closing line "N passed, N failed" and exits non-zero on a failure, with
+fixed seeds and assertions on.
+
+The testbench and ``test-top-smoke`` exist and compile against the top-level
+ports. The top level is not wired yet, so ``test-top-smoke`` is not in the CI
+test list, and the other tests below are planned and not yet written.
+
+Tests
+*****
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - test
+     - checks
+     - covers
+   * - ``test-top-smoke``
+     - Registers after the hard reset (ID, an unmapped read with PSLVERR, slot input ready), one job of clean M = 16 codewords from the model's encoder, records in the ring with the model's frame bytes, SEQ, JOB, FLAGS and LENGTH.
+     - Build order: encoder-to-decoder path at M = 16
+   * - ``test-top-modes``
+     - Random frames at every M and both rates through the Poisson channel with background, decisions and record flags against the model's fixed-point decoder, including frames that fail.
+     - Bit-exact decisions; every accepted codeword yields one record
+   * - ``test-top-first-cw``
+     - The first codeword after the hard reset, and a channel buffer freed by an early CRC stop of the older codeword while the next codeword is still filling. An assertion checks that no row is read from a filling buffer.
+     - Review 1
+   * - ``test-top-crc-iter1``
+     - A clean, strong codeword that passes its CRC after the first outer pass with early stopping on: ITERS is 1 and the record is good. With early stopping off it runs to the limit.
+     - Corner case: CRC pass at iteration 1
+   * - ``test-top-ecc``
+     - INJ_CMD single and double flips into the channel store and the extrinsic memory while a codeword is in mid-iteration. A single flip is corrected and counted and the decisions match the model. A double flip cancels the pass, the record carries ECC_DED, and the next codeword, arriving at once, still matches the model. Run at M = 16 and 128.
+     - Corner case: double-bit error mid-iteration; review 8
+   * - ``test-top-overflow``
+     - Symbols with more than NZ_MAX nonzero slots (directed at one symbol, and random at a background above the NZ_MAX limit). The kept pairs follow the tie rule, OVF_COUNT matches the model and the record is failed with OVERFLOW even when the CRC passes. Built at NZ_MAX 2, 4 and 8.
+     - Corner case: symbol over NZ_MAX; review 12
+   * - ``test-top-erasure``
+     - Erasure bursts across data symbols decode bit-exactly against the model with the erasure metric. An all-erased codeword runs to the iteration limit and reports failure.
+     - Review 4; all-erased codeword
+   * - ``test-top-sync-burst``
+     - An erasure burst over a marker in LOCK: FLYWHEEL keeps acceptance, LOSS_COUNT misses drop lock, and clean input regains it. A one-beat slip after a burst is followed within two codewords.
+     - Corner case: marker hit by an erasure burst; review 9
+   * - ``test-top-lock-time``
+     - Clean input started at offsets spread over one frame period at each M. LOCK is reached within two frame periods plus one marker, and the provisional codeword is committed.
+     - Review 10; lock-regain target
+   * - ``test-top-axi-stall``
+     - The AXI write channel (AW, W and B in turn) stalled while the next codewords arrive: the decision buffers fill, acceptance stops, codewords are dropped and counted, nothing accepted is lost, and traffic resumes in order when the stall ends. The slave-side protocol checker runs throughout.
+     - Corner case: stalled AXI write channel
+   * - ``test-top-ring-full``
+     - A ring with two entries and software reading slowly: the DMA stalls before writing entry RING_WR_IDX, and a RING_RD_IDX write in the cycle of the full check delays it by one cycle only.
+     - Flow control
+   * - ``test-top-axi-err``
+     - An error response on a frame burst: the DMA halts with AXI_ERR and HALTED, a soft reset writes lost-to-reset records, and the sequence numbers of all records are contiguous with each appearing once.
+     - Review 7
+   * - ``test-top-soft-reset``
+     - Soft resets at random points of the AXI traffic (AWVALID raised, W beats owed) under the protocol checker, with responses held back so that they arrive after the reset. Lost-to-reset records cover every accepted, unreported codeword, and the next frame's status is written only after its own responses.
+     - Review 5, 6 and 7; reset under traffic
+   * - ``test-top-bresp-timeout``
+     - A write response that never arrives: TIMEOUT and CNT_BRESP_TIMEOUT after BRESP_TIMEOUT cycles, and only the hard reset clears the halt.
+     - Review 5
+   * - ``test-top-cancel``
+     - Watchdog, abort and double-bit-error stops injected in mid-pass at M = 16 and 128, with the next codeword arriving at once. The cancelled codeword is reported with its flag, its resources are freed only after the SISO acknowledges, and the next codeword matches the model.
+     - Review 8
+   * - ``test-top-jobs``
+     - Jobs with different M, rate, iteration limit and LLR scale back to back, flush and abort in mid-job, a refused push. Codewords in flight keep the settings they were accepted with.
+     - M or rate change between jobs
+   * - ``test-top-reset``
+     - The hard reset alone and the soft reset alone, each in mid-traffic, and an APB access and a slot beat in the first cycle after each reset ends. No port accepts a transfer while its logic is in reset.
+     - Resets
+   * - ``test-top-encoder``
+     - Encoder frames at every M and both rates against the model, back-pressure on the output, wrong-length frames, and the throughput of one codeword per frame period at M = 16 with no gap.
+     - Review 3
+   * - ``test-top-loopback``
+     - The encoder's stream decoded in loopback with the decoder stalled, so the encoder is held between codewords and nothing is dropped.
+     - Loopback
+   * - ``test-top-throughput``
+     - Continuous input at M = 16, rate 1/2, a fixed 8 iterations and early stopping off: cycles per codeword measured against 12,000.
+     - Throughput target
+   * - ``test-top-irq``
+     - IRQ_STATUS events against W1C writes in the same cycle, counter clears against events, o_irq timing.
+     - Simultaneous requests
+
+Design review findings 11 (state-metric loop timing) and 14 (memory macros) are
+covered by the synthesis and timing runs, and finding 13 (maxstar table) by the
+primitive unit test. Finding 2 is covered by the unit testbenches of both SISOs
+and by the bit-exact decisions of ``test-top-modes``.
+
+Parameter builds
+****************
+
+The default build runs every test. ``test-top-modes`` and ``test-top-overflow``
+also run in builds with ``NZ_MAX`` 2 and 8, ``LLR_W`` 5 and 8, and
+``N_OUTER`` 4 and 16, each against the model configured alike.
+
+Testbench components
+********************
+
+``test-tb-common`` checks the components themselves. The slot source feeds
+the sink through random valid gaps and back-pressure and every beat arrives in
+order. A scripted master writes 40 bursts of random length, strobes and
+address, some data ahead of its address, into the AXI slave under random
+back-pressure, a write-channel stall, response delays, two error responses and
+one withheld response, and the slave's memory and responses are compared with
+the script. The APB driver writes and reads a register slave with wait states
+and captures PSLVERR. Seven negative runs each make one illegal transfer (WLAST
+early, WLAST missing, WLAST wrong on data sent ahead of its address, AWVALID
+dropped, write data changed while waiting, a burst across 4 KiB, a response
+before the last beat), and the target passes only when each of them fails on
+the expected rule.
