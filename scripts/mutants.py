@@ -112,8 +112,8 @@ def run_one(fields):
     text[int(number) - 1] = line[:len(line) - len(line.lstrip())] + new + "\n"
     with open(target, "w") as handle:
         handle.writelines(text)
-    proc = subprocess.run(["timeout", "600", "make", "--no-print-directory", "-C", work, test,
-                           "BUILD=build"], capture_output=True, text=True)
+    proc = subprocess.run(["timeout", "900", "make", "--no-print-directory", "-C", work] +
+                          test.split() + ["BUILD=build"], capture_output=True, text=True)
     output = proc.stdout + proc.stderr
     with open(os.path.join(work, "mutant.log"), "w") as handle:
         handle.write(output)

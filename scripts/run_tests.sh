@@ -1,26 +1,34 @@
 #!/usr/bin/env bash
-# runs each make test target, a known failure is reported but does not fail the run
+# runs the make test targets, JOBS at a time; a known failure is reported but does not fail the run
 set -u
 tests=$1
 known=$2
+jobs=${JOBS:-4}
+mkdir -p build/logs
+
+run_one() {
+  if make --no-print-directory "$1" >"build/logs/$1.log" 2>&1; then
+    echo PASS >"build/logs/$1.result"
+  else
+    echo FAIL >"build/logs/$1.result"
+  fi
+}
+export -f run_one
+
+rm -f build/logs/*.result
+printf '%s\n' $tests | xargs -P "$jobs" -I{} bash -c 'run_one {}'
+
 passed=0
 failed=0
 known_failed=0
-failures=()
-mkdir -p build/logs
 for t in $tests; do
-  log=build/logs/$t.log
-  if make --no-print-directory "$t" >"$log" 2>&1; then
-    result=PASS
-  else
-    result=FAIL
-  fi
+  result=$(cat "build/logs/$t.result" 2>/dev/null || echo FAIL)
   if [[ " $known " == *" $t "* ]]; then
     if [[ $result == PASS ]]; then
       echo "KNOWN-ISSUE-NOW-PASSES $t"
       passed=$((passed + 1))
     else
-      echo "KNOWN-ISSUE $t (see README known issues)"
+      echo "KNOWN-ISSUE $t (listed in the README)"
       known_failed=$((known_failed + 1))
     fi
     continue
@@ -30,8 +38,7 @@ for t in $tests; do
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
-    failures+=("$t")
-    tail -n 20 "$log"
+    tail -n 20 "build/logs/$t.log"
   fi
 done
 echo "known issues failing: $known_failed"
