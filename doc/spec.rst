@@ -549,7 +549,10 @@ pass the CRC of the decisions is checked. The codeword stops
 The record reports the iterations used (outer passes completed) and the CRC
 result of the last completed outer pass. A codeword is good only when that
 CRC passed, no symbol overflowed, no double-bit error was seen and it was not
-cancelled. Its decisions are those of the last completed outer pass.
+cancelled. Its decisions are those of the last completed outer pass. A
+codeword whose outer pass was cancelled delivers no decisions, because its
+decision buffer then holds a mix of two passes, and its record has no frame
+bytes.
 
 Extrinsic memory layout
 ***********************
