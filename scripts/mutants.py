@@ -12,6 +12,8 @@ import sys
 
 TABLE = "dv/mutants/mutants.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
+# survivors proved equivalent: id, top module, its source files
+EQUIVALENT = "dv/mutants/equivalent.tsv"
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\n"
 
 # operator list, tried in order of the shuf draw; each rewrites the first match on the line
@@ -129,6 +131,34 @@ def run_one(fields):
     return "killed" if ran else "no build (no kill)"
 
 
+def prove(ident, top, files, path, number, new):
+    work = os.path.abspath(os.path.join("build", "mutants", "eqy_" + ident))
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(os.path.join(work, "gate"))
+    gate = []
+    for name in files:
+        if name == path:
+            with open(name) as handle:
+                text = handle.readlines()
+            line = text[int(number) - 1]
+            text[int(number) - 1] = line[:len(line) - len(line.lstrip())] + new + "\n"
+            copy = os.path.join(work, "gate", os.path.basename(name))
+            with open(copy, "w") as handle:
+                handle.writelines(text)
+            gate.append(copy)
+        else:
+            gate.append(os.path.abspath(name))
+    gold = " ".join(os.path.abspath(name) for name in files)
+    with open(os.path.join(work, "mutant.eqy"), "w") as handle:
+        for section, sources in (("gold", gold), ("gate", " ".join(gate))):
+            handle.write(f"[{section}]\nread_slang -D SYNTHESIS {sources} --top {top}\n"
+                         f"prep -top {top}\nmemory_map\n\n")
+        handle.write("[strategy sat]\nuse sat\ndepth 5\n")
+    proc = subprocess.run(["timeout", "600", "eqy", "-f", "mutant.eqy"], cwd=work,
+                          capture_output=True, text=True)
+    return proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout
+
+
 def run(units, jobs):
     rows = []
     with open(TABLE) as handle:
@@ -146,15 +176,29 @@ def run(units, jobs):
                 if row.strip() and not row.startswith("id\t"):
                     ident, reason = row.rstrip("\n").split("\t", 1)
                     waived[ident] = reason
+    equivalent = {}
+    if os.path.exists(EQUIVALENT):
+        with open(EQUIVALENT) as handle:
+            for row in handle:
+                if row[0].isdigit():
+                    ident, top, files = row.rstrip("\n").split("\t")
+                    equivalent[ident] = (top, files.split())
     failed = 0
+    for index, fields in enumerate(rows):
+        if results[index] == "SURVIVED" and fields[0] in equivalent:
+            top, files = equivalent[fields[0]]
+            if prove(fields[0], top, files, fields[2], fields[3], fields[6]):
+                results[index] = "equivalent (eqy)"
     for fields, status in zip(rows, results):
-        if status != "killed" and fields[0] in waived:
+        if status in ("killed", "equivalent (eqy)"):
+            pass
+        elif fields[0] in waived:
             status = "waived: " + waived[fields[0]]
         elif status != "killed":
             failed += 1
         print(f"{fields[0]:>3} {fields[1]:<10} {fields[2]}:{fields[3]} {status}")
-    print(f"mutants: {results.count('killed')} killed, {len(rows) - failed - results.count('killed')} "
-          f"waived, {failed} not killed")
+    print(f"mutants: {results.count('killed')} killed, "
+          f"{results.count('equivalent (eqy)')} proved equivalent, {failed} neither")
     print(f"{len(rows) - failed} passed, {failed} failed")
     return 0 if rows and failed == 0 else 1
 
