@@ -298,7 +298,7 @@ The compressor reduces every PPM symbol to
 * up to ``NZ_MAX`` pairs (slot, count): the largest counts among the slots
   that are observed (not erased) and nonzero, with ties going to the lower
   slot. The pairs are stored by count descending and then slot ascending.
-  Unused pairs are (0, 0);
+  Unused pairs are (0, 0). No two used pairs of a symbol name the same slot;
 * an erasure span: a valid bit and the first and last erased slot of the
   symbol (both 0 when no slot is erased);
 * an overflow flag, set when more than ``NZ_MAX`` slots are observed and
