@@ -1086,9 +1086,10 @@ Error injection
 ===============
 
 A write to ``INJ_CMD`` with ``CHSTORE`` or ``EXTR`` set arms that memory (both
-when both are set). The armed memory flips bit 0, and also bit 1 when
+when both are set). The armed memory flips one bit, or two bits when
 ``DOUBLE`` was set, of the stored code word (data and check bits together) of
-the lowest-numbered symbol or entry of its next write, and then disarms. A
+one symbol or entry of its next write, and then disarms. Which bits and which
+symbol or entry are chosen is not specified. A
 second arm before that write replaces the first. An arm written while the
 datapath is in reset is lost, and a soft reset disarms both memories. A single
 flip is corrected and counted on every read of that entry. A double flip is

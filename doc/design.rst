@@ -1,0 +1,798 @@
+Alpheratz-SCPPM design description
+##################################
+
+Alpheratz-SCPPM is built as eleven units around two soft-in soft-out
+decoders that share one banked extrinsic memory. A front end (ingest,
+compressor and channel store) turns the slot stream into compressed codewords,
+the iteration controller runs the inner and outer SISOs on two codewords at
+once, and the output DMA writes each codeword's frame and status record into a
+ring in memory. An encoder produces the matching slot stream, and a register
+block with a job manager controls the whole. This document describes the
+units as they are built, for the engineers who maintain them. The code, the
+decoder arithmetic and the parameter ranges are defined in the code and
+decoder specification. The ports, registers, records and reset behaviour seen
+from outside are defined in the interface specification.
+
+Block overview
+**************
+
+::
+
+  data AXIS --> encoder --+--> tx AXIS
+                          | loopback
+                          v
+  slot AXIS ----------> ingest --> pstat --> chstore <-----------------+
+                          ^                     |                      | ready,
+              descriptors |        rows of four |                      | release
+                          |             symbols v                      |
+  APB <--> regs <--> jobmgr                 inner SISO <-------------- iterctl
+                          |                     ^      pass control    ^  ^  |
+                          | abort               | 16 LLRs (both SISOs) |  |  |
+                          +---------------------|----------------------+  |  |
+                                                v                         |  |
+                                             ileave                       |  |
+                                                ^                         |  |
+                                                | 2 LLRs an engine        |  |
+                                                v                         |  |
+                                           outer SISO ---- decisions -----+  |
+                                                                             v
+                                                     ring <-- AXI4 write <-- dma
+
+Every unit is one top module with its helper modules, each in its own file.
+Each unit has a file list that builds it alone, and ``apz_scppm.f`` builds the
+whole block.
+
+=====================  ======================  ===========================================
+unit                   file list               modules
+=====================  ======================  ===========================================
+Ingest and sync        ``apz_frontend.f``      ``apz_ingest``, ``apz_ingest_corr``
+Compressor             ``apz_frontend.f``      ``apz_pstat``
+Channel store          ``apz_frontend.f``      ``apz_chstore``
+Inner SISO             ``apz_inner_siso.f``    ``apz_inner_siso``, ``apz_inner_ctrl``,
+                                               ``apz_inner_fetch``, ``apz_inner_lanes``,
+                                               ``apz_inner_sgtree``, ``apz_inner_prep``,
+                                               ``apz_inner_rec``, ``apz_inner_wstore``,
+                                               ``apz_inner_bstore``, ``apz_inner_exttree``,
+                                               ``apz_inner_pkg``
+Outer SISO             ``apz_outer_siso.f``    ``apz_outer_siso``, ``apz_outer_ctrl``,
+                                               ``apz_outer_engine``, ``apz_outer_recursion``,
+                                               ``apz_outer_acs``, ``apz_outer_bound``,
+                                               ``apz_outer_pkg``
+Extrinsic memory       ``apz_ileave.f``        ``apz_ileave``, ``apz_ileave_lanes``,
+                                               ``apz_ileave_qpp``, ``apz_ileave_xbar``,
+                                               ``apz_ileave_check`` (simulation only)
+Iteration controller   ``apz_iterctl.f``       ``apz_iterctl``, ``apz_decbuf``
+Encoder                ``apz_encoder.f``       ``apz_encoder``, ``apz_encoder_input``,
+                                               ``apz_encoder_coder``, ``apz_encoder_buffer``,
+                                               ``apz_encoder_mapper``
+Output DMA             ``apz_dma.f``           ``apz_dma``, ``apz_dma_wr``, ``apz_dma_resp``
+Job manager            ``apz_ctrl.f``          ``apz_jobmgr``
+Registers              ``apz_ctrl.f``          ``apz_regs``, ``apz_regs_counter``, ``apz_regs_pkg``
+Primitives, RAMs       ``apz_prim.f``,         ``apz_maxstar``, ``apz_secded_enc``,
+                       ``apz_ram_macros.f``    ``apz_secded_dec``, ``apz_crc32_step``,
+                                               ``apz_fifo``, ``apz_ram_1p``, ``apz_ram_1r1w``,
+                                               ``apz_ram_1p_tiled``, ``apz_ram_1r1w_tiled``,
+                                               ``apz_ram_pkg``
+=====================  ======================  ===========================================
+
+The top level ``apz_scppm`` instantiates the units and connects them by name.
+It also holds the loopback select, which sends the encoder's stream either to
+the tx port or to the ingest and never to both. The shared types (``desc_t``,
+``sym_t``, ``cw_result_t``, the mode and rate enumerations), the geometry
+constants, the marker tables and the maxstar table live in ``apz_pkg``.
+
+Clock and resets
+****************
+
+The block runs on one clock, ``i_clk``, at 533 MHz (1,876 ps). Every port,
+memory and register uses it, and there is no clock crossing. Every reset is
+synchronous and active low.
+
+There are two resets. The hard reset is the port ``i_rst_n``. The datapath
+reset ``dp_rst_n`` is made by the job manager as ``i_rst_n`` and not the
+soft-reset hold, so it is low during the hard reset and for the four hold
+cycles of a soft reset. The register block and the job manager see only the
+hard reset. The ingest, compressor, channel store, both SISOs, the extrinsic
+memory and the iteration controller see only the datapath reset. The encoder
+and the output DMA take both, because part of their state must survive a soft
+reset. The soft-reset sequence itself is given in the interface
+specification, section "Soft-reset sequence".
+
+============  ==================================  ========================================
+unit          state under the hard reset only     state under the datapath reset
+============  ==================================  ========================================
+Encoder       open-frame flag of the input,       frame assembly, coder, interleave
+              output beat register, events        buffer, mapper sequence and skid
+Output DMA    ring write index, oldest            record sequencer, burst engine, data
+              unreported number, pending          queues and the halt
+              lost-to-reset flag, ``BREADY``
+              and the response counts
+============  ==================================  ========================================
+
+A unit in reset takes no transfer, so every ready output is gated by the
+unit's own reset. The encoder's output register keeps a beat already offered
+until it is accepted, and the DMA's response tracker counts off the responses
+owed to bursts of the discarded epoch so that none of them completes a later
+frame.
+
+Common rules
+************
+
+Every handshake is valid/ready in the AXI sense unless it is a pulse, and
+every event output is a one-cycle pulse per event. The build parameters come
+from ``apz_pkg``, and every unit checks ``PARAMS_OK`` in a generate block with
+``$error``.
+
+Every codeword carries its descriptor (``desc_t``: sequence number, job, M,
+rate, iteration limit, early-stop flag, LLR scale and erasure metric) from its
+acceptance to its status record. The SISOs and the DMA configure themselves
+per pass or per record from the descriptor they are handed, never from live
+registers, so a job change never touches a codeword in flight.
+
+Three memory ports have a fixed read latency and no back-pressure. Each takes
+one request a cycle and returns the data in exactly the stated cycle.
+
+==============  ======  ============================================================
+constant        cycles  port
+==============  ======  ============================================================
+``CHS_RD_LAT``  2       channel store row read by the inner SISO, data corrected
+``ILV_RD_LAT``  3       extrinsic memory reads, inner side and outer side
+``DEC_RD_LAT``  2       decision buffer word read by the output DMA
+==============  ======  ============================================================
+
+Pass control
+============
+
+The iteration controller drives both SISOs through the same pass-control
+port. ``i_start`` is a one-cycle pulse with the slot, the channel or decision
+buffer, the descriptor and ``i_start_first``, which marks the codeword's first
+pass on that SISO so that its boundary values read 0. ``o_busy`` is high from
+the cycle after the start until the pass is complete. ``o_done`` pulses once,
+in the first cycle with ``o_busy`` low, when the last read has been made and
+the last extrinsic write (and, on the outer side, the last decision write)
+has been performed. A new start is accepted in that same cycle.
+
+``i_cancel`` may be a pulse or a level while the SISO is busy. A cancel stops
+the reads at once, drops the SISO's internal pipeline and makes no further
+write. ``o_done`` then follows once the reads in flight have returned, that is
+after the read latency. A cancel that meets the final write of a pass lets the
+pass complete normally.
+
+Ingest and sync
+***************
+
+The ingest takes the external slot stream, or in loopback the encoder's
+stream, finds the marker, runs the sync states of the code and decoder
+specification and forwards the beats of accepted codewords to the compressor.
+It never back-pressures the external input, whose ready is the datapath reset
+itself.
+
+Beats pass an input register and then the correlator ``apz_ingest_corr``, a
+transposed delay line of 256 stages of 6-bit partial sums, which covers the
+256-beat marker at M = 128. Each stage adds the fired flag (nonzero count,
+lane not erased) of the one lane that the marker table of the current order
+places at that distance. The taps are constants computed from the marker
+tables, and the stage at the marker length of the current order starts from
+zero. A fill count masks the stale sums after a restart until a whole marker
+length has been shifted in, so the chain itself needs no reset. Two register
+stages later the correlator delivers each beat with the acquisition and lock
+hits of a marker that ends at that beat.
+
+The sync machine keeps the frame position of the current order and decides at
+a codeword's first beat whether it is stored, dropped or ignored. It is stored
+when a job accepts (a valid descriptor of the same order) and the channel
+store reports a free buffer, and ``o_cw_start`` then reserves the buffer.
+Without a free buffer the codeword is dropped whole and counted. A hit that
+enters VERIFY at a new position while a codeword fills at the old one ends
+that codeword with ``o_fe_lost``. A change of PPM order at the head job
+restarts sync in SEARCH and clears the correlator, but never while a stored
+codeword fills or waits for its descriptor. In loopback the encoder's stream
+is held before the first beat of a codeword while no channel buffer is free.
+
+Beats leave on registered ``o_fe_*`` outputs with the beat index inside the
+symbol and the first and last flags of the symbol and the codeword. Three
+codeword events travel with them in order: commit (with the descriptor),
+discard and lost.
+
+The ingest pulses ``o_desc_take`` only in a cycle with ``i_desc_valid`` high
+and stores the descriptor shown in that cycle. A locked codeword is taken a
+few cycles after its first beat, and a provisional one when VERIFY passes. A
+provisional codeword that fails VERIFY, or whose job stops accepting, is
+discarded and takes no descriptor, and neither does a dropped codeword. Two
+takes are at least three cycles apart, which gives the job manager time to
+advance the sequence number, and an assertion checks it.
+
+Compressor
+**********
+
+``apz_pstat`` reduces every PPM symbol to the pairs, erasure span and overflow
+flag of the code and decoder specification, section "Partial statistics". It
+takes one 16-lane beat a cycle through three stages.
+
+#. Each lane is ranked against the other fifteen, a lower lane winning a tie,
+   and one-hot selects are formed for the first ``NZ_MAX`` ranks among the
+   nonzero observed lanes. The first and last erased lanes are found at the
+   same time.
+#. The selects build the beat's own sorted pair list with full slot numbers
+   (beat index and lane) and the beat's erasure span.
+#. The beat list is merged into the running list of the symbol by a rank merge
+   of two sorted lists, in which the older list wins ties because it holds the
+   lower slots. The span is widened, and the count of nonzero slots saturates
+   at ``NZ_MAX + 1``, which sets the overflow flag.
+
+A symbol leaves on its last beat together with the running count of
+overflowed symbols of its codeword. The codeword events are delayed by the
+same three stages, so they stay in order with the symbols.
+
+Channel store
+*************
+
+``apz_chstore`` holds three codeword buffers of compressed symbols. One buffer
+fills while the other two hold codewords that are being decoded.
+
+Every symbol is coded with its own SECDED word (60 data and 8 check bits at
+the defaults). Three symbols wait in registers and the fourth completes a row,
+which is written in one access, so row ``r`` holds data symbols ``4r`` to
+``4r + 3``. Each buffer is one ``apz_ram_1p`` of 945 rows. The filling buffer
+only writes and a bound buffer only reads, and an assertion checks that no
+buffer is read and written in one cycle. Each buffer is in one of four states.
+
+=========  ====================================================================
+state      meaning
+=========  ====================================================================
+``FREE``   may be reserved by the ingest
+``FILL``   reserved, rows being written
+``HELD``   last row written, or ended by a loss of sync, waiting to be taken
+``BOUND``  taken by the iteration controller, read by the inner SISO until it
+           is released
+=========  ====================================================================
+
+A commit flag, a sync-lost flag, the descriptor and the overflow count are
+kept per buffer, and an age matrix records the reservation order. Symbols go
+to the oldest filling buffer, commits and discards to the oldest uncommitted
+one, and the offer comes from the oldest buffer that fills or is held. That
+buffer is offered only once it is held and committed, so codewords are
+offered strictly in acceptance order and never while they fill. ``o_buf_free``
+counts a reservation already in flight against the free buffers.
+
+A row read takes one cycle in the RAM, and the four symbols are then corrected
+and registered, which gives ``CHS_RD_LAT``. A corrected or detected error
+raises ``o_ecc_sec`` or ``o_ecc_ded`` with ``o_ecc_buf`` in the cycle of the
+data, once per row read. An armed injection flips code bits 3 and 5 (two data
+positions) of the first symbol of the next row written.
+
+The inner SISO reads only rows of a bound buffer and only rows of the
+codeword's own symbols (945 rows at M = 16, 756 at 32, 630 at 64 and 540 at
+128), and assertions check both. ``o_rdy_*`` offers one codeword at a time
+with its descriptor, overflow count and sync-lost flag, and the offer stays
+stable until it is taken. ``i_rel_valid`` returns a bound buffer to ``FREE``.
+The iteration controller releases a buffer only after the SISO has finished
+or acknowledged a cancel.
+
+Inner SISO
+**********
+
+``apz_inner_siso`` runs one inner pass over a codeword on 64 slot lanes. The
+codeword is split into ``64 / M`` segments (four of 945 symbols at M = 16, two
+of 1,512 at 32, one of 2,520 at 64 and one of 2,160 at 128), and every segment
+advances one symbol a cycle in lockstep. At M = 128 a symbol takes two cycles,
+one for each half of its 128 input words. The unit is still being completed,
+and this section follows its current RTL.
+
+Forward path
+============
+
+The pass controller ``apz_inner_ctrl`` has the states IDLE, INIT, RUN, DRAIN
+and DONE. In RUN it reserves one symbol of every active segment whenever all
+segment queues hold one (every other cycle at M = 128) and sends the
+extrinsic read for it. The symbol and its priors arrive together
+``ILV_RD_LAT + 1`` cycles after the reservation. The first inner pass of a
+codeword sends no extrinsic read and uses zero priors.
+
+``apz_inner_fetch`` keeps a queue of three rows per segment and fetches rows
+round-robin over the active segments, one row a cycle. A credit count per
+segment tracks the symbols fetched and not yet reserved. A segment that starts
+inside a row (segments 1 to 3 at M = 16) is credited only with its own symbols
+of that row.
+
+The forward path has 11 pipeline stages ahead of the recursion loop.
+
+=====================  ======  ==================================================================
+module                 stages  work
+=====================  ======  ==================================================================
+``apz_inner_lanes``    2       Count times scale for every pair and the prior sum of every input
+                               word, per group of 16 lanes. Per lane the slots of the two edges
+                               (the state-0 slot and its odd neighbour for state 1) are matched
+                               against the pairs and the erasure span, and both gammas formed.
+``apz_inner_sgtree``   6       Maxstar tree by state and parity. Levels 1 to 3 work inside a
+                               16-lane group, level 4 joins two groups at M = 32 and above,
+                               level 5 all four at M = 64, and level 6 the two halves at
+                               M = 128 from a holding register.
+``apz_inner_prep``     3       Super-gamma differences, clamped so that the loop stays exact,
+                               and the loop parameters of alpha and beta.
+``apz_inner_rec``      loop    One step a cycle per segment,
+                               ``d' = sat(ofs + F(d + arg1) - F(d + arg0))`` with
+                               ``F(x) = maxstar(0, x)`` from a small table.
+=====================  ======  ==================================================================
+
+The inner trellis has two states, so each recursion carries one saturated
+difference. Everything that does not depend on the previous metric is formed
+ahead of the loop. An argument beyond the table range moves its excess into
+the offset, which is exact because ``F`` is linear or zero there.
+
+Window and boundary stores
+==========================
+
+The window store ``apz_inner_wstore`` holds two windows of 32 steps. Each
+entry carries, for all segments, the compressed symbols, the 16 priors, the
+beta loop parameters and the alpha entering the step. The symbols and priors
+are delayed to the loop stage and written together with alpha, so the
+backward pass needs no super-gamma tree of its own. The forward pass writes
+one window while the backward pass reads the other, and an assertion checks
+it.
+
+When the forward loop finishes a window, the backward pass runs over it in
+descending order. A short last window can finish before the backward pass of
+the window ahead of it, and then waits once. The backward pass reads an entry,
+runs the beta loop on the stored parameters and forms the edge gammas again
+with a second ``apz_inner_lanes``. ``apz_inner_exttree`` (9 stages) adds alpha
+and beta to every edge, joins the two states of each input word, builds the
+trees over the words with each bit at 0 and at 1, and writes
+``P(1) - P(0) - prior`` saturated to ``LLR_W`` bits. Extrinsics are written in
+beta order, one symbol of every segment a cycle.
+
+The boundary store ``apz_inner_bstore`` keeps, per slot, the beta at every
+window start of every segment and the alpha at every segment start. Beta has
+one bank per segment position, sized for the longest segment that can use it
+(79, 48, 30 and 30 windows). A window's initial beta is the next window's entry
+from the previous pass. The last window of a segment reads the first entry of
+the next segment's bank, which the current pass has already written, and the
+codeword end reads 0. Alpha at the trellis start is state 0 known, and alpha
+at another segment start is the end of the previous segment in the previous
+pass, or 0 at the first pass.
+
+Control and cancel
+==================
+
+A start is taken in IDLE. On a cancel the controller stops the reservations
+and reads in the same cycle, stops the extrinsic writes, resets the forward,
+backward and extrinsic pipelines one cycle later, and waits
+``ILV_RD_LAT + 1`` cycles for the reads in flight before it enters DONE. In
+the current RTL ``o_done`` is high in the DONE state, while ``o_busy`` is
+still high, and the next start is taken one cycle later, so the inner SISO
+acknowledges one cycle later than the pass-control rule above.
+
+Interfaces
+==========
+
+Row reads follow the channel store contract. An extrinsic request carries the
+slot, the mode and, per segment ``t``, the absolute data-symbol index
+``o_il_rd_sym[t]``. LLR lane ``n`` belongs to segment ``t = n div m`` and bit
+``i = n mod m`` (lanes ``4t + i`` at M = 16, ``5t + i`` at 32, ``i`` at 64 and
+128), so the inner position is ``y = m * sym[t] + i``. Unused lanes are
+ignored on reads and masked on writes. Read data returns ``ILV_RD_LAT``
+cycles after the request, and a write takes effect for a read made one cycle
+later. At M = 128 a symbol is read once and written once, on 7 lanes.
+
+Outer SISO
+**********
+
+``apz_outer_siso`` runs one outer pass with ``N_OUTER`` window engines on the
+4-state trellis. Engine ``e`` takes trellis steps ``L * e`` to
+``L * e + L - 1`` with ``L = ceil(T / N_OUTER)``, the last engine takes the
+rest, and all engines advance one step a cycle in lockstep.
+
+Structure
+=========
+
+``apz_outer_ctrl`` has the states IDLE, RUN and DRAIN. It sends one read
+request a cycle with the engine-local step ``j``, from 0 to ``L - 1``. The
+data returns ``ILV_RD_LAT`` cycles later, is registered in each engine and
+feeds the forward recursion, which also writes the step into the engine's
+window store. Once window 0 is stored, the backward sequence runs the windows
+in ascending order, each in descending steps, one window behind the forward
+recursion. Its pipeline writes the boundary beta three stages and the
+extrinsics and decisions six stages after the window store read. The pass
+finishes when the last window has left that pipeline, and ``o_done`` is
+registered in the cycle in which ``o_busy`` falls.
+
+Each ``apz_outer_engine`` contains these parts.
+
+* An input register for the two LLRs and the two inner positions of its step.
+  A punctured ``c0`` enters as 0.
+* The forward ``apz_outer_recursion`` with its ``apz_outer_acs`` step.
+* A window store of two windows, each entry holding the two priors, the two
+  inner positions and the alpha entering the step.
+* The backward ``apz_outer_recursion``.
+* The eight edge values, a two-level maxstar tree (8 then 6 nodes), and an
+  output stage that forms the two extrinsics, saturates them to ``LLR_W`` bits
+  and decides the info bit (1 only for a positive APP).
+
+The recursion keeps three differences to state 0. ``apz_outer_acs`` forms the
+branch terms (sums, differences and their negatives of the two priors) ahead
+of the loop, picks the larger candidate of each pair, adds the two table
+corrections after the pick and saturates to ``SM_W``. One step closes in one
+cycle.
+
+``apz_outer_bound`` keeps the boundary values per slot. Alpha at each engine's
+start is the end of the previous engine in the previous pass (registers), with
+state 0 known for engine 0 and 0 at the first pass. Beta at every window start
+of every engine sits in one RAM row per window, read one cycle ahead at the
+next window's address, so a window's initial beta is the previous pass's value
+at its end. The last window of an engine takes the first-window beta of the
+next engine from the current pass, and the last engine starts from state 0
+known at the trellis end.
+
+The engines share one window count. ``GEOMETRY_OK`` in ``apz_outer_pkg``
+rejects a build in which the last engine would have fewer windows, and
+requires an even ``L`` at rate 2/3 so that step pairs never straddle engines.
+At the defaults ``L`` is 945 (30 windows) at rate 1/2 and 1,260 (40 windows)
+at rate 2/3. ``make test-outer`` checks every complete pass against a bound of
+``L + WIN_LEN + 24`` cycles from the start to ``o_done``. It reports the outer
+pass with 8 engines at 989 cycles at rate 1/2 and 1,304 cycles at rate 2/3.
+
+A cancel in RUN stops the read sequence in the same cycle and clears the
+forward and backward pipelines, so no write follows. The controller then
+waits in DRAIN for the reads in flight and raises ``o_done`` with ``o_busy``
+low ``ILV_RD_LAT + 1`` cycles after the cancel. ``make test-outer`` checks the
+acknowledgement against ``ILV_RD_LAT + 4`` cycles.
+
+Interfaces
+==========
+
+The outer side of the extrinsic memory follows this step sequence.
+
+* The read step ``o_ol_rd_step`` starts at 0 in every pass and rises by
+  exactly 1 per request, because the memory's address generators step
+  incrementally and assert it.
+* For engine ``e``, step ``j`` is trellis step ``L * e + j``, with coded bit
+  ``[0]`` = ``c0`` and ``[1]`` = ``c1``.
+* ``i_ol_rd_use[e][b]`` is 0 for a punctured ``c0`` (rate 2/3, odd steps) or a
+  step past the engine's last, and the LLR then reads as 0.
+* ``i_ol_rd_pos[e][b]`` is the inner position of the coded bit. It is kept in
+  the window store and returned with the write, where ``o_ol_wr_mask`` selects
+  the entries written.
+
+Decisions leave with the extrinsic writes on ``o_dec_valid`` with the decision
+buffer, the step ``j`` and one bit per engine. Bit ``e`` is the decision on
+trellis step ``L * e + j``, and ``o_dec_use[e]`` is 0 for a step past the
+engine's last. Steps arrive in the beta order of the windows (descending
+inside a window, windows ascending), and every step of every engine is written
+exactly once in a complete pass.
+
+Extrinsic memory
+****************
+
+``apz_ileave`` holds the extrinsics of two codeword slots in inner order. It
+serves the inner side directly and the outer side through the interleaver.
+Inner position ``y`` sits in bank ``y mod B`` at address ``y div B``, with
+``B`` = 16, or 48 in the ``N_OUTER`` = 16 build. Every entry carries its own
+SECDED code (7 data and 5 check bits at the defaults).
+
+Each of the four request streams (inner read, inner write, outer read, outer
+write) passes three stages.
+
+#. Positions, banks and codes. ``apz_ileave_lanes`` turns the symbol indices
+   and mode of an inner request into 16 lane positions, and
+   ``apz_ileave_qpp`` generates the outer read positions. Writes are SECDED
+   coded. An armed injection flips code bits 3 and 5 (two data positions) of
+   the lowest written lane, inner side first.
+#. Bank crossbars. ``apz_ileave_xbar`` routes each lane to its bank by a
+   one-hot and-or select and flags two lanes on one bank. The banks are
+   ``apz_ram_1r1w`` arrays, one per slot and bank, so a bank takes one read and
+   one write a cycle.
+#. Return crossbars and correction. Read data is routed back to its lane,
+   corrected and registered. Unused lanes and outer entries without their use
+   flag return 0, and the outer side also returns each entry's inner position.
+
+This gives ``ILV_RD_LAT`` on both sides, and a write reaches the RAM in the
+same stage as a read made in the same cycle.
+
+The outer address generators keep ``pi`` and its increment per engine in
+mixed radix (bank address and bank), so each update is two small adds with
+wrap and no division. Rate 1/2 uses two generators per engine (``x = 2t`` and
+``2t + 1``, advancing by 2), and rate 2/3 uses three (``3q``, ``3q + 1`` and
+``3q + 2`` of a step pair). Step 0 of a pass restarts every generator from
+per-engine constants. With 48 banks the bank split divides by 3 with a
+constant multiply and shift.
+
+Errors found on reads are reported with their slot, one event a cycle. When
+both sides have an event in one cycle the grant alternates, and the other side
+waits in a pending register.
+
+The banking keeps every access set of one cycle in distinct banks, as the code
+and decoder specification shows in section "Extrinsic memory layout", and
+assertions check every crossbar for conflicts and that the two sides never use
+one slot at once. ``apz_ileave_check`` tracks in simulation that every entry
+is read in a pass before it is written.
+
+Iteration controller
+********************
+
+``apz_iterctl`` binds ready codewords to an extrinsic-memory slot and a
+decision buffer, runs their passes, checks the CRC after every outer pass,
+applies the stop rules and hands the results to the DMA in acceptance order.
+
+Contexts and passes
+===================
+
+Codewords are held in four contexts kept as a ring in acceptance order, two
+decoding and the rest waiting for a resource or for the DMA. A context has the
+states WAIT_INNER, INNER, WAIT_OUTER, OUTER, CHECK and DONE, and holds the
+descriptor, the channel buffer, the slot, the decision buffer, the iteration
+count and the result flags.
+
+A ready codeword is taken when a context is free and either it needs no
+decode (sync-lost, or of an aborted job) or a slot and a decision buffer are
+free. Each SISO is started on the oldest context waiting for it whenever the
+SISO is idle. An outer pass also waits until the decision-buffer logic is
+idle, so the CRC of the previous outer pass is complete. A codeword alternates
+inner and outer passes, starting with inner, so with two codewords bound the
+two SISOs work on different codewords.
+
+After the CRC result a context goes from CHECK to DONE on a CRC pass with
+early stopping, at the iteration limit or when a stop is pending, and
+otherwise back to WAIT_INNER. A double-bit error (matched by channel buffer or
+by slot), an abort of the codeword's job or the watchdog sets a stop. A stop
+cancels a running pass with a level on ``o_in_cancel`` or ``o_out_cancel``
+until the SISO is done, and ends a waiting codeword at once. Extrinsic ECC
+events during the first inner pass are ignored, because that pass does not
+use the memory's contents.
+
+The watchdog counts per slot from the binding of a codeword. A cancel that is
+not acknowledged within 1,024 cycles raises ``o_wdog_stuck``, which stays high
+until the next datapath reset.
+
+An abort stays armed after its pulse, because codewords of the aborted job
+may still wait in the channel store. Every codeword of that job offered while
+the abort is armed is taken without a decode and reported aborted. The abort
+is disarmed when the controller takes a codeword of another job.
+
+Decision buffers and CRC
+========================
+
+``apz_decbuf`` collects the decisions and checks the CRC. Each engine gathers
+the 32 decisions of a window, which arrive descending, and pushes the window
+into a two-entry queue. One window a cycle is taken, lowest engine first. It
+is written into the decision buffer, where it lands in one or two 128-bit
+words kept as even and odd word arrays, and it runs through a 32-bit
+``apz_crc32_step``. Each engine's segment is checked as if padded to whole
+windows with a zero preset, and the segments are joined in engine order by a
+multiplication with ``x^L`` as a constant GF(2) matrix. The preset enters as
+one constant in the final compare, and the CRC input of the last window stops
+before the tail bits. The result is known once the last window of the last
+engine has been taken.
+
+The DMA reads a decision buffer in 128-bit words with ``DEC_RD_LAT``. The read
+stage reverses the bits of each byte, so word ``w`` holds user bytes ``16w`` to
+``16w + 15``, byte ``16w + b`` in bits ``8b + 7`` to ``8b`` and each byte's
+first info bit in its bit 7.
+
+Completion
+==========
+
+The oldest context is offered on ``o_cmp_*`` as a ``cw_result_t`` once it is
+DONE and its channel buffer release has gone out. Releases go out one a
+cycle. Completions leave strictly in acceptance order, so a younger codeword
+that finishes first waits in its context and keeps its decision buffer.
+
+``has_data`` is set when an outer pass completes and its CRC has been checked.
+It is cleared when an outer pass is cancelled, because the buffer then holds
+decisions of two passes, and it is never set for a codeword taken without a
+decode. When a result with ``has_data`` is handed over, its decision buffer
+passes to the DMA, which returns it with ``i_dec_free_valid`` after the
+record's status write. A result without ``has_data`` holds no buffer at the
+DMA, and the controller frees its decision buffer at the hand-over.
+Assertions check that the DMA reads and returns only buffers it holds.
+
+Encoder
+*******
+
+``apz_encoder`` turns user frames into the slot stream of the code and
+decoder specification in four stages.
+
+#. ``apz_encoder_input`` takes a beat into a register, passes the bytes before
+   the first cleared ``TKEEP`` bit, pads or cuts the frame to its length, runs
+   the CRC over the data and fill bits and appends the 5-byte trailer of fill,
+   CRC and tail bits. Info bits wait in a 24-bit queue. After a soft reset the
+   rest of an interrupted frame is taken and dropped up to its ``TLAST``,
+   because the open-frame flag lives in the hard domain.
+#. ``apz_encoder_coder`` runs the (5,7) code two trellis steps a cycle at rate
+   1/2, and two or three in a three-phase pattern with the puncturing at rate
+   2/3. Either way it emits four coded bits a cycle, which go to four banks
+   because ``pi(x) mod 4 = x mod 4``. The bank entry of ``pi(x) div 4`` is kept
+   per bank as a row and bit address and advanced incrementally.
+#. ``apz_encoder_buffer`` holds two halves of four banks of 64 rows of 64 bits,
+   with one bit-masked write per bank a cycle and one row of every bank read a
+   cycle. A full half belongs to the reader and an empty one to the writer, and
+   the frame's mode, pulse count and length flag are stored with the half.
+#. ``apz_encoder_mapper`` reads the rows in inner order, pushes eight inner
+   bits at a time into a 24-bit queue, accumulates ``m`` bits a symbol and maps
+   the accumulated word to its slot through the inverse anti-Gray label. The
+   32 marker symbols come from the marker table. A symbol register spans
+   ``M / 16`` beats, and a skid register and an output register in the hard
+   domain keep the AXI4-Stream rules across back-pressure and soft reset.
+
+A half is released as soon as its last row has been read, so the coder fills
+one half while the mapper empties the other. The coder needs 3,780 cycles a
+codeword at either rate, within the shortest frame period. ``make
+test-encoder`` checks this figure, and that with the output always ready
+codewords follow each other at exactly one frame period (3,812, 6,112, 10,208
+and 17,536 beats at M = 16, 32, 64 and 128) at both rates. The frame and
+length-error events pulse when the codeword's ``TLAST`` beat is accepted.
+
+Output DMA
+**********
+
+``apz_dma`` writes one ring entry per completion: the frame beats when the
+result has data, then the status record once every frame response has
+returned. The ring, the record layout and the bus rules are given in the
+interface specification, sections "Ring", "Status record" and "AXI4 write
+master".
+
+The record sequencer has the states IDLE, SPACE, DATA, DATA_RESP, STATUS and
+STATUS_RESP. SPACE waits for a free ring entry and builds the 32-byte status
+image. DATA splits the frame into bursts of 16 beats and a shorter last one.
+DATA_RESP waits for every frame response, and STATUS_RESP for the record's
+own response, which commits the entry. The write index and the oldest
+unreported sequence number then advance, the record event pulses and the
+decision buffer is returned. One record is in progress at a time, while its
+bursts overlap.
+
+``apz_dma_wr`` splits each burst command into an address queue and a fetch
+queue. The fetch side reads the decision buffer (or the status image) ahead
+into a data queue of ``DEC_RD_LAT + 4`` beats, with credit so that a returning
+word always finds room. Up to 4 accepted bursts may still owe data, and up to
+8 may wait for their response. A beat already offered is held unchanged, and
+beats loaded while draining go out with ``WSTRB`` cleared.
+
+``apz_dma_resp`` keeps ``BREADY`` high from the hard reset on and counts the
+outstanding and due responses. Responses owed when the datapath is reset are
+counted off as stale and never reach the sequencer. Each burst's response
+deadline is fixed when its last beat is accepted, and the deadlines wait in
+order in a FIFO, so the timeout compares only the oldest one with a cycle
+counter. An error response or a timeout halts the DMA.
+
+After a soft reset the sequencer first writes a lost-to-reset record for every
+sequence number from the oldest unreported one up to ``LOST_UPTO - 1``, and it
+takes no completion before these are done.
+
+Job manager
+***********
+
+``apz_jobmgr`` keeps the two-entry job queue (head and waiting job), offers
+the head job's descriptor to the ingest, ends jobs, forwards aborts and runs
+the soft-reset sequence. ``o_desc_valid`` is high while a head job exists,
+``CTRL.ENABLE`` is set and no soft reset runs, except in the cycle after a job
+end, which never offers a descriptor. The sequence number advances in the
+cycle after a take. When several end causes meet in one cycle, the end is
+recorded as count, abort, flush or soft reset, in that order of priority, and
+the waiting job (or a push in the same cycle) becomes the head.
+
+An abort reaches the iteration controller one cycle after the register write,
+with its job id. The soft-reset sequence runs the states STOP, DRAIN, HOLD and
+LOST. Acceptance is off from STOP on, and ``LOST_UPTO`` is captured at the end
+of STOP. DRAIN asks the DMA to drain and waits for ``i_drained``. HOLD keeps
+the datapath reset low for 4 cycles. LOST hands ``LOST_UPTO`` to the DMA and
+raises the soft-done event.
+
+Registers
+*********
+
+``apz_regs`` is the APB4 slave with the register map of the interface
+specification, section "Registers". It answers every access in its first
+access cycle. Read data is sampled into a register in the setup phase and
+driven only in the access phase of a read. Job commands, the soft-reset start
+and refused pushes act in the access cycle of the write, and the
+error-injection arm pulses one cycle after its write.
+
+Interrupt status bits set on their event inputs, and a W1C write clears only
+the bits it names, with a new event winning over its own clear. ``o_irq`` is
+registered from the status and the enable. The 17 error counters are
+``apz_regs_counter`` instances, 32 bits wide and saturating, in which a clear
+keeps the event of its own cycle. The C register header describes the same
+map for software.
+
+Shared primitives and RAM wrappers
+**********************************
+
+======================================  ===================================================
+module                                  function
+======================================  ===================================================
+``apz_maxstar``                         ``max(a, b)`` plus the 21-entry correction table,
+                                        combinational, width ``W``. Callers size ``W`` so
+                                        that the result never overflows, and an assertion
+                                        checks it.
+``apz_secded_enc``, ``apz_secded_dec``  Extended Hamming code with the check bits at the
+                                        power-of-two positions and the overall parity at
+                                        bit 0. The decoder corrects one error and flags
+                                        ``o_sec``, or flags ``o_ded`` for two.
+``apz_crc32_step``                      ``BITS`` steps of the bit-serial CRC-32 unrolled
+                                        into an xor network.
+``apz_fifo``                            Valid/ready FIFO of flops with a count output.
+``apz_ram_1p``                          One-port RAM. One read or write a cycle, read data
+                                        in the next cycle and held until the next read.
+``apz_ram_1r1w``                        One read and one masked write a cycle, read data in
+                                        the next cycle. An assertion forbids a read and a
+                                        write of one address in one cycle, because the
+                                        register-file macros leave that read undefined.
+======================================  ===================================================
+
+Both RAM wrappers are behavioral models in simulation. With
+``APZ_ASAP7_MACROS`` defined, as the synthesis flow does, an array above 4,096
+bits maps to ASAP7 macros through ``apz_ram_1p_tiled`` (``fakeram7`` macros)
+or ``apz_ram_1r1w_tiled`` (``fakeregfile`` macros), and a one-read one-write
+array of exactly one macro's shape also takes that macro. Smaller arrays stay
+in flops. ``apz_ram_pkg`` picks the macro whose tiling has the least placed
+area, halos included. The register-file tiling packs as many entries into a
+macro word as fit in a power of two and holds the last read word in flops,
+because the macros leave their outputs undefined after a cycle without a read.
+
+Memories
+********
+
+The sizes are those of the default build, and the macro counts follow from
+the tiling rules above. Queues, row gathers and pair lists are flops.
+
+====================  ==================  ==============================  ==================================
+memory                wrapper             ASAP7 mapping                   organization and size
+====================  ==================  ==============================  ==================================
+Channel store         ``apz_ram_1p``      ``fakeram7_256x34``, 4 by 8     3 buffers of 945 rows of 272 bits
+                                          per buffer, 96 in all           (4 symbols of 60 data and 8 check
+                                                                          bits), 771,120 bits
+Extrinsic memory      ``apz_ram_1r1w``    ``fakeregfile_128x64``, four    2 slots of 16 banks of 945 entries
+                                          entries a word, 2 per bank,     of 12 bits (7 data and 5 check
+                                          64 in all, flops in the         bits), 362,880 bits
+                                          48-bank build
+Decision buffers      ``apz_ram_1r1w``    ``fakeregfile_64x64``, 2 per    3 buffers of even and odd arrays of
+                                          array, 12 in all                40 words of 128 bits (79 words
+                                                                          used), 30,720 bits
+Inner window store    ``apz_ram_1r1w``    ``fakeregfile_64x64``, 8        64 entries of 508 bits (two windows
+                                                                          of symbols, priors, beta loop
+                                                                          parameters and alpha of four
+                                                                          segments), 32,512 bits
+Inner boundary store  ``apz_ram_1r1w``    flops                           beta: 2 slots of 79, 48, 30 and 30
+                      and registers                                       windows of 8 bits in four banks.
+                                                                          Alpha: 2 slots of 3 segment starts
+Outer window stores   ``apz_ram_1r1w``    ``fakeregfile_64x64``, 2 per    8 engines of 64 entries of 66 bits
+                                          engine, 16 in all               (two priors, two positions, three
+                                                                          alpha differences), 33,792 bits
+Outer boundary store  ``apz_ram_1r1w``    ``fakeregfile_128x64``, 3       beta: 128 rows (2 slots of 64
+                      and registers                                       window addresses, 40 used) of 192
+                                                                          bits. Alpha: 2 slots of 7 engine
+                                                                          starts
+Encoder buffer        ``apz_ram_1r1w``    ``fakeregfile_64x64``, one per  2 halves of 4 banks of 64 rows of
+                                          bank, 8 in all                  64 bits (3,780 bits used per bank),
+                                                                          32,768 bits
+====================  ==================  ==============================  ==================================
+
+Build parameters
+****************
+
+The five build parameters are set on the compile line as ``APZ_NZ_MAX``,
+``APZ_LLR_W``, ``APZ_SM_W``, ``APZ_N_OUTER`` and ``APZ_WIN_LEN``. Their legal
+and tested ranges are given in the code and decoder specification, section
+"Parameters". ``PARAMS_OK`` in ``apz_pkg`` rejects a build outside them, and
+the outer SISO adds ``GEOMETRY_OK``.
+
+===========  =======  ============================  ========================================
+parameter    default  make targets and values       what it sizes
+===========  =======  ============================  ========================================
+``NZ_MAX``   4        ``test-frontend-pstat`` and   pairs per symbol, so the symbol width
+                      ``test-inner`` at 2, 4, 8     (60 bits), the channel store row and
+                                                    the inner window store entry
+``LLR_W``    7        ``test-inner`` and            extrinsic width, its SECDED code (12
+                      ``test-outer`` at 5, 7, 8     bits) and the outer window store entry
+``SM_W``     8        ``test-inner`` at 5, 8, 10,   alpha and beta width, the loop adders
+                      ``test-outer`` at 5, 8        and the boundary stores
+``N_OUTER``  8        ``test-outer``,               outer engines, ``L``, the outer boundary
+                      ``test-ileave`` and           row, the CRC join and the bank count
+                      ``test-iterctl`` at 4, 8, 16  (48 banks at 16 engines)
+``WIN_LEN``  32       every target at 32            window length of both SISOs, their
+                                                    window stores and the decision windows
+===========  =======  ============================  ========================================
+
+Two more defines select the build flavour. ``SYNTHESIS`` removes the
+assertion sections, which the synthesis front end cannot read, and
+``APZ_ASAP7_MACROS`` maps the RAM wrappers to macros. One build ships, with
+the defaults.
