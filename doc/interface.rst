@@ -1040,16 +1040,16 @@ because the datapath is held).
      - losses of lock
    * - 0x110
      - ``CNT_CH_SEC``
-     - single-bit errors corrected in the channel store (per symbol read)
+     - row reads of the channel store with a corrected single-bit error in one or more of its symbols
    * - 0x114
      - ``CNT_CH_DED``
-     - double-bit errors detected in the channel store (per symbol read)
+     - row reads of the channel store with a detected double-bit error in one or more of its symbols
    * - 0x118
      - ``CNT_EXT_SEC``
-     - single-bit errors corrected in the extrinsic memory (per entry read)
+     - read cycles of the extrinsic memory with a corrected single-bit error in one or more entries
    * - 0x11C
      - ``CNT_EXT_DED``
-     - double-bit errors detected in the extrinsic memory (per entry read)
+     - read cycles of the extrinsic memory with a detected double-bit error in one or more entries
    * - 0x120
      - ``CNT_OVF_CW``
      - codewords reported with at least one overflowed symbol

@@ -1,0 +1,25 @@
+# inner siso against the model's inner passes at every m, two slots, cancel and reset; built with
+# the default parameters, the narrowest widths and the widest widths
+
+TESTS += test-inner
+LINT_TOPS += apz_inner_siso:rtl/apz_inner_siso.f
+
+INNER_DIR := $(BUILD)/inner
+INNER_VARIANTS := base narrow wide
+INNER_DEFINES_base :=
+INNER_DEFINES_narrow := +define+APZ_SM_W=5 +define+APZ_LLR_W=5 +define+APZ_NZ_MAX=2
+INNER_DEFINES_wide := +define+APZ_SM_W=10 +define+APZ_LLR_W=8 +define+APZ_NZ_MAX=8
+
+$(INNER_DIR)/%/Vtb_inner: rtl/apz_inner_siso.f $(shell cat rtl/apz_inner_siso.f) \
+		dv/tb/inner/tb_inner.sv dv/tb/apz_model_pkg.sv $(MODEL_SRCS)
+	mkdir -p $(INNER_DIR)/$*
+	$(VERILATOR) $(VSIM_FLAGS) $(INNER_DEFINES_$*) --top-module tb_inner -Mdir $(INNER_DIR)/$* \
+		-o Vtb_inner -f rtl/apz_inner_siso.f dv/tb/apz_model_pkg.sv dv/tb/inner/tb_inner.sv \
+		$(abspath $(MODEL_SRCS)) -CFLAGS "-I$(abspath $(MODEL_INC))" >$(INNER_DIR)/$*.build.log 2>&1 \
+		|| (tail -n 30 $(INNER_DIR)/$*.build.log; false)
+
+test-inner: $(foreach v,$(INNER_VARIANTS),$(INNER_DIR)/$(v)/Vtb_inner)
+	@status=0; for v in $(INNER_VARIANTS); do \
+		echo "inner siso build $$v"; \
+		$(INNER_DIR)/$$v/Vtb_inner +verilator+seed+3 +verilator+rand+reset+2 || status=1; \
+	done; exit $$status

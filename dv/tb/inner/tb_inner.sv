@@ -1,0 +1,447 @@
+module tb_inner;
+
+  import apz_pkg::*;
+  import apz_model_pkg::*;
+
+  localparam int INNER_PASSES = 3;
+  localparam int MAX_REPORT = 8;
+  localparam int PASS_TIMEOUT = 12000;
+  localparam int TOTAL_TIMEOUT = 2000000;
+  localparam int CANCEL_DONE_LIMIT = 8;
+
+  // cancel points in cycles after the start: negative counts back from the end, 0 is mid-pass
+  localparam int CancelPoints[3] = '{1, 0, -25};
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // design under test
+  logic                    rst_n;
+  logic                    start;
+  slot_id_t                start_slot;
+  chbuf_t                  start_buf;
+  desc_t                   start_desc;
+  logic                    start_first;
+  logic                    cancel;
+  logic                    busy;
+  logic                    done;
+  logic                    ch_rd_valid;
+  chbuf_t                  ch_rd_buf;
+  row_t                    ch_rd_row;
+  sym_t     [ROW_SYMS-1:0] ch_rd_sym;
+  logic                    il_rd_valid;
+  slot_id_t                il_rd_slot;
+  mode_e                   il_rd_mode;
+  sym_idx_t [MAX_SEGS-1:0] il_rd_sym;
+  llr_t     [IL_LANES-1:0] il_rd_llr;
+  logic                    il_wr_valid;
+  slot_id_t                il_wr_slot;
+  mode_e                   il_wr_mode;
+  sym_idx_t [MAX_SEGS-1:0] il_wr_sym;
+  logic     [IL_LANES-1:0] il_wr_mask;
+  llr_t     [IL_LANES-1:0] il_wr_llr;
+
+  apz_inner_siso u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_start      (start),
+      .i_start_slot (start_slot),
+      .i_start_buf  (start_buf),
+      .i_start_desc (start_desc),
+      .i_start_first(start_first),
+      .i_cancel     (cancel),
+      .o_busy       (busy),
+      .o_done       (done),
+      .o_ch_rd_valid(ch_rd_valid),
+      .o_ch_rd_buf  (ch_rd_buf),
+      .o_ch_rd_row  (ch_rd_row),
+      .i_ch_rd_sym  (ch_rd_sym),
+      .o_il_rd_valid(il_rd_valid),
+      .o_il_rd_slot (il_rd_slot),
+      .o_il_rd_mode (il_rd_mode),
+      .o_il_rd_sym  (il_rd_sym),
+      .i_il_rd_llr  (il_rd_llr),
+      .o_il_wr_valid(il_wr_valid),
+      .o_il_wr_slot (il_wr_slot),
+      .o_il_wr_mode (il_wr_mode),
+      .o_il_wr_sym  (il_wr_sym),
+      .o_il_wr_mask (il_wr_mask),
+      .o_il_wr_llr  (il_wr_llr)
+  );
+
+  // geometry from the specification
+  function automatic int symbols_of(input int m);
+    return N_CODED / m;
+  endfunction
+
+  function automatic int segments_of(input int m);
+    return (m <= 6) ? 64 / (1 << m) : 1;
+  endfunction
+
+  // channel store: compressed symbols of three buffers, rows of four
+  sym_t chs_mem[N_CHBUF][ROWS*ROW_SYMS];
+  logic [CHS_RD_LAT-1:0] chs_valid_q;
+  chbuf_t chs_buf_q[CHS_RD_LAT];
+  row_t chs_row_q[CHS_RD_LAT];
+
+  always_ff @(posedge clk) begin
+    chs_valid_q  <= {chs_valid_q[CHS_RD_LAT-2:0], ch_rd_valid};
+    chs_buf_q[0] <= ch_rd_buf;
+    chs_row_q[0] <= ch_rd_row;
+    for (int i = 1; i < CHS_RD_LAT; i++) begin
+      chs_buf_q[i] <= chs_buf_q[i-1];
+      chs_row_q[i] <= chs_row_q[i-1];
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < ROW_SYMS; q++) begin
+      if (chs_valid_q[CHS_RD_LAT-1]) begin
+        ch_rd_sym[q] = chs_mem[chs_buf_q[CHS_RD_LAT-1]][4*int'(chs_row_q[CHS_RD_LAT-1])+q];
+      end else begin
+        ch_rd_sym[q] = sym_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+      end
+    end
+  end
+
+  // extrinsic memory of two slots, inner order
+  int ext_mem[N_SLOT][N_CODED];
+  logic [ILV_RD_LAT-1:0] ilv_valid_q;
+  slot_id_t ilv_slot_q[ILV_RD_LAT];
+  mode_e ilv_mode_q[ILV_RD_LAT];
+  sym_idx_t [MAX_SEGS-1:0] ilv_sym_q[ILV_RD_LAT];
+  llr_t [IL_LANES-1:0] rd_data;
+
+  always_ff @(posedge clk) begin
+    ilv_valid_q   <= {ilv_valid_q[ILV_RD_LAT-2:0], il_rd_valid};
+    ilv_slot_q[0] <= il_rd_slot;
+    ilv_mode_q[0] <= il_rd_mode;
+    ilv_sym_q[0]  <= il_rd_sym;
+    for (int i = 1; i < ILV_RD_LAT; i++) begin
+      ilv_slot_q[i] <= ilv_slot_q[i-1];
+      ilv_mode_q[i] <= ilv_mode_q[i-1];
+      ilv_sym_q[i]  <= ilv_sym_q[i-1];
+    end
+  end
+
+  // unused lanes and idle cycles return noise, which the design must ignore
+  always_comb begin
+    for (int n = 0; n < IL_LANES; n++) begin
+      int m;
+      int segs;
+      m = 4 + int'(ilv_mode_q[ILV_RD_LAT-1]);
+      segs = segments_of(m);
+      rd_data[n] = llr_t'($urandom());
+      if (ilv_valid_q[ILV_RD_LAT-1] && n < segs * m) begin
+        rd_data[n] = llr_t'(ext_mem[ilv_slot_q[ILV_RD_LAT-1]]
+                            [m*int'(ilv_sym_q[ILV_RD_LAT-1][n/m])+n%m]);
+      end
+    end
+  end
+
+  assign il_rd_llr = rd_data;
+
+  // checking state of the running pass
+  int handle_now;
+  int pass_now;
+  int seed_now;
+  int m_now;
+  logic first_now;
+  logic checking;
+  byte written[N_CODED];
+  byte read_cnt[N_CODED];
+  int passed;
+  int failed;
+  int reports;
+  int pass_errors;
+  int cycle;
+  int compared;
+  int saturated;
+
+  function automatic void fail(input string msg);
+    pass_errors++;
+    if (reports < MAX_REPORT) begin
+      $display("MISMATCH seed %0d pass %0d M %0d: %s", seed_now, pass_now, 1 << m_now, msg);
+      reports++;
+    end
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rst_n && checking && il_rd_valid) begin
+      if (first_now) fail("extrinsic memory read on a first pass");
+      if (il_rd_slot != slot_id_t'(start_slot)) fail("read from the wrong slot");
+      for (int t = 0; t < segments_of(m_now); t++) begin
+        for (int i = 0; i < m_now; i++) begin
+          int y;
+          y = m_now * int'(il_rd_sym[t]) + i;
+          if (y >= N_CODED) fail($sformatf("read past the codeword, y %0d", y));
+          else begin
+            if (written[y] != 0) fail($sformatf("y %0d read after its write", y));
+            read_cnt[y]++;
+          end
+        end
+      end
+    end
+
+    if (rst_n && checking && il_wr_valid) begin
+      if (il_wr_slot != slot_id_t'(start_slot)) fail("write to the wrong slot");
+      if (il_wr_mode != mode_e'(m_now - 4)) fail("write with the wrong mode");
+      for (int n = 0; n < IL_LANES; n++) begin
+        logic used;
+        used = n < segments_of(m_now) * m_now;
+        if (il_wr_mask[n] != used) fail($sformatf("write mask lane %0d is %0b", n, il_wr_mask[n]));
+        if (used) begin
+          int y;
+          int expected;
+          int got;
+          y = m_now * int'(il_wr_sym[n/m_now]) + n % m_now;
+          if (y >= N_CODED) fail($sformatf("write past the codeword, y %0d", y));
+          else begin
+            expected = apz_m_ext(handle_now, pass_now, y);
+            got = int'(il_wr_llr[n]);
+            if (got != expected) begin
+              int k;
+              k = y / m_now;
+              fail($sformatf(
+                   "y %0d (symbol %0d bit %0d) expected %0d got %0d, model alpha %0d beta %0d",
+                   y,
+                   k,
+                   y % m_now,
+                   expected,
+                   got,
+                   apz_m_dbg_inner_alpha(
+                       handle_now, pass_now, k
+                   ),
+                   apz_m_dbg_inner_beta(
+                       handle_now, pass_now, k + 1
+                   )
+                   ));
+            end
+            written[y]++;
+            compared++;
+            ext_mem[start_slot][y] <= got;
+          end
+        end
+      end
+    end
+  end
+
+  // cycle watchdog
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > TOTAL_TIMEOUT) begin
+      $display("FAIL watchdog: %0d cycles", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // codeword setup through the model
+  function automatic int make_codeword(input int m, input int seed, input int rate23, input int ks,
+                                       input int kb, input int burst_ppm, input int scale,
+                                       input int erase);
+    int h;
+    h = apz_m_new(m, rate23, int'(NZ_MAX), int'(LLR_W), int'(SM_W), int'(N_OUTER), int'(WIN_LEN));
+    if (h < 0) $fatal(1, "apz_m_new refused M %0d", 1 << m);
+    apz_m_data_random(h, seed);
+    apz_m_encode(h);
+    apz_m_channel(h, seed + 7, ks, kb, burst_ppm, 12);
+    apz_m_compress(h);
+    apz_m_dec_init(h, scale, erase);
+    for (int p = 0; p < 2 * INNER_PASSES - 1; p++) void'(apz_m_dec_pass(h));
+    return h;
+  endfunction
+
+  task automatic load_channel(input int h, input int m, input int buffer);
+    for (int k = 0; k < symbols_of(m); k++) begin
+      sym_t sym;
+      for (int n = 0; n < int'(NZ_MAX); n++) begin
+        sym.pairs[n].slot  = slot_t'(apz_m_cs_pair_slot(h, k, n));
+        sym.pairs[n].count = count_t'(apz_m_cs_pair_count(h, k, n));
+      end
+      sym.span.valid = apz_m_cs_span_valid(h, k) != 0;
+      sym.span.first = slot_t'(apz_m_cs_span_first(h, k));
+      sym.span.last = slot_t'(apz_m_cs_span_last(h, k));
+      sym.overflow = apz_m_cs_overflow(h, k) != 0;
+      chs_mem[buffer][k] = sym;
+    end
+  endtask
+
+  // one inner pass, p odd, with the model's extrinsics of pass p - 1 as priors; a cancel or a
+  // reset can be applied after a number of cycles, and a pass can start in the first cycle after
+  // a reset
+  task automatic run_pass(input int h, input int m, input int seed, input int p, input int slot,
+                          input int buffer, input int scale, input int erase, input int cancel_at,
+                          input int reset_at, input bit from_reset, output int cycles);
+    int waited;
+    for (int y = 0; y < N_CODED; y++) begin
+      ext_mem[slot][y] = (p == 1) ? int'($urandom_range(0, 2 * int'(LLR_MAX))) - int'(LLR_MAX) :
+          apz_m_ext(h, p - 1, y);
+      written[y] = 0;
+      read_cnt[y] = 0;
+    end
+    handle_now = h;
+    pass_now = p;
+    seed_now = seed;
+    m_now = m;
+    first_now = p == 1;
+    pass_errors = 0;
+
+    if (!from_reset) @(negedge clk);
+    rst_n = 1'b1;
+    start = 1'b1;
+    start_slot = slot_id_t'(slot);
+    start_buf = chbuf_t'(buffer);
+    start_first = p == 1;
+    start_desc = desc_t'($bits(desc_t)'({$urandom(), $urandom()}));
+    start_desc.mode = mode_e'(m - 4);
+    start_desc.scale = scale_t'(scale);
+    start_desc.erase = erase_t'(erase);
+    checking = 1'b1;
+    @(negedge clk);
+    start  = 1'b0;
+
+    waited = 0;
+    while (!done) begin
+      if (cancel_at > 0 && waited == cancel_at) cancel = 1'b1;
+      if (reset_at > 0 && waited == reset_at) begin
+        rst_n = 1'b0;
+        repeat (3) @(negedge clk);
+        checking = 1'b0;
+        cycles   = waited;
+        return;
+      end
+      @(negedge clk);
+      waited++;
+      if (cancel_at > 0 && waited > cancel_at + 1) begin
+        if (ch_rd_valid || il_rd_valid || il_wr_valid) begin
+          fail("request issued after the cancel");
+        end
+        if (waited > cancel_at + CANCEL_DONE_LIMIT) begin
+          fail("no done within the cancel limit");
+          break;
+        end
+      end
+      if (waited > PASS_TIMEOUT) begin
+        fail("pass timed out");
+        break;
+      end
+    end
+    cycles = waited;
+    cancel = 1'b0;
+    @(negedge clk);
+    checking = 1'b0;
+    if (busy) fail("busy after done");
+
+    // every entry written exactly once, and read once before it unless first
+    if (cancel_at == 0) begin
+      for (int k = 1; k < symbols_of(m); k++) begin
+        if (apz_m_dbg_inner_alpha(h, p, k) == int'(SM_MAX)) saturated++;
+        if (apz_m_dbg_inner_beta(h, p, k) == int'(SM_MAX)) saturated++;
+      end
+      for (int y = 0; y < N_CODED; y++) begin
+        if (written[y] != 1) begin
+          fail($sformatf("y %0d written %0d times", y, written[y]));
+        end
+        if (p != 1 && read_cnt[y] != 1) begin
+          fail($sformatf("y %0d read %0d times", y, read_cnt[y]));
+        end
+      end
+    end
+  endtask
+
+  task automatic count_result(input string name);
+    if (pass_errors == 0) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s: %0d errors", name, pass_errors);
+    end
+  endtask
+
+  // two codewords on alternating slots, inner passes 1, 3 and 5 of each
+  task automatic run_mode(input int m, input int seed, input int rate23, input int ks, input int kb,
+                          input int burst_ppm, input int budget);
+    int h[2];
+    int scale;
+    int erase;
+    int cycles;
+    int full;
+    scale = int'($floor(8.0 * $ln(1.0 + real'(ks) / real'(kb)) + 0.5));
+    erase = (8 * ks + 500) / 1000;
+    for (int c = 0; c < 2; c++) begin
+      h[c] = make_codeword(m, seed + c, c == 1 ? rate23 : 0, ks, kb, burst_ppm, scale, erase);
+      load_channel(h[c], m, c + 1);
+    end
+    full = 0;
+    for (int p = 1; p < 2 * INNER_PASSES; p += 2) begin
+      for (int c = 0; c < 2; c++) begin
+        run_pass(h[c], m, seed + c, p, c, c + 1, scale, erase, 0, 0, 0, cycles);
+        if (cycles > budget) fail($sformatf("pass took %0d cycles, budget %0d", cycles, budget));
+        count_result($sformatf("M %0d seed %0d pass %0d", 1 << m, seed + c, p));
+        $display("M %0d seed %0d pass %0d: %0d cycles, %0d errors", 1 << m, seed + c, p, cycles,
+                 pass_errors);
+        full = cycles;
+      end
+    end
+
+    // cancels at the start, in mid-pass and during the last window, each followed by a fresh
+    // first pass on the same slot
+    foreach (CancelPoints[i]) begin
+      int at;
+      at = (CancelPoints[i] < 0) ? full + CancelPoints[i] : CancelPoints[i];
+      if (CancelPoints[i] == 0) at = full / 2;
+      run_pass(h[0], m, seed, 1, 0, 1, scale, erase, at, 0, 0, cycles);
+      count_result($sformatf("M %0d cancel at %0d", 1 << m, at));
+    end
+    run_pass(h[0], m, seed, 1, 0, 1, scale, erase, 0, 0, 0, cycles);
+    count_result($sformatf("M %0d first pass after cancel", 1 << m));
+
+    // a reset in mid-pass, and a first pass starting in the first cycle after it
+    run_pass(h[1], m, seed + 1, 1, 1, 2, scale, erase, 0, full / 3, 0, cycles);
+    count_result($sformatf("M %0d reset at %0d", 1 << m, full / 3));
+    run_pass(h[1], m, seed + 1, 1, 1, 2, scale, erase, 0, 0, 1, cycles);
+    count_result($sformatf("M %0d first pass after reset", 1 << m));
+    for (int c = 0; c < 2; c++) apz_m_free(h[c]);
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    start = 1'b0;
+    cancel = 1'b0;
+    checking = 1'b0;
+    start_slot = '0;
+    start_buf = '0;
+    start_first = 1'b0;
+    start_desc = '0;
+    passed = 0;
+    failed = 0;
+    reports = 0;
+    cycle = 0;
+    compared = 0;
+    saturated = 0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    // budgets: one pass of the segment length, one window and the pipelines
+    run_mode(4, 101, 0, 3000, 100, 0, 1050);
+    run_mode(4, 201, 1, 2000, 250, 3000, 1050);
+    run_mode(5, 301, 1, 3000, 150, 2000, 1600);
+    run_mode(6, 401, 1, 3000, 150, 2000, 2600);
+    run_mode(7, 501, 1, 4000, 150, 2000, 4500);
+
+    // a bright channel drives the metrics of the widest build to their limits
+    run_mode(4, 601, 0, 8000, 50, 0, 1050);
+
+    $display("%0d extrinsics compared, %0d metrics at the positive limit", compared, saturated);
+    if (saturated == 0) begin
+      $display("FAIL no metric reached its limit, the saturation is not exercised");
+      failed++;
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "inner siso test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,252 @@
+module apz_inner_ctrl
+  import apz_pkg::*;
+  import apz_inner_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // pass control
+    input  logic     i_start,
+    input  slot_id_t i_start_slot,
+    input  chbuf_t   i_start_buf,
+    // only mode, scale and erasure metric configure an inner pass
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  desc_t    i_start_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     i_start_first,
+    input  logic     i_cancel,
+    output logic     o_busy,
+    output logic     o_done,
+
+    // pass configuration
+    output logic     o_init,
+    output logic     o_run,
+    output logic     o_flush,
+    output mode_e    o_mode,
+    output slot_id_t o_slot,
+    output chbuf_t   o_buf,
+    output logic     o_first,
+    output scale_t   o_scale,
+    output erase_t   o_erase,
+
+    // forward symbols: reserved and requested, then arriving with their priors
+    input  logic                    i_fetch_ready,
+    output logic                    o_fwd_reserve,
+    output logic                    o_fwd_arrive,
+    output seg_idx_t                o_fwd_arrive_j,
+    output logic                    o_il_rd_valid,
+    output sym_idx_t [MAX_SEGS-1:0] o_il_rd_sym,
+
+    // window completions of the forward loop stage
+    input logic                     i_win_done,
+    input win_idx_t                 i_win_idx,
+    input logic     [WIN_OFS_W-1:0] i_win_last,
+
+    // backward window reads
+    output logic     o_bwd_valid,
+    output logic     o_bwd_half,
+    output seg_idx_t o_bwd_k,
+    output logic     o_bwd_first,
+    output logic     o_bwd_last,
+    output logic     o_bwd_final,
+    output win_idx_t o_bwd_win,
+    output logic     o_bnd_rd,
+    output logic     o_bnd_rd_next,
+    output win_idx_t o_bnd_rd_win,
+
+    // completion
+    input  logic i_final_write,
+    output logic o_wr_enable
+);
+
+  localparam int unsigned ARRIVE_LAT = ILV_RD_LAT + 1;
+  localparam int unsigned DRAIN_W = $clog2(ARRIVE_LAT + 1);
+
+  typedef enum logic [2:0] {
+    ST_IDLE  = 3'd0,
+    ST_INIT  = 3'd1,
+    ST_RUN   = 3'd2,
+    ST_DRAIN = 3'd3,
+    ST_DONE  = 3'd4
+  } state_e;
+
+  state_e state_r;
+  state_e state_nxt;
+  logic [DRAIN_W-1:0] drain_r;
+  logic cancel_now;
+
+  // pass configuration
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_IDLE && i_start) begin
+      o_mode  <= i_start_desc.mode;
+      o_slot  <= i_start_slot;
+      o_buf   <= i_start_buf;
+      o_first <= i_start_first;
+      o_scale <= i_start_desc.scale;
+      o_erase <= i_start_desc.erase;
+    end
+  end
+
+  // a cancel that meets the last write completes the pass normally
+  assign cancel_now = (state_r == ST_INIT || state_r == ST_RUN) && i_cancel && !i_final_write;
+
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      ST_IDLE:  if (i_start) state_nxt = ST_INIT;
+      ST_INIT:  state_nxt = cancel_now ? ST_DRAIN : ST_RUN;
+      ST_RUN: begin
+        if (i_final_write) state_nxt = ST_DONE;
+        else if (cancel_now) state_nxt = ST_DRAIN;
+      end
+      ST_DRAIN: if (drain_r == '0) state_nxt = ST_DONE;
+      ST_DONE:  state_nxt = ST_IDLE;
+      default:  state_nxt = ST_IDLE;
+    endcase
+  end
+
+  // reads in flight return within the drain time, writes are dropped at once
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      drain_r <= '0;
+      o_flush <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      o_flush <= cancel_now;
+      if (cancel_now) drain_r <= DRAIN_W'(ARRIVE_LAT);
+      else if (drain_r != '0) drain_r <= drain_r - DRAIN_W'(1);
+    end
+  end
+
+  assign o_busy      = state_r != ST_IDLE;
+  assign o_done      = state_r == ST_DONE;
+  assign o_init      = state_r == ST_INIT;
+  assign o_run       = state_r == ST_RUN && !i_cancel;
+  assign o_wr_enable = state_r == ST_RUN;
+
+  // forward issue, one symbol of every segment a cycle (M = 128: every other cycle)
+  seg_idx_t                  fwd_j_r;
+  logic                      fwd_gap_r;
+  logic     [ARRIVE_LAT-1:0] arrive_r;
+  seg_idx_t [ARRIVE_LAT-1:0] arrive_j_r;
+
+  assign o_fwd_reserve = o_run && (fwd_j_r != seg_len(o_mode)) && i_fetch_ready && !fwd_gap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_j_r       <= '0;
+      fwd_gap_r     <= 1'b0;
+      arrive_r      <= '0;
+      o_il_rd_valid <= 1'b0;
+    end else begin
+      if (o_init) fwd_j_r <= '0;
+      else if (o_fwd_reserve) fwd_j_r <= fwd_j_r + seg_idx_t'(1);
+      fwd_gap_r     <= o_fwd_reserve && (o_mode == MODE_M128);
+      arrive_r      <= cancel_now ? '0 : {arrive_r[ARRIVE_LAT-2:0], o_fwd_reserve};
+      o_il_rd_valid <= o_fwd_reserve && !o_first;
+    end
+    arrive_j_r <= {arrive_j_r[ARRIVE_LAT-2:0], fwd_j_r};
+    for (int t = 0; t < MAX_SEGS; t++) begin
+      o_il_rd_sym[t] <= seg_start(o_mode, t) + sym_idx_t'(fwd_j_r);
+    end
+  end
+
+  assign o_fwd_arrive   = arrive_r[ARRIVE_LAT-1];
+  assign o_fwd_arrive_j = arrive_j_r[ARRIVE_LAT-1];
+
+  // backward pass over the window the forward pass has just finished; a short last window
+  // finishes before the backward pass of the one ahead of it and waits once
+  logic                     bwd_active_r;
+  logic                     bwd_half_r;
+  seg_idx_t                 bwd_k_r;
+  seg_idx_t                 bwd_top_r;
+  seg_idx_t                 bwd_base_r;
+  win_idx_t                 bwd_win_r;
+  logic                     bwd_free;
+  logic                     bwd_step;
+  logic                     wait_r;
+  win_idx_t                 wait_idx_r;
+  logic     [WIN_OFS_W-1:0] wait_last_r;
+  logic                     bwd_load;
+  win_idx_t                 load_idx;
+  seg_idx_t                 load_base;
+  seg_idx_t                 load_top;
+  logic     [WIN_OFS_W-1:0] load_last;
+
+  assign bwd_step  = bwd_active_r && (o_mode != MODE_M128 || bwd_half_r);
+  assign bwd_free  = !bwd_active_r || (bwd_step && bwd_k_r == bwd_base_r);
+  assign bwd_load  = bwd_free && (wait_r || i_win_done);
+  assign load_idx  = wait_r ? wait_idx_r : i_win_idx;
+  assign load_base = seg_idx_t'(load_idx) << WIN_OFS_W;
+  assign load_last = wait_r ? wait_last_r : i_win_last;
+  assign load_top  = load_base + seg_idx_t'(load_last);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || o_flush || o_init) begin
+      bwd_active_r <= 1'b0;
+      bwd_half_r   <= 1'b0;
+      wait_r       <= 1'b0;
+    end else begin
+      if (bwd_load) begin
+        bwd_active_r <= 1'b1;
+        bwd_half_r   <= 1'b0;
+      end else if (bwd_active_r) begin
+        bwd_half_r <= (o_mode == MODE_M128) && !bwd_half_r;
+        if (bwd_step && bwd_k_r == bwd_base_r) bwd_active_r <= 1'b0;
+      end
+      if (i_win_done && (wait_r || !bwd_free)) wait_r <= 1'b1;
+      else if (bwd_load) wait_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_win_done) begin
+      wait_idx_r  <= i_win_idx;
+      wait_last_r <= i_win_last;
+    end
+    if (bwd_load) begin
+      bwd_base_r <= load_base;
+      bwd_top_r  <= load_top;
+      bwd_k_r    <= load_top;
+      bwd_win_r  <= load_idx;
+    end else if (bwd_step) begin
+      bwd_k_r <= bwd_k_r - seg_idx_t'(1);
+    end
+  end
+
+  assign o_bwd_valid   = bwd_active_r && state_r == ST_RUN;
+  assign o_bwd_half    = bwd_half_r;
+  assign o_bwd_k       = bwd_k_r;
+  assign o_bwd_first   = bwd_k_r == bwd_top_r;
+  assign o_bwd_last    = bwd_k_r == bwd_base_r;
+  assign o_bwd_final   = o_bwd_last && (bwd_win_r == last_window(o_mode));
+  assign o_bwd_win     = bwd_win_r;
+  assign o_bnd_rd      = o_bwd_valid && o_bwd_first && !bwd_half_r;
+  assign o_bnd_rd_next = bwd_win_r == last_window(o_mode);
+  assign o_bnd_rd_win  = o_bnd_rd_next ? '0 : bwd_win_r + win_idx_t'(1);
+
+`ifndef SYNTHESIS
+  // start only when idle
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
+
+  // at most one finished window waits, and only the short last one, so the forward pass
+  // never overwrites a window the backward pass has still to read
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_win_done |-> !(wait_r && !bwd_free));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_win_done && !bwd_free |-> i_win_idx == last_window(
+      o_mode
+  ));
+
+  // done is a single pulse that ends the busy period
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done && !o_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |=> o_busy);
+
+  // window indices stay inside the segment
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_win_done |-> int'(i_win_idx) <= int'(last_window(
+      o_mode
+  )));
+`endif
+
+endmodule
