@@ -18,7 +18,7 @@ VSIM_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 TESTS :=
 KNOWN_FAIL :=
 LINT_TOPS :=
-MUTANT_UNITS := dma encoder regs jobmgr ileave iterctl outer inner
+MUTANT_UNITS := dma encoder regs jobmgr ileave iterctl outer inner ingest pstat chstore
 
 # the model's fragment defines the sources the others link
 include dv/mk/model.mk

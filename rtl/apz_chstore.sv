@@ -1,0 +1,417 @@
+module apz_chstore
+  import apz_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // symbols from the compressor (ports owned by the front end)
+    input logic                  i_cw_start,
+    input logic                  i_sym_valid,
+    input sym_t                  i_sym,
+    input logic                  i_sym_cw_last,
+    input logic  [OVF_CNT_W-1:0] i_sym_ovf_count,
+    input logic                  i_ev_commit,
+    input desc_t                 i_ev_desc,
+    input logic                  i_ev_discard,
+    input logic                  i_ev_lost,
+
+    // filling status for the ingest
+    output logic o_buf_free,
+
+    // ready codewords, in acceptance order
+    output logic                   o_rdy_valid,
+    input  logic                   i_rdy_ready,
+    output chbuf_t                 o_rdy_buf,
+    output desc_t                  o_rdy_desc,
+    output logic   [OVF_CNT_W-1:0] o_rdy_ovf_count,
+    output logic                   o_rdy_sync_lost,
+    input  logic                   i_rel_valid,
+    input  chbuf_t                 i_rel_buf,
+
+    // row reads for the inner siso, CHS_RD_LAT cycles from request to data
+    input  logic                  i_rd_valid,
+    input  chbuf_t                i_rd_buf,
+    input  row_t                  i_rd_row,
+    output sym_t   [ROW_SYMS-1:0] o_rd_sym,
+
+    // test error injection into the next row write
+    input logic i_inj_arm,
+    input logic i_inj_double,
+
+    // ecc events, one pulse per corrected or detected symbol read
+    output logic   o_ecc_sec,
+    output logic   o_ecc_ded,
+    output chbuf_t o_ecc_buf
+);
+
+  localparam int unsigned CODE_W = SYM_W + SYM_ECC_W;
+  localparam int unsigned ROW_W_BITS = ROW_SYMS * CODE_W;
+  localparam int unsigned GATHER_W = $clog2(ROW_SYMS);
+
+  // injected bits sit on data positions of the first symbol of the row
+  localparam int unsigned INJ_BIT_A = 3;
+  localparam int unsigned INJ_BIT_B = 5;
+
+  typedef enum logic [1:0] {
+    BUF_FREE  = 2'd0,
+    BUF_FILL  = 2'd1,
+    BUF_HELD  = 2'd2,
+    BUF_BOUND = 2'd3
+  } buf_state_e;
+
+  // buffer bookkeeping
+  buf_state_e                  state_r       [   N_CHBUF];
+  buf_state_e                  state_nxt     [   N_CHBUF];
+  logic       [   N_CHBUF-1:0] committed_r;
+  logic       [   N_CHBUF-1:0] committed_nxt;
+  logic       [   N_CHBUF-1:0] lost_r;
+  logic       [   N_CHBUF-1:0] lost_nxt;
+  logic       [   N_CHBUF-1:0] older_r       [   N_CHBUF];
+  logic       [   N_CHBUF-1:0] older_nxt     [   N_CHBUF];
+  desc_t                       desc_r        [   N_CHBUF];
+  logic       [ OVF_CNT_W-1:0] ovf_r         [   N_CHBUF];
+  logic       [   N_CHBUF-1:0] is_free;
+  logic       [   N_CHBUF-1:0] is_fill;
+  logic       [   N_CHBUF-1:0] is_live;
+  logic       [   N_CHBUF-1:0] is_waiting;
+  logic       [   N_CHBUF-1:0] is_open;
+  logic       [   N_CHBUF-1:0] fill_oh;
+  logic       [   N_CHBUF-1:0] head_oh;
+  logic       [   N_CHBUF-1:0] open_oh;
+  logic       [   N_CHBUF-1:0] alloc_oh;
+  chbuf_t                      fill_buf;
+  chbuf_t                      head_buf;
+  chbuf_t                      open_buf;
+  logic       [           1:0] free_count;
+
+  // row gathering
+  logic       [  GATHER_W-1:0] gather_r;
+  logic       [  GATHER_W-1:0] gather_nxt;
+  row_t                        row_r;
+  row_t                        row_nxt;
+  logic       [    CODE_W-1:0] code_r        [ROW_SYMS-1];
+  logic       [    CODE_W-1:0] sym_code;
+  logic       [ROW_W_BITS-1:0] wr_data;
+  logic                        wr_en;
+  logic                        wr_last;
+  logic                        inj_arm_r;
+  logic                        inj_double_r;
+
+  // memories and read pipeline
+  logic       [   N_CHBUF-1:0] ram_en;
+  logic       [   N_CHBUF-1:0] ram_we;
+  row_t                        ram_addr      [   N_CHBUF];
+  logic       [ROW_W_BITS-1:0] ram_rdata     [   N_CHBUF];
+  logic                        rd_valid1_r;
+  chbuf_t                      rd_buf1_r;
+  logic       [ROW_W_BITS-1:0] rd_row_code;
+  sym_t       [  ROW_SYMS-1:0] rd_sym;
+  logic       [  ROW_SYMS-1:0] rd_sec;
+  logic       [  ROW_SYMS-1:0] rd_ded;
+  sym_t       [  ROW_SYMS-1:0] rd_sym2_r;
+  logic                        ecc_sec2_r;
+  logic                        ecc_ded2_r;
+  chbuf_t                      ecc_buf2_r;
+
+  function automatic chbuf_t oh_index(input logic [N_CHBUF-1:0] onehot);
+    chbuf_t index;
+    index = '0;
+    for (int b = 0; b < N_CHBUF; b++) begin
+      if (onehot[b]) index = index | chbuf_t'(b);
+    end
+    return index;
+  endfunction
+
+  // oldest member of a set, by start order
+  function automatic logic [N_CHBUF-1:0] oldest(input logic [N_CHBUF-1:0] members,
+                                                input logic [N_CHBUF-1:0] older[N_CHBUF]);
+    logic [N_CHBUF-1:0] pick;
+    for (int b = 0; b < N_CHBUF; b++) begin
+      pick[b] = members[b];
+      for (int other = 0; other < N_CHBUF; other++) begin
+        if (other != b && members[other] && older[other][b]) pick[b] = 1'b0;
+      end
+    end
+    return pick;
+  endfunction
+
+  always_comb begin
+    for (int b = 0; b < N_CHBUF; b++) begin
+      is_free[b] = (state_r[b] == BUF_FREE);
+      is_fill[b] = (state_r[b] == BUF_FILL);
+      is_live[b] = (state_r[b] != BUF_FREE);
+      is_waiting[b] = (state_r[b] == BUF_FILL) || (state_r[b] == BUF_HELD);
+      is_open[b] = is_live[b] && !committed_r[b];
+    end
+  end
+
+  // symbols go to the oldest filling buffer, offers and takes to the oldest waiting or open one
+  always_comb begin
+    fill_oh  = oldest(is_fill, older_r);
+    head_oh  = oldest(is_waiting, older_r);
+    open_oh  = oldest(is_open, older_r);
+    fill_buf = oh_index(fill_oh);
+    head_buf = oh_index(head_oh);
+    open_buf = oh_index(open_oh);
+
+    alloc_oh = '0;
+    for (int b = N_CHBUF - 1; b >= 0; b--) begin
+      if (is_free[b]) alloc_oh = N_CHBUF'(1) << b;
+    end
+
+    free_count = '0;
+    for (int b = 0; b < N_CHBUF; b++) free_count = free_count + 2'(is_free[b]);
+  end
+
+  // a reservation in flight already counts against the free buffers
+  assign o_buf_free = (free_count > 2'(i_cw_start));
+
+  assign o_rdy_valid = |(head_oh & committed_r) && (state_r[head_buf] == BUF_HELD);
+  assign o_rdy_buf = head_buf;
+  assign o_rdy_desc = desc_r[head_buf];
+  assign o_rdy_ovf_count = ovf_r[head_buf];
+  assign o_rdy_sync_lost = lost_r[head_buf];
+
+  // row gathering and write
+  apz_secded_enc #(
+      .DATA_W(SYM_W),
+      .CODE_W(CODE_W)
+  ) u_enc (
+      .i_data(i_sym),
+      .o_code(sym_code)
+  );
+
+  always_comb begin
+    wr_en = i_sym_valid && (gather_r == GATHER_W'(ROW_SYMS - 1));
+    wr_last = wr_en && i_sym_cw_last;
+    wr_data[ROW_SYMS*CODE_W-1-:CODE_W] = sym_code;
+    for (int q = 0; q < ROW_SYMS - 1; q++) wr_data[q*CODE_W+:CODE_W] = code_r[q];
+    if (inj_arm_r) begin
+      wr_data[INJ_BIT_A] = ~wr_data[INJ_BIT_A];
+      if (inj_double_r) wr_data[INJ_BIT_B] = ~wr_data[INJ_BIT_B];
+    end
+  end
+
+  // buffer states
+  always_comb begin
+    for (int b = 0; b < N_CHBUF; b++) begin
+      state_nxt[b] = state_r[b];
+      older_nxt[b] = older_r[b];
+    end
+    committed_nxt = committed_r;
+    lost_nxt = lost_r;
+    gather_nxt = gather_r;
+    row_nxt = row_r;
+
+    if (i_sym_valid) begin
+      gather_nxt = gather_r + 1'b1;
+      if (wr_en) row_nxt = row_r + 1'b1;
+    end
+    if (wr_last) begin
+      state_nxt[fill_buf] = BUF_HELD;
+      gather_nxt = '0;
+      row_nxt = '0;
+    end
+
+    if (i_ev_lost) begin
+      state_nxt[fill_buf] = BUF_HELD;
+      lost_nxt[fill_buf] = 1'b1;
+      gather_nxt = '0;
+      row_nxt = '0;
+    end
+
+    if (i_ev_commit) committed_nxt[open_buf] = 1'b1;
+
+    if (i_ev_discard) begin
+      state_nxt[open_buf] = BUF_FREE;
+      if (is_fill[open_buf] && open_oh == fill_oh) begin
+        gather_nxt = '0;
+        row_nxt = '0;
+      end
+    end
+
+    if (o_rdy_valid && i_rdy_ready) state_nxt[head_buf] = BUF_BOUND;
+
+    if (i_rel_valid) state_nxt[i_rel_buf] = BUF_FREE;
+
+    if (i_cw_start) begin
+      for (int b = 0; b < N_CHBUF; b++) begin
+        if (alloc_oh[b]) begin
+          state_nxt[b] = BUF_FILL;
+          committed_nxt[b] = 1'b0;
+          lost_nxt[b] = 1'b0;
+          older_nxt[b] = '0;
+        end else begin
+          older_nxt[b] = older_r[b] | (alloc_oh & {N_CHBUF{is_live[b]}});
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int b = 0; b < N_CHBUF; b++) begin
+        state_r[b] <= BUF_FREE;
+        older_r[b] <= '0;
+      end
+      committed_r <= '0;
+      lost_r <= '0;
+      gather_r <= '0;
+      row_r <= '0;
+      inj_arm_r <= 1'b0;
+      inj_double_r <= 1'b0;
+    end else begin
+      for (int b = 0; b < N_CHBUF; b++) begin
+        state_r[b] <= state_nxt[b];
+        older_r[b] <= older_nxt[b];
+      end
+      committed_r <= committed_nxt;
+      lost_r <= lost_nxt;
+      gather_r <= gather_nxt;
+      row_r <= row_nxt;
+      if (i_inj_arm) begin
+        inj_arm_r <= 1'b1;
+        inj_double_r <= i_inj_double;
+      end else if (wr_en) begin
+        inj_arm_r <= 1'b0;
+        inj_double_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_sym_valid && !wr_en) code_r[gather_r] <= sym_code;
+    if (i_ev_commit) desc_r[open_buf] <= i_ev_desc;
+    if (i_cw_start) begin
+      for (int b = 0; b < N_CHBUF; b++) begin
+        if (alloc_oh[b]) ovf_r[b] <= '0;
+      end
+    end
+    if (wr_last) ovf_r[fill_buf] <= i_sym_ovf_count;
+  end
+
+  // one-port memories, the filling buffer writes and bound buffers read
+  for (genvar b = 0; b < N_CHBUF; b++) begin : g_buf
+    always_comb begin
+      ram_we[b]   = wr_en && fill_oh[b];
+      ram_en[b]   = ram_we[b] || (i_rd_valid && i_rd_buf == chbuf_t'(b));
+      ram_addr[b] = ram_we[b] ? row_r : i_rd_row;
+    end
+
+    apz_ram_1p #(
+        .WIDTH(ROW_W_BITS),
+        .DEPTH(ROWS)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (ram_en[b]),
+        .i_we   (ram_we[b]),
+        .i_addr (ram_addr[b]),
+        .i_wdata(wr_data),
+        .o_rdata(ram_rdata[b])
+    );
+  end
+
+  // read data, corrected
+  always_comb begin
+    rd_row_code = ram_rdata[0];
+    for (int b = 1; b < N_CHBUF; b++) begin
+      if (rd_buf1_r == chbuf_t'(b)) rd_row_code = ram_rdata[b];
+    end
+  end
+
+  for (genvar q = 0; q < ROW_SYMS; q++) begin : g_dec
+    apz_secded_dec #(
+        .DATA_W(SYM_W),
+        .CODE_W(CODE_W)
+    ) u_dec (
+        .i_code(rd_row_code[q*CODE_W+:CODE_W]),
+        .o_data(rd_sym[q]),
+        .o_sec (rd_sec[q]),
+        .o_ded (rd_ded[q])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid1_r <= 1'b0;
+      ecc_sec2_r  <= 1'b0;
+      ecc_ded2_r  <= 1'b0;
+    end else begin
+      rd_valid1_r <= i_rd_valid;
+      ecc_sec2_r  <= rd_valid1_r && |rd_sec;
+      ecc_ded2_r  <= rd_valid1_r && |rd_ded;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_valid) rd_buf1_r <= i_rd_buf;
+    if (rd_valid1_r) begin
+      rd_sym2_r  <= rd_sym;
+      ecc_buf2_r <= rd_buf1_r;
+    end
+  end
+
+  assign o_rd_sym  = rd_sym2_r;
+  assign o_ecc_sec = ecc_sec2_r;
+  assign o_ecc_ded = ecc_ded2_r;
+  assign o_ecc_buf = ecc_buf2_r;
+
+  if (!PARAMS_OK) begin : g_params
+    $error("apz_chstore: build parameters out of range");
+  end
+
+  if (ROWS * ROW_SYMS != mode_symbols(MODE_M16)) begin : g_rows
+    $error("apz_chstore: rows do not hold the longest codeword");
+  end
+
+`ifndef SYNTHESIS
+  // reads come only from buffers handed to the iteration controller, never from a filling one
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_valid |-> i_rd_buf < chbuf_t'(N_CHBUF) && state_r[i_rd_buf] == BUF_BOUND)
+  else $error("apz_chstore: row read from a buffer that is not bound");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> i_rd_row < row_t'(ROWS))
+  else $error("apz_chstore: row read past the buffer");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rel_valid |-> i_rel_buf < chbuf_t'(N_CHBUF) && state_r[i_rel_buf] == BUF_BOUND)
+  else $error("apz_chstore: release of a buffer that is not bound");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rdy_valid && !i_rdy_ready |=> o_rdy_valid && $stable(
+      o_rdy_buf
+  ) && $stable(
+      o_rdy_desc
+  ))
+  else $error("apz_chstore: ready offer withdrawn or changed");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cw_start |-> |is_free)
+  else $error("apz_chstore: reservation without a free buffer");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_sym_valid || i_ev_lost) |-> |is_fill)
+  else $error("apz_chstore: symbol without a filling buffer");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_en |-> row_r < row_t'(ROWS))
+  else $error("apz_chstore: row write past the buffer");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ev_commit || i_ev_discard) |-> |is_open)
+  else $error("apz_chstore: commit or discard without an open codeword");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_ev_commit && i_ev_discard))
+  else $error("apz_chstore: commit and discard together");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ev_discard |-> !committed_r[open_buf])
+  else $error("apz_chstore: discard of a committed codeword");
+
+  for (genvar b = 0; b < N_CHBUF; b++) begin : g_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r[b] == BUF_BOUND |-> committed_r[b])
+    else $error("apz_chstore: bound buffer was never committed");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ram_we[b] && i_rd_valid &&
+        i_rd_buf == chbuf_t'(b)))
+    else $error("apz_chstore: read and write on one buffer");
+  end
+`endif
+
+endmodule

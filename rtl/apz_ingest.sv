@@ -1,0 +1,530 @@
+module apz_ingest
+  import apz_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // external slot stream
+    input  logic              i_slot_tvalid,
+    output logic              o_slot_tready,
+    input  logic [BEAT_W-1:0] i_slot_tdata,
+    input  logic [ LANES-1:0] i_slot_tuser,
+
+    // loopback slot stream from the encoder
+    input  logic              i_lb_tvalid,
+    output logic              o_lb_tready,
+    input  logic [BEAT_W-1:0] i_lb_tdata,
+
+    // settings
+    input logic                    i_cfg_loopback,
+    input logic [MARKER_SUM_W-1:0] i_cfg_acq_thr,
+    input logic [MARKER_SUM_W-1:0] i_cfg_lock_thr,
+    input logic [      LOSS_W-1:0] i_cfg_loss_count,
+
+    // descriptor of the next codeword, consumed on commit
+    input  logic  i_desc_valid,
+    input  desc_t i_desc,
+    output logic  o_desc_take,
+
+    // channel store has a buffer free for filling
+    input logic i_buf_free,
+
+    // beats to the compressor (ports owned by the front end)
+    output logic               o_fe_valid,
+    output logic  [BEAT_W-1:0] o_fe_data,
+    output logic  [ LANES-1:0] o_fe_erased,
+    output logic  [       2:0] o_fe_beat,
+    output logic               o_fe_sym_last,
+    output logic               o_fe_cw_first,
+    output logic               o_fe_cw_last,
+    output logic               o_fe_commit,
+    output desc_t              o_fe_desc,
+    output logic               o_fe_discard,
+    output logic               o_fe_lost,
+
+    // buffer reservation in the channel store
+    output logic o_cw_start,
+
+    // status and counter events
+    output sync_state_e o_sync_state,
+    output logic        o_ev_drop_cw,
+    output logic        o_ev_drop_beat,
+    output logic        o_ev_lock,
+    output logic        o_ev_loss
+);
+
+  localparam int unsigned FRAME_W = 15;
+  localparam int unsigned INFLIGHT_W = 2;
+  localparam int unsigned TAKE_WAIT_W = 2;
+
+  // cycles between two descriptor takes, so that the job manager has advanced i_desc
+  localparam logic [TAKE_WAIT_W-1:0] TAKE_GAP = 2'd2;
+
+  // input select
+  logic                          lb_sel_r;
+  logic                          hold;
+  logic                          in_valid;
+  logic        [     BEAT_W-1:0] in_data;
+  logic        [      LANES-1:0] in_erased;
+  logic                          valid0_r;
+  logic        [     BEAT_W-1:0] data0_r;
+  logic        [      LANES-1:0] erased0_r;
+  logic        [ INFLIGHT_W-1:0] inflight_r;
+  logic        [ INFLIGHT_W-1:0] inflight_nxt;
+
+  // correlator output
+  logic                          beat_valid;
+  logic        [     BEAT_W-1:0] beat_data;
+  logic        [      LANES-1:0] beat_erased;
+  logic                          hit_acq;
+  logic                          hit_lock;
+  logic                          clear;
+
+  // frame geometry of the sync order
+  logic        [    FRAME_W-1:0] frame_beats;
+  logic        [    FRAME_W-1:0] cw_beats;
+  logic        [            2:0] beat_mask;
+  logic        [      FRAME_W:0] pos_ahead;
+
+  // sync and codeword state
+  sync_state_e                   state_r;
+  sync_state_e                   state_nxt;
+  mode_e                         mode_r;
+  mode_e                         mode_nxt;
+  logic        [    FRAME_W-1:0] pos_r;
+  logic        [    FRAME_W-1:0] pos_nxt;
+  logic        [     LOSS_W-1:0] miss_r;
+  logic        [     LOSS_W-1:0] miss_nxt;
+  logic        [     LOSS_W-1:0] loss_limit;
+  logic                          cw_active_r;
+  logic                          cw_active_nxt;
+  logic                          cw_store_r;
+  logic                          cw_store_nxt;
+  logic                          cw_drop_r;
+  logic                          cw_drop_nxt;
+  logic                          provisional_r;
+  logic                          provisional_nxt;
+  logic                          take_provisional_r;
+  logic                          take_provisional_nxt;
+  logic                          take_locked_r;
+  logic                          take_locked_nxt;
+  logic        [TAKE_WAIT_W-1:0] take_wait_r;
+  logic        [TAKE_WAIT_W-1:0] take_wait_nxt;
+  logic                          desc_ok;
+  logic                          switch_mode;
+  logic                          reacquire;
+  logic        [            2:0] data_index;
+
+  // registered outputs
+  logic                          fe_valid_r;
+  logic                          fe_valid_nxt;
+  logic        [     BEAT_W-1:0] fe_data_r;
+  logic        [      LANES-1:0] fe_erased_r;
+  logic        [            2:0] fe_beat_r;
+  logic        [            2:0] fe_beat_nxt;
+  logic                          fe_sym_last_r;
+  logic                          fe_sym_last_nxt;
+  logic                          fe_cw_first_r;
+  logic                          fe_cw_first_nxt;
+  logic                          fe_cw_last_r;
+  logic                          fe_cw_last_nxt;
+  logic                          commit_r;
+  logic                          commit_nxt;
+  desc_t                         desc_r;
+  logic                          discard_r;
+  logic                          discard_nxt;
+  logic                          lost_r;
+  logic                          lost_nxt;
+  logic                          start_r;
+  logic                          start_nxt;
+  logic                          drop_codeword_r;
+  logic                          drop_codeword_nxt;
+  logic                          drop_beat_r;
+  logic                          drop_beat_nxt;
+  logic                          lock_r;
+  logic                          lock_nxt;
+  logic                          loss_r;
+  logic                          loss_nxt;
+
+  // frame geometry
+  always_comb begin
+    frame_beats = FRAME_W'(mode_frame_beats(mode_r));
+    cw_beats = FRAME_W'(mode_symbols(mode_r) * mode_beats_per_symbol(mode_r));
+    beat_mask = 3'(mode_beats_per_symbol(mode_r) - 1);
+  end
+
+  // in loopback the encoder is held before the first beat of a codeword until a buffer is free
+  always_comb begin
+    pos_ahead = {1'b0, pos_r} + (FRAME_W + 1)'(inflight_r);
+    if (pos_ahead >= {1'b0, frame_beats}) pos_ahead = pos_ahead - {1'b0, frame_beats};
+    hold = lb_sel_r && (state_r != SYNC_SEARCH) && (pos_ahead == (FRAME_W + 1)'(1)) && !i_buf_free;
+  end
+
+  assign o_slot_tready = i_rst_n;
+  assign o_lb_tready   = i_rst_n && !hold;
+
+  always_comb begin
+    if (lb_sel_r) begin
+      in_valid  = i_lb_tvalid && o_lb_tready;
+      in_data   = i_lb_tdata;
+      in_erased = '0;
+    end else begin
+      in_valid  = i_slot_tvalid && o_slot_tready;
+      in_data   = i_slot_tdata;
+      in_erased = i_slot_tuser;
+    end
+  end
+
+  // beats between the input and the sync machine
+  always_comb begin
+    inflight_nxt = inflight_r;
+    if (in_valid && !beat_valid) inflight_nxt = inflight_r + 1'b1;
+    else if (!in_valid && beat_valid) inflight_nxt = inflight_r - 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lb_sel_r   <= 1'b0;
+      valid0_r   <= 1'b0;
+      inflight_r <= '0;
+    end else begin
+      lb_sel_r   <= i_cfg_loopback;
+      valid0_r   <= in_valid;
+      inflight_r <= inflight_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (in_valid) begin
+      data0_r   <= in_data;
+      erased0_r <= in_erased;
+    end
+  end
+
+  // marker correlator
+  apz_ingest_corr u_corr (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_mode       (mode_r),
+      .i_clear      (clear),
+      .i_acq_thr    (i_cfg_acq_thr),
+      .i_lock_thr   (i_cfg_lock_thr),
+      .i_beat_valid (valid0_r),
+      .i_beat_data  (data0_r),
+      .i_beat_erased(erased0_r),
+      .o_beat_valid (beat_valid),
+      .o_beat_data  (beat_data),
+      .o_beat_erased(beat_erased),
+      .o_hit_acq    (hit_acq),
+      .o_hit_lock   (hit_lock)
+  );
+
+  assign loss_limit = (i_cfg_loss_count == '0) ? LOSS_W'(1) : i_cfg_loss_count;
+  assign desc_ok = i_desc_valid && (i_desc.mode == mode_r);
+  assign data_index = pos_r[2:0] - 1'b1;
+
+  // a new order restarts sync, but never under a codeword that is filling or waits for its take
+  assign switch_mode = i_desc_valid && (i_desc.mode != mode_r) && !(cw_active_r && cw_store_r) &&
+      !take_provisional_r && !take_locked_r;
+
+  always_comb begin
+    state_nxt = state_r;
+    mode_nxt = mode_r;
+    pos_nxt = pos_r;
+    miss_nxt = miss_r;
+    cw_active_nxt = cw_active_r;
+    cw_store_nxt = cw_store_r;
+    cw_drop_nxt = cw_drop_r;
+    provisional_nxt = provisional_r;
+    take_provisional_nxt = take_provisional_r;
+    take_locked_nxt = take_locked_r;
+    take_wait_nxt = (take_wait_r != '0) ? take_wait_r - 1'b1 : take_wait_r;
+    clear = 1'b0;
+    reacquire = 1'b0;
+
+    fe_valid_nxt = 1'b0;
+    fe_beat_nxt = data_index & beat_mask;
+    fe_sym_last_nxt = (fe_beat_nxt == beat_mask);
+    fe_cw_first_nxt = (pos_r == FRAME_W'(1));
+    fe_cw_last_nxt = (pos_r == cw_beats);
+    commit_nxt = 1'b0;
+    discard_nxt = 1'b0;
+    lost_nxt = 1'b0;
+    start_nxt = 1'b0;
+    drop_codeword_nxt = 1'b0;
+    drop_beat_nxt = 1'b0;
+    lock_nxt = 1'b0;
+    loss_nxt = 1'b0;
+
+    if (switch_mode) begin
+      mode_nxt = i_desc.mode;
+      state_nxt = SYNC_SEARCH;
+      clear = 1'b1;
+      miss_nxt = '0;
+      cw_active_nxt = 1'b0;
+      cw_store_nxt = 1'b0;
+      cw_drop_nxt = 1'b0;
+      if (provisional_r) begin
+        discard_nxt = 1'b1;
+        provisional_nxt = 1'b0;
+      end
+    end else begin
+
+      // a provisional codeword is dropped as soon as no job accepts it
+      if (provisional_r && !i_desc_valid) begin
+        discard_nxt = 1'b1;
+        provisional_nxt = 1'b0;
+        if (cw_active_r && cw_store_r && state_r == SYNC_VERIFY) cw_store_nxt = 1'b0;
+      end
+
+      // descriptor takes, oldest first
+      if (take_wait_r == '0 && take_provisional_r) begin
+        take_provisional_nxt = 1'b0;
+        if (desc_ok) begin
+          commit_nxt = 1'b1;
+          take_wait_nxt = TAKE_GAP;
+        end else begin
+          discard_nxt = 1'b1;
+        end
+      end else if (take_wait_r == '0 && take_locked_r) begin
+        take_locked_nxt = 1'b0;
+        if (desc_ok) begin
+          commit_nxt = 1'b1;
+          take_wait_nxt = TAKE_GAP;
+        end else begin
+          discard_nxt  = 1'b1;
+          cw_store_nxt = 1'b0;
+        end
+      end
+
+      if (beat_valid) begin
+
+        // marker checks
+        case (state_r)
+          SYNC_SEARCH: begin
+            if (hit_acq) reacquire = 1'b1;
+          end
+          SYNC_VERIFY: begin
+            if (pos_r == '0) begin
+              if (hit_lock) begin
+                state_nxt = SYNC_LOCK;
+                lock_nxt = 1'b1;
+                take_provisional_nxt = provisional_nxt;
+              end else begin
+                state_nxt   = SYNC_SEARCH;
+                discard_nxt = discard_nxt || provisional_nxt;
+                reacquire   = hit_acq;
+              end
+              provisional_nxt = 1'b0;
+            end
+          end
+          SYNC_LOCK: begin
+            if (pos_r == '0) begin
+              if (hit_lock) begin
+                miss_nxt = '0;
+              end else if (loss_limit == LOSS_W'(1)) begin
+                state_nxt = SYNC_SEARCH;
+                loss_nxt  = 1'b1;
+                miss_nxt  = '0;
+              end else begin
+                state_nxt = SYNC_FLYWHEEL;
+                miss_nxt  = LOSS_W'(1);
+              end
+            end
+          end
+          default: begin
+            if (pos_r == '0) begin
+              if (hit_lock) begin
+                state_nxt = SYNC_LOCK;
+                miss_nxt  = '0;
+              end else if (miss_r + 1'b1 >= loss_limit) begin
+                state_nxt = SYNC_SEARCH;
+                loss_nxt  = 1'b1;
+                miss_nxt  = '0;
+              end else begin
+                miss_nxt = miss_r + 1'b1;
+              end
+            end else if (hit_acq) begin
+              reacquire = 1'b1;
+              loss_nxt  = 1'b1;
+            end
+          end
+        endcase
+
+        if (reacquire) begin
+          // this beat ends a marker at a new position; a codeword filling at the old one ends now
+          lost_nxt = cw_active_nxt && cw_store_nxt;
+          cw_active_nxt = 1'b0;
+          cw_store_nxt = 1'b0;
+          cw_drop_nxt = 1'b0;
+          state_nxt = SYNC_VERIFY;
+          pos_nxt = FRAME_W'(1);
+          miss_nxt = '0;
+        end else if (state_r != SYNC_SEARCH) begin
+          pos_nxt = (pos_r == frame_beats - 1'b1) ? '0 : pos_r + 1'b1;
+
+          // codeword start at its first beat
+          if (pos_r == FRAME_W'(1)) begin
+            cw_active_nxt = 1'b1;
+            if (!desc_ok) begin
+              cw_store_nxt = 1'b0;
+              cw_drop_nxt  = 1'b0;
+            end else if (i_buf_free) begin
+              cw_store_nxt = 1'b1;
+              cw_drop_nxt = 1'b0;
+              start_nxt = 1'b1;
+              if (state_r == SYNC_VERIFY) provisional_nxt = 1'b1;
+              else take_locked_nxt = 1'b1;
+            end else begin
+              cw_store_nxt = 1'b0;
+              cw_drop_nxt = 1'b1;
+              drop_codeword_nxt = 1'b1;
+            end
+          end
+
+          // codeword beats
+          if (cw_active_nxt && pos_r != '0 && pos_r <= cw_beats) begin
+            fe_valid_nxt  = cw_store_nxt;
+            drop_beat_nxt = cw_drop_nxt;
+            if (pos_r == cw_beats) begin
+              cw_active_nxt = 1'b0;
+              cw_store_nxt  = 1'b0;
+              cw_drop_nxt   = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= SYNC_SEARCH;
+      mode_r <= MODE_M16;
+      pos_r <= '0;
+      miss_r <= '0;
+      cw_active_r <= 1'b0;
+      cw_store_r <= 1'b0;
+      cw_drop_r <= 1'b0;
+      provisional_r <= 1'b0;
+      take_provisional_r <= 1'b0;
+      take_locked_r <= 1'b0;
+      take_wait_r <= '0;
+      fe_valid_r <= 1'b0;
+      commit_r <= 1'b0;
+      discard_r <= 1'b0;
+      lost_r <= 1'b0;
+      start_r <= 1'b0;
+      drop_codeword_r <= 1'b0;
+      drop_beat_r <= 1'b0;
+      lock_r <= 1'b0;
+      loss_r <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      mode_r <= mode_nxt;
+      pos_r <= pos_nxt;
+      miss_r <= miss_nxt;
+      cw_active_r <= cw_active_nxt;
+      cw_store_r <= cw_store_nxt;
+      cw_drop_r <= cw_drop_nxt;
+      provisional_r <= provisional_nxt;
+      take_provisional_r <= take_provisional_nxt;
+      take_locked_r <= take_locked_nxt;
+      take_wait_r <= take_wait_nxt;
+      fe_valid_r <= fe_valid_nxt;
+      commit_r <= commit_nxt;
+      discard_r <= discard_nxt;
+      lost_r <= lost_nxt;
+      start_r <= start_nxt;
+      drop_codeword_r <= drop_codeword_nxt;
+      drop_beat_r <= drop_beat_nxt;
+      lock_r <= lock_nxt;
+      loss_r <= loss_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fe_valid_nxt) begin
+      fe_data_r <= beat_data;
+      fe_erased_r <= beat_erased;
+      fe_beat_r <= fe_beat_nxt;
+      fe_sym_last_r <= fe_sym_last_nxt;
+      fe_cw_first_r <= fe_cw_first_nxt;
+      fe_cw_last_r <= fe_cw_last_nxt;
+    end
+    if (commit_nxt) desc_r <= i_desc;
+  end
+
+  assign o_fe_valid = fe_valid_r;
+  assign o_fe_data = fe_data_r;
+  assign o_fe_erased = fe_erased_r;
+  assign o_fe_beat = fe_beat_r;
+  assign o_fe_sym_last = fe_sym_last_r;
+  assign o_fe_cw_first = fe_cw_first_r;
+  assign o_fe_cw_last = fe_cw_last_r;
+  assign o_fe_commit = commit_r;
+  assign o_fe_desc = desc_r;
+  assign o_fe_discard = discard_r;
+  assign o_fe_lost = lost_r;
+  assign o_cw_start = start_r;
+  assign o_desc_take = commit_nxt;
+  assign o_sync_state = state_r;
+  assign o_ev_drop_cw = drop_codeword_r;
+  assign o_ev_drop_beat = drop_beat_r;
+  assign o_ev_lock = lock_r;
+  assign o_ev_loss = loss_r;
+
+  if (!PARAMS_OK) begin : g_params
+    $error("apz_ingest: build parameters out of range");
+  end
+
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slot_tready)
+  else $error("apz_ingest: slot stream refused out of reset");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lb_sel_r && i_lb_tvalid && !o_lb_tready |=> i_lb_tvalid && $stable(
+      i_lb_tdata
+  ))
+  else $error("apz_ingest: loopback beat changed while held");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold |-> lb_sel_r)
+  else $error("apz_ingest: hold outside loopback");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_nxt |-> i_buf_free)
+  else $error("apz_ingest: codeword started without a free buffer");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(commit_nxt && discard_nxt))
+  else $error("apz_ingest: commit and discard together");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(lost_nxt && fe_valid_nxt))
+  else $error("apz_ingest: sync loss on a stored beat");
+
+  // a locked take waits only right after lock is declared, never beside a provisional codeword
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_locked_r && provisional_r))
+  else $error("apz_ingest: locked take pending beside a provisional codeword");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_desc_take |-> i_desc_valid)
+  else $error("apz_ingest: descriptor taken while no job accepts");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_desc_take |=> !o_desc_take ##1 !o_desc_take)
+  else $error("apz_ingest: descriptor takes closer than the job manager allows");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cw_store_r || cw_drop_r) |-> cw_active_r && !(cw_store_r && cw_drop_r))
+  else $error("apz_ingest: codeword flags inconsistent");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cw_active_r |-> state_r != SYNC_SEARCH)
+  else $error("apz_ingest: codeword in progress while searching");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_locked_r && take_wait_r == '0 && !desc_ok && !switch_mode |-> cw_active_r)
+  else $error("apz_ingest: refused take of a codeword that has already ended");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pos_r < frame_beats)
+  else $error("apz_ingest: frame position out of range");
+`endif
+
+endmodule
