@@ -290,7 +290,10 @@ instead, and the encoder is back-pressured between codewords when no channel
 buffer is free, so no codeword is dropped. The external slot input is then
 ignored: ``o_slot_tready`` stays high, and its beats are discarded without
 being counted. ``o_tx_tvalid`` stays low. ``CTRL.LOOPBACK`` may only change
-while no job is active and the encoder is idle.
+while no job is active and the encoder is idle. The switch does not restart
+sync, so a marker search that began on the other input carries over. To start
+from SEARCH on the new input, software switches ``CTRL.LOOPBACK`` and then
+applies a soft reset before pushing the job.
 
 User frame input and encoded output
 ***********************************
