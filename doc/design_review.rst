@@ -1,0 +1,176 @@
+Design review
+#############
+
+The architecture plan was reviewed before design work by reviewers who had no
+part in it. They worked concrete cases through the plan and reported the
+faults they could show. A second reading of the plan against the requirements
+added the cases R1 to R6. Every fix below is part of the code and decoder
+specification or the interface specification, and the last column names the
+make target or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 28 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - The first codeword after reset is bound at its marker and its inner
+       pass reads channel-store rows that the ingest writes thousands of
+       cycles later. A slot freed while the next codeword is still filling
+       does the same.
+     - data corruption
+     - A codeword becomes ready only when its last row is written, and only
+       ready codewords are bound.
+     - Assertion in the channel store that no row is read from a buffer that
+       is not bound (``test-frontend-drop``, ``test-frontend-sync``);
+       ``test-iterctl``; first codeword after reset in ``test-top-loopback``
+   * - 2
+     - Inner pass 2 at M = 16: segment 0's last window reads the beta at
+       symbol 945, which segment 1 wrote earlier in the same pass, while the
+       rule said previous pass.
+     - model mismatch
+     - Beta at a segment end comes from the current pass. Alpha at a segment
+       start and beta at window ends inside a segment come from the previous
+       pass, for both SISOs.
+     - ``test-inner`` (M = 16, 32, 64, 128, passes 1, 3, 5) and
+       ``test-outer`` (4, 8 and 16 engines, passes 2, 4, 6), bit-exact
+       against the C model; ``model-selftest`` recomputes every boundary
+   * - 3
+     - The encoder coded two bits a cycle, 7,560 cycles a codeword, longer
+       than the frame at M = 16 and 32.
+     - target miss
+     - Four coded bits a cycle into four banks by inner position mod 4.
+     - ``test-encoder`` (frame period exact at every M and rate, no gap)
+   * - 4
+     - Erased slots were zeroed and looked like observed empty slots, so the
+       decoder favoured a background photon over an erased pulse.
+     - coding loss
+     - Erased slots get the erasure metric E, stored as one span per symbol,
+       never as pairs.
+     - ``test-frontend-pstat`` (spans), ``test-inner`` with erasure bursts
+       (bit-exact), ``model-selftest`` (all-erased codeword runs to the limit
+       and fails)
+   * - 5
+     - A write response never arrives and soft reset waits for it forever.
+       Not waiting lets a late response count for the next frame.
+     - hang
+     - Outstanding responses are counted outside the soft-reset domain and
+       stale ones are discarded. A missing response needs the hard reset.
+     - ``test-dma`` (``soft_late``, ``timeout``)
+   * - 6
+     - Soft reset with bursts accepted on AW and partly sent, and AWVALID
+       raised for another: the slave is left waiting for data, or AWVALID
+       drops before its handshake.
+     - protocol violation
+     - A raised AWVALID is held until accepted and every owed W beat is sent
+       with strobes cleared and WLAST in place.
+     - ``test-dma`` (``soft``: 14 soft resets at random points under the
+       slave-side protocol checker)
+   * - 7
+     - An error response or a soft reset with codewords accepted and not
+       reported: they vanish without records and sequence numbers restart.
+     - lost records
+     - Sequence counters live outside the soft-reset domain and the DMA
+       writes a lost-to-reset record for every unreported number.
+     - ``test-dma`` (``soft``, ``axi_err``); ``test-regs`` (soft-reset
+       sequence)
+   * - 8
+     - The watchdog fires mid-pass at M = 128 and the channel buffer is
+       refilled while the SISO still reads it.
+     - data corruption
+     - A stop cancels the pass and resources are freed only after the SISO
+       acknowledges.
+     - ``test-iterctl`` (abort, watchdog and double-bit stops mid-pass,
+       release only after done); cancel cases of ``test-inner`` and
+       ``test-outer``
+   * - 9
+     - After a burst the stream slips by one beat. The flywheel tested only
+       the old position and lock took about five codewords.
+     - target miss
+     - The correlator keeps running in FLYWHEEL and a hit elsewhere starts
+       VERIFY there.
+     - ``test-frontend-sync`` (slip of one beat after a burst, both ways)
+   * - 10
+     - Clean input starting one beat into a marker locked after two frames
+       and 31 beats.
+     - target miss
+     - The codeword after the first hit is taken provisionally and committed
+       when VERIFY passes.
+     - ``test-frontend-acq`` (sampled start offsets at every M, at most two
+       codewords); every offset at M = 16 in ``test-frontend-acq-every``
+   * - 11
+     - The state-metric loop as four chained wide carry operations misses
+       1.876 ns.
+     - timing risk
+     - Difference form with the loop inputs computed ahead of the loop and
+       narrow loop adders.
+     - ``syn/inner/run.sh`` (+527 ps) and ``syn/outer/run.sh`` (+646 ps) at
+       the slow corner, before placement
+   * - 12
+     - With NZ_MAX = 4 and a background of 0.01 at M = 64 nearly every
+       codeword overflows and fails.
+     - target condition
+     - Overflow still fails the frame. The overflow probability against
+       background is tabulated and the error-rate comparison runs below it.
+     - ``make analysis`` and ``make fer`` (the analysis document)
+   * - 13
+     - The maxstar table was given by a formula that gives 1 at d = 21.
+     - model mismatch
+     - The table is its 21 entries, 0 from d = 21.
+     - ``test-prim`` (RTL maxstar against the model over a range of inputs)
+   * - 14
+     - The extrinsic and encoder banks need a read and a masked write each
+       cycle, which the one-port macros lack.
+     - rejected as stated
+     - The register-file macros are one-read one-write with a bit mask, and
+       the RAM wrappers map to them.
+     - RAM wrapper macro mapping (``make synth``)
+   * - R1
+     - Alpha and beta clipped at 15/8 relative to state 0: in a long run of
+       ones the outer metrics saturate together and the c1 extrinsics are 0.
+     - coding loss
+     - ``SM_W`` is 8 (five integer bits), and the recursion closes at that
+       width.
+     - ``test-smw-check`` (c1 extrinsics positive at 8 bits, 0 at 5 bits)
+   * - R2
+     - A 512-slot marker has only four pulses at M = 128, too few to acquire
+       at one photon a pulse without false hits.
+     - target miss
+     - The marker is 32 PPM symbols at every M, with thresholds derived from
+       the detection and false-hit probabilities.
+     - ``make analysis``; ``test-frontend-acq`` at every M
+   * - R3
+     - A re-acquisition in FLYWHEEL while a codeword is filling strands it
+       without its last row, and every later record waits behind it.
+     - hang
+     - The filling codeword ends at once as failed with its sync-lost flag,
+       in its normal order, and the provisional codeword then starts.
+     - ``test-frontend-sync`` (re-acquisition mid-codeword); ``test-iterctl``
+       (sync-lost codewords)
+   * - R4
+     - A soft reset in mid-frame makes the encoder take the tail of the frame
+       as a new frame with a valid CRC.
+     - data corruption
+     - An input-frame-open bit outside the soft reset makes the encoder
+       discard beats through TLAST after the reset.
+     - ``test-encoder`` (soft reset during a frame's input)
+   * - R5
+     - With the ring full, a codeword accepted after a soft reset is also
+       written as lost to reset, and later gets a second record.
+     - duplicate record
+     - The next sequence number is captured when the soft reset begins, and
+       lost records cover only numbers below it.
+     - ``test-dma`` (``soft``: no number at or above the captured value
+       marked lost); ``test-regs`` (capture in the soft-reset sequence)
+   * - R6
+     - Soft reset changes the strobes of a W beat already offered, and
+       withdraws an offered slot-stream beat.
+     - protocol violation
+     - A beat already offered is held unchanged until accepted, on both the
+       W channel and the slot stream.
+     - ``test-dma`` (``soft``); ``test-encoder`` (soft reset with a beat
+       waiting); top-level assertion on the slot stream
