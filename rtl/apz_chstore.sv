@@ -303,7 +303,7 @@ module apz_chstore
         .DEPTH(ROWS)
     ) u_ram (
         .i_clk  (i_clk),
-        .i_en   (ram_en[b]),
+        .i_en   (i_rst_n && ram_en[b]),
         .i_we   (ram_we[b]),
         .i_addr (ram_addr[b]),
         .i_wdata(wr_data),

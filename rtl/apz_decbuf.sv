@@ -301,10 +301,10 @@ module apz_decbuf
         .DEPTH(HALF_ROWS)
     ) u_even (
         .i_clk  (i_clk),
-        .i_re   (rd_sel && !i_rd_word[0]),
+        .i_re   (i_rst_n && rd_sel && !i_rd_word[0]),
         .i_raddr(ROW_AW'(i_rd_word >> 1)),
         .o_rdata(ram_rdata[d][0]),
-        .i_we   (sel && (even_mask != '0)),
+        .i_we   (i_rst_n && sel && (even_mask != '0)),
         .i_waddr(even_row),
         .i_wdata(even_data),
         .i_wmask(even_mask)
@@ -315,10 +315,10 @@ module apz_decbuf
         .DEPTH(HALF_ROWS)
     ) u_odd (
         .i_clk  (i_clk),
-        .i_re   (rd_sel && i_rd_word[0]),
+        .i_re   (i_rst_n && rd_sel && i_rd_word[0]),
         .i_raddr(ROW_AW'(i_rd_word >> 1)),
         .o_rdata(ram_rdata[d][1]),
-        .i_we   (sel && (odd_mask != '0)),
+        .i_we   (i_rst_n && sel && (odd_mask != '0)),
         .i_waddr(odd_row),
         .i_wdata(odd_data),
         .i_wmask(odd_mask)

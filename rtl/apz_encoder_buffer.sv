@@ -88,10 +88,10 @@ module apz_encoder_buffer
           .DEPTH(BANK_ROWS)
       ) u_ram (
           .i_clk  (i_clk),
-          .i_re   (i_rd_valid && (rd_half_r == 1'(h))),
+          .i_re   (i_rst_n && i_rd_valid && (rd_half_r == 1'(h))),
           .i_raddr(i_rd_row),
           .o_rdata(bank_data[h][j]),
-          .i_we   (i_wr_valid && (wr_half_r == 1'(h))),
+          .i_we   (i_rst_n && i_wr_valid && (wr_half_r == 1'(h))),
           .i_waddr(i_wr_row[j]),
           .i_wdata({BANK_W{i_wr_data[j]}}),
           .i_wmask(BANK_W'(1) << i_wr_bit[j])

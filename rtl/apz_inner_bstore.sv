@@ -48,10 +48,10 @@ module apz_inner_bstore
         .DEPTH(DEPTH)
     ) u_ram (
         .i_clk  (i_clk),
-        .i_re   (i_beta_rd && active),
+        .i_re   (i_rst_n && i_beta_rd && active),
         .i_raddr(raddr),
         .o_rdata(bank_data[t]),
-        .i_we   (i_beta_wr && active),
+        .i_we   (i_rst_n && i_beta_wr && active),
         .i_waddr(waddr),
         .i_wdata(i_beta_wr_data[t]),
         .i_wmask({SM_W{1'b1}})

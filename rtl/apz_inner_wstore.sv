@@ -47,10 +47,10 @@ module apz_inner_wstore
       .DEPTH(WS_DEPTH)
   ) u_ram (
       .i_clk  (i_clk),
-      .i_re   (i_rd),
+      .i_re   (i_rst_n && i_rd),
       .i_raddr(i_raddr),
       .o_rdata(o_entry),
-      .i_we   (i_wr),
+      .i_we   (i_rst_n && i_wr),
       .i_waddr(i_waddr),
       .i_wdata(entry),
       .i_wmask({WS_W{1'b1}})

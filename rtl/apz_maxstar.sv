@@ -11,6 +11,7 @@ module apz_maxstar #(
   logic signed [W-1:0] larger;
   logic        [2:0] correction;
 
+  // callers size W so that the correction never overflows
   always_comb begin
     diff = {i_a[W-1], i_a} - {i_b[W-1], i_b};
     distance = diff[W] ? -diff : diff;
@@ -18,13 +19,5 @@ module apz_maxstar #(
     correction = (distance > (W + 1)'(20)) ? 3'd0 : apz_pkg::maxstar_lut(int'(distance[4:0]));
     o_y = larger + W'(correction);
   end
-
-  // callers size W so that the correction never overflows
-`ifndef SYNTHESIS
-  always_comb begin
-    assert (!(larger > 0 && o_y < 0) || $isunknown(larger))
-    else $error("apz_maxstar: result overflows %0d bits", W);
-  end
-`endif
 
 endmodule

@@ -50,10 +50,10 @@ module apz_outer_bound
       .DEPTH(BND_DEPTH)
   ) u_window_beta (
       .i_clk  (i_clk),
-      .i_re   (i_beta_re),
+      .i_re   (i_rst_n && i_beta_re),
       .i_raddr({i_slot, i_beta_raddr}),
       .o_rdata(window_beta),
-      .i_we   (i_beta_we),
+      .i_we   (i_rst_n && i_beta_we),
       .i_waddr({i_slot, i_beta_waddr}),
       .i_wdata(i_beta_end),
       .i_wmask({BETA_ROW_W{1'b1}})

@@ -98,10 +98,10 @@ module apz_outer_engine
       .DEPTH(WS_DEPTH)
   ) u_window_store (
       .i_clk  (i_clk),
-      .i_re   (i_ws_re),
+      .i_re   (i_rst_n && i_ws_re),
       .i_raddr(i_ws_raddr),
       .o_rdata({bt_prior, bt_pos, bt_alpha}),
-      .i_we   (i_ws_we),
+      .i_we   (i_rst_n && i_ws_we),
       .i_waddr(i_ws_waddr),
       .i_wdata({ws_prior_r, ws_pos_r, alpha_in}),
       .i_wmask({WS_W{1'b1}})

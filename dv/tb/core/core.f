@@ -1,0 +1,33 @@
+rtl/apz_pkg.sv
+rtl/apz_inner_pkg.sv
+rtl/apz_outer_pkg.sv
+rtl/apz_maxstar.sv
+rtl/apz_secded_enc.sv
+rtl/apz_secded_dec.sv
+rtl/apz_crc32_step.sv
+rtl/apz_fifo.sv
+rtl/apz_ram_1p.sv
+rtl/apz_ram_1r1w.sv
+rtl/apz_inner_lanes.sv
+rtl/apz_inner_sgtree.sv
+rtl/apz_inner_prep.sv
+rtl/apz_inner_rec.sv
+rtl/apz_inner_exttree.sv
+rtl/apz_inner_fetch.sv
+rtl/apz_inner_wstore.sv
+rtl/apz_inner_bstore.sv
+rtl/apz_inner_ctrl.sv
+rtl/apz_inner_siso.sv
+rtl/apz_outer_acs.sv
+rtl/apz_outer_recursion.sv
+rtl/apz_outer_engine.sv
+rtl/apz_outer_bound.sv
+rtl/apz_outer_ctrl.sv
+rtl/apz_outer_siso.sv
+rtl/apz_ileave_lanes.sv
+rtl/apz_ileave_qpp.sv
+rtl/apz_ileave_xbar.sv
+rtl/apz_ileave_check.sv
+rtl/apz_ileave.sv
+rtl/apz_decbuf.sv
+rtl/apz_iterctl.sv
