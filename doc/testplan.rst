@@ -2,91 +2,133 @@ Alpheratz-SCPPM top-level test plan
 ###################################
 
 The top-level testbench instantiates ``apz_scppm`` by its ports with the
-reusable testbench components: a slot-stream source, a user-frame source, an
-encoded-stream sink with random back-pressure, an AXI4 write slave with a
-sparse memory, stalls, response delays, error injection and a slave-side
-protocol checker, an APB4 driver and a cycle watchdog. Expected values come
+reusable testbench components: a slot-stream source, an AXI4 write slave with
+a sparse memory, stalls, response delays, error injection and a slave-side
+protocol checker, an APB4 driver and a cycle watchdog. The user-frame input is
+idle and the encoded output must stay idle in the tests written so far. Expected values come
 from the C reference model over DPI. Every test is a make target that prints
 the closing line "N passed, N failed" and exits non-zero on a failure, with
 fixed seeds and assertions on.
 
-The testbench and ``test-top-smoke`` exist and compile against the top-level
-ports. The top level is not wired yet, so ``test-top-smoke`` is not in the CI
-test list, and the other tests below are planned and not yet written.
+The top-level tests share one testbench binary and choose their test with
+``+test=NAME``. The testbench identifies records at the AXI port: a status
+write counts when its response returns OKAY, unless a later status write goes
+into the same ring entry, which happens when a soft reset discards the
+response. Each entry is checked for bytes written outside its frame and status
+record and then forgotten, so the next record in it shows only its own bytes.
+
+The status column reads "passes" for a test in the CI test list that passes,
+"known issue" for a test in the list that fails and is listed as a known
+issue, "partly" where another test makes some of the checks, and "planned"
+for a test not yet written.
 
 Tests
 *****
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 56 24
+   :widths: 20 50 18 12
 
    * - test
      - checks
      - covers
+     - status
    * - ``test-top-smoke``
-     - Registers after the hard reset (ID, an unmapped read with PSLVERR, slot input ready), one job of clean M = 16 codewords from the model's encoder, records in the ring with the model's frame bytes, SEQ, JOB, FLAGS and LENGTH.
+     - Registers after the hard reset (ID, an unmapped read with PSLVERR, slot input ready), one job of three clean M = 16 codewords from the model's encoder, and their records in the ring against the model (status record and frame bytes).
      - Build order: encoder-to-decoder path at M = 16
+     - passes
+   * - ``test-top-decode``
+     - Six M = 16, rate 1/2 codewords from the model's encoder through the Poisson channel (Ks = 1.2, Kb = 0.01, and one codeword at Ks = 0.9 that fails) with random valid gaps, the nominal SCALE and ERASE, early stopping and a limit of 8, under random AXI back-pressure and response delays and a ring of four entries. Every record is compared byte for byte with the model (ITERS, CRC_OK, GOOD, OVF_COUNT and the decisions), good frames carry the encoded data, the records appear once each and in order, and no record is good without a passing CRC.
+     - Bit-exact decisions at M = 16; every accepted codeword yields one record
+     - passes
+   * - ``test-top-errors``
+     - One job at M = 16 with a limit of 6: a clean codeword that passes at iteration 1, a codeword that needs the whole limit with a double flip armed into the extrinsic memory 1,500 cycles after its last beat (ECC_DED, failed, the decisions of its last completed pass), a clean codeword right after it (good), a symbol with NZ_MAX + 1 firing slots (OVERFLOW, failed), a marker erased by a burst that runs on into the codeword (lock held, decoded as the model) and an all-erased codeword (runs to the limit and fails). The records are compared with the model.
+     - Corner cases: CRC pass at iteration 1, double-bit error mid-iteration, symbol over NZ_MAX, marker hit by an erasure burst; all-erased codeword
+     - known issue
+   * - ``test-top-resets``
+     - Three soft resets at random points of continuous traffic with write responses held back, under the protocol checker. The next frame's first beat waits on the slot input through the datapath reset and is taken in its first cycle, APB reads run back to back across the reset, and LOST_UPTO is read as NEXT_SEQ. The records are contiguous in sequence number with each once, the lost-to-reset records come first and lie below LOST_UPTO, and the first frame after each reset is decoded. Then a hard reset in mid-traffic, an ID read whose access phase and a slot beat fall in the first cycle after it, the reset values, lock at the second marker and the records of the next frames.
+     - Review 6 and 7; resets
+     - passes
    * - ``test-top-modes``
      - Random frames at every M and both rates through the Poisson channel with background, decisions and record flags against the model's fixed-point decoder, including frames that fail.
      - Bit-exact decisions; every accepted codeword yields one record
+     - planned
    * - ``test-top-first-cw``
      - The first codeword after the hard reset, and a channel buffer freed by an early CRC stop of the older codeword while the next codeword is still filling. An assertion checks that no row is read from a filling buffer.
      - Review 1
+     - partly (the first codeword after the hard reset in test-top-resets)
    * - ``test-top-crc-iter1``
      - A clean, strong codeword that passes its CRC after the first outer pass with early stopping on: ITERS is 1 and the record is good. With early stopping off it runs to the limit.
      - Corner case: CRC pass at iteration 1
+     - partly (test-top-errors, early stopping on)
    * - ``test-top-ecc``
      - INJ_CMD single and double flips into the channel store and the extrinsic memory while a codeword is in mid-iteration. A single flip is corrected and counted and the decisions match the model. A double flip cancels the pass, the record carries ECC_DED, and the next codeword, arriving at once, still matches the model. Run at M = 16 and 128.
      - Corner case: double-bit error mid-iteration; review 8
+     - partly (test-top-errors, a double flip into the extrinsic memory at M = 16)
    * - ``test-top-overflow``
      - Symbols with more than NZ_MAX nonzero slots (directed at one symbol, and random at a background above the NZ_MAX limit). The kept pairs follow the tie rule, OVF_COUNT matches the model and the record is failed with OVERFLOW even when the CRC passes. Built at NZ_MAX 2, 4 and 8.
      - Corner case: symbol over NZ_MAX; review 12
+     - partly (test-top-errors, one directed symbol in the default build)
    * - ``test-top-erasure``
      - Erasure bursts across data symbols decode bit-exactly against the model with the erasure metric. An all-erased codeword runs to the iteration limit and reports failure.
      - Review 4; all-erased codeword
+     - partly (test-top-errors)
    * - ``test-top-sync-burst``
      - An erasure burst over a marker in LOCK: FLYWHEEL keeps acceptance, LOSS_COUNT misses drop lock, and clean input regains it. A one-beat slip after a burst is followed within two codewords.
      - Corner case: marker hit by an erasure burst; review 9
+     - partly (test-top-errors, a burst over one marker)
    * - ``test-top-lock-time``
      - Clean input started at offsets spread over one frame period at each M. LOCK is reached within two frame periods plus one marker, and the provisional codeword is committed.
      - Review 10; lock-regain target
+     - passes at M = 16, offsets 0, 1, 31 and 1,906 beats
    * - ``test-top-axi-stall``
      - The AXI write channel (AW, W and B in turn) stalled while the next codewords arrive: the decision buffers fill, acceptance stops, codewords are dropped and counted, nothing accepted is lost, and traffic resumes in order when the stall ends. The slave-side protocol checker runs throughout.
      - Corner case: stalled AXI write channel
+     - passes
    * - ``test-top-ring-full``
      - A ring with two entries and software reading slowly: the DMA stalls before writing entry RING_WR_IDX, and a RING_RD_IDX write in the cycle of the full check delays it by one cycle only.
      - Flow control
+     - planned
    * - ``test-top-axi-err``
      - An error response on a frame burst: the DMA halts with AXI_ERR and HALTED, a soft reset writes lost-to-reset records, and the sequence numbers of all records are contiguous with each appearing once.
      - Review 7
+     - planned
    * - ``test-top-soft-reset``
      - Soft resets at random points of the AXI traffic (AWVALID raised, W beats owed) under the protocol checker, with responses held back so that they arrive after the reset. Lost-to-reset records cover every accepted, unreported codeword, and the next frame's status is written only after its own responses.
      - Review 5, 6 and 7; reset under traffic
+     - partly (test-top-resets)
    * - ``test-top-bresp-timeout``
      - A write response that never arrives: TIMEOUT and CNT_BRESP_TIMEOUT after BRESP_TIMEOUT cycles, and only the hard reset clears the halt.
      - Review 5
+     - planned
    * - ``test-top-cancel``
      - Watchdog, abort and double-bit-error stops injected in mid-pass at M = 16 and 128, with the next codeword arriving at once. The cancelled codeword is reported with its flag, its resources are freed only after the SISO acknowledges, and the next codeword matches the model.
      - Review 8
+     - planned
    * - ``test-top-jobs``
      - Jobs with different M, rate, iteration limit and LLR scale back to back, flush and abort in mid-job, a refused push. Codewords in flight keep the settings they were accepted with.
      - M or rate change between jobs
+     - planned
    * - ``test-top-reset``
      - The hard reset alone and the soft reset alone, each in mid-traffic, and an APB access and a slot beat in the first cycle after each reset ends. No port accepts a transfer while its logic is in reset.
      - Resets
+     - partly (test-top-resets)
    * - ``test-top-encoder``
      - Encoder frames at every M and both rates against the model, back-pressure on the output, wrong-length frames, and the throughput of one codeword per frame period at M = 16 with no gap.
      - Review 3
+     - planned
    * - ``test-top-loopback``
      - The encoder's stream decoded in loopback with the decoder stalled, so the encoder is held between codewords and nothing is dropped.
      - Loopback
+     - partly (loopback to lock and three records, the decoder not stalled)
    * - ``test-top-throughput``
      - Continuous input at M = 16, rate 1/2, a fixed 8 iterations and early stopping off: cycles per codeword measured against 12,000.
      - Throughput target
+     - passes, 8,833 cycles per codeword
    * - ``test-top-irq``
      - IRQ_STATUS events against W1C writes in the same cycle, counter clears against events, o_irq timing.
      - Simultaneous requests
+     - planned
 
 Design review findings 11 (state-metric loop timing) and 14 (memory macros) are
 covered by the synthesis and timing runs, and finding 13 (maxstar table) by the

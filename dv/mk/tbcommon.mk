@@ -34,7 +34,7 @@ test-tb-common: $(TBCOMMON_DIR)/Vtb_common_selftest
 		fi; \
 	done; exit $$status
 
-# top-level testbench; its smoke test joins TESTS once the top is wired
+# top-level testbench, one binary for every top-level test
 TOP_DIR := $(BUILD)/top
 TOP_TB := dv/tb/apz_model_pkg.sv $(TBCOMMON_SRCS) dv/tb/top/tb_top.sv
 TOP_RTL := $(shell cat rtl/apz_scppm.f 2>/dev/null)
@@ -46,6 +46,8 @@ $(TOP_DIR)/Vtb_top: $(TOP_TB) rtl/apz_pkg.sv rtl/apz_scppm.sv $(TOP_RTL) $(MODEL
 		$(abspath $(MODEL_SRCS)) -CFLAGS "-I$(abspath $(MODEL_INC))" >$(TOP_DIR).build.log 2>&1 \
 		|| (tail -n 30 $(TOP_DIR).build.log; false)
 
+# the top-level tests share the binary, so its build is serialized when they run in parallel
 .PHONY: test-top-smoke
-test-top-smoke: $(TOP_DIR)/Vtb_top
+test-top-smoke:
+	@mkdir -p $(BUILD) && flock $(TOP_DIR).lock $(MAKE) --no-print-directory $(TOP_DIR)/Vtb_top
 	$(TOP_DIR)/Vtb_top +test=smoke +verilator+seed+7 +verilator+rand+reset+2

@@ -4,7 +4,7 @@
 LINT_TOPS += apz_scppm:rtl/apz_scppm.f
 TESTS += test-top-loopback
 
-TOP_LOOPBACK_DIR := $(BUILD)/top/loopback
+TOP_LOOPBACK_DIR := $(BUILD)/top_loopback
 TOP_LOOPBACK_TB := dv/tb/common/apz_tb_pkg.sv dv/tb/common/apz_tb_watchdog.sv \
 	dv/tb/common/apz_tb_axi_check.sv dv/tb/common/apz_tb_axi_slave.sv \
 	dv/tb/common/apz_tb_apb_driver.sv dv/tb/apz_model_pkg.sv dv/tb/top/tb_top_loopback.sv

@@ -3,40 +3,90 @@ module tb_top;
   import apz_tb_pkg::*;
   import apz_model_pkg::*;
 
-  // register offsets
+  // register map
   localparam logic [11:0] REG_ID = 12'h000;
   localparam logic [11:0] REG_CTRL = 12'h008;
+  localparam logic [11:0] REG_STATUS = 12'h00C;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h010;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h014;
   localparam logic [11:0] REG_JOB_CFG = 12'h020;
   localparam logic [11:0] REG_JOB_LLR = 12'h024;
   localparam logic [11:0] REG_JOB_COUNT = 12'h028;
   localparam logic [11:0] REG_JOB_CMD = 12'h02C;
+  localparam logic [11:0] REG_JOB_STATUS = 12'h030;
+  localparam logic [11:0] REG_NEXT_SEQ = 12'h038;
+  localparam logic [11:0] REG_OLDEST_SEQ = 12'h03C;
+  localparam logic [11:0] REG_INJ_CMD = 12'h04C;
   localparam logic [11:0] REG_RING_BASE_LO = 12'h050;
   localparam logic [11:0] REG_RING_BASE_HI = 12'h054;
   localparam logic [11:0] REG_RING_ENTRIES = 12'h058;
+  localparam logic [11:0] REG_RING_RD_IDX = 12'h05C;
   localparam logic [11:0] REG_RING_WR_IDX = 12'h060;
   localparam logic [11:0] REG_UNMAPPED = 12'h0FC;
+  localparam logic [11:0] REG_CNT_DROP_CW = 12'h100;
+  localparam logic [11:0] REG_CNT_DROP_BEAT = 12'h104;
+  localparam logic [11:0] REG_CNT_LOCK = 12'h108;
+  localparam logic [11:0] REG_CNT_LOCK_LOSS = 12'h10C;
+  localparam logic [11:0] REG_CNT_EXT_DED = 12'h11C;
+  localparam logic [11:0] REG_CNT_OVF_CW = 12'h120;
+  localparam logic [11:0] REG_CNT_GOOD = 12'h124;
+  localparam logic [11:0] REG_CNT_FAILED = 12'h128;
+  localparam logic [11:0] REG_CNT_RECORDS = 12'h130;
   localparam logic [31:0] ID_VALUE = 32'h4150_5A01;
 
-  localparam longint unsigned RING_BASE = 64'h0000_8000;
-  localparam int unsigned RING_ENTRY_BYTES = 2048;
-  localparam int unsigned STATUS_OFFSET = 12'h7E0;
-  localparam int unsigned SMOKE_FRAMES = 4;
-  localparam int unsigned SMOKE_RECORDS = 3;
-  localparam logic [7:0] SMOKE_JOB = 8'd5;
+  // register fields
+  localparam logic [31:0] CTRL_ENABLE = 32'h1;
+  localparam logic [31:0] CTRL_SOFT_RESET = 32'h4;
+  localparam logic [31:0] CMD_PUSH = 32'h1;
+  localparam logic [31:0] INJ_EXTR = 32'h2;
+  localparam logic [31:0] INJ_DOUBLE = 32'h10;
+  localparam int unsigned IRQ_LOCK = 3;
+  localparam int unsigned IRQ_LOSS = 4;
+  localparam int unsigned IRQ_DROP = 5;
+  localparam int unsigned IRQ_ECC_DED = 7;
+  localparam int unsigned IRQ_SOFT_DONE = 11;
+  localparam int unsigned SYNC_SEARCH = 0;
+  localparam int unsigned SYNC_LOCK = 2;
+  localparam int unsigned END_SOFT_RESET = 3;
+
+  // record flags
+  localparam int unsigned F_GOOD = 0;
+  localparam int unsigned F_CRC_OK = 1;
+  localparam int unsigned F_OVERFLOW = 2;
+  localparam int unsigned F_ECC_DED = 4;
+  localparam int unsigned F_LOST_RESET = 8;
+  localparam int unsigned F_HAS_DATA = 9;
+  localparam logic [31:0] FLAGS_DEFINED = 32'h3FF;
+  localparam logic [31:0] FLAGS_LOST = 32'h100;
+
+  // ring and frame layout at M = 16, rate 1/2
+  localparam longint unsigned RING_BASE = 64'h0010_0000;
+  localparam int unsigned ENTRY_BYTES = 2048;
+  localparam int unsigned STATUS_OFFSET = 'h7E0;
+  localparam int unsigned STATUS_BYTES = 32;
+  localparam int unsigned FRAME_BYTES = DATA_BYTES_RATE12;
+  localparam int unsigned FRAME_BEATS = 3812;
+  localparam int unsigned MARKER_BEATS = 32;
+  localparam int unsigned CODEWORD_BEATS = 3780;
+  localparam int unsigned M_LOG2 = 4;
+  localparam int unsigned ACQ_THR = 16;
+  localparam int unsigned LOCK_THR = 13;
+  localparam int unsigned LOSS_COUNT = 3;
+  localparam int unsigned PULSE = 2;
+  localparam int unsigned CYCLES_PER_CODEWORD_TARGET = 12_000;
+  // beats that pass between the marker's last beat and o_irq, for the correlator and interrupt
+  localparam int unsigned LOCK_LATENCY = 16;
 
   logic         clk = 1'b0;
   logic         rst_n = 1'b0;
+  logic         apb_rst_n = 1'b0;
 
   logic         slot_tvalid;
   logic         slot_tready;
   logic [ 63:0] slot_tdata;
   logic [ 15:0] slot_tuser;
-  logic         data_tvalid;
   logic         data_tready;
-  logic [ 63:0] data_tdata;
-  logic [ 15:0] data_tuser;
   logic         tx_tvalid;
-  logic         tx_tready;
   logic [ 63:0] tx_tdata;
   logic         tx_tlast;
   logic         awvalid;
@@ -70,6 +120,8 @@ module tb_top;
   logic         irq;
 
   string        test_name = "smoke";
+  int unsigned  seed = 1;
+  logic  [31:0] rng = 32'h1;
 
   always #1 clk = !clk;
 
@@ -80,13 +132,13 @@ module tb_top;
       .o_slot_tready(slot_tready),
       .i_slot_tdata (slot_tdata),
       .i_slot_tuser (slot_tuser),
-      .i_data_tvalid(data_tvalid),
+      .i_data_tvalid(1'b0),
       .o_data_tready(data_tready),
-      .i_data_tdata (data_tdata),
-      .i_data_tkeep (data_tuser[7:0]),
-      .i_data_tlast (data_tuser[8]),
+      .i_data_tdata (64'h0),
+      .i_data_tkeep (8'h0),
+      .i_data_tlast (1'b0),
       .o_tx_tvalid  (tx_tvalid),
-      .i_tx_tready  (tx_tready),
+      .i_tx_tready  (1'b1),
       .o_tx_tdata   (tx_tdata),
       .o_tx_tlast   (tx_tlast),
       .o_m_awvalid  (awvalid),
@@ -137,30 +189,6 @@ module tb_top;
       .o_tuser (slot_tuser)
   );
 
-  // the user frame stream carries tkeep and tlast in the source's user field
-  apz_tb_axis_source #(
-      .SEED(32'd102)
-  ) u_data_source (
-      .i_clk   (clk),
-      .i_rst_n (rst_n),
-      .o_tvalid(data_tvalid),
-      .i_tready(data_tready),
-      .o_tdata (data_tdata),
-      .o_tuser (data_tuser)
-  );
-
-  apz_tb_axis_sink #(
-      .DATA_W(64),
-      .SEED  (32'd103)
-  ) u_tx_sink (
-      .i_clk   (clk),
-      .i_rst_n (rst_n),
-      .i_tvalid(tx_tvalid),
-      .o_tready(tx_tready),
-      .i_tdata (tx_tdata),
-      .i_tlast (tx_tlast)
-  );
-
   apz_tb_axi_slave #(
       .SEED(32'd104)
   ) u_memory (
@@ -186,9 +214,10 @@ module tb_top;
       .o_bid    (bid)
   );
 
+  // the driver has its own reset, so that it can place an access next to the hard reset
   apz_tb_apb_driver u_apb (
       .i_clk    (clk),
-      .i_rst_n  (rst_n),
+      .i_rst_n  (apb_rst_n),
       .o_psel   (psel),
       .o_penable(penable),
       .o_pwrite (pwrite),
@@ -201,6 +230,10 @@ module tb_top;
       .i_pslverr(pslverr)
   );
 
+  `include "dv/tb/top/tb_top_records.svh"
+  `include "dv/tb/top/tb_top_feed.svh"
+  `include "dv/tb/top/tb_top_tests.svh"
+
   // ports that are constant in every state
   a_bready_high :
   assert property (@(posedge clk) disable iff (!rst_n) bready)
@@ -208,110 +241,34 @@ module tb_top;
   a_apb_pready_high :
   assert property (@(posedge clk) disable iff (!rst_n) pready)
   else fail("top: pready low");
+  a_tx_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !tx_tvalid)
+  else fail("top: encoded output offered without user frames");
 
-  task automatic wait_cycles(input int unsigned n);
-    repeat (n) @(posedge clk);
-  endtask
-
-  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
-    logic slverr;
-    u_apb.write(addr, data, 4'hF, slverr);
-    check_eq(slverr, 0, $sformatf("pslverr on the write to 0x%03h", addr));
-  endtask
-
-  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
-    logic slverr;
-    u_apb.read(addr, data, slverr);
-    check_eq(slverr, 0, $sformatf("pslverr on the read of 0x%03h", addr));
-  endtask
-
-  // frames from the model, queued as slot beats with a clean channel
-  function automatic int new_frame(input int seed);
-    int h;
-    int beats;
-    h = apz_m_new(4, 0, NZ_MAX, LLR_W, SM_W, N_OUTER, WIN_LEN);
-    apz_m_data_random(h, seed);
-    apz_m_encode(h);
-    apz_m_channel_clean(h, 1);
-    beats = apz_m_frame_beats(h);
-    for (int beat = 0; beat < beats; beat++) begin
-      logic [63:0] data;
-      logic [15:0] erased;
-      data = '0;
-      erased = '0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        data = set_lane(data, lane, apz_m_rx_count(h, beat, lane));
-        erased[lane] = 1'(apz_m_rx_erased(h, beat, lane));
-      end
-      u_slot_source.push(data, erased);
-    end
-    return h;
-  endfunction
-
-  function automatic void check_record(input int unsigned entry, input int h,
-                                       input int unsigned seq);
-    longint unsigned base;
-    longint unsigned status;
-    int unsigned     bytes;
-    int unsigned     differ;
-    logic     [31:0] flags;
-    base = RING_BASE + RING_ENTRY_BYTES * entry;
-    status = base + STATUS_OFFSET;
-    bytes = apz_m_data_bytes(h);
-    differ = 0;
-    for (int i = 0; i < bytes; i++) if (u_memory.read_byte(base + i) != 8'(apz_m_data_byte(h, i))) differ++;
-    check_eq(differ, 0, $sformatf("record %0d: frame bytes differing from the model", entry));
-    check_eq({u_memory.read_byte(status + 1), u_memory.read_byte(status)}, seq,
-             $sformatf("record %0d: SEQ", entry));
-    check_eq(u_memory.read_byte(status + 2), SMOKE_JOB, $sformatf("record %0d: JOB", entry));
-    flags = u_memory.read_u32(status + 8);
-    check_eq(flags, 32'h203, $sformatf("record %0d: FLAGS (GOOD, CRC_OK, HAS_DATA)", entry));
-    check_eq({u_memory.read_byte(status + 13), u_memory.read_byte(status + 12)}, bytes,
-             $sformatf("record %0d: LENGTH", entry));
-  endfunction
-
-  // reset, registers, one job of clean M = 16 codewords into the ring
-  task automatic test_smoke();
-    logic [31:0] data;
-    logic        slverr;
-    int          frames[SMOKE_FRAMES];
-    int unsigned polls;
-
-    reg_read(REG_ID, data);
-    check_eq(data, ID_VALUE, "ID register");
-    u_apb.read(REG_UNMAPPED, data, slverr);
-    check_eq(slverr, 1, "pslverr on an unmapped read");
-    check_eq(slot_tready, 1, "slot input ready after reset");
-
-    reg_write(REG_RING_BASE_LO, 32'(RING_BASE));
-    reg_write(REG_RING_BASE_HI, 32'h0);
-    reg_write(REG_RING_ENTRIES, 32'd16);
-    reg_write(REG_JOB_CFG, {SMOKE_JOB, 11'd0, 5'd8, 2'd0, 1'b1, 1'b0, 2'd0, 2'd0});
-    reg_write(REG_JOB_LLR, {4'd0, 12'd40, 8'd0, 8'd40});
-    reg_write(REG_JOB_COUNT, 32'd0);
-    reg_write(REG_JOB_CMD, 32'h1);
-    reg_write(REG_CTRL, 32'h1);
-
-    for (int i = 0; i < SMOKE_FRAMES; i++) frames[i] = new_frame(i + 1);
-
-    polls = 0;
-    data = 0;
-    while (data < SMOKE_RECORDS && polls < 2000) begin
-      wait_cycles(100);
-      reg_read(REG_RING_WR_IDX, data);
-      polls++;
-    end
-    check(data >= SMOKE_RECORDS, "records written");
-    for (int i = 0; i < SMOKE_RECORDS; i++) check_record(i, frames[i], i);
-    for (int i = 0; i < SMOKE_FRAMES; i++) apz_m_free(frames[i]);
-  endtask
+  // no port accepts or offers while the hard reset is asserted
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n && reset_cycles > 0 |->
+      !slot_tready && !data_tready && !tx_tvalid && !awvalid && !wvalid && !irq)
+  else fail("top: a port accepts or offers during the hard reset");
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
-    wait_cycles(8);
+    void'($value$plusargs("seed=%d", seed));
+    rng = 32'(seed) ^ 32'h9E37_79B9;
+    repeat (4) @(posedge clk);
+    apb_rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
     rst_n = 1'b1;
+    @(posedge clk);
     case (test_name)
       "smoke": test_smoke();
+      "decode": test_decode();
+      "axi-stall": test_axi_stall();
+      "resets": test_resets();
+      "errors": test_errors();
+      "lock-time": test_lock_time();
+      "throughput": test_throughput();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish();

@@ -1,0 +1,705 @@
+  task automatic axi_random(input int unsigned ready_percent, input int unsigned delay,
+                            input int unsigned jitter);
+    u_memory.aw_ready_percent = ready_percent;
+    u_memory.w_ready_percent = ready_percent;
+    u_memory.b_valid_percent = ready_percent;
+    u_memory.resp_delay = delay;
+    u_memory.resp_jitter = jitter;
+  endtask
+
+  task automatic start_consumer();
+    consumer_on = 1'b1;
+  endtask
+
+  // waits until every accepted codeword has its record
+  task automatic drain_records(input longint unsigned timeout, output int unsigned count);
+    logic [31:0] next_seq;
+    logic [31:0] oldest_seq;
+    longint unsigned start;
+    start = cycle;
+    do begin
+      wait_cycles(200);
+      reg_read(REG_NEXT_SEQ, next_seq);
+      reg_read(REG_OLDEST_SEQ, oldest_seq);
+    end while ((records_valid() != next_seq[15:0] || oldest_seq != next_seq) &&
+               cycle - start < timeout);
+    wait_cycles(200);
+    count = next_seq[15:0];
+    check_eq(records_valid(), count, "records against NEXT_SEQ after the input ended");
+    check_eq(oldest_seq, next_seq, "OLDEST_SEQ against NEXT_SEQ after the last record");
+  endtask
+
+  // records of clean frames identified by their bytes, in frame order, each against the model
+  function automatic void check_by_content(ref top_record list[$], ref top_frame frames[$],
+                                           input job_t job, input int unsigned first_seq);
+    int last;
+    last = -1;
+    foreach (list[i]) begin
+      int f;
+      if (list[i].flag(F_LOST_RESET)) continue;
+      f = match_frame(list[i], frames, last + 1);
+      check(f >= 0, $sformatf("seq %0d: frame bytes match no later frame sent", list[i].seq()));
+      if (f >= 0) begin
+        check_decoded(list[i], frames[f], job, list[i].seq(), $sformatf("seq %0d (frame %0d)",
+                      list[i].seq(), f));
+        last = f;
+      end
+    end
+  endfunction
+
+  task automatic test_smoke();
+    localparam int unsigned FRAMES = 3;
+    top_frame    frames[$];
+    top_record   list  [$];
+    job_t        job;
+    logic [31:0] data;
+    logic        slverr;
+    u_watchdog.set_limit(200_000);
+
+    reg_check(REG_ID, 32'hFFFF_FFFF, ID_VALUE, "ID register");
+    u_apb.read(REG_UNMAPPED, data, slverr);
+    check(slverr && data == 0, "unmapped read: PSLVERR and data 0");
+    check_eq(slot_tready, 1, "slot input ready after reset");
+
+    setup_ring(16);
+    job = make_job(8'd5, 8, 1, 16, 40, FRAMES);
+    push_job(job);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    for (int i = 0; i < FRAMES; i++) begin
+      frames.push_back(new_frame(i + 1, 0, 0));
+      feed_frame(frames[i].h);
+    end
+    feed_on = 1'b1;
+    wait_records(FRAMES, 100_000, "smoke");
+    check_sequence(0, 0, FRAMES, list);
+    foreach (list[i]) begin
+      check_decoded(list[i], frames[i], job, i, $sformatf("seq %0d", i));
+      check(list[i].flag(F_GOOD), $sformatf("seq %0d: clean codeword not good", i));
+    end
+  endtask
+
+  // noisy codewords back to back with gaps, against the fixed-point model
+  task automatic test_decode();
+    localparam int unsigned FRAMES = 6;
+    localparam int unsigned WEAK = 3;
+    localparam int KS = 1200;
+    localparam int KB = 10;
+    localparam int KS_WEAK = 900;
+    top_frame    frames[$];
+    top_record   list  [$];
+    job_t        job;
+    int unsigned good;
+    int unsigned misses;
+    int unsigned most_iters;
+    u_watchdog.set_limit(400_000);
+
+    job = make_job(8'h31, 8, 1, apz_m_nominal_scale(KS, KB), apz_m_nominal_erase(KS), FRAMES);
+    good = 0;
+    misses = 0;
+    most_iters = 0;
+    for (int i = 0; i < FRAMES; i++) begin
+      frames.push_back(new_frame(seed * 100 + i, (i == WEAK) ? KS_WEAK : KS, KB));
+      frames[i].decode(job);
+      if (frames[i].crc && frames[i].ovf == 0) good++;
+      if (frames[i].iters > most_iters) most_iters = frames[i].iters;
+      $display("frame %0d: model iterations %0d, crc %0b, overflowed symbols %0d, marker hits %0d",
+               i, frames[i].iters, frames[i].crc, frames[i].ovf, marker_hits(frames[i].h));
+      misses = (marker_hits(frames[i].h) >= LOCK_THR) ? 0 : misses + 1;
+      check(misses < LOSS_COUNT, "input: marker misses would drop lock");
+    end
+    check(marker_hits(frames[0].h) >= ACQ_THR && marker_hits(frames[1].h) >= LOCK_THR,
+          "input: first two markers below the acquisition and lock thresholds");
+    check(most_iters > 2 && good > 0 && good < FRAMES, "input: no codeword needing iterations, or no failing one");
+
+    axi_random(60, 10, 60);
+    u_slot_source.gap_percent = 25;
+    setup_ring(4);
+    push_job(job);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    foreach (frames[i]) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+
+    wait_records(FRAMES, 300_000, "decode");
+    consumer_stop();
+    wait_cycles(50);
+    check_sequence(0, 0, FRAMES, list);
+    foreach (list[i]) check_decoded(list[i], frames[i], job, i, $sformatf("seq %0d", i));
+
+    reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, FRAMES, "CNT_RECORDS");
+    reg_check(REG_CNT_GOOD, 32'hFFFF_FFFF, good, "CNT_GOOD");
+    reg_check(REG_CNT_FAILED, 32'hFFFF_FFFF, FRAMES - good, "CNT_FAILED");
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
+    reg_check(REG_NEXT_SEQ, 32'hFFFF, FRAMES, "NEXT_SEQ");
+    reg_check(REG_OLDEST_SEQ, 32'hFFFF, FRAMES, "OLDEST_SEQ");
+    reg_check(REG_JOB_STATUS, 32'h07FF_00FF, {5'd0, 1'b1, 2'd0, job.id, 16'd0},
+              "JOB_STATUS after the count");
+  endtask
+
+  // write channel held while codewords keep arriving
+  task automatic test_axi_stall();
+    localparam int unsigned FRAMES = 36;
+    localparam int unsigned W_STALL = 50_000;
+    localparam int unsigned AW_STALL = 30_000;
+    localparam int unsigned B_STALL = 20_000;
+    top_frame    frames[$];
+    top_record   list  [$];
+    job_t        job;
+    int unsigned count;
+    logic [31:0] drops;
+    logic [31:0] drop_beats;
+    u_watchdog.set_limit(600_000);
+
+    job = make_job(8'h41, 8, 1, 16, 40, 0);
+    for (int i = 0; i < FRAMES; i++) frames.push_back(new_frame(seed * 100 + i, 0, 0));
+    axi_random(70, 0, 30);
+    u_slot_source.gap_percent = 0;
+    setup_ring(8);
+    push_job(job);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    foreach (frames[i]) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+
+    wait_records(2, 100_000, "before the stall");
+    $display("%0d: write data stalled for %0d cycles", cycle, W_STALL);
+    u_memory.stall_w(W_STALL);
+    wait_cycles(W_STALL);
+    count = records_valid();
+    wait_records(count + 3, 100_000, "after the write data stall");
+    $display("%0d: write address stalled for %0d cycles", cycle, AW_STALL);
+    u_memory.stall_aw(AW_STALL);
+    wait_cycles(AW_STALL);
+    count = records_valid();
+    wait_records(count + 3, 100_000, "after the write address stall");
+    $display("%0d: write responses stalled for %0d cycles", cycle, B_STALL);
+    u_memory.stall_b(B_STALL);
+    wait_cycles(B_STALL);
+    feed_wait_empty(200_000);
+    drain_records(200_000, count);
+    consumer_stop();
+
+    check_sequence(0, 0, count, list);
+    check_by_content(list, frames, job, 0);
+    reg_read(REG_CNT_DROP_CW, drops);
+    reg_read(REG_CNT_DROP_BEAT, drop_beats);
+    $display("%0d records, %0d codewords dropped, %0d beats dropped", count, drops, drop_beats);
+    check(drops != 0, "no codeword dropped during the stalls");
+    check_eq(count + drops, FRAMES, "records and dropped codewords against the frames sent");
+    check_eq(drop_beats, drops * CODEWORD_BEATS, "CNT_DROP_BEAT against CNT_DROP_CW");
+    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_DROP), 32'(1 << IRQ_DROP), "IRQ_STATUS.DROP");
+    reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, count, "CNT_RECORDS");
+  endtask
+
+  // two readers keep the APB busy in every cycle while a soft reset runs
+  bit          reader_stop = 1'b0;
+  logic [31:0] reader_seq  [$];
+
+  task automatic apb_reader(input logic [11:0] addr);
+    while (!reader_stop) begin
+      logic [31:0] data;
+      reg_read(addr, data);
+      if (addr == REG_NEXT_SEQ) reader_seq.push_back(data);
+    end
+  endtask
+
+  task automatic soft_reset(input job_t next_job, input logic [7:0] old_id, ref top_frame frames[$],
+                            input int first, input int count, input int unsigned hold_responses,
+                            output longint unsigned release_cycle, output int unsigned lost_upto);
+    longint unsigned start;
+    logic [31:0] data;
+    consumer_stop();
+    push_job(next_job);
+    reg_check(REG_JOB_STATUS, 32'h3, 2, "JOB_STATUS.COUNT with a job waiting");
+    feed_stop();
+    if (hold_responses != 0) u_memory.stall_b(hold_responses);
+    reg_write(REG_CTRL, CTRL_ENABLE | CTRL_SOFT_RESET);
+    start = cycle;
+    while (slot_tready && cycle - start < 50_000) @(posedge clk);
+    check(!slot_tready, "soft reset: slot input never left ready");
+    check(!data_tready, "soft reset: user frame input ready during the datapath reset");
+
+    // the next frame's first beat waits on the port through the datapath reset
+    for (int i = first; i < first + count; i++) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+    reader_stop = 1'b0;
+    reader_seq.delete();
+    fork
+      apb_reader(REG_NEXT_SEQ);
+      apb_reader(REG_CTRL);
+    join_none
+    start = cycle;
+    @(posedge clk);
+    while (!slot_tready && cycle - start < 100) @(posedge clk);
+    release_cycle = cycle;
+    check(slot_tready, "soft reset: slot input not ready again");
+    check(slot_tvalid, "soft reset: no slot beat offered in the first cycle after the reset");
+    check(psel, "soft reset: no APB access in the first cycle after the reset");
+    wait_cycles(6);
+    reader_stop = 1'b1;
+    apb_idle();
+    wait_cycles(2);
+    lost_upto = reader_seq.size() != 0 ? reader_seq[0][15:0] : 0;
+    foreach (reader_seq[i])
+      check_eq(reader_seq[i][15:0], lost_upto, "NEXT_SEQ changed during the soft reset");
+
+    reg_wait(REG_CTRL, CTRL_SOFT_RESET, 0, 20_000, "CTRL.SOFT_RESET cleared");
+    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_SOFT_DONE), 32'(1 << IRQ_SOFT_DONE),
+              "IRQ_STATUS.SOFT_DONE");
+    reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_SOFT_DONE));
+    reg_read(REG_JOB_STATUS, data);
+    check_eq(data[1:0], 1, "JOB_STATUS.COUNT after the soft reset");
+    check_eq(data[15:8], next_job.id, "JOB_STATUS.HEAD_JOB after the soft reset");
+    check_eq(data[23:16], old_id, "JOB_STATUS.LAST_JOB after the soft reset");
+    check_eq(data[25:24], END_SOFT_RESET, "JOB_STATUS.LAST_END after the soft reset");
+    $display("%0d: soft reset released at %0d, LOST_UPTO %0d", cycle, release_cycle, lost_upto);
+    start_consumer();
+  endtask
+
+  // soft resets at random points, then a hard reset, each followed by traffic
+  task automatic test_resets();
+    localparam int unsigned SOFT_RESETS = 3;
+    localparam int unsigned SEGMENT = 6;
+    localparam int unsigned RESPONSE_HOLD = 3_000;
+    top_frame        frames       [$];
+    top_record       list         [$];
+    job_t            job;
+    job_t            jobs         [$];
+    longint unsigned release_cycle[SOFT_RESETS];
+    int unsigned     lost_upto    [SOFT_RESETS];
+    int unsigned     segment_first[SOFT_RESETS+2];
+    int unsigned     count;
+    int              next_frame;
+    logic     [31:0] data;
+    logic            slverr;
+    longint unsigned start;
+    u_watchdog.set_limit(900_000);
+
+    for (int i = 0; i < (SOFT_RESETS + 2) * SEGMENT; i++)
+      frames.push_back(new_frame(seed * 100 + i, 0, 0));
+    axi_random(60, 150, 250);
+    u_slot_source.gap_percent = 10;
+    setup_ring(8);
+    job = make_job(8'h50, 4, 1, 16, 40, 0);
+    jobs.push_back(job);
+    push_job(job);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    segment_first[0] = 0;
+    for (int i = 0; i < SEGMENT; i++) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+    next_frame = SEGMENT;
+
+    // soft resets
+    for (int r = 0; r < SOFT_RESETS; r++) begin
+      job_t next_job;
+      rng = rng_next(rng);
+      wait_cycles(6_000 + rng % 9_000);
+      $display("%0d: soft reset %0d", cycle, r);
+      next_job = make_job(8'(8'h51 + r), 4, 1, 16, 40, 0);
+      segment_first[r+1] = next_frame;
+      soft_reset(next_job, jobs[r].id, frames, next_frame, SEGMENT, (r == 1) ? RESPONSE_HOLD : 0,
+                 release_cycle[r], lost_upto[r]);
+      jobs.push_back(next_job);
+      next_frame += SEGMENT;
+    end
+    feed_wait_empty(200_000);
+    drain_records(200_000, count);
+    consumer_stop();
+
+    // contiguous, once each, lost records only below the captured value
+    check_sequence(0, 0, count, list);
+    begin
+      int unsigned lost;
+      int unsigned replaced;
+      lost = 0;
+      replaced = 0;
+      foreach (list[i]) if (list[i].flag(F_LOST_RESET)) lost++;
+      foreach (records[i]) if (records[i].superseded) replaced++;
+      $display("%0d records after %0d soft resets, %0d lost to reset, %0d status writes replaced",
+               count, SOFT_RESETS, lost, replaced);
+      check(lost != 0, "no lost-to-reset record in the soft resets");
+    end
+    for (int r = 0; r < SOFT_RESETS; r++) begin
+      bit normal_seen;
+      normal_seen = 1'b0;
+      foreach (list[i]) begin
+        if (list[i].cycle <= release_cycle[r]) continue;
+        if (r + 1 < SOFT_RESETS && list[i].cycle > release_cycle[r+1]) break;
+        if (list[i].flag(F_LOST_RESET)) begin
+          check(!normal_seen, $sformatf("reset %0d: lost record seq %0d after a normal record", r,
+                                        list[i].seq()));
+          check(list[i].seq() < lost_upto[r], $sformatf(
+                "reset %0d: lost record seq %0d not below LOST_UPTO %0d", r, list[i].seq(),
+                lost_upto[r]));
+        end else begin
+          if (!normal_seen) begin
+            int f;
+            check(list[i].seq() == lost_upto[r], $sformatf(
+                  "reset %0d: first record after the lost ones has seq %0d, LOST_UPTO %0d", r,
+                  list[i].seq(), lost_upto[r]));
+            f = match_frame(list[i], frames, 0);
+            check_eq(f, segment_first[r+1], $sformatf(
+                     "reset %0d: first decoded frame after the reset (its first beat offered in the first cycle)",
+                     r));
+          end
+          normal_seen = 1'b1;
+        end
+      end
+      check(normal_seen, $sformatf("reset %0d: no codeword decoded after the reset", r));
+    end
+    foreach (list[i]) begin
+      int f;
+      int epoch;
+      if (list[i].flag(F_LOST_RESET)) begin
+        check(list[i].cycle > release_cycle[0], $sformatf(
+              "lost record seq %0d before the first soft reset", list[i].seq()));
+        continue;
+      end
+      epoch = 0;
+      for (int r = 0; r < SOFT_RESETS; r++) if (list[i].seq() >= lost_upto[r]) epoch = r + 1;
+      f = match_frame(list[i], frames, 0);
+      check(f >= 0, $sformatf("seq %0d: frame bytes match no frame sent", list[i].seq()));
+      if (f >= 0)
+        check_decoded(list[i], frames[f], jobs[epoch], list[i].seq(), $sformatf(
+                      "seq %0d (frame %0d)", list[i].seq(), f));
+    end
+
+    // hard reset in mid-traffic
+    segment_first[SOFT_RESETS+1] = next_frame;
+    for (int i = next_frame; i < next_frame + SEGMENT; i++) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+    start_consumer();
+    rng = rng_next(rng);
+    wait_cycles(5_000 + rng % 8_000);
+    consumer_stop();
+    $display("%0d: hard reset", cycle);
+    @(negedge clk);
+    rst_n = 1'b0;
+    hard_epoch++;
+    first_burst = u_memory.bursts.size();
+    wait_cycles(2);
+    feed_on = 1'b0;
+    feed_q.delete();
+    feed_beat = -1;
+    u_slot_source.clear();
+    u_slot_source.gap_percent = 0;
+    wait_cycles(8);
+    for (int i = next_frame; i < next_frame + SEGMENT; i++) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+    ring_rd = 0;
+
+    // an ID read whose access phase is the first cycle after the reset, and a beat in that cycle
+    @(negedge clk);
+    fork
+      begin
+        u_apb.read(REG_ID, data, slverr);
+        check(data == ID_VALUE && !slverr, $sformatf(
+              "ID read in the first cycle after the hard reset: 0x%08h, PSLVERR %0b", data,
+              slverr));
+      end
+    join_none
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    start = slot_beats;
+    @(posedge clk);
+    check(psel && penable, "hard reset: no APB access phase in the first cycle after the reset");
+    check(slot_tvalid && slot_tready, "hard reset: slot beat not taken in the first cycle after the reset");
+    apb_idle();
+
+    // the job from the reset values, pushed before the first marker ends
+    reg_check(REG_CTRL, 32'hFFFF_FFFF, 0, "CTRL after the hard reset");
+    reg_check(REG_JOB_STATUS, 32'hFFFF_FFFF, 0, "JOB_STATUS after the hard reset");
+    reg_write(REG_JOB_CMD, CMD_PUSH);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    reg_write(REG_RING_BASE_LO, 32'(RING_BASE));
+    reg_write(REG_RING_ENTRIES, ring_entries);
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_LOCK));
+    reg_check(REG_NEXT_SEQ, 32'hFFFF_FFFF, 0, "NEXT_SEQ after the hard reset");
+    reg_check(REG_RING_WR_IDX, 32'hFFFF_FFFF, 0, "RING_WR_IDX after the hard reset");
+    reg_check(REG_JOB_STATUS, 32'hFFFF_FFFF, 1, "JOB_STATUS after the push");
+    job = make_job(8'h00, 8, 1, 16, 40, 0);
+    start_consumer();
+    count = irq_rises;
+    while (irq_rises == count && slot_beats - start < 3 * FRAME_BEATS) @(posedge clk);
+    check(irq_rises != count, "hard reset: no lock after the reset");
+    $display("lock after the hard reset at beat %0d", irq_rise_beats - start);
+    check(irq_rise_beats - start >= FRAME_BEATS + MARKER_BEATS &&
+          irq_rise_beats - start <= FRAME_BEATS + MARKER_BEATS + LOCK_LATENCY, $sformatf(
+          "hard reset: lock at beat %0d, expected at the second marker (beat %0d)",
+          irq_rise_beats - start, FRAME_BEATS + MARKER_BEATS));
+    feed_wait_empty(200_000);
+    drain_records(200_000, count);
+    consumer_stop();
+    check_sequence(1, 0, count, list);
+    check_eq(count, SEGMENT, "records after the hard reset");
+    foreach (list[i]) begin
+      check_decoded(list[i], frames[segment_first[SOFT_RESETS+1]+i], job, i, $sformatf(
+                    "after the hard reset: seq %0d", i));
+    end
+  endtask
+
+  // error paths and special codewords under one job
+  task automatic test_errors();
+    localparam int KS = 1200;
+    localparam int KB = 10;
+    localparam int KS_WEAK = 700;
+    localparam int LIMIT = 6;
+    localparam int OVF_SYMBOL = 500;
+    localparam int INJECT_AFTER = 1_500;
+    localparam int CLEAN = 0;
+    localparam int DED = 1;
+    localparam int AFTER_DED = 2;
+    localparam int OVERFLOW = 3;
+    localparam int MARKER_BURST = 4;
+    localparam int ERASED = 5;
+    localparam int LAST = 6;
+    localparam int FRAMES = 7;
+    top_frame    frames[$];
+    top_record   list  [$];
+    job_t        job;
+    logic [31:0] data;
+    u_watchdog.set_limit(400_000);
+
+    job = make_job(8'h61, LIMIT, 1, apz_m_nominal_scale(KS, KB), apz_m_nominal_erase(KS), 0);
+    for (int i = 0; i < FRAMES; i++)
+      frames.push_back(new_frame(seed * 100 + i, (i == DED) ? KS_WEAK : 0, KB));
+    clean_marker(frames[DED].h);
+    begin
+      int h;
+      int pulse;
+      h = frames[OVERFLOW].h;
+      pulse = apz_m_sym_slot(h, OVF_SYMBOL);
+      for (int k = 1; k <= NZ_MAX; k++)
+        apz_m_set_rx(h, MARKER_BEATS + OVF_SYMBOL, (pulse + k) % LANES, 1, 0);
+    end
+    erase_beats(frames[MARKER_BURST].h, 4, MARKER_BEATS + 12);
+    erase_beats(frames[ERASED].h, MARKER_BEATS, FRAME_BEATS - 1);
+    foreach (frames[i]) begin
+      frames[i].decode(job);
+      $display("frame %0d: model iterations %0d, crc %0b, overflowed symbols %0d, marker hits %0d",
+               i, frames[i].iters, frames[i].crc, frames[i].ovf, marker_hits(frames[i].h));
+    end
+    check(frames[CLEAN].iters == 1 && frames[CLEAN].crc, "input: clean codeword not passing at iteration 1");
+    check(frames[DED].iters == LIMIT, "input: weak codeword stops before the limit");
+    check(frames[OVERFLOW].ovf == 1, "input: overflow codeword without one overflowed symbol");
+    check(marker_hits(frames[MARKER_BURST].h) < LOCK_THR, "input: erasure burst leaves the marker hit");
+    check(frames[ERASED].iters == LIMIT && !frames[ERASED].crc, "input: all-erased codeword passes");
+
+    axi_random(80, 5, 20);
+    u_slot_source.gap_percent = 0;
+    setup_ring(16);
+    push_job(job);
+    reg_write(REG_IRQ_STATUS, 32'h1FFF);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    foreach (frames[i]) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+
+    // a double flip into the extrinsic memory while the weak codeword decodes
+    while (feed_items_done < DED + 1) @(posedge clk);
+    wait_cycles(INJECT_AFTER);
+    $display("%0d: double-bit injection armed", cycle);
+    reg_write(REG_INJ_CMD, INJ_EXTR | INJ_DOUBLE);
+
+    wait_records(FRAMES, 300_000, "errors");
+    wait_cycles(50);
+    check_sequence(0, 0, FRAMES, list);
+    if (list.size() != FRAMES) return;
+
+    check_decoded(list[CLEAN], frames[CLEAN], job, CLEAN, "clean codeword");
+    check(list[CLEAN].flag(F_GOOD) && list[CLEAN].iters() == 1, "clean codeword: not good at iteration 1");
+
+    begin
+      logic [7:0] status[STATUS_BYTES];
+      logic [7:0] decided[];
+      int iters;
+      bit crc;
+      iters = list[DED].iters();
+      crc = iters != 0 && apz_m_crc_ok(frames[DED].h, 2 * iters) != 0;
+      check(list[DED].flag(F_ECC_DED) && !list[DED].flag(F_GOOD), $sformatf(
+            "double-bit error: FLAGS 0x%03h without ECC_DED or with GOOD", list[DED].flags()));
+      check(iters < LIMIT, $sformatf("double-bit error: ITERS %0d, not stopped", iters));
+      check(!list[DED].flag(F_HAS_DATA) || iters != 0, "double-bit error: data without a completed pass");
+      expected_status(job, DED, iters, crc, 0, 32'(1 << F_ECC_DED), list[DED].flag(F_HAS_DATA),
+                      status);
+      compare_status(list[DED], status, "double-bit error");
+      if (list[DED].flag(F_HAS_DATA) && iters != 0) begin
+        frames[DED].decisions(2 * iters, decided);
+        check_eq(bytes_differing(list[DED].data, decided), 0,
+                 "double-bit error: frame bytes differing from the model's decisions");
+      end
+      $display("double-bit error record: ITERS %0d, FLAGS 0x%03h", iters, list[DED].flags());
+    end
+
+    check_decoded(list[AFTER_DED], frames[AFTER_DED], job, AFTER_DED, "codeword after the error");
+    check(list[AFTER_DED].flag(F_GOOD), "codeword after the double-bit error not good");
+    check_decoded(list[OVERFLOW], frames[OVERFLOW], job, OVERFLOW, "overflow codeword");
+    check(list[OVERFLOW].flag(F_OVERFLOW) && !list[OVERFLOW].flag(F_GOOD),
+          "overflow codeword: OVERFLOW not set or GOOD");
+    check_decoded(list[MARKER_BURST], frames[MARKER_BURST], job, MARKER_BURST,
+                  "codeword behind the erased marker");
+    check_decoded(list[ERASED], frames[ERASED], job, ERASED, "all-erased codeword");
+    check(list[ERASED].iters() == LIMIT && !list[ERASED].flag(F_GOOD),
+          "all-erased codeword: not run to the limit, or good");
+    check_decoded(list[LAST], frames[LAST], job, LAST, "last codeword");
+
+    reg_read(REG_CNT_EXT_DED, data);
+    check(data != 0, "CNT_EXT_DED after the double-bit error");
+    reg_check(REG_CNT_OVF_CW, 32'hFFFF_FFFF, 1, "CNT_OVF_CW");
+    reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, 0, "CNT_LOCK_LOSS with the marker burst");
+    reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, 1, "CNT_LOCK");
+    reg_check(REG_IRQ_STATUS, 32'((1 << IRQ_ECC_DED) | (1 << IRQ_LOSS)), 32'(1 << IRQ_ECC_DED),
+              "IRQ_STATUS ECC_DED set and LOSS clear");
+    reg_check(REG_STATUS, 32'h3, SYNC_LOCK, "STATUS.SYNC at the end");
+  endtask
+
+  // clean input after a loss of lock, started at several offsets into a frame
+  task automatic test_lock_time();
+    localparam int unsigned OFFSETS = 4;
+    localparam int unsigned SILENT = LOSS_COUNT + 1;
+    int unsigned     offsets [OFFSETS] = '{0, 1, 31, 1906};
+    top_frame        frames  [$];
+    top_record       list    [$];
+    job_t            job;
+    int              expected_first[OFFSETS];
+    int unsigned     count;
+    longint unsigned worst;
+    longint unsigned start;
+    u_watchdog.set_limit(600_000);
+
+    job = make_job(8'h71, 2, 1, 16, 40, 0);
+    axi_random(100, 0, 0);
+    u_slot_source.gap_percent = 0;
+    setup_ring(8);
+    push_job(job);
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_LOCK));
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    for (int i = 0; i < 2; i++) begin
+      frames.push_back(new_frame(seed * 100 + frames.size(), 0, 0));
+      feed_frame(frames[$].h);
+    end
+    feed_on = 1'b1;
+    worst = 0;
+    for (int o = 0; o < OFFSETS; o++) begin
+      int unsigned     item;
+      longint unsigned clean_start;
+      longint unsigned beats;
+      int unsigned     rises;
+      for (int i = 0; i < SILENT; i++) feed_silence();
+      item = feed_items_done + feed_q.size();
+      for (int i = 0; i < 3; i++) begin
+        frames.push_back(new_frame(seed * 100 + frames.size(), 0, 0));
+        feed_frame(frames[$].h, (i == 0) ? offsets[o] : 0);
+      end
+      expected_first[o] = frames.size() - ((offsets[o] == 0) ? 3 : 2);
+
+      // lock lost in the silence, interrupt cleared before the clean input
+      while (feed_items_done < item - 1) @(posedge clk);
+      wait_cycles(FRAME_BEATS / 2);
+      reg_check(REG_STATUS, 32'h3, SYNC_SEARCH, $sformatf("offset %0d: STATUS.SYNC after the silence",
+                                                          offsets[o]));
+      reg_write(REG_IRQ_STATUS, 32'h1FFF);
+      rises = irq_rises;
+      while (feed_item_start.size() <= item) @(posedge clk);
+      clean_start = feed_item_start[item];
+      start = cycle;
+      while (irq_rises == rises && cycle - start < 4 * FRAME_BEATS) @(posedge clk);
+      check(irq_rises != rises, $sformatf("offset %0d: no lock on clean input", offsets[o]));
+      beats = irq_rise_beats - clean_start;
+      if (beats > worst) worst = beats;
+      $display("offset %0d: lock after %0d beats of clean input, %0.2f codewords", offsets[o], beats,
+               real'(beats) / FRAME_BEATS);
+      check(beats <= 2 * FRAME_BEATS + MARKER_BEATS + LOCK_LATENCY, $sformatf(
+            "offset %0d: lock after %0d beats, more than two frame periods and a marker",
+            offsets[o], beats));
+    end
+    feed_wait_empty(200_000);
+    drain_records(200_000, count);
+    consumer_stop();
+    check_sequence(0, 0, count, list);
+    for (int o = 0; o < OFFSETS; o++) begin
+      bit found;
+      found = 1'b0;
+      foreach (list[i]) begin
+        if (list[i].flag(F_HAS_DATA) && bytes_differing(list[i].data, frames[expected_first[o]].user) == 0) begin
+          found = 1'b1;
+          check_decoded(list[i], frames[expected_first[o]], job, list[i].seq(), $sformatf(
+                        "offset %0d: first complete clean codeword", offsets[o]));
+        end
+      end
+      check(found, $sformatf("offset %0d: first complete clean codeword not decoded", offsets[o]));
+    end
+    $display("MEASURED lock regain: %0.2f codewords of clean input at worst (target 2)",
+             real'(worst) / FRAME_BEATS);
+  endtask
+
+  // continuous clean input, fixed 8 iterations
+  task automatic test_throughput();
+    localparam int unsigned FRAMES = 16;
+    top_frame        frames[$];
+    top_record       list  [$];
+    job_t            job;
+    int unsigned     count;
+    longint unsigned input_end;
+    int unsigned     steady;
+    longint unsigned first_cycle;
+    longint unsigned last_cycle;
+    logic     [31:0] drops;
+    real             per_codeword;
+    u_watchdog.set_limit(600_000);
+
+    job = make_job(8'h81, 8, 0, 16, 40, 0);
+    for (int i = 0; i < FRAMES; i++) frames.push_back(new_frame(seed * 100 + i, 0, 0));
+    axi_random(100, 0, 0);
+    u_slot_source.gap_percent = 0;
+    setup_ring(16);
+    push_job(job);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    foreach (frames[i]) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+    feed_wait_empty(400_000);
+    input_end = cycle;
+    drain_records(300_000, count);
+    consumer_stop();
+    check_sequence(0, 0, count, list);
+    check_by_content(list, frames, job, 0);
+    reg_read(REG_CNT_DROP_CW, drops);
+    check_eq(count + drops, FRAMES, "records and dropped codewords against the frames sent");
+
+    // records completed while input still arrived, after the first
+    steady = 0;
+    first_cycle = 0;
+    last_cycle = 0;
+    foreach (list[i]) begin
+      if (i == 0 || list[i].cycle > input_end) continue;
+      if (steady == 0) first_cycle = list[i].cycle;
+      last_cycle = list[i].cycle;
+      steady++;
+    end
+    check(steady >= 3, $sformatf("only %0d records during continuous input", steady));
+    if (steady >= 3) begin
+      per_codeword = real'(last_cycle - first_cycle) / (steady - 1);
+      $display("MEASURED throughput: %0.0f cycles per codeword over %0d codewords (target %0d)",
+               per_codeword, steady - 1, CYCLES_PER_CODEWORD_TARGET);
+      check(per_codeword <= CYCLES_PER_CODEWORD_TARGET, $sformatf(
+            "%0.0f cycles per codeword, above the target", per_codeword));
+    end
+  endtask
