@@ -1,18 +1,47 @@
 module apz_ram_1r1w #(
-  parameter int unsigned WIDTH = 8,
-  parameter int unsigned DEPTH = 16,
-  parameter int unsigned AW = $clog2(DEPTH)
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned DEPTH = 16,
+    parameter int unsigned AW = $clog2(DEPTH)
 ) (
-  input  logic             i_clk,
-  input  logic             i_re,
-  input  logic [AW-1:0]    i_raddr,
-  output logic [WIDTH-1:0] o_rdata,
-  input  logic             i_we,
-  input  logic [AW-1:0]    i_waddr,
-  input  logic [WIDTH-1:0] i_wdata,
-  input  logic [WIDTH-1:0] i_wmask
+    input  logic             i_clk,
+    input  logic             i_re,
+    input  logic [   AW-1:0] i_raddr,
+    output logic [WIDTH-1:0] o_rdata,
+    input  logic             i_we,
+    input  logic [   AW-1:0] i_waddr,
+    input  logic [WIDTH-1:0] i_wdata,
+    input  logic [WIDTH-1:0] i_wmask
 );
 
+`ifdef APZ_ASAP7_MACROS
+  // macro tiling for synthesis, flops at or below 4,096 bits unless the array is one macro
+  if (apz_ram_pkg::regfile_tiled(WIDTH, DEPTH)) begin : g_macros
+    apz_ram_1r1w_tiled #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH),
+        .AW   (AW)
+    ) u_tiles (
+        .i_clk  (i_clk),
+        .i_re   (i_re),
+        .i_raddr(i_raddr),
+        .o_rdata(o_rdata),
+        .i_we   (i_we),
+        .i_waddr(i_waddr),
+        .i_wdata(i_wdata),
+        .i_wmask(i_wmask)
+    );
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem_r[DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (i_we) mem_r[i_waddr] <= (mem_r[i_waddr] & ~i_wmask) | (i_wdata & i_wmask);
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_re) o_rdata <= mem_r[i_raddr];
+    end
+  end
+`else
   // behavioral model, also the flop mapping below 4,096 bits
   logic [WIDTH-1:0] mem_r[DEPTH];
 
@@ -23,6 +52,7 @@ module apz_ram_1r1w #(
   always_ff @(posedge i_clk) begin
     if (i_re) o_rdata <= mem_r[i_raddr];
   end
+`endif
 
   // the register-file macros leave a same-address read undefined
 `ifndef SYNTHESIS

@@ -1,0 +1,33 @@
+# make synth and make pnr set APZ_ROOT, UNIT (the top module) and FLIST (its file list)
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+export VERILOG_FILES = $(addprefix $(APZ_ROOT)/,$(shell cat $(APZ_ROOT)/rtl/apz_ram_macros.f \
+  $(APZ_ROOT)/$(FLIST)))
+export VERILOG_DEFINES = -D APZ_ASAP7_MACROS
+export SDC_FILE = $(APZ_ROOT)/syn/constraints.sdc
+
+# the slang front end reads the SystemVerilog; without abc in synth, adders keep their fast form
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# every RAM wrapper maps to these macros
+ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
+export ADDITIONAL_LEFS = $(sort $(wildcard $(ASAP7_DIR)/lef/fakeram7_*.lef \
+  $(ASAP7_DIR)/lef/fakeregfile_*.lef))
+export ADDITIONAL_LIBS = $(sort $(wildcard $(ASAP7_DIR)/lib/NLDM/fakeram7_*.lib \
+  $(ASAP7_DIR)/lib/NLDM/fakeregfile_*.lib))
+export GDS_ALLOW_EMPTY = fake.*
+
+# slow corner for synthesis, both corners for timing after placement
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan with room for repair buffers, and the halo the RAM tiling assumes
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
