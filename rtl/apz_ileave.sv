@@ -517,7 +517,11 @@ module apz_ileave
     end
   end
 
+  // the first write of an inner pass is the end of window 0 of segment 0
+  logic iw_a_first;
+
   always_ff @(posedge i_clk) begin
+    iw_a_first <= i_in_wr_valid && (i_in_wr_sym[0] == sym_idx_t'(WIN_LEN - 1));
     ir_a_first <= i_in_rd_valid && (i_in_rd_sym[0] == '0);
     or_a_first <= i_ol_rd_valid && (i_ol_rd_step == '0);
   end
@@ -532,6 +536,7 @@ module apz_ileave
       .i_in_rd_pos (in_rd_pos_a),
       .i_in_rd_new (ir_a_first),
       .i_in_wr_en  (iw_a_en),
+      .i_in_wr_new (iw_a_first),
       .i_in_wr_slot(iw_a_slot),
       .i_in_wr_pos (in_wr_pos_a),
       .i_ol_rd_en  (or_a_en),

@@ -10,6 +10,7 @@ module apz_ileave_check
     input pos_t     [IL_LANES-1:0] i_in_rd_pos,
     input logic                    i_in_rd_new,
     input logic     [IL_LANES-1:0] i_in_wr_en,
+    input logic                    i_in_wr_new,
     input slot_id_t                i_in_wr_slot,
     input pos_t     [IL_LANES-1:0] i_in_wr_pos,
     input logic     [OL_LANES-1:0] i_ol_rd_en,
@@ -22,31 +23,43 @@ module apz_ileave_check
 );
 
   // a pass starts at its first read (symbol 0 of segment 0, or outer step 0) and is checked
-  // from there; writes from the other side without such a read start an unchecked pass
+  // from there; writes from the other side without such a read start an unchecked pass, and
+  // so does a first inner pass, which reads nothing: its first write comes with no read of
+  // symbol 0 since the previous first write (a pass cancelled before its first write is
+  // still taken for the pass that follows it)
   // one flag per entry and slot; the wide clears below are meant
   /* verilator lint_off WIDTHCONCAT */
   logic [N_CODED-1:0] read_seen_r  [N_SLOT];
   logic [ N_SLOT-1:0] checking_r;
   logic [ N_SLOT-1:0] outer_side_r;
+  logic [ N_SLOT-1:0] inner_read_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       checking_r   <= '0;
       outer_side_r <= '0;
+      inner_read_r <= '0;
     end else begin
       for (int s = 0; s < N_SLOT; s++) begin
         logic [N_CODED-1:0] seen;
         logic               checking;
         logic               outer_side;
+        logic               inner_read;
         seen       = read_seen_r[s];
         checking   = checking_r[s];
         outer_side = outer_side_r[s];
+        inner_read = inner_read_r[s];
 
         // pass starts
         if (i_in_rd_new && (|i_in_rd_en) && (i_in_rd_slot == slot_id_t'(s))) begin
           seen       = '0;
           checking   = 1'b1;
           outer_side = 1'b0;
+          inner_read = 1'b1;
+        end
+        if (i_in_wr_new && (|i_in_wr_en) && (i_in_wr_slot == slot_id_t'(s))) begin
+          if (!inner_read) checking = 1'b0;
+          inner_read = 1'b0;
         end
         if (i_ol_rd_new && (|i_ol_rd_en) && (i_ol_rd_slot == slot_id_t'(s))) begin
           seen       = '0;
@@ -89,6 +102,7 @@ module apz_ileave_check
         read_seen_r[s]  <= seen;
         checking_r[s]   <= checking;
         outer_side_r[s] <= outer_side;
+        inner_read_r[s] <= inner_read;
       end
     end
   end

@@ -2,7 +2,7 @@
 # on the design stays in TESTS and is listed in KNOWN_FAIL as well
 
 TOP_TESTS := decode axi-stall resets errors lock-time throughput
-TOP_TESTS_KNOWN_FAIL := errors
+TOP_TESTS_KNOWN_FAIL :=
 
 TESTS += test-top-smoke $(addprefix test-top-,$(TOP_TESTS))
 KNOWN_FAIL += $(addprefix test-top-,$(TOP_TESTS_KNOWN_FAIL))
