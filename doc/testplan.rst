@@ -44,7 +44,7 @@ Tests
    * - ``test-top-errors``
      - One job at M = 16 with a limit of 6: a clean codeword that passes at iteration 1, a codeword that needs the whole limit with a double flip armed into the extrinsic memory 1,500 cycles after its last beat (ECC_DED, failed, the decisions of its last completed pass), a clean codeword right after it (good), a symbol with NZ_MAX + 1 firing slots (OVERFLOW, failed), a marker erased by a burst that runs on into the codeword (lock held, decoded as the model) and an all-erased codeword (runs to the limit and fails). The records are compared with the model.
      - Corner cases: CRC pass at iteration 1, double-bit error mid-iteration, symbol over NZ_MAX, marker hit by an erasure burst; all-erased codeword
-     - known issue
+     - passes
    * - ``test-top-resets``
      - Three soft resets at random points of continuous traffic with write responses held back, under the protocol checker. The next frame's first beat waits on the slot input through the datapath reset and is taken in its first cycle, APB reads run back to back across the reset, and LOST_UPTO is read as NEXT_SEQ. The records are contiguous in sequence number with each once, the lost-to-reset records come first and lie below LOST_UPTO, and the first frame after each reset is decoded. Then a hard reset in mid-traffic, an ID read whose access phase and a slot beat fall in the first cycle after it, the reset values, lock at the second marker and the records of the next frames.
      - Review 6 and 7; resets

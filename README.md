@@ -1,0 +1,114 @@
+# Alpheratz-SCPPM
+
+Alpheratz-SCPPM is an iterative decoder and the matching encoder for a serially
+concatenated pulse-position-modulation code on photon-counting optical links,
+written in SystemVerilog for one 533 MHz clock on ASAP7. The decoder takes slot
+photon counts from a detector's time-tagger, finds codeword sync, decodes with
+windowed log-MAP over a 2-state inner and a 4-state outer trellis for up to 16
+iterations with CRC-32 early stopping, and writes frames and status records to
+memory over AXI4.
+
+```
+ slot AXIS in --> ingest/sync --> pstat --> channel store ==rows==> inner SISO <==> extrinsic memory <==> outer SISO
+        ^            (apz_ingest)  (apz_pstat) (apz_chstore)        (apz_inner_siso)    (apz_ileave)     (apz_outer_siso)
+        | loopback                                   ^                     ^                                   |
+ data AXIS in --> encoder --> slot AXIS out          +------ iteration controller (apz_iterctl) <--decisions---+
+                  (apz_encoder)                                  | records, decision words
+ APB <--> registers (apz_regs) <--> job manager (apz_jobmgr)     +--> output DMA (apz_dma) --> AXI4 write --> ring
+```
+
+## Features
+
+Every unit below is built to its final microarchitecture, is wired into the
+top level `apz_scppm`, and passes its own tests and the top-level tests
+(`make test`).
+
+| unit | module | tested by |
+| --- | --- | --- |
+| Ingest and sync: marker correlator, SEARCH/VERIFY/LOCK/FLYWHEEL, provisional codeword, drops, loopback hold | `apz_ingest` | `test-frontend-acq`, `test-frontend-sync`, `test-frontend-drop` |
+| Partial statistics: NZ_MAX largest counts, erasure span, overflow | `apz_pstat` | `test-frontend-pstat` |
+| Channel store: three buffers with SECDED, ownership, ready in acceptance order | `apz_chstore` | `test-frontend-drop`, `test-frontend-ecc` |
+| Inner SISO: 64 slot lanes, super gammas, windowed one-cycle recursion, M = 16 to 128 | `apz_inner_siso` | `test-inner`, bit-exact against the C model |
+| Outer SISO: 4, 8 or 16 window engines, depuncturing, decisions | `apz_outer_siso` | `test-outer`, bit-exact against the C model |
+| Extrinsic memory: two slots of banked SECDED memory, QPP address generators, crossbars | `apz_ileave` | `test-ileave`, `test-ilv-check` |
+| Iteration controller: two codewords in flight, CRC, stop rules, cancel, records in order | `apz_iterctl` | `test-iterctl`, `test-core` |
+| Encoder: CRC, (5,7) code, puncturing, QPP interleave, accumulator, anti-Gray mapping, marker | `apz_encoder` | `test-encoder`, against the C encoder |
+| Output DMA: ring of 2 KiB entries, status records, soft-reset drain, lost-to-reset records | `apz_dma` | `test-dma` |
+| Job manager: two-entry job queue, descriptors, abort, flush, soft-reset sequence | `apz_jobmgr` | `test-regs` |
+| Registers: APB4, interrupts, saturating counters, error injection | `apz_regs` | `test-regs` |
+| Top level: decode from the slot input and through the loopback, AXI stalls, resets, errors | `apz_scppm` | `test-top-*` |
+| C register header | `sw/apz_regs.h` | `test-regs` |
+
+The decoder core (both SISOs, the extrinsic memory and the iteration
+controller) is also checked as a whole against the C model, extrinsic by
+extrinsic in every half-iteration, at every M and both rates (`test-core`).
+
+## Documents
+
+| document | content |
+| --- | --- |
+| `doc/spec.rst` | code and decoder specification, bit-exact |
+| `doc/interface.rst` | ports, registers, ring and status record, resets |
+| `doc/design.rst` | units, their contracts and memories |
+| `doc/analysis.rst` | marker thresholds, overflow against background, fixed against floating point |
+| `doc/testplan.rst` | top-level test plan |
+| `doc/design_review.rst` | design review findings and the tests that cover them |
+
+## Measured results
+
+| figure | target | result | make target |
+| --- | --- | --- | --- |
+| Cycles per codeword, M = 16, rate 1/2, 8 iterations, continuous input | 12,000 or fewer | 8,833 at the top level, 8,136 in the decoder core | `test-top-throughput`, `measure-core-throughput` |
+| Lock regained from clean input | within 2 codewords | 2.00 frame periods at worst, the first clean codeword decoded | `test-top-lock-time`, `test-frontend-acq` |
+| Fixed against floating point at FER 1e-2, M = 16 | within 0.2 dB | 0.002 dB (600 frames a point) | `make fer` |
+| Fixed against floating point at FER 1e-2, M = 64 | within 0.2 dB | not measured | `make fer` |
+| Background up to which overflow stays below 1e-3 a codeword, NZ_MAX = 4, Ks = 2 | | 3.9e-3 (M = 16), 1.9e-3 (32), 9.5e-4 (64), 4.8e-4 (128) photons a slot | `make analysis` |
+| Encoder frame period | continuous stream | exactly 3,812 / 6,112 / 10,208 / 17,536 beats | `test-encoder` |
+| Inner pass at M = 16 / outer pass at rate 1/2 with 8 engines | | 1,014 / 989 cycles | `test-inner`, `test-outer` |
+
+Synthesis of each unit with its RAMs mapped to the ASAP7 macros, timed at the
+slow corner at 1,876 ps before placement (`make synth UNIT=<module>
+FLIST=rtl/<list>.f`):
+
+| unit | cells | worst slack (ps) |
+| --- | --- | --- |
+| apz_dma | 9,052 | +486 |
+| apz_encoder | 8,750 | +388 |
+| apz_regs | 5,944 | +391 |
+| apz_jobmgr | 1,535 | +646 |
+| apz_ingest | 7,695 | +496 |
+| apz_pstat | 5,533 | +459 |
+| apz_chstore | 15,025 | +106 |
+| apz_ileave | 61,871 | +231 |
+| apz_iterctl | 17,179 | +330 |
+| apz_outer_siso | 64,302 | +487 |
+| apz_inner_siso | 238,508 | -131 |
+
+`make pnr UNIT=apz_dma` takes the DMA through the OpenROAD flow with every net
+routed, no DRC violation, +234 ps setup slack at the slow corner and +22 ps
+hold slack at the fast corner.
+
+## Using it
+
+The tools are Verilator 5, slang, Yosys with read_slang, eqy, gcc, flock and
+Python 3; `make synth` and `make pnr` also need the OpenROAD flow with its
+ASAP7 platform (`FLOW_HOME`). The test command, which CI runs, is
+
+    make lint test elab mutants
+
+`make lint` runs Verilator -Wall and slang on every unit and on the top level,
+`make test` runs every unit, core and top-level test and the C checks, `make
+elab` has Yosys look for latches, loops and undriven or multiply driven nets,
+and `make mutants` runs the faults of `dv/mutants/mutants.tsv` against their
+tests. These are deliberate test bugs, each applied to a copy of the tree,
+never to the product; a survivor must be proved equivalent by eqy
+(`dv/mutants/equivalent.tsv`). `make analysis`, `make fer`,
+`measure-core-throughput`, `make synth` and `make pnr` run outside CI.
+
+Build parameters are set with `+define+APZ_NZ_MAX=`, `APZ_LLR_W`, `APZ_SM_W`
+and `APZ_N_OUTER` (defaults 4, 7, 8 and 8). One build ships, with the
+defaults; the tests also build NZ_MAX 2 and 8, LLR_W 5 and 8, SM_W 5 and 10
+and 4 and 16 outer engines.
+
+## Known issues
+
