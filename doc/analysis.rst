@@ -322,9 +322,9 @@ and M = 64 takes longer per frame, so a whole run exceeds 15 minutes.
      - 0.002 dB
      - 0.2 dB
    * - 64
-     - not measured
-     - not measured
-     - not measured
+     - -0.06 dB (-0.11 .. not resolved)
+     - -0.06 dB (-0.09 .. not resolved)
+     - 0.00 dB
      - 0.2 dB
 
 At M = 16 the fixed-point decoder is within 0.01 dB of floating point, well
@@ -333,8 +333,14 @@ inside the 0.2 dB target. Each decoder's crossing is known only to about
 gap is known far better than either level. Of the 600 frames at -0.4 dB, 11
 failed only in fixed point and 1 only in floating point, which puts the
 fixed-point error rate about 1.3 times higher at that level. On a waterfall
-that falls a decade in about 0.1 dB this is near 0.01 dB. The M = 64 figures
-are not in this document yet.
+that falls a decade in about 0.1 dB this is near 0.01 dB.
+
+At M = 64 the run had 250 frames a point at 0.0, -0.1 and -0.2 dB and 153 at
+-0.3 dB. Fixed point failed 0, 6, 26 and 56 frames there and floating point
+0, 7, 24 and 50, so both cross 1e-2 near -0.06 dB and the gap is below the
+resolution of the run. No frame failed at 0.0 dB, so the upper ends of the
+ranges are not resolved. This order was run alone with
+``make fer FER_ORDER=64``.
 
 State-metric width
 ******************

@@ -61,7 +61,7 @@ extrinsic in every half-iteration, at every M and both rates (`test-core`).
 | Cycles per codeword, M = 16, rate 1/2, 8 iterations, continuous input | 12,000 or fewer | 8,833 at the top level, 8,136 in the decoder core | `test-top-throughput`, `measure-core-throughput` |
 | Lock regained from clean input | within 2 codewords | 2.00 frame periods at worst, the first clean codeword decoded | `test-top-lock-time`, `test-frontend-acq` |
 | Fixed against floating point at FER 1e-2, M = 16 | within 0.2 dB | 0.002 dB (600 frames a point) | `make fer` |
-| Fixed against floating point at FER 1e-2, M = 64 | within 0.2 dB | not measured | `make fer` |
+| Fixed against floating point at FER 1e-2, M = 64 | within 0.2 dB | 0.00 dB (250 frames a point) | `make fer` |
 | Background up to which overflow stays below 1e-3 a codeword, NZ_MAX = 4, Ks = 2 | | 3.9e-3 (M = 16), 1.9e-3 (32), 9.5e-4 (64), 4.8e-4 (128) photons a slot | `make analysis` |
 | Encoder frame period | continuous stream | exactly 3,812 / 6,112 / 10,208 / 17,536 beats | `test-encoder` |
 | Inner pass at M = 16 / outer pass at rate 1/2 with 8 engines | | 1,014 / 989 cycles | `test-inner`, `test-outer` |
@@ -112,3 +112,30 @@ and 4 and 16 outer engines.
 
 ## Known issues
 
+- The whole design has not been synthesized: `make synth` of `apz_scppm` was
+  started and did not finish in the time available, so there is no
+  whole-design timing, no layout of the block and no gate-level simulation of
+  its netlist. Each unit was synthesized on its own (table above), and only the
+  DMA went through layout.
+- `apz_inner_siso` misses 1,876 ps by 131 ps in its unit synthesis: the mode
+  register fans out through a long buffer chain to the extrinsic write mask.
+  Its register-to-register paths have +298 ps.
+- In the macro build four extrinsic entries share one register-file word, and
+  the outer side can read one entry of a word while writing another in the
+  same cycle. The register-file macros' behaviour in that case is not
+  characterized, and the macro build is not simulated.
+- The coverage and formal targets do not exist yet.
+- From one random initial state (`test-top-smoke` with `+verilator+seed+1`)
+  the iteration controller's assertion "siso done without a pass" fires at the
+  first clock edge while the reset is asserted. The fixed seeds of the suite
+  do not hit it.
+- The simulation-only read-before-write check of the extrinsic memory takes a
+  pass that is cancelled before its first write for the pass that follows it;
+  a first inner pass right after such a cancel would then report a false
+  error.
+- Switching `CTRL.LOOPBACK` does not restart sync (the interface specification
+  gives the workaround), and in LOCK a marker found at another position is
+  ignored, so a slip without a preceding burst costs one misaligned codeword
+  before FLYWHEEL re-acquires.
+- CI takes longer than the ten minutes aimed at, mostly Verilator builds of
+  the SISOs and the top level.
