@@ -29,6 +29,10 @@ module apz_inner_ctrl
     output scale_t   o_scale,
     output erase_t   o_erase,
 
+    // extrinsic memory port fields
+    output mode_e                o_port_mode,
+    output logic  [IL_LANES-1:0] o_wr_mask,
+
     // forward symbols: reserved and requested, then arriving with their priors
     input  logic                    i_fetch_ready,
     output logic                    o_fwd_reserve,
@@ -84,6 +88,18 @@ module apz_inner_ctrl
       o_first <= i_start_first;
       o_scale <= i_start_desc.scale;
       o_erase <= i_start_desc.erase;
+    end
+  end
+
+  // the ports take copies of the mode and write mask, off the mode fanout tree, and the reset
+  // only stops synthesis from merging them back into the mode register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_port_mode <= MODE_M16;
+      o_wr_mask   <= '0;
+    end else if (state_r == ST_IDLE && i_start) begin
+      o_port_mode <= i_start_desc.mode;
+      for (int n = 0; n < IL_LANES; n++) o_wr_mask[n] <= lane_used(i_start_desc.mode, n);
     end
   end
 
@@ -241,6 +257,9 @@ module apz_inner_ctrl
   // done is a single pulse that ends the busy period
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done && !o_busy);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |=> o_busy);
+
+  // the port copies follow the mode through the pass
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |-> o_port_mode == o_mode);
 
   // window indices stay inside the segment
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -52,6 +52,7 @@ module apz_inner_siso
   logic                     flush;
   logic                     pipe_rst_n;
   mode_e                    mode;
+  mode_e                    port_mode;
   slot_id_t                 slot;
   chbuf_t                   buf_id;
   logic                     first;
@@ -76,6 +77,7 @@ module apz_inner_siso
   win_idx_t                 bnd_rd_win;
   logic                     final_write;
   logic                     wr_enable;
+  logic     [ IL_LANES-1:0] wr_mask;
 
   assign pipe_rst_n = i_rst_n && !flush;
 
@@ -99,6 +101,8 @@ module apz_inner_siso
       .o_first       (first),
       .o_scale       (scale),
       .o_erase       (erase),
+      .o_port_mode   (port_mode),
+      .o_wr_mask     (wr_mask),
       .i_fetch_ready (fetch_ready),
       .o_fwd_reserve (fwd_reserve),
       .o_fwd_arrive  (fwd_arrive),
@@ -123,7 +127,7 @@ module apz_inner_siso
   );
 
   assign o_il_rd_slot = slot;
-  assign o_il_rd_mode = mode;
+  assign o_il_rd_mode = port_mode;
 
   // channel rows into per-segment queues
   sym_t [MAX_SEGS-1:0] fetch_sym;
@@ -454,13 +458,10 @@ module apz_inner_siso
   assign final_write   = ext_valid && btag_final_r[TAG_LAT-1];
   assign o_il_wr_valid = ext_valid && wr_enable;
   assign o_il_wr_slot  = slot;
-  assign o_il_wr_mode  = mode;
+  assign o_il_wr_mode  = port_mode;
   assign o_il_wr_sym   = wr_sym_r;
+  assign o_il_wr_mask  = wr_mask;
   assign o_il_wr_llr   = ext_llr;
-
-  always_comb begin
-    for (int n = 0; n < IL_LANES; n++) o_il_wr_mask[n] = lane_used(mode, n);
-  end
 
 `ifndef SYNTHESIS
   // the tag pipelines agree with the datapath valids
