@@ -82,7 +82,7 @@ FLIST=rtl/<list>.f`):
 | apz_ileave | 61,871 | +231 |
 | apz_iterctl | 17,179 | +330 |
 | apz_outer_siso | 64,302 | +487 |
-| apz_inner_siso | 238,508 | -131 |
+| apz_inner_siso | 238,508 | +317 |
 
 `make pnr UNIT=apz_dma` takes the DMA through the OpenROAD flow with every net
 routed, no DRC violation, +234 ps setup slack at the slow corner and +22 ps
@@ -117,9 +117,6 @@ and 4 and 16 outer engines.
   whole-design timing, no layout of the block and no gate-level simulation of
   its netlist. Each unit was synthesized on its own (table above), and only the
   DMA went through layout.
-- `apz_inner_siso` misses 1,876 ps by 131 ps in its unit synthesis: the mode
-  register fans out through a long buffer chain to the extrinsic write mask.
-  Its register-to-register paths have +298 ps.
 - In the macro build four extrinsic entries share one register-file word, and
   the outer side can read one entry of a word while writing another in the
   same cycle. The register-file macros' behaviour in that case is not
