@@ -82,7 +82,7 @@ FLIST=rtl/<list>.f`):
 | apz_ileave | 61,871 | +231 |
 | apz_iterctl | 17,179 | +330 |
 | apz_outer_siso | 64,302 | +487 |
-| apz_inner_siso | 238,508 | +317 |
+| apz_inner_siso | 239,633 | +317 |
 
 `make pnr UNIT=apz_dma` takes the DMA through the OpenROAD flow with every net
 routed, no DRC violation, +234 ps setup slack at the slow corner and +22 ps
