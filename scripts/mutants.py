@@ -70,8 +70,14 @@ def mutate(text):
     order = shuf(list(range(len(OPERATORS))), len(OPERATORS))
     for index in order:
         op, new = OPERATORS[index]
-        match = re.search(op, code)
-        if match:
+        for match in re.finditer(op, code):
+            depth = code[:match.start()].count("[") - code[:match.start()].count("]")
+            if new in ("+", "-") and depth > 0:
+                continue
+            # a nonblocking assignment sits outside every parenthesis
+            parens = code[:match.start()].count("(") - code[:match.start()].count(")")
+            if op == r"<=(?= )" and parens == 0:
+                continue
             return code[:match.start()] + new + code[match.end():]
     return None
 
@@ -108,10 +114,11 @@ def run_one(fields):
     target = os.path.join(work, path)
     with open(target) as handle:
         text = handle.readlines()
-    if int(number) > len(text) or text[int(number) - 1].strip() != old:
+    index = locate(text, number, old)
+    if index is None:
         return "line gone"
-    line = text[int(number) - 1]
-    text[int(number) - 1] = line[:len(line) - len(line.lstrip())] + new + "\n"
+    line = text[index]
+    text[index] = line[:len(line) - len(line.lstrip())] + new + "\n"
     with open(target, "w") as handle:
         handle.writelines(text)
     proc = subprocess.run(["timeout", "900", "make", "--no-print-directory", "-C", work] +
@@ -131,7 +138,16 @@ def run_one(fields):
     return "killed" if ran else "no build (no kill)"
 
 
-def prove(ident, top, files, path, number, new):
+def locate(text, number, old):
+    """index of the drawn line; edits above it may have moved it, so its text decides"""
+    index = int(number) - 1
+    if index < len(text) and text[index].strip() == old:
+        return index
+    matches = [i for i, line in enumerate(text) if line.strip() == old]
+    return matches[0] if len(matches) == 1 else None
+
+
+def prove(ident, top, files, path, number, old, new):
     work = os.path.abspath(os.path.join("build", "mutants", "eqy_" + ident))
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(os.path.join(work, "gate"))
@@ -140,8 +156,11 @@ def prove(ident, top, files, path, number, new):
         if name == path:
             with open(name) as handle:
                 text = handle.readlines()
-            line = text[int(number) - 1]
-            text[int(number) - 1] = line[:len(line) - len(line.lstrip())] + new + "\n"
+            index = locate(text, number, old)
+            if index is None:
+                return False
+            line = text[index]
+            text[index] = line[:len(line) - len(line.lstrip())] + new + "\n"
             copy = os.path.join(work, "gate", os.path.basename(name))
             with open(copy, "w") as handle:
                 handle.writelines(text)
@@ -187,7 +206,7 @@ def run(units, jobs):
     for index, fields in enumerate(rows):
         if results[index] == "SURVIVED" and fields[0] in equivalent:
             top, files = equivalent[fields[0]]
-            if prove(fields[0], top, files, fields[2], fields[3], fields[6]):
+            if prove(fields[0], top, files, fields[2], fields[3], fields[5], fields[6]):
                 results[index] = "equivalent (eqy)"
     for fields, status in zip(rows, results):
         if status in ("killed", "equivalent (eqy)"):

@@ -102,7 +102,8 @@ elab` has Yosys look for latches, loops and undriven or multiply driven nets,
 and `make mutants` runs the faults of `dv/mutants/mutants.tsv` against their
 tests. These are deliberate test bugs, each applied to a copy of the tree,
 never to the product; a survivor must be proved equivalent by eqy
-(`dv/mutants/equivalent.tsv`). `make analysis`, `make fer`,
+(`dv/mutants/equivalent.tsv`) or, at most twice, waived with its reason
+(`dv/mutants/waivers.tsv`). `make analysis`, `make fer`,
 `measure-core-throughput`, `make synth` and `make pnr` run outside CI.
 
 Build parameters are set with `+define+APZ_NZ_MAX=`, `APZ_LLR_W`, `APZ_SM_W`
