@@ -727,6 +727,10 @@ in flops. ``apz_ram_pkg`` picks the macro whose tiling has the least placed
 area, halos included. The register-file tiling packs as many entries into a
 macro word as fit in a power of two and holds the last read word in flops,
 because the macros leave their outputs undefined after a cycle without a read.
+Note that packing lets a read and a masked write of different entries of one
+macro word meet in one cycle (the outer side of the extrinsic memory does
+this). The assertion on equal addresses does not see it, and how the macros
+behave in that case has not been characterized.
 
 Memories
 ********
