@@ -135,5 +135,6 @@ and 4 and 16 outer engines.
   gives the workaround), and in LOCK a marker found at another position is
   ignored, so a slip without a preceding burst costs one misaligned codeword
   before FLYWHEEL re-acquires.
-- CI takes longer than the ten minutes aimed at, mostly Verilator builds of
-  the SISOs and the top level.
+- CI takes longer than the ten minutes aimed at: `.ci/run` took 28 minutes on
+  an 8-core machine that was running other builds, mostly Verilator builds of
+  the SISOs, the top level and the mutant copies.
