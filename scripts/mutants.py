@@ -112,15 +112,8 @@ def run_one(fields):
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
     target = os.path.join(work, path)
-    with open(target) as handle:
-        text = handle.readlines()
-    index = locate(text, number, old)
-    if index is None:
+    if not apply_fault(target, target, number, old, new):
         return "line gone"
-    line = text[index]
-    text[index] = line[:len(line) - len(line.lstrip())] + new + "\n"
-    with open(target, "w") as handle:
-        handle.writelines(text)
     proc = subprocess.run(["timeout", "900", "make", "--no-print-directory", "-C", work] +
                           test.split() + ["BUILD=build"], capture_output=True, text=True)
     output = proc.stdout + proc.stderr
@@ -147,6 +140,20 @@ def locate(text, number, old):
     return matches[0] if len(matches) == 1 else None
 
 
+def apply_fault(source, copy, number, old, new):
+    """writes source with the drawn line replaced to copy; False when the line is gone"""
+    with open(source) as handle:
+        text = handle.readlines()
+    index = locate(text, number, old)
+    if index is None:
+        return False
+    line = text[index]
+    text[index] = line[:len(line) - len(line.lstrip())] + new + "\n"
+    with open(copy, "w") as handle:
+        handle.writelines(text)
+    return True
+
+
 def prove(ident, top, files, path, number, old, new):
     work = os.path.abspath(os.path.join("build", "mutants", "eqy_" + ident))
     shutil.rmtree(work, ignore_errors=True)
@@ -154,16 +161,9 @@ def prove(ident, top, files, path, number, old, new):
     gate = []
     for name in files:
         if name == path:
-            with open(name) as handle:
-                text = handle.readlines()
-            index = locate(text, number, old)
-            if index is None:
-                return False
-            line = text[index]
-            text[index] = line[:len(line) - len(line.lstrip())] + new + "\n"
             copy = os.path.join(work, "gate", os.path.basename(name))
-            with open(copy, "w") as handle:
-                handle.writelines(text)
+            if not apply_fault(name, copy, number, old, new):
+                return False
             gate.append(copy)
         else:
             gate.append(os.path.abspath(name))
@@ -208,13 +208,16 @@ def run(units, jobs):
             top, files = equivalent[fields[0]]
             if prove(fields[0], top, files, fields[2], fields[3], fields[5], fields[6]):
                 results[index] = "equivalent (eqy)"
+    # the table allows at most two waivers
+    if len(waived) > 2:
+        print(f"mutants: {len(waived)} waivers, at most 2 allowed")
+        failed += 1
     for fields, status in zip(rows, results):
-        if status in ("killed", "equivalent (eqy)"):
-            pass
-        elif fields[0] in waived:
-            status = "waived: " + waived[fields[0]]
-        elif status != "killed":
-            failed += 1
+        if status not in ("killed", "equivalent (eqy)"):
+            if fields[0] in waived:
+                status = "waived: " + waived[fields[0]]
+            else:
+                failed += 1
         print(f"{fields[0]:>3} {fields[1]:<10} {fields[2]}:{fields[3]} {status}")
     print(f"mutants: {results.count('killed')} killed, "
           f"{results.count('equivalent (eqy)')} proved equivalent, {failed} neither")
