@@ -1,4 +1,5 @@
-# make synth and make pnr set APZ_ROOT, UNIT (the top module) and FLIST (its file list)
+# make synth and make pnr set APZ_ROOT, UNIT (the top module), FLIST (its file list), APZ_PARAMS
+# (its top-level parameters) and APZ_SDC (its constraints)
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
@@ -6,7 +7,8 @@ export DESIGN_NICKNAME = $(UNIT)
 export VERILOG_FILES = $(addprefix $(APZ_ROOT)/,$(shell cat $(APZ_ROOT)/rtl/apz_ram_macros.f \
   $(APZ_ROOT)/$(FLIST)))
 export VERILOG_DEFINES = -D APZ_ASAP7_MACROS
-export SDC_FILE = $(APZ_ROOT)/syn/constraints.sdc
+export VERILOG_TOP_PARAMS = $(APZ_PARAMS)
+export SDC_FILE = $(APZ_ROOT)/$(APZ_SDC)
 
 # the slang front end reads the SystemVerilog; without abc in synth, adders keep their fast form
 export SYNTH_HDL_FRONTEND = slang

@@ -6,10 +6,15 @@ foreach lef [glob $platform/lef/fakeram7_*.lef $platform/lef/fakeregfile_*.lef] 
 foreach lib $::env(SYN_LIBS) { read_liberty $lib }
 read_verilog $::env(SYN_NETLIST)
 link_design $::env(UNIT)
-read_sdc $::env(APZ_ROOT)/syn/constraints.sdc
+read_sdc $::env(SYN_SDC)
 
 proc report_worst {label args} {
-  foreach path [find_timing_paths -path_delay max {*}$args] {
+  set paths [find_timing_paths -path_delay max {*}$args]
+  if {[llength $paths] == 0} {
+    puts "$label: no timed path"
+    exit 1
+  }
+  foreach path $paths {
     puts [format "%s: %s -> %s, slack %.1f ps" $label \
       [get_full_name [get_property $path startpoint]] \
       [get_full_name [get_property $path endpoint]] [get_property $path slack]]
