@@ -242,8 +242,8 @@ module apz_iterctl
 
   // codewords of an aborted job may still sit in the channel store, so the abort
   // stays armed until a codeword of another job is offered
-  logic abort_armed_r;
-  job_t abort_job_r;
+  logic     abort_armed_r;
+  job_t     abort_job_r;
 
   assign abort_hit = (i_abort && (i_rdy_desc.job == i_abort_job)) ||
       (abort_armed_r && (i_rdy_desc.job == abort_job_r));
@@ -587,10 +587,15 @@ module apz_iterctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_out_start |-> !i_out_busy)
   else $error("apz_iterctl: outer start while busy");
 
-  a_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_in_done |-> inner_active_r) and (i_out_done |-> outer_active_r))
-  else $error("apz_iterctl: siso done without a pass");
+  // kept as two properties, because verilator ignores disable iff when both operands of a
+  // property and fail in one cycle
+  a_in_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_in_done |-> inner_active_r)
+  else $error("apz_iterctl: inner siso done without a pass");
+
+  a_out_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_out_done |-> outer_active_r)
+  else $error("apz_iterctl: outer siso done without a pass");
 
   a_free_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
