@@ -292,14 +292,23 @@ module apz_jobmgr
   logic  hold_q;
   logic  drained_q;
 
+  // the previous-cycle flags are reset, so a reset of one cycle leaves no stale antecedent
   always_ff @(posedge i_clk) begin
-    desc_valid_q <= o_desc_valid;
-    take_q       <= take;
-    desc_q       <= o_desc;
-    soft_req_q   <= o_soft_req;
-    lost_upto_q  <= o_lost_upto;
-    hold_q       <= dp_hold_r;
-    drained_q    <= i_drained;
+    if (!i_rst_n) begin
+      desc_valid_q <= 1'b0;
+      take_q       <= 1'b0;
+      soft_req_q   <= 1'b0;
+      hold_q       <= 1'b0;
+      drained_q    <= 1'b0;
+    end else begin
+      desc_valid_q <= o_desc_valid;
+      take_q       <= take;
+      soft_req_q   <= o_soft_req;
+      hold_q       <= dp_hold_r;
+      drained_q    <= i_drained;
+    end
+    desc_q      <= o_desc;
+    lost_upto_q <= o_lost_upto;
   end
 
   // queue invariants
