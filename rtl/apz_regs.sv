@@ -514,12 +514,17 @@ module apz_regs
   logic              irq_pending_q;
 
   always_ff @(posedge i_clk) begin
-    setup_q       <= setup;
-    paddr_q       <= i_apb_paddr;
-    pwrite_q      <= i_apb_pwrite;
-    pwdata_q      <= i_apb_pwdata;
-    pstrb_q       <= i_apb_pstrb;
-    irq_pending_q <= |(irq_status_r & irq_enable_r);
+    if (!i_rst_n) begin
+      setup_q       <= 1'b0;
+      irq_pending_q <= 1'b0;
+    end else begin
+      setup_q       <= setup;
+      irq_pending_q <= |(irq_status_r & irq_enable_r);
+    end
+    paddr_q  <= i_apb_paddr;
+    pwrite_q <= i_apb_pwrite;
+    pwdata_q <= i_apb_pwdata;
+    pstrb_q  <= i_apb_pstrb;
   end
 
   // apb protocol

@@ -28,8 +28,13 @@ module apz_regs_counter #(
   logic [WIDTH-1:0] count_q;
 
   always_ff @(posedge i_clk) begin
-    clear_q <= i_clear;
-    count_q <= count_r;
+    if (!i_rst_n) begin
+      clear_q <= 1'b0;
+      count_q <= '0;
+    end else begin
+      clear_q <= i_clear;
+      count_q <= count_r;
+    end
   end
 
   a_saturate :
