@@ -67,6 +67,7 @@ module apz_ingest
   logic        [     BEAT_W-1:0] in_data;
   logic        [      LANES-1:0] in_erased;
   logic                          valid0_r;
+  logic                          valid1_r;
   logic        [     BEAT_W-1:0] data0_r;
   logic        [      LANES-1:0] erased0_r;
   logic        [ INFLIGHT_W-1:0] inflight_r;
@@ -111,8 +112,30 @@ module apz_ingest
   logic        [TAKE_WAIT_W-1:0] take_wait_r;
   logic        [TAKE_WAIT_W-1:0] take_wait_nxt;
   logic                          desc_ok;
-  logic                          switch_mode;
   logic                          reacquire;
+  logic                          revert;
+  logic                          restart;
+  logic                          recheck_r;
+  logic                          recheck_nxt;
+  logic        [    FRAME_W-1:0] recheck_pos_r;
+  logic        [    FRAME_W-1:0] recheck_pos_nxt;
+
+  // order change and input switch
+  logic                          lb_prev_r;
+  logic                          lb_switch;
+  logic                          mode_change;
+  logic                          keep_filling;
+  logic                          switch_mode;
+  logic                          finish_change;
+  logic                          change_pending_r;
+  logic                          change_pending_nxt;
+  logic                          chain_armed_r;
+  logic                          chain_armed_nxt;
+  mode_e                         corr_mode_r;
+  mode_e                         corr_mode_nxt;
+  logic        [      FRAME_W:0] chain_next_pos;
+  logic                          chain_restart;
+  logic                          settle_r;
   logic        [            2:0] data_index;
 
   // registered outputs
@@ -161,7 +184,7 @@ module apz_ingest
   end
 
   assign o_slot_tready = i_rst_n;
-  assign o_lb_tready   = i_rst_n && !hold;
+  assign o_lb_tready   = i_rst_n && lb_sel_r && !hold;
 
   always_comb begin
     if (lb_sel_r) begin
@@ -185,11 +208,17 @@ module apz_ingest
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lb_sel_r   <= 1'b0;
+      lb_prev_r  <= 1'b0;
       valid0_r   <= 1'b0;
+      valid1_r   <= 1'b0;
+      settle_r   <= 1'b0;
       inflight_r <= '0;
     end else begin
       lb_sel_r   <= i_cfg_loopback;
+      lb_prev_r  <= lb_sel_r;
       valid0_r   <= in_valid;
+      valid1_r   <= valid0_r;
+      settle_r   <= finish_change;
       inflight_r <= inflight_nxt;
     end
   end
@@ -205,8 +234,9 @@ module apz_ingest
   apz_ingest_corr u_corr (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_mode       (mode_r),
+      .i_mode       (corr_mode_r),
       .i_clear      (clear),
+      .i_restart    (chain_restart),
       .i_acq_thr    (i_cfg_acq_thr),
       .i_lock_thr   (i_cfg_lock_thr),
       .i_beat_valid (valid0_r),
@@ -223,13 +253,20 @@ module apz_ingest
   assign desc_ok = i_desc_valid && (i_desc.mode == mode_r);
   assign data_index = pos_r[2:0] - 1'b1;
 
-  // a new order restarts sync, but never under a codeword that is filling or waits for its take
-  assign switch_mode = i_desc_valid && (i_desc.mode != mode_r) && !(cw_active_r && cw_store_r) &&
-      !take_provisional_r && !take_locked_r;
+  // order change at the head job
+  assign mode_change = i_desc_valid && (i_desc.mode != mode_r) && !change_pending_r;
+  assign keep_filling = cw_active_r && cw_store_r && !provisional_r;
+  assign switch_mode = mode_change && !keep_filling && !take_provisional_r && !take_locked_r;
+  assign finish_change = change_pending_r && !keep_filling;
+  assign lb_switch = lb_sel_r != lb_prev_r;
+
+  // the beat after the last one of the old order starts the chain, unless the input itself changed
+  assign chain_restart = chain_armed_r && !lb_switch;
 
   always_comb begin
     state_nxt = state_r;
     mode_nxt = mode_r;
+    corr_mode_nxt = corr_mode_r;
     pos_nxt = pos_r;
     miss_nxt = miss_r;
     cw_active_nxt = cw_active_r;
@@ -239,8 +276,14 @@ module apz_ingest
     take_provisional_nxt = take_provisional_r;
     take_locked_nxt = take_locked_r;
     take_wait_nxt = (take_wait_r != '0) ? take_wait_r - 1'b1 : take_wait_r;
+    recheck_nxt = recheck_r;
+    recheck_pos_nxt = recheck_pos_r;
+    change_pending_nxt = change_pending_r;
+    chain_armed_nxt = chain_armed_r && !valid0_r;
     clear = 1'b0;
     reacquire = 1'b0;
+    revert = 1'b0;
+    restart = 1'b0;
 
     fe_valid_nxt = 1'b0;
     fe_beat_nxt = data_index & beat_mask;
@@ -256,18 +299,43 @@ module apz_ingest
     lock_nxt = 1'b0;
     loss_nxt = 1'b0;
 
-    if (switch_mode) begin
-      mode_nxt = i_desc.mode;
-      state_nxt = SYNC_SEARCH;
-      clear = 1'b1;
-      miss_nxt = '0;
-      cw_active_nxt = 1'b0;
-      cw_store_nxt = 1'b0;
-      cw_drop_nxt = 1'b0;
-      if (provisional_r) begin
+    // descriptor takes, oldest first
+    if (take_wait_r == '0 && take_provisional_r) begin
+      take_provisional_nxt = 1'b0;
+      if (desc_ok) begin
+        commit_nxt = 1'b1;
+        take_wait_nxt = TAKE_GAP;
+      end else begin
         discard_nxt = 1'b1;
-        provisional_nxt = 1'b0;
       end
+    end else if (take_wait_r == '0 && take_locked_r) begin
+      take_locked_nxt = 1'b0;
+      if (desc_ok) begin
+        commit_nxt = 1'b1;
+        take_wait_nxt = TAKE_GAP;
+      end else begin
+        discard_nxt  = 1'b1;
+        cw_store_nxt = 1'b0;
+      end
+    end
+
+    if (lb_switch) begin
+      // new input: a filling accepted codeword is lost, a provisional one leaves no record
+      restart = 1'b1;
+      clear   = 1'b1;
+      if (provisional_r) discard_nxt = 1'b1;
+      else lost_nxt = cw_active_nxt && cw_store_nxt;
+      if (i_desc_valid) mode_nxt = i_desc.mode;
+    end else if (finish_change) begin
+      // the last accepted codeword of the old order has ended, its successor beats are in the new one
+      restart = 1'b1;
+      clear = chain_armed_r;
+      mode_nxt = corr_mode_r;
+    end else if (switch_mode) begin
+      restart = 1'b1;
+      clear = 1'b1;
+      mode_nxt = i_desc.mode;
+      if (provisional_r) discard_nxt = 1'b1;
     end else begin
 
       // a provisional codeword is dropped as soon as no job accepts it
@@ -277,34 +345,24 @@ module apz_ingest
         if (cw_active_r && cw_store_r && state_r == SYNC_VERIFY) cw_store_nxt = 1'b0;
       end
 
-      // descriptor takes, oldest first
-      if (take_wait_r == '0 && take_provisional_r) begin
-        take_provisional_nxt = 1'b0;
-        if (desc_ok) begin
-          commit_nxt = 1'b1;
-          take_wait_nxt = TAKE_GAP;
-        end else begin
-          discard_nxt = 1'b1;
-        end
-      end else if (take_wait_r == '0 && take_locked_r) begin
-        take_locked_nxt = 1'b0;
-        if (desc_ok) begin
-          commit_nxt = 1'b1;
-          take_wait_nxt = TAKE_GAP;
-        end else begin
-          discard_nxt  = 1'b1;
-          cw_store_nxt = 1'b0;
-        end
-      end
-
       if (beat_valid) begin
 
         // marker checks
         case (state_r)
           SYNC_SEARCH: begin
-            if (hit_acq) reacquire = 1'b1;
+            // the beat behind a finished order change may carry a hit of the old order
+            if (hit_acq && !settle_r) reacquire = 1'b1;
           end
           SYNC_VERIFY: begin
+            if (recheck_r && pos_r == recheck_pos_r) begin
+              recheck_nxt = 1'b0;
+              if (hit_lock) begin
+                state_nxt = SYNC_LOCK;
+                revert = 1'b1;
+              end else begin
+                loss_nxt = 1'b1;
+              end
+            end
             if (pos_r == '0) begin
               if (hit_lock) begin
                 state_nxt = SYNC_LOCK;
@@ -330,6 +388,11 @@ module apz_ingest
                 state_nxt = SYNC_FLYWHEEL;
                 miss_nxt  = LOSS_W'(1);
               end
+            end else if (hit_acq && pos_r > cw_beats) begin
+              // an early marker between codewords; the expected position is still checked
+              reacquire = 1'b1;
+              recheck_nxt = 1'b1;
+              recheck_pos_nxt = frame_beats - pos_r;
             end
           end
           default: begin
@@ -358,6 +421,15 @@ module apz_ingest
           cw_store_nxt = 1'b0;
           cw_drop_nxt = 1'b0;
           state_nxt = SYNC_VERIFY;
+          pos_nxt = FRAME_W'(1);
+          miss_nxt = '0;
+        end else if (revert) begin
+          // the expected marker is there after all: the provisional codeword goes
+          discard_nxt = discard_nxt || provisional_nxt;
+          provisional_nxt = 1'b0;
+          cw_active_nxt = 1'b0;
+          cw_store_nxt = 1'b0;
+          cw_drop_nxt = 1'b0;
           pos_nxt = FRAME_W'(1);
           miss_nxt = '0;
         end else if (state_r != SYNC_SEARCH) begin
@@ -395,12 +467,36 @@ module apz_ingest
         end
       end
     end
+
+    // every restart searches from SEARCH with an empty codeword state
+    if (restart) begin
+      state_nxt = SYNC_SEARCH;
+      corr_mode_nxt = mode_nxt;
+      pos_nxt = '0;
+      miss_nxt = '0;
+      cw_active_nxt = 1'b0;
+      cw_store_nxt = 1'b0;
+      cw_drop_nxt = 1'b0;
+      provisional_nxt = 1'b0;
+      recheck_nxt = 1'b0;
+      change_pending_nxt = 1'b0;
+      chain_armed_nxt = chain_restart && !valid0_r && !lb_switch;
+    end
+
+    // an order change behind an accepted codeword restarts the chain with the beat after its last
+    chain_next_pos = {1'b0, pos_nxt} + (FRAME_W + 1)'(valid1_r) + (FRAME_W + 1)'(valid0_r);
+    if (!restart && mode_change && keep_filling && chain_next_pos == {1'b0, cw_beats} + 1'b1) begin
+      change_pending_nxt = 1'b1;
+      chain_armed_nxt = 1'b1;
+      corr_mode_nxt = i_desc.mode;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= SYNC_SEARCH;
       mode_r <= MODE_M16;
+      corr_mode_r <= MODE_M16;
       pos_r <= '0;
       miss_r <= '0;
       cw_active_r <= 1'b0;
@@ -410,6 +506,10 @@ module apz_ingest
       take_provisional_r <= 1'b0;
       take_locked_r <= 1'b0;
       take_wait_r <= '0;
+      recheck_r <= 1'b0;
+      recheck_pos_r <= '0;
+      change_pending_r <= 1'b0;
+      chain_armed_r <= 1'b0;
       fe_valid_r <= 1'b0;
       commit_r <= 1'b0;
       discard_r <= 1'b0;
@@ -422,6 +522,7 @@ module apz_ingest
     end else begin
       state_r <= state_nxt;
       mode_r <= mode_nxt;
+      corr_mode_r <= corr_mode_nxt;
       pos_r <= pos_nxt;
       miss_r <= miss_nxt;
       cw_active_r <= cw_active_nxt;
@@ -431,6 +532,10 @@ module apz_ingest
       take_provisional_r <= take_provisional_nxt;
       take_locked_r <= take_locked_nxt;
       take_wait_r <= take_wait_nxt;
+      recheck_r <= recheck_nxt;
+      recheck_pos_r <= recheck_pos_nxt;
+      change_pending_r <= change_pending_nxt;
+      chain_armed_r <= chain_armed_nxt;
       fe_valid_r <= fe_valid_nxt;
       commit_r <= commit_nxt;
       discard_r <= discard_nxt;
@@ -519,9 +624,15 @@ module apz_ingest
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cw_active_r |-> state_r != SYNC_SEARCH)
   else $error("apz_ingest: codeword in progress while searching");
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) recheck_r |-> state_r == SYNC_VERIFY)
+  else $error("apz_ingest: old marker position checked outside VERIFY");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chain_armed_r |-> change_pending_r)
+  else $error("apz_ingest: correlator restart armed without an order change");
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take_locked_r && take_wait_r == '0 && !desc_ok && !switch_mode |-> cw_active_r)
-  else $error("apz_ingest: refused take of a codeword that has already ended");
+      change_pending_r == (corr_mode_r != mode_r))
+  else $error("apz_ingest: correlator order differs from the sync order outside a change");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pos_r < frame_beats)
   else $error("apz_ingest: frame position out of range");

@@ -7,6 +7,7 @@ module apz_ingest_corr
     // sync order and restart
     input mode_e i_mode,
     input logic  i_clear,
+    input logic  i_restart,
 
     // thresholds
     input logic [MARKER_SUM_W-1:0] i_acq_thr,
@@ -102,7 +103,8 @@ module apz_ingest_corr
   // the chain holds stale sums until a whole marker length has been shifted in after a restart
   always_comb begin
     fill_nxt = fill_r;
-    if (i_clear) fill_nxt = '0;
+    if (i_restart && i_beat_valid) fill_nxt = FILL_W'(1);
+    else if (i_clear) fill_nxt = '0;
     else if (i_beat_valid && (32'(fill_r) < marker_beats_of(i_mode))) fill_nxt = fill_r + 1'b1;
     filled = (32'(fill_nxt) >= marker_beats_of(i_mode));
   end
