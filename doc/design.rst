@@ -184,10 +184,28 @@ when a job accepts (a valid descriptor of the same order) and the channel
 store reports a free buffer, and ``o_cw_start`` then reserves the buffer.
 Without a free buffer the codeword is dropped whole and counted. A hit that
 enters VERIFY at a new position while a codeword fills at the old one ends
-that codeword with ``o_fe_lost``. A change of PPM order at the head job
-restarts sync in SEARCH and clears the correlator, but never while a stored
-codeword fills or waits for its descriptor. In loopback the encoder's stream
-is held before the first beat of a codeword while no channel buffer is free.
+that codeword with ``o_fe_lost``. In loopback the encoder's stream is held
+before the first beat of a codeword while no channel buffer is free.
+
+An early hit in LOCK keeps the old marker position as a count of beats from
+the new one, and the VERIFY state checks ``LOCK_THR`` there once. A hit sends
+the machine back to LOCK with the frame position of the old marker and
+discards the provisional codeword, whose remaining beats are not forwarded.
+
+A restart clears the correlator's fill count and puts the machine in SEARCH.
+A change of ``i_cfg_loopback`` restarts in the cycle in which the first beat
+of the new input is taken, so the beat already in the input register is the
+last one that the clear masks. A change of PPM order at the head job restarts
+at once unless an accepted codeword fills or a descriptor take is pending. An
+accepted codeword instead finishes at the old order. The machine works out,
+from its own position and the beats in the correlator pipeline, when the next
+beat to enter the correlator is the one after the codeword's last beat. It
+then switches the correlator's order (``corr_mode_r``) and arms
+``i_restart``, which starts the fill count at one with that beat instead of
+clearing it. The sync order follows when the codeword's last beat has been
+processed, and for one cycle a hit is ignored, because the beat behind a
+codeword that a re-acquisition ended early may still carry a hit of the old
+order.
 
 Beats leave on registered ``o_fe_*`` outputs with the beat index inside the
 symbol and the first and last flags of the symbol and the codeword. Three

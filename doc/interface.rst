@@ -285,15 +285,31 @@ is dropped whole. It takes no sequence number and counts once in
 ``CNT_DROP_CW``, and each of its beats counts in ``CNT_DROP_BEAT``.
 Codewords that arrive while no job accepts are neither accepted nor counted.
 
+A new head job with another M than the one that sync follows restarts sync in
+SEARCH at the new M. When a codeword accepted under the old M is filling at
+that time, it fills to its last beat at the old M and is decoded normally, and
+the search at the new M starts with the beat after it, so a marker of the new
+M that directly follows it is found. This holds whenever the new job is at the
+head no later than the cycle after the last beat of that codeword is taken,
+which is always the case for jobs queued back to back. Otherwise sync restarts
+at once. A provisional codeword is then discarded without a record, and a
+marker is found only when its first beat is taken after the new job reached
+the head. A restart for a new M is not counted as a loss of lock. A head job
+of the same M leaves sync as it is.
+
 In loopback (``CTRL.LOOPBACK`` = 1) the ingest takes the encoder's stream
 instead, and the encoder is back-pressured between codewords when no channel
 buffer is free, so no codeword is dropped. The external slot input is then
 ignored: ``o_slot_tready`` stays high, and its beats are discarded without
 being counted. ``o_tx_tvalid`` stays low. ``CTRL.LOOPBACK`` may only change
-while no job is active and the encoder is idle. The switch does not restart
-sync, so a marker search that began on the other input carries over. To start
-from SEARCH on the new input, software switches ``CTRL.LOOPBACK`` and then
-applies a soft reset before pushing the job.
+while the encoder is idle.
+
+A change of ``CTRL.LOOPBACK`` restarts sync in SEARCH on the newly selected
+input, and the correlation starts with the first beat taken from it. A
+codeword filling at the switch ends as at a re-acquisition: an accepted one is
+reported failed with ``SYNC_LOST`` and without a decode, and a provisional one
+is discarded without a record. A provisional codeword that has already passed
+VERIFY is accepted. The switch is not counted as a loss of lock.
 
 User frame input and encoded output
 ***********************************

@@ -273,6 +273,9 @@ Sync states
    * - LOCK
      - A marker check at every expected position. A hit keeps LOCK, a miss
        enters FLYWHEEL with one miss counted. Every codeword is accepted.
+       A hit at ``ACQ_THR`` after the last beat of a codeword and before the
+       next expected position enters VERIFY there (see below). A hit at
+       ``ACQ_THR`` while a codeword fills is ignored.
    * - FLYWHEEL
      - Codewords are still accepted at the old position. A hit at the
        expected position returns to LOCK. ``LOSS_COUNT`` consecutive misses
@@ -284,8 +287,47 @@ Sync states
        its sync-lost flag, in its normal order and without a decode, and its
        channel buffer is freed. The provisional codeword then starts.
 
+A codeword at the old position starts with the beat after the expected
+position. When that beat itself completes a hit that enters VERIFY, no
+codeword starts at the old position.
+
 With clean input the first complete codeword after the first complete marker
 is decoded, and lock is declared at the second complete marker.
+
+Slips
+=====
+
+A slip of the slot timing moves every later marker by the same number of
+beats, and sync follows it within one frame period. A late marker is missed at
+the expected position, which enters FLYWHEEL, and is then found at
+``ACQ_THR``, which enters VERIFY at the new position. The codeword that
+FLYWHEEL started at the old position in between ends with its sync-lost flag,
+unless the slip is a single beat and the hit came at that codeword's first
+beat.
+
+An early marker arrives in LOCK after the last codeword has ended and before
+the expected position. A hit at ``ACQ_THR`` there enters VERIFY at the new
+position at once and takes the codeword after it provisionally, and the
+expected position is still checked with ``LOCK_THR``:
+
+* A miss there confirms the new position. VERIFY goes on and counts one loss
+  of lock.
+* A hit there means the early hit was false. The provisional codeword is
+  discarded without a record, sync returns to LOCK at the old position
+  without a loss or a lock counted, and the codeword at the old position
+  starts as usual.
+
+Either way the codeword after the first marker at the new position is
+committed at the marker after it, so the first complete codeword of clean
+input after the slip is decoded, as in acquisition. A slip by as many beats as
+the marker or more is handled by FLYWHEEL after the miss at the expected
+position.
+
+An early hit moves sync only when the expected marker is missed as well, and
+no codeword is filling at the time, so a false hit at ``ACQ_THR`` never ends
+an accepted codeword. Its one cost is the channel buffer that the discarded
+provisional codeword still holds when the codeword at the old position
+starts. That codeword is dropped and counted when no other buffer is free.
 
 Channel metric
 **************
