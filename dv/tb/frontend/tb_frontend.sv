@@ -384,6 +384,38 @@ module tb_frontend;
     end
   end
 
+  // sync state changes, and the stream index of every descriptor take
+  sync_state_e state_log[$];
+  int commit_beat[$];
+  int unsigned verify_takes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (state_log.size() == 0 || state_log[$] != sync_state) state_log.push_back(sync_state);
+      if (desc_take) begin
+        commit_beat.push_back(accept_hist[(cycle+HIST-EVENT_LAT)%HIST]);
+        if (sync_state == SYNC_VERIFY) verify_takes <= verify_takes + 1;
+      end
+    end
+  end
+
+  function automatic string state_text(input sync_state_e state);
+    case (state)
+      SYNC_SEARCH: return "S";
+      SYNC_VERIFY: return "V";
+      SYNC_LOCK:   return "L";
+      default:     return "F";
+    endcase
+  endfunction
+
+  // sync states entered since the log was cleared, one letter each
+  function automatic string state_trace();
+    string text;
+    text = "";
+    foreach (state_log[i]) text = {text, state_text(state_log[i])};
+    return text;
+  endfunction
+
   // iteration controller side
   typedef enum int {
     CTL_IDLE,
@@ -567,7 +599,10 @@ module tb_frontend;
     n_ded <= 0;
     rows_checked <= 0;
     ctl_stall <= 1'b0;
+    verify_takes <= 0;
     @(posedge clk);
+    state_log.delete();
+    commit_beat.delete();
     rst_n <= 1'b1;
   endtask
 
@@ -650,6 +685,9 @@ module tb_frontend;
       "acq":   test_acquisition(seed);
       "drop":  test_drop(seed);
       "ecc":   test_ecc(seed);
+      "slip":  test_slip(seed);
+      "order": test_order(seed);
+      "input": test_input_switch(seed);
       default: check(1'b0, {"unknown test ", test});
     endcase
 

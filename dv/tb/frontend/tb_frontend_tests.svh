@@ -393,25 +393,6 @@ task automatic test_sync(input int seed);
   finish_stream("flywheel re-acquisition");
   check(n_lock == 2 && n_loss == 1, $sformatf(
         "flywheel re-acquisition: %0d locks, %0d losses", n_lock, n_loss));
-
-  // order change between jobs: sync restarts at the new order once the last codeword has ended
-  f.delete();
-  for (int i = 0; i < 3; i++) f.push_back(clean_frame(4, seed * 5500 + i, 2));
-  for (int i = 0; i < 3; i++) f.push_back(clean_frame(6, seed * 5600 + i, 2));
-  reset_dut(MODE_M16);
-  gap_pct = 10;
-  foreach (f[i]) append_frame(f[i], 0, frame_period(f[i]) - 1);
-  for (int i = 0; i < 3; i++) expect_frame(f[i]);
-
-  // the correlator refills over the first marker of the new order, so that codeword is missed
-  expect_frame(f[4]);
-  expect_frame(f[5]);
-  while (seq_r != seq_t'(3)) @(posedge clk);
-  cur_mode <= MODE_M64;
-  set_thresholds(6);
-  finish_stream("order change");
-  check(n_lock == 2 && n_loss == 0, $sformatf("order change: %0d locks, %0d losses", n_lock, n_loss
-        ));
 endtask
 
 // no free buffer at the marker drops the whole codeword; loopback holds the encoder instead
@@ -519,4 +500,274 @@ task automatic test_ecc(input int seed);
   check(n_sec == 1, $sformatf("ecc: %0d corrected reads, expected 1", n_sec));
   check(n_ded == 1, $sformatf("ecc: %0d detected reads, expected 1", n_ded));
   skip_ded_symbol = 1'b0;
+endtask
+
+// one slip of the input timing while locked on clean input; frames f[0..5] of one order, the slip
+// lies in f[2] before beat `at`, negative slips drop beats and positive ones insert empty beats
+task automatic run_slip(input int m_log2, input int f[6], input int slip, input int at,
+                        inout real worst_periods, inout int worst_cw);
+  int period;
+  int marker;
+  int clean_from;
+  int want_lock;
+  int first_new;
+  int figure;
+  int complete;
+  string want_trace;
+  string name;
+  period = frame_period(f[0]);
+  marker = marker_beats_of(m_log2);
+  name   = $sformatf("slip %0d at M=%0d, beat %0d", slip, 1 << m_log2, at);
+  reset_dut(mode_e'(m_log2 - 4));
+  set_thresholds(m_log2);
+  cfg_loss_count = LOSS_W'(3);
+  gap_pct = 10;
+
+  append_frame(f[0], 0, period - 1);
+  append_frame(f[1], 0, period - 1);
+  append_frame(f[2], 0, at - 1);
+  if (slip < 0) begin
+    append_frame(f[2], at - slip, period - 1);
+  end else begin
+    append_beats(slip, '0);
+    append_frame(f[2], at, period - 1);
+  end
+  for (int i = 3; i < 6; i++) append_frame(f[i], 0, period - 1);
+
+  // f[2] was accepted before the slip and ends at its old position; an insertion of two beats or
+  // more lets a codeword start at the old position after the missed marker, which ends sync-lost
+  expect_frame(f[0]);
+  expect_frame(f[1]);
+  expect_unchecked();
+  if (slip >= 2) expect_lost();
+  for (int i = 3; i < 6; i++) expect_frame(f[i]);
+  finish_stream(name);
+
+  want_trace = (slip < 0) ? "SVLVL" : "SVLFVL";
+  check(state_trace() == want_trace, $sformatf(
+        "%s: sync states %s, expected %s", name, state_trace(), want_trace));
+  check(n_lock == 2 && n_loss == 1, $sformatf(
+        "%s: %0d locks and %0d losses, expected 2 and 1", name, n_lock, n_loss));
+  check(verify_takes == 0, $sformatf("%s: %0d descriptor takes in VERIFY", name, verify_takes));
+
+  // lock is declared at the end of the marker of f[4], wherever the slip put it
+  want_lock = 4 * period + marker - 1 + slip;
+  check(lock_beat == want_lock, $sformatf(
+        "%s: lock regained at beat %0d, expected %0d", name, lock_beat, want_lock));
+
+  // from the first beat of the new timing to the commit of f[3], the first codeword there
+  clean_from = 2 * period + at + ((slip > 0) ? slip : 0);
+  first_new  = 3 + ((slip >= 2) ? 1 : 0);
+  if (commit_beat.size() > first_new) begin
+    figure   = commit_beat[first_new] - clean_from;
+    complete = 0;
+    for (int k = 3; k < 6; k++) begin
+      if ((k + 1) * period + slip - 1 <= commit_beat[first_new]) complete++;
+    end
+    $display(
+        "%s: first codeword at the new position committed %0d beats (%.3f frame periods) after the slip, complete codewords of clean input before it: %0d",
+        name, figure, real'(figure) / real'(period), complete);
+    if (real'(figure) / real'(period) > worst_periods)
+      worst_periods = real'(figure) / real'(period);
+    if (complete > worst_cw) worst_cw = complete;
+    check(figure <= 2 * period, $sformatf("%s: lock regained later than two frame periods", name));
+  end else begin
+    check(1'b0, $sformatf("%s: only %0d codewords committed", name, commit_beat.size()));
+  end
+endtask
+
+// an acquisition-level marker planted `early` beats before the expected one while locked must
+// not move sync, because the expected marker is still found
+task automatic run_false_hit(input int seed, input int early);
+  int h;
+  int f[$];
+  int period;
+  int marker;
+  int lane_of[32];
+  period = 3812;
+  marker = 32;
+  f.delete();
+  for (int i = 0; i < 5; i++) begin
+    h = new_handle(4, seed * 4500 + i);
+    apz_m_channel_clean(h, 2);
+
+    // marker pulse lanes as the model transmits them (M = 16, one symbol a beat)
+    for (int j = 0; j < marker; j++) begin
+      lane_of[j] = -1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (apz_m_rx_count(h, j, lane) != 0) lane_of[j] = lane;
+      end
+    end
+    if (i == 1) begin
+      for (int j = 0; j < early; j++) apz_m_set_rx(h, period - early + j, lane_of[j], 2, 0);
+    end
+    if (i == 2) begin
+      for (int j = early; j < marker; j++) apz_m_set_rx(h, j - early, lane_of[j], 2, 0);
+    end
+    f.push_back(add_frame(h, 4));
+  end
+  reset_dut(MODE_M16);
+  set_thresholds(4);
+  gap_pct = 10;
+  foreach (f[i]) begin
+    append_frame(f[i], 0, period - 1);
+    expect_frame(f[i]);
+  end
+  finish_stream("false hit");
+  check(state_trace() == "SVLVL", $sformatf(
+        "false hit %0d beats early: sync states %s, expected SVLVL", early, state_trace()));
+  check(n_lock == 1 && n_loss == 0, $sformatf(
+        "false hit %0d beats early: %0d locks, %0d losses, expected 1 and 0", early, n_lock, n_loss
+        ));
+  $display("false hit %0d beats before the expected marker: sync states %s, %0d locks, %0d losses",
+           early, state_trace(), n_lock, n_loss);
+endtask
+
+task automatic test_slip(input int seed);
+  int f[6];
+  int slips[4] = '{-3, -1, 1, 3};
+  int orders[2] = '{4, 7};
+  int cw;
+  int marker;
+  real worst_periods;
+  int worst_cw;
+  worst_periods = 0.0;
+  worst_cw = 0;
+  foreach (orders[o]) begin
+    for (int i = 0; i < 6; i++) f[i] = clean_frame(orders[o], seed * 4100 + orders[o] * 10 + i, 2);
+    marker = marker_beats_of(orders[o]);
+    cw = frame_period(f[0]) - marker;
+    foreach (slips[s]) begin
+      run_slip(orders[o], f, slips[s], marker + 1, worst_periods, worst_cw);
+      run_slip(orders[o], f, slips[s], marker + cw / 2, worst_periods, worst_cw);
+    end
+  end
+  $display(
+      "slip while locked: first codeword at the new position committed at most %.3f frame periods after the slip (target 2), complete codewords of clean input before it: at most %0d (target 2)",
+      worst_periods, worst_cw);
+  check(worst_cw <= 2, "slip: more than two codewords of clean input before the commit");
+  run_false_hit(seed, 5);
+  run_false_hit(seed, 1);
+endtask
+
+// order change between jobs: frames a[] of the old job's order, then b[] of the new one
+task automatic run_order(input int seed, input int old_log2, input int new_log2);
+  int a[3];
+  int b[3];
+  int old_period;
+  int new_period;
+  int want_lock;
+  string name;
+  name = $sformatf("order change M=%0d to M=%0d", 1 << old_log2, 1 << new_log2);
+  for (int i = 0; i < 3; i++) a[i] = clean_frame(old_log2, seed * 5500 + old_log2 * 10 + i, 2);
+  for (int i = 0; i < 3; i++) b[i] = clean_frame(new_log2, seed * 5600 + new_log2 * 10 + i, 2);
+  old_period = frame_period(a[0]);
+  new_period = frame_period(b[0]);
+
+  // back to back: the job ends with the commit of a[2], which then fills at the old order, and the
+  // marker of b[0] right behind it is found at the new one
+  reset_dut(mode_e'(old_log2 - 4));
+  set_thresholds(old_log2);
+  gap_pct = 10;
+  foreach (a[i]) append_frame(a[i], 0, old_period - 1);
+  foreach (b[i]) append_frame(b[i], 0, new_period - 1);
+  foreach (a[i]) expect_frame(a[i]);
+  foreach (b[i]) expect_frame(b[i]);
+  while (seq_r != seq_t'(3)) @(posedge clk);
+  cur_mode <= mode_e'(new_log2 - 4);
+  set_thresholds(new_log2);
+  finish_stream(name);
+  want_lock = 3 * old_period + new_period + marker_beats_of(new_log2) - 1;
+  check(n_lock == 2 && n_loss == 0, $sformatf(
+        "%s: %0d locks, %0d losses, expected 2 and 0", name, n_lock, n_loss));
+  check(lock_beat == want_lock, $sformatf(
+        "%s: lock at beat %0d, expected %0d", name, lock_beat, want_lock));
+  check(state_trace() == "SVLSVL", $sformatf(
+        "%s: sync states %s, expected SVLSVL", name, state_trace()));
+  $display("%s back to back: %0d records, lock at the new order at beat %0d", name, n_accepted,
+           lock_beat);
+
+  // the job changes while a provisional codeword of the old order fills: it leaves no record
+  reset_dut(mode_e'(old_log2 - 4));
+  set_thresholds(old_log2);
+  gap_pct = 10;
+  append_frame(a[0], 0, old_period - 1);
+  foreach (b[i]) append_frame(b[i], 0, new_period - 1);
+  foreach (b[i]) expect_frame(b[i]);
+  while (stream_pos < marker_beats_of(old_log2) + 500) @(posedge clk);
+  check(sync_state == SYNC_VERIFY, $sformatf("%s: not verifying when the job changes", name));
+  cur_mode <= mode_e'(new_log2 - 4);
+  set_thresholds(new_log2);
+  finish_stream({name, " while verifying"});
+  want_lock = old_period + new_period + marker_beats_of(new_log2) - 1;
+  check(n_lock == 1 && lock_beat == want_lock, $sformatf(
+        "%s while verifying: %0d locks, lock at beat %0d, expected 1 at %0d",
+        name,
+        n_lock,
+        lock_beat,
+        want_lock
+        ));
+  check(state_trace() == "SVSVL", $sformatf(
+        "%s while verifying: sync states %s, expected SVSVL", name, state_trace()));
+  cur_mode <= MODE_M16;
+endtask
+
+task automatic test_order(input int seed);
+  run_order(seed, 4, 7);
+  run_order(seed, 6, 5);
+endtask
+
+// switching the input restarts sync on the new one
+task automatic test_input_switch(input int seed);
+  int ext[$];
+  int lb[$];
+  int period;
+  int marker;
+  bit seen;
+  period = 3812;
+  marker = 32;
+  set_thresholds(4);
+  for (int i = 0; i < 3; i++) ext.push_back(clean_frame(4, seed * 8500 + i, 2));
+  for (int i = 0; i < 4; i++) lb.push_back(clean_frame(4, seed * 8600 + i, 1));
+
+  // locked on the external input, switch to loopback while ext[1] fills: it ends sync-lost
+  reset_dut(MODE_M16);
+  gap_pct = 10;
+  foreach (ext[i]) append_frame(ext[i], 0, period - 1);
+  expect_frame(ext[0]);
+  expect_lost();
+  foreach (lb[i]) expect_frame(lb[i]);
+  while (stream_pos < period + marker + 1500) @(posedge clk);
+  check(sync_state == SYNC_LOCK, "input switch: not locked before the switch");
+  restart_stream();
+  cfg_loopback = 1'b1;
+  wait_state(SYNC_SEARCH, 8, seen);
+  check(seen, "input switch to loopback: sync not back in SEARCH");
+  src_lb = 1'b1;
+  foreach (lb[i]) append_frame(lb[i], 0, period - 1);
+  finish_stream("input switch to loopback");
+  check(state_trace() == "SVLSVL", $sformatf(
+        "input switch to loopback: sync states %s, expected SVLSVL", state_trace()));
+  check(n_lock == 2, $sformatf("input switch to loopback: %0d locks", n_lock));
+
+  // back to the external input while a provisional loopback codeword fills: no record for it
+  reset_dut(MODE_M16);
+  cfg_loopback = 1'b1;
+  src_lb = 1'b1;
+  gap_pct = 10;
+  append_frame(lb[0], 0, period - 1);
+  while (stream_pos < marker + 1500) @(posedge clk);
+  check(sync_state == SYNC_VERIFY, "input switch to external: not verifying before the switch");
+  restart_stream();
+  cfg_loopback = 1'b0;
+  wait_state(SYNC_SEARCH, 8, seen);
+  check(seen, "input switch to external: sync not back in SEARCH");
+  src_lb = 1'b0;
+  foreach (ext[i]) append_frame(ext[i], 0, period - 1);
+  foreach (ext[i]) expect_frame(ext[i]);
+  finish_stream("input switch to external");
+  check(state_trace() == "SVSVL", $sformatf(
+        "input switch to external: sync states %s, expected SVSVL", state_trace()));
+  check(n_lock == 1, $sformatf("input switch to external: %0d locks", n_lock));
+  $display("input switch: sync restarted on the new input both ways, %0d locks", n_lock);
 endtask
