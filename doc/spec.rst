@@ -299,8 +299,9 @@ Slips
 
 A slip of the slot timing moves every later marker by the same number of
 beats, and sync follows it within one frame period. A late marker is missed at
-the expected position, which enters FLYWHEEL, and is then found at
-``ACQ_THR``, which enters VERIFY at the new position. The codeword that
+the expected position, which enters FLYWHEEL (SEARCH when ``LOSS_COUNT`` is
+1), and is then found at ``ACQ_THR``, which enters VERIFY at the new
+position. The codeword that
 FLYWHEEL started at the old position in between ends with its sync-lost flag,
 unless the slip is a single beat and the hit came at that codeword's first
 beat.
@@ -317,15 +318,16 @@ expected position is still checked with ``LOCK_THR``:
   without a loss or a lock counted, and the codeword at the old position
   starts as usual.
 
-Either way the codeword after the first marker at the new position is
-committed at the marker after it, so the first complete codeword of clean
-input after the slip is decoded, as in acquisition. A slip by as many beats as
-the marker or more is handled by FLYWHEEL after the miss at the expected
-position.
+For a late and an early marker alike, the codeword after the first marker at
+the new position is committed at the marker after it, so the first complete
+codeword of clean input after the slip is decoded, as in acquisition. A marker
+that comes as many beats early as the marker is long, or more, arrives while a
+codeword fills and is ignored, and FLYWHEEL follows it after the miss at the
+expected position.
 
-An early hit moves sync only when the expected marker is missed as well, and
-no codeword is filling at the time, so a false hit at ``ACQ_THR`` never ends
-an accepted codeword. Its one cost is the channel buffer that the discarded
+An early hit keeps the new position only when the expected marker is missed
+as well, and no codeword is filling when it comes. A false hit at ``ACQ_THR``
+therefore never ends an accepted codeword. Its one cost is the channel buffer that the discarded
 provisional codeword still holds when the codeword at the old position
 starts. That codeword is dropped and counted when no other buffer is free.
 
