@@ -297,6 +297,12 @@ marker is found only when its first beat is taken after the new job reached
 the head. A restart for a new M is not counted as a loss of lock. A head job
 of the same M leaves sync as it is.
 
+``SYNC_CFG`` is not part of a job, and every check uses its current values.
+Between jobs of different M, software writes the thresholds of the new M when
+the old job ends (``IRQ_STATUS.JOB_END``). For jobs queued back to back the
+search at the new M begins only after the old job's last codeword, which
+leaves the rest of that codeword for the write.
+
 In loopback (``CTRL.LOOPBACK`` = 1) the ingest takes the encoder's stream
 instead, and the encoder is back-pressured between codewords when no channel
 buffer is free, so no codeword is dropped. The external slot input is then
