@@ -1,7 +1,7 @@
 # front end: ingest, compressor and channel store together against the model's slot streams
 
 FRONTEND_TESTS := test-frontend-pstat test-frontend-acq test-frontend-sync test-frontend-drop \
-	test-frontend-ecc
+	test-frontend-ecc test-frontend-slip test-frontend-order test-frontend-input
 TESTS += $(FRONTEND_TESTS)
 LINT_TOPS += apz_ingest:rtl/apz_frontend.f apz_pstat:rtl/apz_frontend.f apz_chstore:rtl/apz_frontend.f
 
@@ -51,6 +51,18 @@ test-frontend-drop:
 test-frontend-ecc:
 	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
 	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=ecc +seed=17 $(FRONTEND_RUN)
+
+test-frontend-slip:
+	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
+	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=slip +seed=19 $(FRONTEND_RUN)
+
+test-frontend-order:
+	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
+	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=order +seed=23 $(FRONTEND_RUN)
+
+test-frontend-input:
+	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
+	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=input +seed=29 $(FRONTEND_RUN)
 
 # every start offset of an M = 16 frame, about 3,800 acquisitions; run by hand, too long for the suite
 test-frontend-acq-every:
