@@ -12,10 +12,11 @@ FRONTEND_DEPS := rtl/apz_frontend.f $(shell cat rtl/apz_frontend.f) $(FRONTEND_T
 	dv/tb/frontend/tb_frontend_tests.svh $(FRONTEND_MODEL) $(wildcard dv/model/*.h)
 FRONTEND_RUN := +verilator+seed+7 +verilator+rand+reset+2
 
-# the default build and the ends of the NZ_MAX range
+# every NZ_MAX of the tested range; the suite runs the default and the ends
+FRONTEND_NZ_SUITE := nz4 nz2 nz8
+FRONTEND_NZ_SWEEP := nz2 nz3 nz4 nz5 nz6 nz7 nz8
 FRONTEND_DEFINES_nz4 :=
-FRONTEND_DEFINES_nz2 := +define+APZ_NZ_MAX=2
-FRONTEND_DEFINES_nz8 := +define+APZ_NZ_MAX=8
+$(foreach n,2 3 5 6 7 8,$(eval FRONTEND_DEFINES_nz$(n) := +define+APZ_NZ_MAX=$(n)))
 
 $(FRONTEND_DIR)/%/Vtb_frontend: $(FRONTEND_DEPS)
 	rm -rf $(FRONTEND_DIR)/$* && mkdir -p $(FRONTEND_DIR)/$*
@@ -27,14 +28,22 @@ $(FRONTEND_DIR)/%/Vtb_frontend: $(FRONTEND_DEPS)
 # the tests share their builds, made under a lock because the test runner starts them in parallel
 FRONTEND_BUILD = mkdir -p $(FRONTEND_DIR) && flock $(FRONTEND_DIR).lock $(MAKE) --no-print-directory
 
-.PHONY: $(FRONTEND_TESTS) test-frontend-acq-every
+.PHONY: $(FRONTEND_TESTS) test-frontend-acq-every sweep-frontend
 
-test-frontend-pstat:
-	@$(FRONTEND_BUILD) $(foreach v,nz4 nz2 nz8,$(FRONTEND_DIR)/$(v)/Vtb_frontend)
-	@status=0; for v in nz4 nz2 nz8; do \
+# compressor against the model at the given builds
+FRONTEND_PSTAT = @status=0; for v in $(1); do \
 		echo "front end build $$v"; \
 		$(FRONTEND_DIR)/$$v/Vtb_frontend +test=pstat +seed=3 $(FRONTEND_RUN) || status=1; \
 	done; exit $$status
+
+test-frontend-pstat:
+	@$(FRONTEND_BUILD) $(foreach v,$(FRONTEND_NZ_SUITE),$(FRONTEND_DIR)/$(v)/Vtb_frontend)
+	$(call FRONTEND_PSTAT,$(FRONTEND_NZ_SUITE))
+
+# the whole NZ_MAX range, outside the suite
+sweep-frontend:
+	@$(FRONTEND_BUILD) $(foreach v,$(FRONTEND_NZ_SWEEP),$(FRONTEND_DIR)/$(v)/Vtb_frontend)
+	$(call FRONTEND_PSTAT,$(FRONTEND_NZ_SWEEP))
 
 test-frontend-acq:
 	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
