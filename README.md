@@ -25,7 +25,7 @@ top level `apz_scppm`, and passes its own tests and the top-level tests
 
 | unit | module | tested by |
 | --- | --- | --- |
-| Ingest and sync: marker correlator, SEARCH/VERIFY/LOCK/FLYWHEEL, provisional codeword, drops, loopback hold | `apz_ingest` | `test-frontend-acq`, `test-frontend-sync`, `test-frontend-drop` |
+| Ingest and sync: marker correlator, SEARCH/VERIFY/LOCK/FLYWHEEL, provisional codeword, slips, drops, loopback hold, restarts on an input switch or an order change | `apz_ingest` | `test-frontend-acq`, `test-frontend-sync`, `test-frontend-slip`, `test-frontend-drop`, `test-frontend-input`, `test-frontend-order` |
 | Partial statistics: NZ_MAX largest counts, erasure span, overflow | `apz_pstat` | `test-frontend-pstat` |
 | Channel store: three buffers with SECDED, ownership, ready in acceptance order | `apz_chstore` | `test-frontend-drop`, `test-frontend-ecc` |
 | Inner SISO: 64 slot lanes, super gammas, windowed one-cycle recursion, M = 16 to 128 | `apz_inner_siso` | `test-inner`, bit-exact against the C model |
@@ -60,6 +60,7 @@ extrinsic in every half-iteration, at every M and both rates (`test-core`).
 | --- | --- | --- | --- |
 | Cycles per codeword, M = 16, rate 1/2, 8 iterations, continuous input | 12,000 or fewer | 8,833 at the top level, 8,136 in the decoder core | `test-top-throughput`, `measure-core-throughput` |
 | Lock regained from clean input | within 2 codewords | 2.00 frame periods at worst, the first clean codeword decoded | `test-top-lock-time`, `test-frontend-acq` |
+| Lock regained after a slip of 1 or 3 beats either way in LOCK, M = 16 and 128 | within 2 codewords | first codeword at the new position committed after one complete codeword of clean input, at most 2.00 frame periods after the slip | `test-frontend-slip` |
 | Fixed against floating point at FER 1e-2, M = 16 | within 0.2 dB | 0.002 dB (600 frames a point) | `make fer` |
 | Fixed against floating point at FER 1e-2, M = 64 | within 0.2 dB | 0.00 dB (250 frames a point) | `make fer` |
 | Background up to which overflow stays below 1e-3 a codeword, NZ_MAX = 4, Ks = 2 | | 3.9e-3 (M = 16), 1.9e-3 (32), 9.5e-4 (64), 4.8e-4 (128) photons a slot | `make analysis` |
@@ -109,7 +110,8 @@ never to the product; a survivor must be proved equivalent by eqy
 Build parameters are set with `+define+APZ_NZ_MAX=`, `APZ_LLR_W`, `APZ_SM_W`
 and `APZ_N_OUTER` (defaults 4, 7, 8 and 8). One build ships, with the
 defaults; the tests also build NZ_MAX 2 and 8, LLR_W 5 and 8, SM_W 5 and 10
-and 4 and 16 outer engines.
+and 4 and 16 outer engines. `make sweep-frontend`, outside CI, runs the
+compressor test at every NZ_MAX from 2 to 8, and all seven builds pass.
 
 ## Known issues
 
@@ -131,10 +133,6 @@ and 4 and 16 outer engines.
   pass that is cancelled before its first write for the pass that follows it;
   a first inner pass right after such a cancel would then report a false
   error.
-- Switching `CTRL.LOOPBACK` does not restart sync (the interface specification
-  gives the workaround), and in LOCK a marker found at another position is
-  ignored, so a slip without a preceding burst costs one misaligned codeword
-  before FLYWHEEL re-acquires.
 - CI takes longer than the ten minutes aimed at: `.ci/run` took 28 minutes on
   an 8-core machine that was running other builds, mostly Verilator builds of
   the SISOs, the top level and the mutant copies.
