@@ -389,7 +389,7 @@ module apz_ingest
                 miss_nxt  = LOSS_W'(1);
               end
             end else if (hit_acq && pos_r > cw_beats) begin
-              // an early marker between codewords; the expected position is still checked
+              // early marker between codewords, checked again at the expected position
               reacquire = 1'b1;
               recheck_nxt = 1'b1;
               recheck_pos_nxt = frame_beats - pos_r;
