@@ -7,7 +7,7 @@ TBCOMMON_DIR := $(BUILD)/tbcommon
 TBCOMMON_SRCS := dv/tb/common/apz_tb_pkg.sv dv/tb/common/apz_tb_watchdog.sv \
 	dv/tb/common/apz_tb_axis_source.sv dv/tb/common/apz_tb_axis_sink.sv \
 	dv/tb/common/apz_tb_axi_check.sv dv/tb/common/apz_tb_axi_slave.sv \
-	dv/tb/common/apz_tb_apb_driver.sv
+	dv/tb/common/apz_tb_apb_driver.sv dv/tb/common/apz_tb_frame_source.sv
 TBCOMMON_NEGATIVE := wlast_early:wlast.not.on.beat wlast_missing:wlast.not.on.beat \
 	wlast_ahead:wlast.not.on.beat aw_drop:awvalid.dropped w_change:write.payload.changed \
 	cross_4k:crosses.a.4.KiB early_response:response.before.the.last
@@ -33,21 +33,3 @@ test-tb-common: $(TBCOMMON_DIR)/Vtb_common_selftest
 			echo "tb-common negative $$run: FAIL, expected rule not reported"; status=1; \
 		fi; \
 	done; exit $$status
-
-# top-level testbench, one binary for every top-level test
-TOP_DIR := $(BUILD)/top
-TOP_TB := dv/tb/apz_model_pkg.sv $(TBCOMMON_SRCS) dv/tb/top/tb_top.sv
-TOP_RTL := $(shell cat rtl/apz_scppm.f 2>/dev/null)
-
-$(TOP_DIR)/Vtb_top: $(TOP_TB) rtl/apz_pkg.sv rtl/apz_scppm.sv $(TOP_RTL) $(MODEL_SRCS)
-	mkdir -p $(TOP_DIR)
-	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_top -Mdir $(TOP_DIR) -o Vtb_top \
-		$(if $(TOP_RTL),-f rtl/apz_scppm.f,rtl/apz_pkg.sv rtl/apz_scppm.sv) $(TOP_TB) \
-		$(abspath $(MODEL_SRCS)) -CFLAGS "-I$(abspath $(MODEL_INC))" >$(TOP_DIR).build.log 2>&1 \
-		|| (tail -n 30 $(TOP_DIR).build.log; false)
-
-# the top-level tests share the binary, so its build is serialized when they run in parallel
-.PHONY: test-top-smoke
-test-top-smoke:
-	@mkdir -p $(BUILD) && flock $(TOP_DIR).lock $(MAKE) --no-print-directory $(TOP_DIR)/Vtb_top
-	$(TOP_DIR)/Vtb_top +test=smoke +verilator+seed+7 +verilator+rand+reset+2

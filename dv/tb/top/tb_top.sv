@@ -5,6 +5,7 @@ module tb_top;
 
   // register map
   localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_PARAMS = 12'h004;
   localparam logic [11:0] REG_CTRL = 12'h008;
   localparam logic [11:0] REG_STATUS = 12'h00C;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h010;
@@ -16,12 +17,14 @@ module tb_top;
   localparam logic [11:0] REG_JOB_STATUS = 12'h030;
   localparam logic [11:0] REG_NEXT_SEQ = 12'h038;
   localparam logic [11:0] REG_OLDEST_SEQ = 12'h03C;
+  localparam logic [11:0] REG_SYNC_CFG = 12'h040;
   localparam logic [11:0] REG_INJ_CMD = 12'h04C;
   localparam logic [11:0] REG_RING_BASE_LO = 12'h050;
   localparam logic [11:0] REG_RING_BASE_HI = 12'h054;
   localparam logic [11:0] REG_RING_ENTRIES = 12'h058;
   localparam logic [11:0] REG_RING_RD_IDX = 12'h05C;
   localparam logic [11:0] REG_RING_WR_IDX = 12'h060;
+  localparam logic [11:0] REG_ENC_CTRL = 12'h070;
   localparam logic [11:0] REG_UNMAPPED = 12'h0FC;
   localparam logic [11:0] REG_CNT_DROP_CW = 12'h100;
   localparam logic [11:0] REG_CNT_DROP_BEAT = 12'h104;
@@ -32,14 +35,24 @@ module tb_top;
   localparam logic [11:0] REG_CNT_GOOD = 12'h124;
   localparam logic [11:0] REG_CNT_FAILED = 12'h128;
   localparam logic [11:0] REG_CNT_RECORDS = 12'h130;
+  localparam logic [11:0] REG_CNT_ENC_FRAMES = 12'h134;
+  localparam logic [11:0] REG_CNT_ENC_LEN_ERR = 12'h138;
   localparam logic [31:0] ID_VALUE = 32'h4150_5A01;
+  localparam logic [31:0] JOB_LLR_RESET = 32'h0028_0010;
+  localparam logic [31:0] SYNC_CFG_RESET = 32'h0003_0D10;
+  localparam logic [31:0] PARAMS_VALUE = {
+    2'b0, 6'(WIN_LEN), 3'b0, 5'(N_OUTER), 4'b0, 4'(SM_W), 4'(LLR_W), 4'(NZ_MAX)
+  };
 
   // register fields
   localparam logic [31:0] CTRL_ENABLE = 32'h1;
+  localparam logic [31:0] CTRL_LOOPBACK = 32'h2;
   localparam logic [31:0] CTRL_SOFT_RESET = 32'h4;
   localparam logic [31:0] CMD_PUSH = 32'h1;
   localparam logic [31:0] INJ_EXTR = 32'h2;
   localparam logic [31:0] INJ_DOUBLE = 32'h10;
+  localparam int unsigned IRQ_RECORD = 0;
+  localparam int unsigned IRQ_JOB_END = 1;
   localparam int unsigned IRQ_LOCK = 3;
   localparam int unsigned IRQ_LOSS = 4;
   localparam int unsigned IRQ_DROP = 5;
@@ -59,18 +72,21 @@ module tb_top;
   localparam logic [31:0] FLAGS_DEFINED = 32'h3FF;
   localparam logic [31:0] FLAGS_LOST = 32'h100;
 
-  // ring and frame layout at M = 16, rate 1/2
+  // PPM order as coded in JOB_CFG.MODE, ENC_CTRL.MODE and the record
+  localparam int MODE_M16 = 0;
+  localparam int MODE_M32 = 1;
+  localparam int MODE_M64 = 2;
+  localparam int MODE_M128 = 3;
+  localparam int RATE_12 = 0;
+  localparam int RATE_23 = 1;
+
+  // ring and sync
   localparam longint unsigned RING_BASE = 64'h0010_0000;
   localparam int unsigned ENTRY_BYTES = 2048;
   localparam int unsigned STATUS_OFFSET = 'h7E0;
   localparam int unsigned STATUS_BYTES = 32;
-  localparam int unsigned FRAME_BYTES = DATA_BYTES_RATE12;
-  localparam int unsigned FRAME_BEATS = 3812;
-  localparam int unsigned MARKER_BEATS = 32;
-  localparam int unsigned CODEWORD_BEATS = 3780;
-  localparam int unsigned M_LOG2 = 4;
-  localparam int unsigned ACQ_THR = 16;
-  localparam int unsigned LOCK_THR = 13;
+  localparam int unsigned WRITE_BEAT_BYTES = 16;
+  localparam int unsigned BURST_BEATS = 16;
   localparam int unsigned LOSS_COUNT = 3;
   localparam int unsigned PULSE = 2;
   localparam int unsigned CYCLES_PER_CODEWORD_TARGET = 12_000;
@@ -85,8 +101,13 @@ module tb_top;
   logic         slot_tready;
   logic [ 63:0] slot_tdata;
   logic [ 15:0] slot_tuser;
+  logic         data_tvalid;
   logic         data_tready;
+  logic [ 63:0] data_tdata;
+  logic [  7:0] data_tkeep;
+  logic         data_tlast;
   logic         tx_tvalid;
+  logic         tx_tready;
   logic [ 63:0] tx_tdata;
   logic         tx_tlast;
   logic         awvalid;
@@ -132,13 +153,13 @@ module tb_top;
       .o_slot_tready(slot_tready),
       .i_slot_tdata (slot_tdata),
       .i_slot_tuser (slot_tuser),
-      .i_data_tvalid(1'b0),
+      .i_data_tvalid(data_tvalid),
       .o_data_tready(data_tready),
-      .i_data_tdata (64'h0),
-      .i_data_tkeep (8'h0),
-      .i_data_tlast (1'b0),
+      .i_data_tdata (data_tdata),
+      .i_data_tkeep (data_tkeep),
+      .i_data_tlast (data_tlast),
       .o_tx_tvalid  (tx_tvalid),
-      .i_tx_tready  (1'b1),
+      .i_tx_tready  (tx_tready),
       .o_tx_tdata   (tx_tdata),
       .o_tx_tlast   (tx_tlast),
       .o_m_awvalid  (awvalid),
@@ -189,6 +210,30 @@ module tb_top;
       .o_tuser (slot_tuser)
   );
 
+  apz_tb_frame_source #(
+      .SEED(32'd102)
+  ) u_data_source (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_tvalid(data_tvalid),
+      .i_tready(data_tready),
+      .o_tdata (data_tdata),
+      .o_tkeep (data_tkeep),
+      .o_tlast (data_tlast)
+  );
+
+  apz_tb_axis_sink #(
+      .DATA_W(BEAT_W),
+      .SEED  (32'd103)
+  ) u_tx_sink (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_tvalid(tx_tvalid),
+      .o_tready(tx_tready),
+      .i_tdata (tx_tdata),
+      .i_tlast (tx_tlast)
+  );
+
   apz_tb_axi_slave #(
       .SEED(32'd104)
   ) u_memory (
@@ -233,6 +278,7 @@ module tb_top;
   `include "dv/tb/top/tb_top_records.svh"
   `include "dv/tb/top/tb_top_feed.svh"
   `include "dv/tb/top/tb_top_tests.svh"
+  `include "dv/tb/top/tb_top_loopback.svh"
 
   // ports that are constant in every state
   a_bready_high :
@@ -242,8 +288,9 @@ module tb_top;
   assert property (@(posedge clk) disable iff (!rst_n) pready)
   else fail("top: pready low");
   a_tx_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !tx_tvalid)
-  else fail("top: encoded output offered without user frames");
+  assert property (@(posedge clk) disable iff (!rst_n) !user_frames_sent || loopback_on |->
+      !tx_tvalid)
+  else fail("top: encoded output offered without user frames or in loopback");
 
   // no port accepts or offers while the hard reset is asserted
   a_quiet_in_reset :
@@ -269,6 +316,7 @@ module tb_top;
       "errors": test_errors();
       "lock-time": test_lock_time();
       "throughput": test_throughput();
+      "loopback": test_loopback();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish();

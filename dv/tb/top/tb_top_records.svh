@@ -10,9 +10,83 @@
     int         count;
   } job_t;
 
+  // frame layout of one PPM order and rate, as the model builds it
+  typedef struct {
+    int m_log2;
+    int frame_beats;
+    int marker_beats;
+    int codeword_beats;
+    int symbol_beats;
+    int data_bytes;
+  } layout_t;
+
+  layout_t layouts[int];
+
+  function automatic layout_t layout(input int mode, input int rate);
+    int h;
+    layout_t shape;
+    if (layouts.exists(mode * 2 + rate)) return layouts[mode*2+rate];
+    h = apz_m_new(mode + 4, rate, NZ_MAX, LLR_W, SM_W, N_OUTER, WIN_LEN);
+    shape.m_log2 = mode + 4;
+    shape.frame_beats = apz_m_frame_beats(h);
+    shape.marker_beats = apz_m_marker_beats(h);
+    shape.codeword_beats = shape.frame_beats - shape.marker_beats;
+    shape.symbol_beats = shape.marker_beats / MARKER_SYMS;
+    shape.data_bytes = apz_m_data_bytes(h);
+    apz_m_free(h);
+    layouts[mode*2+rate] = shape;
+    return shape;
+  endfunction
+
+  function automatic int frame_beats(input int mode);
+    return layout(mode, RATE_12).frame_beats;
+  endfunction
+
+  function automatic int marker_beats(input int mode);
+    return layout(mode, RATE_12).marker_beats;
+  endfunction
+
+  function automatic int codeword_beats(input int mode);
+    return layout(mode, RATE_12).codeword_beats;
+  endfunction
+
+  function automatic int frame_bytes(input int rate);
+    return layout(MODE_M16, rate).data_bytes;
+  endfunction
+
+  function automatic int ppm_order(input int mode);
+    return 16 << mode;
+  endfunction
+
+  // sync thresholds that software loads for each PPM order
+  function automatic int acq_threshold(input int mode);
+    case (mode)
+      MODE_M16: return 16;
+      MODE_M32: return 14;
+      MODE_M64: return 12;
+      default: return 11;
+    endcase
+  endfunction
+
+  function automatic int lock_threshold(input int mode);
+    case (mode)
+      MODE_M16: return 13;
+      MODE_M32: return 10;
+      MODE_M64: return 9;
+      default: return 8;
+    endcase
+  endfunction
+
+  function automatic string mode_name(input int mode, input int rate);
+    return $sformatf("M = %0d rate %s", ppm_order(mode), (rate == RATE_23) ? "2/3" : "1/2");
+  endfunction
+
   // one codeword sent on the slot input, with the model's results under one job
   class top_frame;
     int         h;
+    int         mode;
+    int         rate;
+    layout_t    shape;
     logic [7:0] user[];
     bit         decoded;
     int         iters;
@@ -20,21 +94,33 @@
     int         ovf;
     logic [7:0] decided[];
 
-    function new(input int handle);
+    function new(input int handle, input int frame_mode, input int frame_rate,
+                 input layout_t frame_shape);
       h = handle;
-      user = new[FRAME_BYTES];
+      mode = frame_mode;
+      rate = frame_rate;
+      shape = frame_shape;
+      user = new[shape.data_bytes];
       foreach (user[i]) user[i] = 8'(apz_m_data_byte(h, i));
+    endfunction
+
+    // slot input position of a slot of codeword symbol k
+    function automatic int slot_beat(input int k, input int slot);
+      return shape.marker_beats + k * shape.symbol_beats + slot / LANES;
     endfunction
 
     // decisions of one outer pass, first info bit in bit 7
     function automatic void decisions(input int pass, ref logic [7:0] bytes[]);
-      bytes = new[FRAME_BYTES];
+      bytes = new[shape.data_bytes];
       foreach (bytes[i]) begin
         for (int b = 0; b < 8; b++) bytes[i][7-b] = 1'(apz_m_dec_bit(h, pass, 8 * i + b));
       end
     endfunction
 
     function automatic void decode(input job_t job);
+      if (job.mode != mode || job.rate != rate)
+        fail($sformatf("testbench: a frame at mode %0d rate %0d decoded under mode %0d rate %0d",
+                       mode, rate, job.mode, job.rate));
       apz_m_dec_init(h, job.scale, job.erase);
       iters = apz_m_decode(h, job.limit, job.early);
       crc = apz_m_crc_ok(h, 2 * iters) != 0;
@@ -65,6 +151,9 @@
     function automatic int unsigned length();
       return {status[13], status[12]};
     endfunction
+    function automatic int rate();
+      return int'(status[3][4]);
+    endfunction
     function automatic bit flag(input int unsigned bit_no);
       return flags()[bit_no];
     endfunction
@@ -91,6 +180,14 @@
   int unsigned     ring_rd = 0;
   bit              consumer_on = 1'b0;
   bit              consumer_busy = 1'b0;
+
+  // AWLEN of the frame burst at an entry offset: 16 beats, the last burst the rest
+  function automatic int unsigned burst_len(input int unsigned write_beats,
+                                            input longint unsigned offset);
+    int unsigned first;
+    first = int'(offset / WRITE_BEAT_BYTES);
+    return ((write_beats - first < BURST_BEATS) ? write_beats - first : BURST_BEATS) - 1;
+  endfunction
 
   // captures every status write when its response returns, then forgets the entry, so that a
   // later record in the same entry shows only its own bytes
@@ -141,7 +238,9 @@
     if (status_burst >= 0 && rec.flag(F_HAS_DATA)) begin
       int unsigned     from;
       int unsigned     seen;
+      int unsigned     write_beats;
       longint unsigned issued;
+      write_beats = (rec.length() + WRITE_BEAT_BYTES - 1) / WRITE_BEAT_BYTES;
       from = last_status_burst.exists(base) ? last_status_burst[base] + 1 : first_burst;
       if (from < first_burst) from = first_burst;
       issued = u_memory.bursts[status_burst].aw_cycle;
@@ -154,11 +253,12 @@
         check(u_memory.bursts[i].b_cycle < issued, $sformatf(
               "entry %0d seq %0d: status issued before the response of its burst at 0x%0h",
               rec.entry, rec.seq(), offset));
-        check_eq(u_memory.bursts[i].len, (offset == 768) ? 10 : 15, $sformatf(
+        check_eq(u_memory.bursts[i].len, burst_len(write_beats, offset), $sformatf(
                  "entry %0d seq %0d: length of the frame burst at 0x%0h", rec.entry, rec.seq(),
                  offset));
       end
-      check_eq(seen, 4, $sformatf("entry %0d seq %0d: frame bursts", rec.entry, rec.seq()));
+      check_eq(seen, (write_beats + BURST_BEATS - 1) / BURST_BEATS, $sformatf(
+               "entry %0d seq %0d: frame bursts", rec.entry, rec.seq()));
     end
     if (status_burst >= 0) last_status_burst[base] = status_burst;
 
@@ -297,11 +397,12 @@
   endtask
 
   function automatic job_t make_job(input logic [7:0] id, input int limit, input int early,
-                                    input int scale, input int erase, input int count);
+                                    input int scale, input int erase, input int count,
+                                    input int mode = MODE_M16, input int rate = RATE_12);
     job_t job;
     job.id = id;
-    job.mode = 0;
-    job.rate = 0;
+    job.mode = mode;
+    job.rate = rate;
     job.early = early;
     job.limit = limit;
     job.scale = scale;
@@ -328,7 +429,7 @@
     status[5] = 8'(job.limit);
     {status[7], status[6]} = 16'(ovf);
     {status[11], status[10], status[9], status[8]} = flags;
-    {status[13], status[12]} = 16'(has_data ? FRAME_BYTES : 0);
+    {status[13], status[12]} = 16'(has_data ? frame_bytes(job.rate) : 0);
     {status[15], status[14]} = 16'(job.erase);
     status[16] = 8'(job.scale);
   endfunction
@@ -388,7 +489,8 @@
       check(flags[F_CRC_OK] && flags[F_HAS_DATA] && (flags & 32'h1FC) == 0, $sformatf(
             "%s: good without a passing CRC, with data and no error flag (FLAGS 0x%03h)", what,
             flags));
-    check_eq(rec.length(), flags[F_HAS_DATA] ? FRAME_BYTES : 0, $sformatf("%s: LENGTH", what));
+    check_eq(rec.length(), flags[F_HAS_DATA] ? frame_bytes(rec.rate()) : 0, $sformatf(
+             "%s: LENGTH", what));
     if (flags[F_LOST_RESET]) begin
       check_eq(flags, FLAGS_LOST, $sformatf("%s: lost-to-reset FLAGS", what));
       for (int b = 2; b < STATUS_BYTES; b++) begin
@@ -438,13 +540,23 @@
   endtask
 
   // marker correlation of a frame at its expected position
-  function automatic int marker_hits(input int h);
+  function automatic int marker_hits(input top_frame frame);
     int hits;
     hits = 0;
     for (int j = 0; j < MARKER_SYMS; j++) begin
       int slot;
-      slot = apz_m_marker_slot(M_LOG2, j);
-      if (apz_m_rx_count(h, j, slot) != 0 && apz_m_rx_erased(h, j, slot) == 0) hits++;
+      int beat;
+      slot = apz_m_marker_slot(frame.shape.m_log2, j);
+      beat = j * frame.shape.symbol_beats + slot / LANES;
+      if (apz_m_rx_count(frame.h, beat, slot % LANES) != 0 &&
+          apz_m_rx_erased(frame.h, beat, slot % LANES) == 0)
+        hits++;
     end
     return hits;
   endfunction
+
+  // sync thresholds of a PPM order with the reset loss count
+  task automatic set_sync(input int mode);
+    reg_write(REG_SYNC_CFG, 32'((LOSS_COUNT << 16) | (lock_threshold(mode) << 8) |
+                                acq_threshold(mode)));
+  endtask

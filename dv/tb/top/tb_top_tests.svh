@@ -91,7 +91,11 @@
     int unsigned good;
     int unsigned misses;
     int unsigned most_iters;
+    int          acq_thr;
+    int          lock_thr;
     u_watchdog.set_limit(400_000);
+    acq_thr = acq_threshold(MODE_M16);
+    lock_thr = lock_threshold(MODE_M16);
 
     job = make_job(8'h31, 8, 1, apz_m_nominal_scale(KS, KB), apz_m_nominal_erase(KS), FRAMES);
     good = 0;
@@ -103,11 +107,11 @@
       if (frames[i].crc && frames[i].ovf == 0) good++;
       if (frames[i].iters > most_iters) most_iters = frames[i].iters;
       $display("frame %0d: model iterations %0d, crc %0b, overflowed symbols %0d, marker hits %0d",
-               i, frames[i].iters, frames[i].crc, frames[i].ovf, marker_hits(frames[i].h));
-      misses = (marker_hits(frames[i].h) >= LOCK_THR) ? 0 : misses + 1;
+               i, frames[i].iters, frames[i].crc, frames[i].ovf, marker_hits(frames[i]));
+      misses = (marker_hits(frames[i]) >= lock_thr) ? 0 : misses + 1;
       check(misses < LOSS_COUNT, "input: marker misses would drop lock");
     end
-    check(marker_hits(frames[0].h) >= ACQ_THR && marker_hits(frames[1].h) >= LOCK_THR,
+    check(marker_hits(frames[0]) >= acq_thr && marker_hits(frames[1]) >= lock_thr,
           "input: first two markers below the acquisition and lock thresholds");
     check(most_iters > 2 && good > 0 && good < FRAMES, "input: no codeword needing iterations, or no failing one");
 
@@ -192,7 +196,7 @@
     $display("%0d records, %0d codewords dropped, %0d beats dropped", count, drops, drop_beats);
     check(drops != 0, "no codeword dropped during the stalls");
     check_eq(count + drops, FRAMES, "records and dropped codewords against the frames sent");
-    check_eq(drop_beats, drops * CODEWORD_BEATS, "CNT_DROP_BEAT against CNT_DROP_CW");
+    check_eq(drop_beats, drops * codeword_beats(MODE_M16), "CNT_DROP_BEAT against CNT_DROP_CW");
     reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_DROP), 32'(1 << IRQ_DROP), "IRQ_STATUS.DROP");
     reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, count, "CNT_RECORDS");
   endtask
@@ -279,7 +283,11 @@
     logic     [31:0] data;
     logic            slverr;
     longint unsigned start;
+    int              period;
+    int              marker;
     u_watchdog.set_limit(900_000);
+    period = frame_beats(MODE_M16);
+    marker = marker_beats(MODE_M16);
 
     for (int i = 0; i < (SOFT_RESETS + 2) * SEGMENT; i++)
       frames.push_back(new_frame(seed * 100 + i, 0, 0));
@@ -431,13 +439,13 @@
     job = make_job(8'h00, 8, 1, 16, 40, 0);
     start_consumer();
     count = irq_rises;
-    while (irq_rises == count && slot_beats - start < 3 * FRAME_BEATS) @(posedge clk);
+    while (irq_rises == count && slot_beats - start < 3 * period) @(posedge clk);
     check(irq_rises != count, "hard reset: no lock after the reset");
     $display("lock after the hard reset at beat %0d", irq_rise_beats - start);
-    check(irq_rise_beats - start >= FRAME_BEATS + MARKER_BEATS &&
-          irq_rise_beats - start <= FRAME_BEATS + MARKER_BEATS + LOCK_LATENCY, $sformatf(
+    check(irq_rise_beats - start >= period + marker &&
+          irq_rise_beats - start <= period + marker + LOCK_LATENCY, $sformatf(
           "hard reset: lock at beat %0d, expected at the second marker (beat %0d)",
-          irq_rise_beats - start, FRAME_BEATS + MARKER_BEATS));
+          irq_rise_beats - start, period + marker));
     feed_wait_empty(200_000);
     drain_records(200_000, count);
     consumer_stop();
@@ -480,20 +488,25 @@
       int pulse;
       h = frames[OVERFLOW].h;
       pulse = apz_m_sym_slot(h, OVF_SYMBOL);
-      for (int k = 1; k <= NZ_MAX; k++)
-        apz_m_set_rx(h, MARKER_BEATS + OVF_SYMBOL, (pulse + k) % LANES, 1, 0);
+      for (int k = 1; k <= NZ_MAX; k++) begin
+        int slot;
+        slot = (pulse + k) % ppm_order(frames[OVERFLOW].mode);
+        apz_m_set_rx(h, frames[OVERFLOW].slot_beat(OVF_SYMBOL, slot), slot % LANES, 1, 0);
+      end
     end
-    erase_beats(frames[MARKER_BURST].h, 4, MARKER_BEATS + 12);
-    erase_beats(frames[ERASED].h, MARKER_BEATS, FRAME_BEATS - 1);
+    erase_beats(frames[MARKER_BURST].h, 4, frames[MARKER_BURST].shape.marker_beats + 12);
+    erase_beats(frames[ERASED].h, frames[ERASED].shape.marker_beats,
+                frames[ERASED].shape.frame_beats - 1);
     foreach (frames[i]) begin
       frames[i].decode(job);
       $display("frame %0d: model iterations %0d, crc %0b, overflowed symbols %0d, marker hits %0d",
-               i, frames[i].iters, frames[i].crc, frames[i].ovf, marker_hits(frames[i].h));
+               i, frames[i].iters, frames[i].crc, frames[i].ovf, marker_hits(frames[i]));
     end
     check(frames[CLEAN].iters == 1 && frames[CLEAN].crc, "input: clean codeword not passing at iteration 1");
     check(frames[DED].iters == LIMIT, "input: weak codeword stops before the limit");
     check(frames[OVERFLOW].ovf == 1, "input: overflow codeword without one overflowed symbol");
-    check(marker_hits(frames[MARKER_BURST].h) < LOCK_THR, "input: erasure burst leaves the marker hit");
+    check(marker_hits(frames[MARKER_BURST]) < lock_threshold(MODE_M16),
+          "input: erasure burst leaves the marker hit");
     check(frames[ERASED].iters == LIMIT && !frames[ERASED].crc, "input: all-erased codeword passes");
 
     axi_random(80, 5, 20);
@@ -575,7 +588,11 @@
     int unsigned     count;
     longint unsigned worst;
     longint unsigned start;
+    int              period;
+    int              marker;
     u_watchdog.set_limit(600_000);
+    period = frame_beats(MODE_M16);
+    marker = marker_beats(MODE_M16);
 
     job = make_job(8'h71, 2, 1, 16, 40, 0);
     axi_random(100, 0, 0);
@@ -599,7 +616,7 @@
       longint unsigned clean_start;
       longint unsigned beats;
       int unsigned     rises;
-      for (int i = 0; i < SILENT; i++) feed_silence();
+      for (int i = 0; i < SILENT; i++) feed_silence(period);
       item = feed_items_done + feed_q.size();
       for (int i = 0; i < 3; i++) begin
         frames.push_back(new_frame(seed * 100 + frames.size(), 0, 0));
@@ -609,7 +626,7 @@
 
       // lock lost in the silence, interrupt cleared before the clean input
       while (feed_items_done < item - 1) @(posedge clk);
-      wait_cycles(FRAME_BEATS / 2);
+      wait_cycles(period / 2);
       reg_check(REG_STATUS, 32'h3, SYNC_SEARCH, $sformatf("offset %0d: STATUS.SYNC after the silence",
                                                           offsets[o]));
       reg_write(REG_IRQ_STATUS, 32'h1FFF);
@@ -617,13 +634,13 @@
       while (feed_item_start.size() <= item) @(posedge clk);
       clean_start = feed_item_start[item];
       start = cycle;
-      while (irq_rises == rises && cycle - start < 4 * FRAME_BEATS) @(posedge clk);
+      while (irq_rises == rises && cycle - start < 4 * period) @(posedge clk);
       check(irq_rises != rises, $sformatf("offset %0d: no lock on clean input", offsets[o]));
       beats = irq_rise_beats - clean_start;
       if (beats > worst) worst = beats;
       $display("offset %0d: lock after %0d beats of clean input, %0.2f codewords", offsets[o], beats,
-               real'(beats) / FRAME_BEATS);
-      check(beats <= 2 * FRAME_BEATS + MARKER_BEATS + LOCK_LATENCY, $sformatf(
+               real'(beats) / period);
+      check(beats <= 2 * period + marker + LOCK_LATENCY, $sformatf(
             "offset %0d: lock after %0d beats, more than two frame periods and a marker",
             offsets[o], beats));
     end
@@ -644,7 +661,7 @@
       check(found, $sformatf("offset %0d: first complete clean codeword not decoded", offsets[o]));
     end
     $display("MEASURED lock regain: %0.2f codewords of clean input at worst (target 2)",
-             real'(worst) / FRAME_BEATS);
+             real'(worst) / period);
   endtask
 
   // continuous clean input, fixed 8 iterations
