@@ -4,7 +4,15 @@
 TOP_TESTS := decode axi-stall resets errors lock-time throughput loopback
 TOP_TESTS_KNOWN_FAIL :=
 
-TOP_ALL := smoke $(TOP_TESTS)
+# decode at every PPM order and rate, on the slot input and through the loopback: M = 16 at
+# rate 2/3 only (rate 1/2 is covered above), the others at both rates in one run
+TOP_MODES_RUNS := slot-16 slot-32 slot-64 slot-128 loopback-16 loopback-32 loopback-64 loopback-128
+TOP_MODES_ARGS_16 := +mode=0 +rate=1
+TOP_MODES_ARGS_32 := +mode=1 +rate=2
+TOP_MODES_ARGS_64 := +mode=2 +rate=2
+TOP_MODES_ARGS_128 := +mode=3 +rate=2
+
+TOP_ALL := smoke $(TOP_TESTS) $(addprefix modes-,$(TOP_MODES_RUNS))
 TESTS += $(addprefix test-top-,$(TOP_ALL))
 KNOWN_FAIL += $(addprefix test-top-,$(TOP_TESTS_KNOWN_FAIL))
 
@@ -13,7 +21,7 @@ $(TOP_DIR)/Vtb_top: $(wildcard dv/tb/top/tb_top_*.svh)
 # the tests share the binary, so its build is serialized when they run in parallel
 TOP_BINARY = @mkdir -p $(BUILD) && flock $(TOP_DIR).lock $(MAKE) --no-print-directory $(TOP_DIR)/Vtb_top
 
-.PHONY: $(addprefix test-top-,$(TOP_ALL))
+.PHONY: $(addprefix test-top-,$(TOP_ALL)) test-top-modes
 test-top-smoke:
 	$(TOP_BINARY)
 	$(TOP_DIR)/Vtb_top +test=smoke +verilator+seed+7 +verilator+rand+reset+2
@@ -21,3 +29,11 @@ test-top-smoke:
 $(addprefix test-top-,$(TOP_TESTS)): test-top-%:
 	$(TOP_BINARY)
 	$(TOP_DIR)/Vtb_top +test=$* +seed=11 +verilator+seed+11 +verilator+rand+reset+2
+
+test-top-modes: $(addprefix test-top-modes-,$(TOP_MODES_RUNS))
+
+$(addprefix test-top-modes-,$(TOP_MODES_RUNS)): test-top-modes-%:
+	$(TOP_BINARY)
+	$(TOP_DIR)/Vtb_top +test=modes +path=$(firstword $(subst -, ,$*)) \
+		$(TOP_MODES_ARGS_$(lastword $(subst -, ,$*))) +seed=13 +verilator+seed+13 \
+		+verilator+rand+reset+2
