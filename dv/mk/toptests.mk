@@ -2,7 +2,7 @@
 # on the design stays in TESTS and is listed in KNOWN_FAIL as well
 
 TOP_TESTS := decode axi-stall resets errors lock-time throughput loopback
-TOP_TESTS_KNOWN_FAIL :=
+TOP_TESTS_KNOWN_FAIL := init-seed1
 
 # decode at every PPM order and rate, on the slot input and through the loopback: M = 16 at
 # rate 2/3 only (rate 1/2 is covered above), the others at both rates in one run
@@ -12,7 +12,10 @@ TOP_MODES_ARGS_32 := +mode=1 +rate=2
 TOP_MODES_ARGS_64 := +mode=2 +rate=2
 TOP_MODES_ARGS_128 := +mode=3 +rate=2
 
-TOP_ALL := smoke $(TOP_TESTS) $(addprefix modes-,$(TOP_MODES_RUNS))
+# the smoke test from random initial states; seed 1 runs on its own
+TOP_INIT_SEEDS := 2 3 4 5 6
+
+TOP_ALL := smoke $(TOP_TESTS) $(addprefix modes-,$(TOP_MODES_RUNS)) init init-seed1
 TESTS += $(addprefix test-top-,$(TOP_ALL))
 KNOWN_FAIL += $(addprefix test-top-,$(TOP_TESTS_KNOWN_FAIL))
 
@@ -37,3 +40,14 @@ $(addprefix test-top-modes-,$(TOP_MODES_RUNS)): test-top-modes-%:
 	$(TOP_DIR)/Vtb_top +test=modes +path=$(firstword $(subst -, ,$*)) \
 		$(TOP_MODES_ARGS_$(lastword $(subst -, ,$*))) +seed=13 +verilator+seed+13 \
 		+verilator+rand+reset+2
+
+test-top-init:
+	$(TOP_BINARY)
+	@for s in $(TOP_INIT_SEEDS); do \
+		echo "smoke from random initial state, seed $$s"; \
+		$(TOP_DIR)/Vtb_top +test=smoke +verilator+seed+$$s +verilator+rand+reset+2 || exit 1; \
+	done
+
+test-top-init-seed1:
+	$(TOP_BINARY)
+	$(TOP_DIR)/Vtb_top +test=smoke +verilator+seed+1 +verilator+rand+reset+2

@@ -123,10 +123,10 @@ and 4 and 16 outer engines.
   same cycle. The register-file macros' behaviour in that case is not
   characterized, and the macro build is not simulated.
 - The coverage and formal targets do not exist yet.
-- From one random initial state (`test-top-smoke` with `+verilator+seed+1`)
-  the iteration controller's assertion "siso done without a pass" fires at the
-  first clock edge while the reset is asserted. The fixed seeds of the suite
-  do not hit it.
+- From one random initial state (`test-top-init-seed1`, the smoke test with
+  `+verilator+seed+1`) the iteration controller's assertion "siso done
+  without a pass" fires at the first clock edge while the reset is asserted.
+  The other seeds of the suite (`test-top-init` runs 2 to 6) do not hit it.
 - The simulation-only read-before-write check of the extrinsic memory takes a
   pass that is cancelled before its first write for the pass that follows it;
   a first inner pass right after such a cancel would then report a false
