@@ -15,7 +15,15 @@ TOP_MODES_ARGS_128 := +mode=3 +rate=2
 # the smoke test from random initial states; seed 1 runs on its own
 TOP_INIT_SEEDS := 2 3 4 5 6
 
-TOP_ALL := smoke $(TOP_TESTS) $(addprefix modes-,$(TOP_MODES_RUNS)) init init-seed1
+# builds at the ends of the parameter ranges, each running the modes test at M = 16, both rates
+TOP_PARAM_BUILDS := low high
+# these builds run one short test each, so they are compiled without optimization to save build time
+TOP_PARAM_FLAGS := $(filter-out -O2 -CFLAGS,$(VSIM_FLAGS)) -CFLAGS -O0
+TOP_PARAM_DEFINES_low := +define+APZ_NZ_MAX=2 +define+APZ_LLR_W=5 +define+APZ_N_OUTER=4
+TOP_PARAM_DEFINES_high := +define+APZ_NZ_MAX=8 +define+APZ_LLR_W=8 +define+APZ_N_OUTER=16
+
+TOP_ALL := smoke $(TOP_TESTS) $(addprefix modes-,$(TOP_MODES_RUNS)) init init-seed1 \
+	$(addprefix params-,$(TOP_PARAM_BUILDS))
 TESTS += $(addprefix test-top-,$(TOP_ALL))
 KNOWN_FAIL += $(addprefix test-top-,$(TOP_TESTS_KNOWN_FAIL))
 
@@ -51,3 +59,17 @@ test-top-init:
 test-top-init-seed1:
 	$(TOP_BINARY)
 	$(TOP_DIR)/Vtb_top +test=smoke +verilator+seed+1 +verilator+rand+reset+2
+
+$(foreach b,$(TOP_PARAM_BUILDS),$(BUILD)/top_$(b)/Vtb_top): $(BUILD)/top_%/Vtb_top: $(TOP_TB) \
+		rtl/apz_pkg.sv rtl/apz_scppm.sv $(TOP_RTL) $(MODEL_SRCS) $(wildcard dv/tb/top/tb_top_*.svh)
+	mkdir -p $(BUILD)/top_$*
+	$(VERILATOR) $(TOP_PARAM_FLAGS) $(TOP_PARAM_DEFINES_$*) --top-module tb_top -Mdir $(BUILD)/top_$* \
+		-o Vtb_top -f rtl/apz_scppm.f $(TOP_TB) $(abspath $(MODEL_SRCS)) \
+		-CFLAGS "-I$(abspath $(MODEL_INC))" >$(BUILD)/top_$*.build.log 2>&1 \
+		|| (tail -n 30 $(BUILD)/top_$*.build.log; false)
+
+# under the same lock as the default build, so that CI never runs more than one of them at once
+$(addprefix test-top-params-,$(TOP_PARAM_BUILDS)): test-top-params-%:
+	@mkdir -p $(BUILD) && flock $(TOP_DIR).lock $(MAKE) --no-print-directory $(BUILD)/top_$*/Vtb_top
+	$(BUILD)/top_$*/Vtb_top +test=modes +path=slot +mode=0 +rate=2 +seed=17 +verilator+seed+17 \
+		+verilator+rand+reset+2

@@ -109,7 +109,9 @@ never to the product; a survivor must be proved equivalent by eqy
 Build parameters are set with `+define+APZ_NZ_MAX=`, `APZ_LLR_W`, `APZ_SM_W`
 and `APZ_N_OUTER` (defaults 4, 7, 8 and 8). One build ships, with the
 defaults; the tests also build NZ_MAX 2 and 8, LLR_W 5 and 8, SM_W 5 and 10
-and 4 and 16 outer engines.
+and 4 and 16 outer engines. The whole top is built twice more at the ends of
+the ranges (NZ_MAX 2, LLR_W 5 and 4 engines, and NZ_MAX 8, LLR_W 8 and 16
+engines) for one decode each (`test-top-params-low`, `test-top-params-high`).
 
 ## Known issues
 
