@@ -20,17 +20,20 @@
     localparam int TRIES = 6;
     top_frame frame;
     int       ks;
-    ks = failing ? ks_weak(job.rate) : ks_working(job.rate);
     for (int t = 0; t < TRIES; t++) begin
+      // narrow builds (LLR_W 5) need a stronger signal, so each try raises it by a quarter
+      ks = failing ? ks_weak(job.rate) : ks_working(job.rate) * (4 + t) / 4;
       frame = new_frame(frame_seed + 17 * t, ks, kb_of(job.mode), job.mode, job.rate);
       clean_marker(frame.h);
       frame.decode(job);
-      if (failing ? (frame.iters == job.limit && !frame.crc) : (frame.crc && frame.iters > 1))
+      if (failing ? (frame.iters == job.limit && !frame.crc) : (frame.crc && frame.iters > 1)) begin
+        $display("%s %s frame at Ks %0d milli", mode_name(job.mode, job.rate), what, ks);
         return frame;
-      apz_m_free(frame.h);
+      end
+      if (t < TRIES - 1) apz_m_free(frame.h);
     end
-    fail($sformatf("input: no %s frame at %s, Ks %0d milli", what, mode_name(job.mode, job.rate),
-                   ks));
+    fail($sformatf("input: no %s frame at %s, Ks up to %0d milli", what, mode_name(job.mode,
+                                                                                   job.rate), ks));
     return frame;
   endfunction
 
