@@ -218,10 +218,12 @@ the last status response, and in the loopback runs at M = 64 rate 2/3 and at
 M = 128 the clean frames fail in the model at the reset SCALE of 2.0, which the
 design matched. Every other check of those runs passed. The corrected
 testbench was then run on a build of the default parameters without C++
-optimization, where ``test-top-modes-slot-16`` (499 checks, 191 s),
-``test-top-modes-loopback-64`` (1,274 checks, 396 s) and
-``test-top-modes-loopback-128`` (1,877 checks, 647 s) pass. The other modes
-targets have not been run with the corrected testbench.
+optimization, before the signal of the decodable frame was made to rise with
+each try (its first try succeeds in every default run). All eight modes
+targets pass there, with 499, 911, 1,379 and 2,214 checks on the slot input
+(191, 232, 295 and 412 s) and 563, 941, 1,274 and 1,877 checks through the
+loopback (55, 194, 396 and 647 s) at M = 16, 32, 64 and 128. The default build
+with C++ optimization has not run the corrected testbench.
 
 In a first run of ``test-top-params-low`` no frame at the working signal
 decoded within the limit at LLR_W 5. The modes test now raises the signal of
