@@ -1,15 +1,71 @@
 # top-level tests on the top-level testbench binary, each chosen by +test=NAME; a test that fails
 # on the design stays in TESTS and is listed in KNOWN_FAIL as well
 
-TOP_TESTS := decode axi-stall resets errors lock-time throughput
+TOP_TESTS := decode axi-stall resets errors lock-time throughput loopback
 TOP_TESTS_KNOWN_FAIL :=
 
-TESTS += test-top-smoke $(addprefix test-top-,$(TOP_TESTS))
+# decode at every PPM order and rate, on the slot input and through the loopback: M = 16 at
+# rate 2/3 only (rate 1/2 is covered above), the others at both rates in one run
+TOP_MODES_RUNS := slot-16 slot-32 slot-64 slot-128 loopback-16 loopback-32 loopback-64 loopback-128
+TOP_MODES_ARGS_16 := +mode=0 +rate=1
+TOP_MODES_ARGS_32 := +mode=1 +rate=2
+TOP_MODES_ARGS_64 := +mode=2 +rate=2
+TOP_MODES_ARGS_128 := +mode=3 +rate=2
+
+# the smoke test from random initial states
+TOP_INIT_SEEDS := 1 2 3 4 5 6
+
+# builds at the ends of the parameter ranges, each running the modes test at M = 16, both rates
+TOP_PARAM_BUILDS := low high
+# these builds run one short test each, so they are compiled without optimization to save build time
+TOP_PARAM_FLAGS := $(filter-out -O2 -CFLAGS,$(VSIM_FLAGS)) -CFLAGS -O0
+TOP_PARAM_DEFINES_low := +define+APZ_NZ_MAX=2 +define+APZ_LLR_W=5 +define+APZ_N_OUTER=4
+TOP_PARAM_DEFINES_high := +define+APZ_NZ_MAX=8 +define+APZ_LLR_W=8 +define+APZ_N_OUTER=16
+
+TOP_ALL := smoke $(TOP_TESTS) $(addprefix modes-,$(TOP_MODES_RUNS)) init \
+	$(addprefix params-,$(TOP_PARAM_BUILDS))
+TESTS += $(addprefix test-top-,$(TOP_ALL))
 KNOWN_FAIL += $(addprefix test-top-,$(TOP_TESTS_KNOWN_FAIL))
 
 $(TOP_DIR)/Vtb_top: $(wildcard dv/tb/top/tb_top_*.svh)
 
-.PHONY: $(addprefix test-top-,$(TOP_TESTS))
+# the tests share the binary, so its build is serialized when they run in parallel
+TOP_BINARY = @mkdir -p $(BUILD) && flock $(TOP_DIR).lock $(MAKE) --no-print-directory $(TOP_DIR)/Vtb_top
+
+.PHONY: $(addprefix test-top-,$(TOP_ALL)) test-top-modes
+test-top-smoke:
+	$(TOP_BINARY)
+	$(TOP_DIR)/Vtb_top +test=smoke +verilator+seed+7 +verilator+rand+reset+2
+
 $(addprefix test-top-,$(TOP_TESTS)): test-top-%:
-	@mkdir -p $(BUILD) && flock $(TOP_DIR).lock $(MAKE) --no-print-directory $(TOP_DIR)/Vtb_top
+	$(TOP_BINARY)
 	$(TOP_DIR)/Vtb_top +test=$* +seed=11 +verilator+seed+11 +verilator+rand+reset+2
+
+test-top-modes: $(addprefix test-top-modes-,$(TOP_MODES_RUNS))
+
+$(addprefix test-top-modes-,$(TOP_MODES_RUNS)): test-top-modes-%:
+	$(TOP_BINARY)
+	$(TOP_DIR)/Vtb_top +test=modes +path=$(firstword $(subst -, ,$*)) \
+		$(TOP_MODES_ARGS_$(lastword $(subst -, ,$*))) +seed=13 +verilator+seed+13 \
+		+verilator+rand+reset+2
+
+test-top-init:
+	$(TOP_BINARY)
+	@for s in $(TOP_INIT_SEEDS); do \
+		echo "smoke from random initial state, seed $$s"; \
+		$(TOP_DIR)/Vtb_top +test=smoke +verilator+seed+$$s +verilator+rand+reset+2 || exit 1; \
+	done
+
+$(foreach b,$(TOP_PARAM_BUILDS),$(BUILD)/top_$(b)/Vtb_top): $(BUILD)/top_%/Vtb_top: $(TOP_TB) \
+		rtl/apz_pkg.sv rtl/apz_scppm.sv $(TOP_RTL) $(MODEL_SRCS) $(wildcard dv/tb/top/tb_top_*.svh)
+	mkdir -p $(BUILD)/top_$*
+	$(VERILATOR) $(TOP_PARAM_FLAGS) $(TOP_PARAM_DEFINES_$*) --top-module tb_top -Mdir $(BUILD)/top_$* \
+		-o Vtb_top -f rtl/apz_scppm.f $(TOP_TB) $(abspath $(MODEL_SRCS)) \
+		-CFLAGS "-I$(abspath $(MODEL_INC))" >$(BUILD)/top_$*.build.log 2>&1 \
+		|| (tail -n 30 $(BUILD)/top_$*.build.log; false)
+
+# under the same lock as the default build, so that CI never runs more than one of them at once
+$(addprefix test-top-params-,$(TOP_PARAM_BUILDS)): test-top-params-%:
+	@mkdir -p $(BUILD) && flock $(TOP_DIR).lock $(MAKE) --no-print-directory $(BUILD)/top_$*/Vtb_top
+	$(BUILD)/top_$*/Vtb_top +test=modes +path=slot +mode=0 +rate=2 +seed=17 +verilator+seed+17 \
+		+verilator+rand+reset+2

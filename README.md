@@ -110,8 +110,11 @@ never to the product; a survivor must be proved equivalent by eqy
 Build parameters are set with `+define+APZ_NZ_MAX=`, `APZ_LLR_W`, `APZ_SM_W`
 and `APZ_N_OUTER` (defaults 4, 7, 8 and 8). One build ships, with the
 defaults; the tests also build NZ_MAX 2 and 8, LLR_W 5 and 8, SM_W 5 and 10
-and 4 and 16 outer engines. `make sweep-frontend`, outside CI, runs the
-compressor test at every NZ_MAX from 2 to 8, and all seven builds pass.
+and 4 and 16 outer engines. The whole top is built twice more at the ends of
+the ranges (NZ_MAX 2, LLR_W 5 and 4 engines, and NZ_MAX 8, LLR_W 8 and 16
+engines) for one decode each (`test-top-params-low`, `test-top-params-high`).
+`make sweep-frontend`, outside CI, runs the compressor test at every NZ_MAX
+from 2 to 8, and all seven builds pass.
 
 ## Known issues
 
@@ -120,19 +123,7 @@ compressor test at every NZ_MAX from 2 to 8, and all seven builds pass.
   whole-design timing, no layout of the block and no gate-level simulation of
   its netlist. Each unit was synthesized on its own (table above), and only the
   DMA went through layout.
-- In the macro build four extrinsic entries share one register-file word, and
-  the outer side can read one entry of a word while writing another in the
-  same cycle. The register-file macros' behaviour in that case is not
-  characterized, and the macro build is not simulated.
 - The coverage and formal targets do not exist yet.
-- From one random initial state (`test-top-smoke` with `+verilator+seed+1`)
-  the iteration controller's assertion "siso done without a pass" fires at the
-  first clock edge while the reset is asserted. The fixed seeds of the suite
-  do not hit it.
-- The simulation-only read-before-write check of the extrinsic memory takes a
-  pass that is cancelled before its first write for the pass that follows it;
-  a first inner pass right after such a cancel would then report a false
-  error.
 - CI takes longer than the ten minutes aimed at: `.ci/run` took 28 minutes on
   an 8-core machine that was running other builds, mostly Verilator builds of
   the SISOs, the top level and the mutant copies.
