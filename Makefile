@@ -1,8 +1,15 @@
-# Alpheratz-SCPPM build, lint and test entry points
-
 SHELL := /bin/bash
 BUILD ?= build
-JOBS ?= 4
+JOBS ?= $(shell nproc)
+
+# a plain make runs JOBS jobs at once and every sub-make, the verilator builds included, shares
+# its job slots
+ifeq ($(MAKELEVEL)$(filter -j%,$(MAKEFLAGS)),0)
+MAKEFLAGS += -j$(JOBS) --output-sync=target
+endif
+ifneq ($(filter clean,$(MAKECMDGOALS)),)
+.NOTPARALLEL:
+endif
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -10,35 +17,74 @@ YOSYS ?= yosys
 CC := gcc
 CFLAGS_MODEL := -O2 -Wall -Wextra -Werror -std=c11
 
-# simulation builds: assertions always on, warnings shown but only lint fails on them
-VSIM_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -O2 -CFLAGS -O2
+# simulation builds: assertions always on, warnings shown but only lint fails on them; the c++ is
+# split into one unit per generated file so that the builds spread over the job slots
+VSIM_OPT ?= -O1
+VSIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -O2 --output-groups 0 \
+	--MAKEFLAGS OPT_FAST=$(VSIM_OPT) --MAKEFLAGS OPT_SLOW=-O0 --MAKEFLAGS OPT_GLOBAL=-O1
+
+# the mutant copies inherit the cache, and its paths are taken relative to the tree
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
 
 # unit tests register themselves here; KNOWN_FAIL lists tests that fail and are known issues
 TESTS :=
+SWEEP_TESTS :=
 KNOWN_FAIL :=
 LINT_TOPS :=
 MUTANT_UNITS := dma encoder regs jobmgr ileave iterctl outer inner ingest pstat chstore
+
+# result file of a test; a testbench shared by several tests is made once as their prerequisite
+RESULT = $(addprefix $(BUILD)/logs/,$(addsuffix .result,$(1)))
 
 # the model's fragment defines the sources the others link
 include dv/mk/model.mk
 include $(filter-out dv/mk/model.mk,$(sort $(wildcard dv/mk/*.mk)))
 
-.PHONY: all lint test elab mutants clean $(TESTS)
+.PHONY: all lint test sweep elab mutants clean $(TESTS)
 
 all: lint test elab
 
+# each test runs in a sub-make of its own with its log in build/logs, once the testbenches that
+# its fragment names as prerequisites of its result are built; the largest testbenches start first
+LARGE = test-top-% test-core% test-inner% test-outer%
+run_suite = mkdir -p $(BUILD)/logs && rm -f $(call RESULT,$(1)); \
+	$(MAKE) --no-print-directory -k $(call RESULT,$(filter $(LARGE),$(1)) $(filter-out $(LARGE),$(1))) \
+		>$(BUILD)/logs/$@-builds.log 2>&1; \
+	BUILD=$(BUILD) scripts/run_tests.sh "$(1)" "$(KNOWN_FAIL)"
+
+# each step reports its own time
+TIMED = start=$$SECONDS; $(1); status=$$?; echo "$@: $$((SECONDS - start)) s"; exit $$status
+
+$(BUILD)/logs/%.result:
+	@mkdir -p $(@D); start=$$SECONDS; if $(MAKE) --no-print-directory $* >$(BUILD)/logs/$*.log 2>&1; then result=PASS; \
+		else result=FAIL; fi; echo "$$result $$((SECONDS - start))" >$@
+
 test:
-	@scripts/run_tests.sh "$(TESTS)" "$(KNOWN_FAIL)"
+	@$(call TIMED,$(call run_suite,$(TESTS)))
+
+# parameter values between the range ends, outside ci, and the front end's own sweep where its
+# fragment has one
+SWEEP_FRONTEND = $(shell $(MAKE) -q sweep-frontend >/dev/null 2>&1; test $$? -ne 2 && echo sweep-frontend)
+sweep:
+	@$(call TIMED,$(call run_suite,$(SWEEP_TESTS) $(SWEEP_FRONTEND)))
 
 lint:
-	@scripts/lint.sh "$(LINT_TOPS)"
+	@$(call TIMED,scripts/lint.sh "$(LINT_TOPS)")
 
 elab:
-	@scripts/elab.sh "$(LINT_TOPS)"
+	@$(call TIMED,scripts/elab.sh "$(LINT_TOPS)")
 
+# next to the tests the mutants wait for them, whose builds fill the compiler cache
+ifneq ($(filter test,$(MAKECMDGOALS)),)
+mutants: | test
+endif
 mutants:
-	@scripts/mutants.py run "$(MUTANT_UNITS)"
+	@$(call TIMED,JOBS=$(JOBS) scripts/mutants.py run "$(MUTANT_UNITS)")
 
 clean:
 	rm -rf $(BUILD)

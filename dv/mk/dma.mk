@@ -13,6 +13,8 @@ $(DMA_DIR)/Vtb_dma: rtl/apz_dma.f $(shell cat rtl/apz_dma.f) $(DMA_TB)
 		-f rtl/apz_dma.f $(DMA_TB) >$(DMA_DIR).build.log 2>&1 \
 		|| (tail -n 30 $(DMA_DIR).build.log; false)
 
+$(call RESULT,test-dma): $(DMA_DIR)/Vtb_dma
+
 test-dma: $(DMA_DIR)/Vtb_dma
 	@status=0; for t in $(DMA_TESTS); do \
 		$(DMA_DIR)/Vtb_dma +test=$$t +seed=7 +verilator+seed+7 +verilator+rand+reset+2 \

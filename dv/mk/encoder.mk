@@ -14,5 +14,7 @@ $(ENCODER_DIR)/Vtb_encoder: rtl/apz_encoder.f $(shell cat rtl/apz_encoder.f) \
 		$(abspath $(MODEL_SRCS)) -CFLAGS "-I$(abspath $(MODEL_INC))" >$(ENCODER_DIR).build.log 2>&1 \
 		|| (tail -n 30 $(ENCODER_DIR).build.log; false)
 
+$(call RESULT,test-encoder): $(ENCODER_DIR)/Vtb_encoder
+
 test-encoder: $(ENCODER_DIR)/Vtb_encoder
 	$(ENCODER_DIR)/Vtb_encoder +verilator+seed+7 +verilator+rand+reset+2

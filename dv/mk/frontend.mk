@@ -24,6 +24,8 @@ $(FRONTEND_DIR)/%/Vtb_frontend: $(FRONTEND_DEPS)
 		$(FRONTEND_TB) $(abspath $(FRONTEND_MODEL)) -CFLAGS "-I$(abspath dv/model)" \
 		>$(FRONTEND_DIR)/$*.build.log 2>&1 || (tail -n 30 $(FRONTEND_DIR)/$*.build.log; false)
 
+$(call RESULT,$(FRONTEND_TESTS)): $(foreach v,nz4 nz2 nz8,$(FRONTEND_DIR)/$(v)/Vtb_frontend)
+
 # the tests share their builds, made under a lock because the test runner starts them in parallel
 FRONTEND_BUILD = mkdir -p $(FRONTEND_DIR) && flock $(FRONTEND_DIR).lock $(MAKE) --no-print-directory
 

@@ -20,6 +20,8 @@ $(ILEAVE_DIR)/%/Vtb_ileave: rtl/apz_ileave.f $(shell cat rtl/apz_ileave.f) dv/tb
 		$(abspath $(MODEL_SRCS)) -CFLAGS "-I$(abspath $(MODEL_INC))" >$(ILEAVE_DIR)/$*.build.log 2>&1 \
 		|| (tail -n 30 $(ILEAVE_DIR)/$*.build.log; false)
 
+$(call RESULT,test-ileave): $(foreach v,$(ILEAVE_VARIANTS),$(ILEAVE_DIR)/$(v)/Vtb_ileave)
+
 test-ileave: $(foreach v,$(ILEAVE_VARIANTS),$(ILEAVE_DIR)/$(v)/Vtb_ileave)
 	@status=0; for v in $(ILEAVE_VARIANTS); do \
 		echo "interleaver build $$v"; \

@@ -15,6 +15,8 @@ $(ITERCTL_DIR)/%/Vtb_iterctl: rtl/apz_iterctl.f $(shell cat rtl/apz_iterctl.f) d
 		-o Vtb_iterctl -f rtl/apz_iterctl.f dv/tb/iterctl/tb_iterctl.sv >$(ITERCTL_DIR)/$*.build.log 2>&1 \
 		|| (tail -n 30 $(ITERCTL_DIR)/$*.build.log; false)
 
+$(call RESULT,test-iterctl): $(foreach v,$(ITERCTL_VARIANTS),$(ITERCTL_DIR)/$(v)/Vtb_iterctl)
+
 test-iterctl: $(foreach v,$(ITERCTL_VARIANTS),$(ITERCTL_DIR)/$(v)/Vtb_iterctl)
 	@status=0; for v in $(ITERCTL_VARIANTS); do \
 		echo "iteration controller build $$v"; \

@@ -20,6 +20,8 @@ $(OUTER_DIR)/%/Vtb_outer: rtl/apz_outer_siso.f $(shell cat rtl/apz_outer_siso.f)
 		$(abspath $(MODEL_SRCS)) -CFLAGS "-I$(abspath $(MODEL_INC))" >$(OUTER_DIR)/$*.build.log 2>&1 \
 		|| (tail -n 30 $(OUTER_DIR)/$*.build.log; false)
 
+$(call RESULT,test-outer): $(foreach v,$(OUTER_VARIANTS),$(OUTER_DIR)/$(v)/Vtb_outer)
+
 test-outer: $(foreach v,$(OUTER_VARIANTS),$(OUTER_DIR)/$(v)/Vtb_outer)
 	@status=0; for v in $(OUTER_VARIANTS); do \
 		echo "outer siso build $$v"; \

@@ -14,5 +14,7 @@ $(PRIM_DIR)/Vtb_prim: rtl/apz_prim.f $(shell cat rtl/apz_prim.f) dv/tb/prim/tb_p
 		$(abspath $(MODEL_SRCS)) -CFLAGS "-I$(abspath $(MODEL_INC))" >$(PRIM_DIR).build.log 2>&1 \
 		|| (tail -n 30 $(PRIM_DIR).build.log; false)
 
+$(call RESULT,test-prim): $(PRIM_DIR)/Vtb_prim
+
 test-prim: $(PRIM_DIR)/Vtb_prim
 	$(PRIM_DIR)/Vtb_prim +verilator+seed+1 +verilator+rand+reset+2

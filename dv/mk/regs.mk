@@ -11,6 +11,8 @@ $(REGS_DIR)/Vtb_regs: rtl/apz_ctrl.f $(shell cat rtl/apz_ctrl.f) dv/tb/regs/tb_r
 		-f rtl/apz_ctrl.f dv/tb/regs/tb_regs.sv >$(REGS_DIR).build.log 2>&1 \
 		|| (tail -n 30 $(REGS_DIR).build.log; false)
 
+$(call RESULT,test-regs): $(REGS_DIR)/Vtb_regs
+
 $(REGS_DIR)/regs_header_test: sw/apz_regs.h dv/tb/regs/regs_header_test.c
 	mkdir -p $(REGS_DIR)
 	$(CC) -O2 -Wall -Wextra -Werror -std=c11 -Isw -o $@ dv/tb/regs/regs_header_test.c

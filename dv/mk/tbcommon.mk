@@ -18,6 +18,8 @@ $(TBCOMMON_DIR)/Vtb_common_selftest: $(TBCOMMON_SRCS) dv/tb/common/tb_common_sel
 		-o Vtb_common_selftest $(TBCOMMON_SRCS) dv/tb/common/tb_common_selftest.sv \
 		>$(TBCOMMON_DIR).build.log 2>&1 || (tail -n 30 $(TBCOMMON_DIR).build.log; false)
 
+$(call RESULT,test-tb-common): $(TBCOMMON_DIR)/Vtb_common_selftest
+
 # a negative run passes only when the run fails and the named rule is the first one reported
 test-tb-common: $(TBCOMMON_DIR)/Vtb_common_selftest
 	@status=0; \
@@ -45,6 +47,8 @@ $(TOP_DIR)/Vtb_top: $(TOP_TB) rtl/apz_pkg.sv rtl/apz_scppm.sv $(TOP_RTL) $(MODEL
 		$(if $(TOP_RTL),-f rtl/apz_scppm.f,rtl/apz_pkg.sv rtl/apz_scppm.sv) $(TOP_TB) \
 		$(abspath $(MODEL_SRCS)) -CFLAGS "-I$(abspath $(MODEL_INC))" >$(TOP_DIR).build.log 2>&1 \
 		|| (tail -n 30 $(TOP_DIR).build.log; false)
+
+$(call RESULT,test-top-smoke): $(TOP_DIR)/Vtb_top
 
 # the top-level tests share the binary, so its build is serialized when they run in parallel
 .PHONY: test-top-smoke

@@ -17,6 +17,8 @@ $(TOP_LOOPBACK_DIR)/Vtb_top_loopback: rtl/apz_scppm.f $(shell cat rtl/apz_scppm.
 		-CFLAGS "-I$(abspath $(MODEL_INC))" >$(TOP_LOOPBACK_DIR).build.log 2>&1 \
 		|| (tail -n 30 $(TOP_LOOPBACK_DIR).build.log; false)
 
+$(call RESULT,test-top-loopback): $(TOP_LOOPBACK_DIR)/Vtb_top_loopback
+
 .PHONY: test-top-loopback
 test-top-loopback: $(TOP_LOOPBACK_DIR)/Vtb_top_loopback
 	$< +seed=5 +verilator+seed+5 +verilator+rand+reset+2 $(TOP_RUN_ARGS)

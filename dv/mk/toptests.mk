@@ -6,6 +6,7 @@ TOP_TESTS_KNOWN_FAIL :=
 
 TESTS += test-top-smoke $(addprefix test-top-,$(TOP_TESTS))
 KNOWN_FAIL += $(addprefix test-top-,$(TOP_TESTS_KNOWN_FAIL))
+$(call RESULT,$(addprefix test-top-,$(TOP_TESTS))): $(TOP_DIR)/Vtb_top
 
 $(TOP_DIR)/Vtb_top: $(wildcard dv/tb/top/tb_top_*.svh)
 
