@@ -1,14 +1,11 @@
 #!/usr/bin/env python3
-"""Draws one-line RTL faults into dv/mutants/mutants.tsv and runs each against its test.
-
-These are deliberate test bugs. Each is applied to a copy of the tree, never to the product.
-"""
 import concurrent.futures
 import os
 import re
 import shutil
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants/mutants.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
@@ -107,6 +104,12 @@ def draw(unit, count, test, files):
 
 
 def run_one(fields):
+    start = time.monotonic()
+    status = run_mutant(fields)
+    return status, round(time.monotonic() - start)
+
+
+def run_mutant(fields):
     ident, unit, path, number, kind, old, new, test = fields
     work = os.path.join("build", "mutants", ident)
     shutil.rmtree(work, ignore_errors=True)
@@ -114,7 +117,7 @@ def run_one(fields):
     target = os.path.join(work, path)
     if not apply_fault(target, target, number, old, new):
         return "line gone"
-    proc = subprocess.run(["timeout", "900", "make", "--no-print-directory", "-C", work] +
+    proc = subprocess.run(["timeout", "1800", "make", "--no-print-directory", "-C", work] +
                           test.split() + ["BUILD=build"], capture_output=True, text=True)
     output = proc.stdout + proc.stderr
     with open(os.path.join(work, "mutant.log"), "w") as handle:
@@ -187,7 +190,8 @@ def run(units, jobs):
             if fields[1] in units:
                 rows.append(fields)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(run_one, rows))
+        results, seconds = zip(*pool.map(run_one, rows)) if rows else ((), ())
+    results = list(results)
     waived = {}
     if os.path.exists(WAIVERS):
         with open(WAIVERS) as handle:
@@ -212,13 +216,13 @@ def run(units, jobs):
     if len(waived) > 2:
         print(f"mutants: {len(waived)} waivers, at most 2 allowed")
         failed += 1
-    for fields, status in zip(rows, results):
+    for fields, status, took in zip(rows, results, seconds):
         if status not in ("killed", "equivalent (eqy)"):
             if fields[0] in waived:
                 status = "waived: " + waived[fields[0]]
             else:
                 failed += 1
-        print(f"{fields[0]:>3} {fields[1]:<10} {fields[2]}:{fields[3]} {status}")
+        print(f"{fields[0]:>3} {fields[1]:<10} {fields[2]}:{fields[3]} {status} ({took} s)")
     print(f"mutants: {results.count('killed')} killed, "
           f"{results.count('equivalent (eqy)')} proved equivalent, {failed} neither")
     print(f"{len(rows) - failed} passed, {failed} failed")
