@@ -7,7 +7,7 @@ for entry in $1; do
   top=${entry%%:*}
   flist=${entry#*:}
   count=$((count + 1))
-  if ! verilator --lint-only -Wall -f "$flist" --top-module "$top"; then
+  if ! verilator --lint-only --quiet-stats -Wall -f "$flist" --top-module "$top"; then
     echo "LINT FAIL verilator $top"
     status=1
   fi
