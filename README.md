@@ -90,9 +90,9 @@ hold slack at the fast corner.
 
 ## Using it
 
-The tools are Verilator 5, slang, Yosys with read_slang, eqy, gcc, flock and
-Python 3; `make synth` and `make pnr` also need the OpenROAD flow with its
-ASAP7 platform (`FLOW_HOME`). The test command, which CI runs, is
+The tools are Verilator 5, slang, Yosys with read_slang, eqy, gcc, flock,
+ccache and Python 3; `make synth` and `make pnr` also need the OpenROAD flow
+with its ASAP7 platform (`FLOW_HOME`). The test command, which CI runs, is
 
     make lint test elab mutants
 
@@ -103,13 +103,30 @@ and `make mutants` runs the faults of `dv/mutants/mutants.tsv` against their
 tests. These are deliberate test bugs, each applied to a copy of the tree,
 never to the product; a survivor must be proved equivalent by eqy
 (`dv/mutants/equivalent.tsv`) or, at most twice, waived with its reason
-(`dv/mutants/waivers.tsv`). `make analysis`, `make fer`,
+(`dv/mutants/waivers.tsv`). `make analysis`, `make fer`, `make sweep`,
 `measure-core-throughput`, `make synth` and `make pnr` run outside CI.
+
+A plain `make` runs `JOBS` jobs at once (one a core unless set), and the
+Verilator builds and the mutant copies share these job slots. Each testbench
+is built once for each parameter set, as a prerequisite of the tests that run
+it, and every test leaves its log in `build/logs`. The generated C++ is
+compiled one file a unit at -O1, at which `test-core` runs as fast as at -O2
+and six times faster than at -O0. When ccache is installed it keeps the
+objects in `build/ccache` for the mutant copies, which differ from the tree in
+one line. `.ci/run` installs the distribution packages it needs and runs the
+test command with one job a core, or fewer where there is less than 2.5 GB of
+memory a job. On an 8-core machine shared with other builds, `.ci/run` from
+a fresh clone with an empty HOME had not finished after 71 minutes, when it
+was stopped. Lint took 769 s and elab 851 s, and the test step was still
+building the testbenches, so the time of a whole run is not known.
 
 Build parameters are set with `+define+APZ_NZ_MAX=`, `APZ_LLR_W`, `APZ_SM_W`
 and `APZ_N_OUTER` (defaults 4, 7, 8 and 8). One build ships, with the
-defaults; the tests also build NZ_MAX 2 and 8, LLR_W 5 and 8, SM_W 5 and 10
-and 4 and 16 outer engines.
+defaults. The tests also build NZ_MAX 2 and 8, LLR_W 5 and 8, SM_W 5 and 10
+and 4 and 16 outer engines, and the decoder core runs at LLR_W 5 and 8 and at
+4 and 16 outer engines. `make sweep` builds the values between the range
+ends, the decoder core at LLR_W 6 and the inner SISO at NZ_MAX 3, 5, 6 and 7,
+and all five of its tests pass.
 
 ## Known issues
 
@@ -135,6 +152,7 @@ and 4 and 16 outer engines.
   gives the workaround), and in LOCK a marker found at another position is
   ignored, so a slip without a preceding burst costs one misaligned codeword
   before FLYWHEEL re-acquires.
-- CI takes longer than the ten minutes aimed at: `.ci/run` took 28 minutes on
-  an 8-core machine that was running other builds, mostly Verilator builds of
-  the SISOs, the top level and the mutant copies.
+- CI takes longer than the ten minutes aimed at. `.ci/run` from a fresh clone
+  had not finished after 71 minutes on an 8-core machine whose other builds
+  left it less than one core (`make sweep`, run beside it, used 634 s of CPU
+  in 1,035 s). The test step's builds take most of the time.
