@@ -18,6 +18,8 @@ $(TBCOMMON_DIR)/Vtb_common_selftest: $(TBCOMMON_SRCS) dv/tb/common/tb_common_sel
 		-o Vtb_common_selftest $(TBCOMMON_SRCS) dv/tb/common/tb_common_selftest.sv \
 		>$(TBCOMMON_DIR).build.log 2>&1 || (tail -n 30 $(TBCOMMON_DIR).build.log; false)
 
+$(call RESULT,test-tb-common): $(TBCOMMON_DIR)/Vtb_common_selftest
+
 # a negative run passes only when the run fails and the named rule is the first one reported
 test-tb-common: $(TBCOMMON_DIR)/Vtb_common_selftest
 	@status=0; \

@@ -18,7 +18,7 @@ TOP_INIT_SEEDS := 1 2 3 4 5 6
 # builds at the ends of the parameter ranges, each running the modes test at M = 16, both rates
 TOP_PARAM_BUILDS := low high
 # these builds run one short test each, so they are compiled without optimization to save build time
-TOP_PARAM_FLAGS := $(filter-out -O2 -CFLAGS,$(VSIM_FLAGS)) -CFLAGS -O0
+TOP_PARAM_FLAGS := $(subst OPT_FAST=$(VSIM_OPT),OPT_FAST=-O0,$(VSIM_FLAGS))
 TOP_PARAM_DEFINES_low := +define+APZ_NZ_MAX=2 +define+APZ_LLR_W=5 +define+APZ_N_OUTER=4
 TOP_PARAM_DEFINES_high := +define+APZ_NZ_MAX=8 +define+APZ_LLR_W=8 +define+APZ_N_OUTER=16
 
@@ -26,6 +26,9 @@ TOP_ALL := smoke $(TOP_TESTS) $(addprefix modes-,$(TOP_MODES_RUNS)) init \
 	$(addprefix params-,$(TOP_PARAM_BUILDS))
 TESTS += $(addprefix test-top-,$(TOP_ALL))
 KNOWN_FAIL += $(addprefix test-top-,$(TOP_TESTS_KNOWN_FAIL))
+$(call RESULT,$(addprefix test-top-,$(filter-out params-%,$(TOP_ALL)))): $(TOP_DIR)/Vtb_top
+$(foreach b,$(TOP_PARAM_BUILDS),$(call RESULT,test-top-params-$(b))): \
+	$(BUILD)/logs/test-top-params-%.result: $(BUILD)/top_%/Vtb_top
 
 $(TOP_DIR)/Vtb_top: $(wildcard dv/tb/top/tb_top_*.svh)
 
@@ -64,8 +67,7 @@ $(foreach b,$(TOP_PARAM_BUILDS),$(BUILD)/top_$(b)/Vtb_top): $(BUILD)/top_%/Vtb_t
 		-CFLAGS "-I$(abspath $(MODEL_INC))" >$(BUILD)/top_$*.build.log 2>&1 \
 		|| (tail -n 30 $(BUILD)/top_$*.build.log; false)
 
-# under the same lock as the default build, so that CI never runs more than one of them at once
 $(addprefix test-top-params-,$(TOP_PARAM_BUILDS)): test-top-params-%:
-	@mkdir -p $(BUILD) && flock $(TOP_DIR).lock $(MAKE) --no-print-directory $(BUILD)/top_$*/Vtb_top
+	@mkdir -p $(BUILD) && flock $(BUILD)/top_$*.lock $(MAKE) --no-print-directory $(BUILD)/top_$*/Vtb_top
 	$(BUILD)/top_$*/Vtb_top +test=modes +path=slot +mode=0 +rate=2 +seed=17 +verilator+seed+17 \
 		+verilator+rand+reset+2
