@@ -1,7 +1,9 @@
 rtl/apz_pkg.sv
 rtl/apz_inner_pkg.sv
 rtl/apz_maxstar.sv
+rtl/apz_ram_pkg.sv
 rtl/apz_ram_1r1w.sv
+rtl/apz_ram_1r1w_tiled.sv
 rtl/apz_inner_lanes.sv
 rtl/apz_inner_sgtree.sv
 rtl/apz_inner_prep.sv

@@ -2,7 +2,8 @@ yosys -import
 set out $::env(OUT)
 set top $::env(TOP)
 set name $::env(NAME)
-set rtl {rtl/apz_pkg.sv rtl/apz_maxstar.sv rtl/apz_ram_1r1w.sv rtl/apz_outer_pkg.sv rtl/apz_outer_acs.sv
+set rtl {rtl/apz_pkg.sv rtl/apz_maxstar.sv rtl/apz_ram_pkg.sv rtl/apz_ram_1r1w.sv
+  rtl/apz_ram_1r1w_tiled.sv rtl/apz_outer_pkg.sv rtl/apz_outer_acs.sv
   rtl/apz_outer_recursion.sv rtl/apz_outer_engine.sv}
 set seq_lib $out/lib/SEQ_RVT_SS_nldm_220123.lib
 set comb_lib $out/combinational.lib
