@@ -13,8 +13,8 @@ module apz_ram_1r1w #(
     input  logic [WIDTH-1:0] i_wmask
 );
 
-`ifdef APZ_ASAP7_MACROS
-  // macro tiling for synthesis, flops at or below 4,096 bits unless the array is one macro
+  // register-file tiling in every build; simulation puts a model of each macro in its place, so
+  // the packing of several entries into one word is the one that is taped out
   if (apz_ram_pkg::regfile_tiled(WIDTH, DEPTH)) begin : g_macros
     apz_ram_1r1w_tiled #(
         .WIDTH(WIDTH),
@@ -41,20 +41,7 @@ module apz_ram_1r1w #(
       if (i_re) o_rdata <= mem_r[i_raddr];
     end
   end
-`else
-  // behavioral model, also the flop mapping below 4,096 bits
-  logic [WIDTH-1:0] mem_r[DEPTH];
 
-  always_ff @(posedge i_clk) begin
-    if (i_we) mem_r[i_waddr] <= (mem_r[i_waddr] & ~i_wmask) | (i_wdata & i_wmask);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_re) o_rdata <= mem_r[i_raddr];
-  end
-`endif
-
-  // the register-file macros leave a same-address read undefined
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) !(i_re && i_we && i_raddr == i_waddr))
   else $error("apz_ram_1r1w: read and write of address %0d in one cycle", i_raddr);

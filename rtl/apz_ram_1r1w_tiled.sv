@@ -72,6 +72,7 @@ module apz_ram_1r1w_tiled
     assign wen = i_we && (wr_tile == TILE_W'(r));
 
     for (genvar c = 0; c < COLS; c++) begin : g_col
+`ifdef APZ_ASAP7_MACROS
       case (KIND)
         0: begin : g_32x46
           fakeregfile_32x46 u_macro (
@@ -114,6 +115,26 @@ module apz_ram_1r1w_tiled
           );
         end
       endcase
+`else
+      // macro model: a read of the word being written, and the output after a cycle without a
+      // read, are unknown
+      logic [MACRO_WIDTH-1:0] mem_r   [MACRO_DEPTH];
+      logic [MACRO_WIDTH-1:0] rdata_r;
+      logic [MACRO_WIDTH-1:0] mask;
+
+      assign mask = line_wmask[c*MACRO_WIDTH+:MACRO_WIDTH];
+
+      always_ff @(posedge i_clk) begin
+        if (wen) begin
+          mem_r[wr_macro_addr] <= (mem_r[wr_macro_addr] & ~mask) |
+              (line_wdata[c*MACRO_WIDTH+:MACRO_WIDTH] & mask);
+        end
+        if (ren && !(wen && rd_macro_addr == wr_macro_addr)) rdata_r <= mem_r[rd_macro_addr];
+        else rdata_r <= 'x;
+      end
+
+      assign tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH] = rdata_r;
+`endif
     end
   end
 
@@ -154,5 +175,17 @@ module apz_ram_1r1w_tiled
   if (AW > FULL_AW) begin : g_aw_check
     $error("apz_ram_1r1w_tiled: address wider than the tiling");
   end
+
+`ifndef SYNTHESIS
+  a_word_collision :
+  assert property (@(posedge i_clk) !(i_re && i_we && rd_tile == wr_tile &&
+                                      rd_macro_addr == wr_macro_addr))
+  else
+    $error(
+        "apz_ram_1r1w_tiled: read of address %0d while address %0d of its word is written",
+        i_raddr,
+        i_waddr
+    );
+`endif
 
 endmodule

@@ -127,6 +127,13 @@ package apz_ram_pkg;
     return exact || width * depth > FLOP_MAX_BITS;
   endfunction
 
+  // entries that share one register-file word as apz_ram_1r1w maps the array, 1 for flops
+  function automatic int unsigned regfile_entries(input int unsigned width,
+                                                  input int unsigned depth);
+    if (!regfile_tiled(width, depth)) return 1;
+    return regfile_pack(width, regfile_kind(width, depth));
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
