@@ -294,8 +294,7 @@ module apz_ileave
       .o_conflict(ow_conflict)
   );
 
-  // one-read one-write banks per slot, one entry a row because the register-file macros
-  // leave a read of the row being written undefined; a slot is served by one side at a time
+  // one-read one-write banks per slot, a slot is served by one side at a time
   code_t [N_SLOT-1:0][N_BANK-1:0] bank_rdata;
 
   for (genvar s = 0; s < N_SLOT; s++) begin : g_slot
@@ -315,18 +314,19 @@ module apz_ileave
       assign raddr = in_rd ? ir_bank_addr[b] : or_bank_addr[b];
       assign wdata = in_wr ? iw_bank_data[b] : ow_bank_data[b];
 
-      apz_ram_1r1w #(
+      apz_ileave_wbuf #(
           .WIDTH(CODE_W),
-          .DEPTH(BANK_DEPTH)
-      ) u_ram (
+          .DEPTH(BANK_DEPTH),
+          .AW   (BANK_AW)
+      ) u_bank (
           .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
           .i_re   (re),
           .i_raddr(raddr),
           .o_rdata(bank_rdata[s][b]),
           .i_we   (we),
           .i_waddr(wdata[WR_W-1-:BANK_AW]),
-          .i_wdata(wdata[CODE_W-1:0]),
-          .i_wmask('1)
+          .i_wdata(wdata[CODE_W-1:0])
       );
     end
   end
