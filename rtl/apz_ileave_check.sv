@@ -22,17 +22,39 @@ module apz_ileave_check
     input pos_t     [OL_LANES-1:0] i_ol_wr_pos
 );
 
+  localparam int unsigned IDLE_W = $clog2(WIN_LEN + 1);
+
   // a pass starts at its first read (symbol 0 of segment 0, or outer step 0) and is checked
-  // from there; writes from the other side without such a read start an unchecked pass, and
-  // so does a first inner pass, which reads nothing: its first write comes with no read of
-  // symbol 0 since the previous first write (a pass cancelled before its first write is
-  // still taken for the pass that follows it)
+  // from there. Writes from the other side without such a read start an unchecked pass, and so
+  // does a first inner pass, which reads nothing. The first write of an inner pass that reads
+  // comes while its reads go on, and a first pass has run the forward recursion over a whole
+  // window without reads before its first write, so a first write with no inner read of the
+  // slot in the last WIN_LEN cycles belongs to a first pass, even right after a pass that was
+  // cancelled before its first write.
   // one flag per entry and slot; the wide clears below are meant
   /* verilator lint_off WIDTHCONCAT */
   logic [N_CODED-1:0] read_seen_r  [N_SLOT];
   logic [ N_SLOT-1:0] checking_r;
   logic [ N_SLOT-1:0] outer_side_r;
   logic [ N_SLOT-1:0] inner_read_r;
+  logic [ N_SLOT-1:0] inner_recent;
+  logic [ IDLE_W-1:0] inner_idle_r [N_SLOT];
+
+  // cycles since the last inner read of each slot
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < N_SLOT; s++) begin
+      if (!i_rst_n) inner_idle_r[s] <= IDLE_W'(WIN_LEN);
+      else if ((|i_in_rd_en) && (i_in_rd_slot == slot_id_t'(s))) inner_idle_r[s] <= '0;
+      else if (inner_idle_r[s] != IDLE_W'(WIN_LEN)) inner_idle_r[s] <= inner_idle_r[s] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < N_SLOT; s++) begin
+      inner_recent[s] = ((|i_in_rd_en) && (i_in_rd_slot == slot_id_t'(s))) ||
+          (inner_idle_r[s] != IDLE_W'(WIN_LEN));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -58,7 +80,7 @@ module apz_ileave_check
           inner_read = 1'b1;
         end
         if (i_in_wr_new && (|i_in_wr_en) && (i_in_wr_slot == slot_id_t'(s))) begin
-          if (!inner_read) checking = 1'b0;
+          if (!inner_read || !inner_recent[s]) checking = 1'b0;
           inner_read = 1'b0;
         end
         if (i_ol_rd_new && (|i_ol_rd_en) && (i_ol_rd_slot == slot_id_t'(s))) begin

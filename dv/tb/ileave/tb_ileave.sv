@@ -168,6 +168,7 @@ module tb_ileave;
   // inner side pass
   bit    in_active;
   bit    in_first;
+  bit    in_hold_wr;
   int    in_slot;
   mode_e in_mode;
   int    in_m;
@@ -210,7 +211,8 @@ module tb_ileave;
     in_k_rd     = first ? in_seg_syms : 0;
     in_w        = 0;
     in_k_wr     = ((in_seg_syms < 32) ? in_seg_syms : 32) - 1;
-    for (int k = 0; k < MAX_STEPS; k++) in_rd_cyc[k] = first ? -100 : 1 << 30;
+    // a first pass runs its forward recursion without reads, one symbol a cycle
+    for (int k = 0; k < MAX_STEPS; k++) in_rd_cyc[k] = first ? cyc + k : 1 << 30;
   endtask
 
   task automatic inner_cycle();
@@ -256,7 +258,8 @@ module tb_ileave;
       int wend;
       wend = (in_w + 1) * 32;
       if (wend > in_seg_syms) wend = in_seg_syms;
-      if (in_k_rd >= wend && cyc > in_rd_cyc[wend-1] + int'(LAT) && $urandom_range(0, 9) != 0) begin
+      if (!in_hold_wr && in_k_rd >= wend && cyc > in_rd_cyc[wend-1] + int'(LAT) &&
+          $urandom_range(0, 9) != 0) begin
         for (int t = 0; t < in_segs; t++) in_wr_sym[t] = sym_idx_t'(t * in_seg_syms + in_k_wr);
         for (int n = 0; n < IL_LANES; n++) begin
           if (in_first) in_wr_mask[n] = 1'b1;
@@ -498,6 +501,28 @@ module tb_ileave;
     check(in_q.size() == 0 && ol_q.size() == 0 && ecc_q.size() == 0, "phase drained");
   endtask
 
+  // an inner pass cancelled after some reads and before its first write, then the first pass
+  // of the next codeword on that slot, then a pass that reads what the first pass wrote
+  task automatic cancel_then_first(input int slot, input mode_e mode, input int reads);
+    int start_passed;
+    start_passed = passed;
+    in_hold_wr = 1'b1;
+    inner_start(slot, mode, 1'b0);
+    while (in_k_rd < reads) run_cycle();
+    in_active  = 1'b0;
+    in_hold_wr = 1'b0;
+    repeat (LAT + 3) run_cycle();
+    inner_start(slot, mode, 1'b1);
+    while (in_active) run_cycle();
+    repeat (LAT + 3) run_cycle();
+    inner_start(slot, mode, 1'b0);
+    while (in_active) run_cycle();
+    repeat (LAT + 3) run_cycle();
+    check(in_q.size() == 0 && ecc_q.size() == 0, "cancelled pass then first pass drained");
+    $display("pass cancelled after %0d reads, then a first pass on slot %0d: %0d checks passed",
+             reads, slot, passed - start_passed);
+  endtask
+
   initial begin
     int seed;
     passed      = 0;
@@ -507,8 +532,9 @@ module tb_ileave;
     inj_placed  = 0;
     inj_seen    = 0;
     for (int s = 0; s < N_SLOT; s++) for (int y = 0; y < N_CODED; y++) corrupt[s][y] = 2'd0;
-    in_active = 1'b0;
-    ol_active = 1'b0;
+    in_active  = 1'b0;
+    in_hold_wr = 1'b0;
+    ol_active  = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     rst_n       = 1'b0;
@@ -532,6 +558,10 @@ module tb_ileave;
         $display("mode %0d rate %0d: %0d checks passed", mode, rate, passed - sec_before);
       end
     end
+    cancel_then_first(0, MODE_M16, 5);
+    cancel_then_first(1, MODE_M16, 40);
+    cancel_then_first(0, MODE_M128, 70);
+
     // a write is seen by a read issued in the next cycle, on both sides
     for (int k = 0; k < 8; k++) begin
       int sym;
