@@ -391,6 +391,40 @@ static void check_parked_writes(int m, int rate23, int engines)
     check(faults == 0, what);
 }
 
+/* any traffic: random reads and writes crowded into a few words of one bank */
+static void check_parked_random(unsigned seed)
+{
+    static int ram[945];
+    static int golden[945];
+    park_t park;
+    unsigned state = seed;
+    int faults = 0;
+    memset(ram, 0, sizeof ram);
+    memset(golden, 0, sizeof golden);
+    memset(&park, 0, sizeof park);
+    for (int c = 0; c < 400000; c++) {
+        int raddr = -1;
+        int waddr = -1;
+        int base;
+        state = state * 1103515245u + 12345u;
+        base = (int)((state >> 8) % 3) * PACK + (int)((state >> 20) % 8) * 64;
+        if ((state >> 4) % 8 != 0)
+            raddr = base + (int)((state >> 12) % (3 * PACK)) % (945 - base);
+        state = state * 1103515245u + 12345u;
+        if ((state >> 4) % 8 != 0)
+            waddr = base + (int)((state >> 12) % (3 * PACK)) % (945 - base);
+        if (waddr == raddr)
+            waddr = -1;
+        if (!park_cycle(&park, ram, golden, raddr, waddr, c + 1))
+            faults++;
+        if (waddr >= 0)
+            golden[waddr] = c + 1;
+    }
+    char what[96];
+    snprintf(what, sizeof what, "parked writes under random traffic, seed %u", seed);
+    check(faults == 0, what);
+}
+
 int main(void)
 {
     check_bijection();
@@ -408,7 +442,13 @@ int main(void)
                 check_parked_writes(m, r, engines[e]);
     printf("same-word read and write without parking: %ld inner, %ld outer\n", raw_pairs[0],
            raw_pairs[1]);
-    printf("parked writes: at most %d of %d entries in use\n", worst_park, ENTRIES);
+    printf("parked writes on the pass schedules: at most %d of %d entries in use\n", worst_park,
+           ENTRIES);
+    worst_park = 0;
+    for (unsigned seed = 1; seed <= 4; seed++)
+        check_parked_random(seed);
+    printf("parked writes under random traffic: at most %d of %d entries in use\n", worst_park,
+           ENTRIES);
     printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
 }
