@@ -60,6 +60,7 @@ Outer SISO             ``apz_outer_siso.f``    ``apz_outer_siso``, ``apz_outer_c
                                                ``apz_outer_pkg``
 Extrinsic memory       ``apz_ileave.f``        ``apz_ileave``, ``apz_ileave_lanes``,
                                                ``apz_ileave_qpp``, ``apz_ileave_xbar``,
+                                               ``apz_ileave_wbuf``,
                                                ``apz_ileave_check`` (simulation only)
 Iteration controller   ``apz_iterctl.f``       ``apz_iterctl``, ``apz_decbuf``
 Encoder                ``apz_encoder.f``       ``apz_encoder``, ``apz_encoder_input``,
@@ -478,15 +479,16 @@ write) passes three stages.
    coded. An armed injection flips code bits 3 and 5 (two data positions) of
    the lowest written lane, inner side first.
 #. Bank crossbars. ``apz_ileave_xbar`` routes each lane to its bank by a
-   one-hot and-or select and flags two lanes on one bank. The banks are
-   ``apz_ram_1r1w`` arrays, one per slot and bank, so a bank takes one read and
-   one write a cycle.
+   one-hot and-or select and flags two lanes on one bank. Each slot and bank
+   has its own ``apz_ileave_wbuf``, an ``apz_ram_1r1w`` array behind a small
+   write buffer, so a bank takes one read and one write a cycle.
 #. Return crossbars and correction. Read data is routed back to its lane,
    corrected and registered. Unused lanes and outer entries without their use
    flag return 0, and the outer side also returns each entry's inner position.
 
-This gives ``ILV_RD_LAT`` on both sides, and a write reaches the RAM in the
-same stage as a read made in the same cycle.
+This gives ``ILV_RD_LAT`` on both sides. A read sees every write made in an
+earlier cycle, whether that write has reached the RAM or still waits in the
+write buffer.
 
 The outer address generators keep ``pi`` and its increment per engine in
 mixed radix (bank address and bank), so each update is two small adds with
@@ -504,7 +506,53 @@ The banking keeps every access set of one cycle in distinct banks, as the code
 and decoder specification shows in section "Extrinsic memory layout", and
 assertions check every crossbar for conflicts and that the two sides never use
 one slot at once. ``apz_ileave_check`` tracks in simulation that every entry
-is read in a pass before it is written.
+is read in a pass before it is written. A first inner pass reads nothing, so
+it is not checked. Its first write is told apart from that of a pass that
+reads by the inner reads of the slot. A pass that reads is still reading when
+it writes for the first time, while a first pass runs its forward recursion
+over a whole window without reads before its first write. A first write with
+no inner read of the slot in the last ``WIN_LEN`` cycles therefore starts an
+unchecked pass, also when it follows a pass that was cancelled after some
+reads and before its first write.
+
+Packed banks
+============
+
+In the 16-bank build a bank holds 945 entries of 12 bits, which the
+register-file tiling places four to a word of ``fakeregfile_128x64`` (address
+``a`` in word ``a div 4``, lane ``a mod 4``). The macro leaves a read
+undefined while a masked write changes another entry of the same word in that
+cycle. Both sides would do this many times a pass, because the reads of one
+window and the writes of the window before it run in the same cycles
+(``test-ilv-check`` counts these meetings over its runs below). The write
+buffer of ``apz_ileave_wbuf`` makes them impossible for any schedule, and the
+macro model of simulation and its assertion would flag one that got through.
+
+Every write is parked in the buffer first, and the buffer's lowest entry
+whose word differs from the word read in that cycle goes to the RAM. A write
+to an address that is already parked replaces that entry's data, and any other
+write takes the lowest free entry. A read of a parked address takes the parked
+data, registered beside the RAM output. The buffer has five entries (the four
+entries of a word plus one). Five is enough because a cycle that moves nothing
+to the RAM has every parked entry in the word being read, which holds at most
+four distinct addresses, and at most one write arrives per cycle. So the
+buffer never holds more than five, and an assertion checks it. With no reads
+the buffer empties at one entry a cycle.
+
+``test-ilv-check`` runs a C model of this buffer on every bank for inner,
+outer and inner passes run back to back on one slot, at every M, both rates
+and 4, 8 and 16 engines, with the writes of each window starting 0 to 63
+cycles after its forward pass. It checks that no RAM write meets a read of its
+word, that every read returns the last data written, that the buffer never
+overflows and that it is empty after each pass. At most two entries are in use
+there. The same checks pass under random reads and writes crowded into three
+words of one bank, which fill up to four entries. The 48-bank build keeps its
+banks of 315 entries in flops, where nothing is packed, and the check runs it
+as if it were packed like the 16-bank build.
+
+A buffer costs five entries of address, code and valid bit and a registered
+bypass, 128 flops at the defaults, in each of the 32 banks. A write reaches
+the RAM one cycle or more after it enters the bank stage.
 
 Iteration controller
 ********************
@@ -718,19 +766,22 @@ module                                  function
                                         register-file macros leave that read undefined.
 ======================================  ===================================================
 
-Both RAM wrappers are behavioral models in simulation. With
-``APZ_ASAP7_MACROS`` defined, as the synthesis flow does, an array above 4,096
-bits maps to ASAP7 macros through ``apz_ram_1p_tiled`` (``fakeram7`` macros)
-or ``apz_ram_1r1w_tiled`` (``fakeregfile`` macros), and a one-read one-write
-array of exactly one macro's shape also takes that macro. Smaller arrays stay
-in flops. ``apz_ram_pkg`` picks the macro whose tiling has the least placed
-area, halos included. The register-file tiling packs as many entries into a
-macro word as fit in a power of two and holds the last read word in flops,
-because the macros leave their outputs undefined after a cycle without a read.
-Note that packing lets a read and a masked write of different entries of one
-macro word meet in one cycle (the outer side of the extrinsic memory does
-this). The assertion on equal addresses does not see it, and how the macros
-behave in that case has not been characterized.
+A one-read one-write array above 4,096 bits, or of exactly one macro's shape,
+maps to ``fakeregfile`` macros through ``apz_ram_1r1w_tiled`` in every build.
+With ``APZ_ASAP7_MACROS`` defined, as the synthesis flow does, the tiles are
+the macros. In simulation each tile is a model of the macro that returns
+unknown data for a read of a word written in the same cycle and after a cycle
+without a read, so simulation runs the same packing and read hold as the
+chip. An assertion in ``apz_ram_1r1w_tiled`` flags a read of a word that is
+written in the same cycle. ``apz_ram_1p`` is a behavioral model in simulation
+and, with ``APZ_ASAP7_MACROS``, maps arrays above 4,096 bits to ``fakeram7``
+macros through ``apz_ram_1p_tiled``. Smaller arrays stay in flops.
+``apz_ram_pkg`` picks the macro whose tiling has the least placed area, halos
+included. The register-file tiling packs as many entries into a macro word as
+fit in a power of two (``regfile_entries``) and holds the last read word in
+flops, because the macros leave their outputs undefined after a cycle without
+a read. Only the extrinsic memory is packed. Every other one-read one-write
+array is 64 bits wide or more, or stays in flops.
 
 Memories
 ********
