@@ -136,8 +136,7 @@ module apz_ileave_wbuf #(
 
 `ifndef SYNTHESIS
   a_same_address :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_re && i_we && i_raddr == i_waddr))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_re && i_we && i_raddr == i_waddr))
   else $error("apz_ileave_wbuf: read and write of address %0d in one cycle", i_raddr);
 `endif
 

@@ -256,10 +256,11 @@ module tb_ileave;
     // writes in beta order, once the window's reads have returned
     if (in_w * 32 < in_seg_syms) begin
       int wend;
+      bit due;
       wend = (in_w + 1) * 32;
       if (wend > in_seg_syms) wend = in_seg_syms;
-      if (!in_hold_wr && in_k_rd >= wend && cyc > in_rd_cyc[wend-1] + int'(LAT) &&
-          $urandom_range(0, 9) != 0) begin
+      due = !in_hold_wr && in_k_rd >= wend && cyc > in_rd_cyc[wend-1] + int'(LAT);
+      if (due && $urandom_range(0, 9) != 0) begin
         for (int t = 0; t < in_segs; t++) in_wr_sym[t] = sym_idx_t'(t * in_seg_syms + in_k_wr);
         for (int n = 0; n < IL_LANES; n++) begin
           if (in_first) in_wr_mask[n] = 1'b1;
@@ -506,7 +507,7 @@ module tb_ileave;
   task automatic cancel_then_first(input int slot, input mode_e mode, input int reads);
     int start_passed;
     start_passed = passed;
-    in_hold_wr = 1'b1;
+    in_hold_wr   = 1'b1;
     inner_start(slot, mode, 1'b0);
     while (in_k_rd < reads) run_cycle();
     in_active  = 1'b0;
