@@ -118,19 +118,11 @@ and 4 and 16 outer engines.
   whole-design timing, no layout of the block and no gate-level simulation of
   its netlist. Each unit was synthesized on its own (table above), and only the
   DMA went through layout.
-- In the macro build four extrinsic entries share one register-file word, and
-  the outer side can read one entry of a word while writing another in the
-  same cycle. The register-file macros' behaviour in that case is not
-  characterized, and the macro build is not simulated.
 - The coverage and formal targets do not exist yet.
 - From one random initial state (`test-top-smoke` with `+verilator+seed+1`)
   the iteration controller's assertion "siso done without a pass" fires at the
   first clock edge while the reset is asserted. The fixed seeds of the suite
   do not hit it.
-- The simulation-only read-before-write check of the extrinsic memory takes a
-  pass that is cancelled before its first write for the pass that follows it;
-  a first inner pass right after such a cancel would then report a false
-  error.
 - Switching `CTRL.LOOPBACK` does not restart sync (the interface specification
   gives the workaround), and in LOCK a marker found at another position is
   ignored, so a slip without a preceding burst costs one misaligned codeword
