@@ -116,8 +116,7 @@ module apz_ram_1r1w_tiled
         end
       endcase
 `else
-      // macro model: a read of the word being written, and the output after a cycle without a
-      // read, are unknown
+      // macro model
       logic [MACRO_WIDTH-1:0] mem_r   [MACRO_DEPTH];
       logic [MACRO_WIDTH-1:0] rdata_r;
       logic [MACRO_WIDTH-1:0] mask;
@@ -129,8 +128,12 @@ module apz_ram_1r1w_tiled
           mem_r[wr_macro_addr] <= (mem_r[wr_macro_addr] & ~mask) |
               (line_wdata[c*MACRO_WIDTH+:MACRO_WIDTH] & mask);
         end
-        if (ren && !(wen && rd_macro_addr == wr_macro_addr)) rdata_r <= mem_r[rd_macro_addr];
-        else rdata_r <= 'x;
+        if (ren) rdata_r <= mem_r[rd_macro_addr];
+`ifndef SYNTHESIS
+        // a read of the word being written, and the output after a cycle without a read, are
+        // unknown in the macro
+        if (!ren || (wen && rd_macro_addr == wr_macro_addr)) rdata_r <= 'x;
+`endif
       end
 
       assign tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH] = rdata_r;
