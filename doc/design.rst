@@ -761,9 +761,10 @@ module                                  function
 ``apz_ram_1p``                          One-port RAM. One read or write a cycle, read data
                                         in the next cycle and held until the next read.
 ``apz_ram_1r1w``                        One read and one masked write a cycle, read data in
-                                        the next cycle. An assertion forbids a read and a
-                                        write of one address in one cycle, because the
-                                        register-file macros leave that read undefined.
+                                        the next cycle. Assertions forbid a read and a
+                                        write of one address, or of one macro word, in one
+                                        cycle, because the register-file macros leave that
+                                        read undefined.
 ======================================  ===================================================
 
 A one-read one-write array above 4,096 bits, or of exactly one macro's shape,
