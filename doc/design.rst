@@ -528,9 +528,12 @@ window and the writes of the window before it run in the same cycles
 buffer of ``apz_ileave_wbuf`` makes them impossible for any schedule, and the
 macro model of simulation and its assertion would flag one that got through.
 
-Every write is parked in the buffer first, and the buffer's lowest entry
-whose word differs from the word read in that cycle goes to the RAM. A write
-to an address that is already parked replaces that entry's data, and any other
+Every write is parked in the buffer first. The lowest parked entry goes to
+the RAM, or, when the read of that cycle is in its word, the lowest entry of
+another word. Both candidates are chosen from the buffer's flops alone, so the
+late read address only selects between them, and a cycle writes to the RAM
+whenever any parked entry lies outside the word being read. A write to an
+address that is already parked replaces that entry's data, and any other
 write takes the lowest free entry. A read of a parked address takes the parked
 data, registered beside the RAM output. The buffer has five entries (the four
 entries of a word plus one). Five is enough because a cycle that moves nothing

@@ -23,10 +23,10 @@ module apz_ileave_wbuf #(
         .AW   (AW)
     ) u_ram (
         .i_clk  (i_clk),
-        .i_re   (i_re),
+        .i_re   (i_rst_n && i_re),
         .i_raddr(i_raddr),
         .o_rdata(o_rdata),
-        .i_we   (i_we),
+        .i_we   (i_rst_n && i_we),
         .i_waddr(i_waddr),
         .i_wdata(i_wdata),
         .i_wmask('1)
@@ -44,7 +44,14 @@ module apz_ileave_wbuf #(
     logic                          fwd_r;
     logic [  WIDTH-1:0]            fwd_data_r;
 
-    logic [ENTRIES-1:0]            ready;
+    logic [ENTRIES-1:0]            first;
+    logic [ENTRIES-1:0]            other_word;
+    logic [ENTRIES-1:0]            second;
+    logic [     AW-1:0]            first_addr;
+    logic [  WIDTH-1:0]            first_data;
+    logic [     AW-1:0]            second_addr;
+    logic [  WIDTH-1:0]            second_data;
+    logic                          first_blocked;
     logic [ENTRIES-1:0]            pick;
     logic [ENTRIES-1:0]            fwd;
     logic [ENTRIES-1:0]            same;
@@ -57,23 +64,43 @@ module apz_ileave_wbuf #(
     logic [  WIDTH-1:0]            fwd_data;
     logic [  WIDTH-1:0]            ram_rdata;
 
-    // entries clear of the read's word, the lowest goes to the macro
+    // the lowest entry, and the lowest in another word, come from flops alone, so the read only
+    // chooses between them late in the cycle
     always_comb begin
+      first      = valid_r & (~valid_r + 1'b1);
+      first_addr = '0;
+      first_data = '0;
       for (int i = 0; i < ENTRIES; i++) begin
-        ready[i] = valid_r[i] && !(i_re && (addr_r[i] >> LANE_BITS) == (i_raddr >> LANE_BITS));
-        fwd[i]   = valid_r[i] && i_re && addr_r[i] == i_raddr;
-        same[i]  = valid_r[i] && i_we && addr_r[i] == i_waddr;
-      end
-      pick      = ready & (~ready + 1'b1);
-      ram_we    = i_rst_n && (|ready);
-      ram_waddr = '0;
-      ram_wdata = '0;
-      fwd_data  = '0;
-      for (int i = 0; i < ENTRIES; i++) begin
-        if (pick[i]) begin
-          ram_waddr = addr_r[i];
-          ram_wdata = data_r[i];
+        if (first[i]) begin
+          first_addr = addr_r[i];
+          first_data = data_r[i];
         end
+      end
+      for (int i = 0; i < ENTRIES; i++) begin
+        other_word[i] = valid_r[i] && (addr_r[i] >> LANE_BITS) != (first_addr >> LANE_BITS);
+      end
+      second      = other_word & (~other_word + 1'b1);
+      second_addr = '0;
+      second_data = '0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (second[i]) begin
+          second_addr = addr_r[i];
+          second_data = data_r[i];
+        end
+      end
+    end
+
+    // the write to the macro, and reads of parked entries
+    always_comb begin
+      first_blocked = i_re && (first_addr >> LANE_BITS) == (i_raddr >> LANE_BITS);
+      pick          = first_blocked ? second : first;
+      ram_we        = i_rst_n && (|pick);
+      ram_waddr     = first_blocked ? second_addr : first_addr;
+      ram_wdata     = first_blocked ? second_data : first_data;
+      fwd_data      = '0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        fwd[i]  = valid_r[i] && i_re && addr_r[i] == i_raddr;
+        same[i] = valid_r[i] && i_we && addr_r[i] == i_waddr;
         if (fwd[i]) fwd_data = data_r[i];
       end
     end
@@ -111,7 +138,7 @@ module apz_ileave_wbuf #(
         .AW   (AW)
     ) u_ram (
         .i_clk  (i_clk),
-        .i_re   (i_re),
+        .i_re   (i_rst_n && i_re),
         .i_raddr(i_raddr),
         .o_rdata(ram_rdata),
         .i_we   (ram_we),

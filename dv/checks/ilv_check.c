@@ -139,8 +139,9 @@ static void check_outer(int rate23, int engines, int banks)
  * Parked writes in front of a packed bank. Passes run back to back on one slot (inner, outer,
  * inner), each the next cycle after the last write of the one before, with the beta-pass writes
  * of a window starting every latency from 0 to 2 * WIN_LEN - 1 cycles after its forward pass.
- * The park keeps PACK + 1 entries and sends its lowest entry outside the read's word to the
- * bank; a new write replaces a parked one of the same address, else takes the lowest free entry.
+ * The park keeps PACK + 1 entries and sends its lowest entry to the bank, or when the read is in
+ * that entry's word the lowest entry of another word; a new write replaces a parked one of the
+ * same address, else takes the lowest free entry.
  * The 48-bank build keeps its banks in flops and is checked as if it were packed like the
  * 16-bank one.
  */
@@ -282,10 +283,18 @@ static int park_cycle(park_t *park, int *ram, const int *golden, int raddr, int 
             ok = 0;
     }
 
-    /* bank write from the lowest entry clear of the read's word */
-    for (int i = 0; i < ENTRIES && pick < 0; i++)
-        if (park->valid[i] && (raddr < 0 || park->addr[i] / PACK != raddr / PACK))
-            pick = i;
+    /* bank write: the lowest entry, or if the read is in its word the lowest in another word */
+    int first = -1;
+    int second = -1;
+    for (int i = 0; i < ENTRIES && first < 0; i++)
+        if (park->valid[i])
+            first = i;
+    for (int i = 0; i < ENTRIES && first >= 0 && second < 0; i++)
+        if (park->valid[i] && park->addr[i] / PACK != park->addr[first] / PACK)
+            second = i;
+    pick = first;
+    if (first >= 0 && raddr >= 0 && park->addr[first] / PACK == raddr / PACK)
+        pick = second;
     if (pick >= 0) {
         if (raddr >= 0 && park->addr[pick] / PACK == raddr / PACK)
             ok = 0;
