@@ -66,10 +66,14 @@ module apz_ram_1r1w_tiled
   logic [ROWS-1:0][LINE_W-1:0] tile_rdata;
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
-    logic ren;
-    logic wen;
+    logic              ren;
+    logic              wen;
+    logic [LINE_W-1:0] row_wmask;
     assign ren = i_re && (rd_tile == TILE_W'(r));
     assign wen = i_we && (wr_tile == TILE_W'(r));
+
+    // each row takes its own copy of the mask, which splits the load of the late mask nets
+    assign row_wmask = (wr_tile == TILE_W'(r)) ? line_wmask : '0;
 
     for (genvar c = 0; c < COLS; c++) begin : g_col
 `ifdef APZ_ASAP7_MACROS
@@ -83,7 +87,7 @@ module apz_ram_1r1w_tiled
               .raddr_in (rd_macro_addr),
               .waddr_in (wr_macro_addr),
               .wdata_in (line_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in (line_wmask[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (row_wmask[c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rdata_out(tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end
@@ -96,7 +100,7 @@ module apz_ram_1r1w_tiled
               .raddr_in (rd_macro_addr),
               .waddr_in (wr_macro_addr),
               .wdata_in (line_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in (line_wmask[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (row_wmask[c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rdata_out(tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end
@@ -110,7 +114,7 @@ module apz_ram_1r1w_tiled
               .raddr_in (rd_macro_addr),
               .waddr_in (wr_macro_addr),
               .wdata_in (line_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in (line_wmask[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (row_wmask[c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rdata_out(tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end
@@ -121,7 +125,7 @@ module apz_ram_1r1w_tiled
       logic [MACRO_WIDTH-1:0] rdata_r;
       logic [MACRO_WIDTH-1:0] mask;
 
-      assign mask = line_wmask[c*MACRO_WIDTH+:MACRO_WIDTH];
+      assign mask = row_wmask[c*MACRO_WIDTH+:MACRO_WIDTH];
 
       always_ff @(posedge i_clk) begin
         if (wen) begin
