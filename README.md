@@ -79,7 +79,7 @@ FLIST=rtl/<list>.f`):
 | apz_ingest | 7,695 | +496 |
 | apz_pstat | 5,533 | +459 |
 | apz_chstore | 15,025 | +106 |
-| apz_ileave | 61,871 | +231 |
+| apz_ileave | 93,003 | +249 |
 | apz_iterctl | 17,179 | +330 |
 | apz_outer_siso | 64,302 | +487 |
 | apz_inner_siso | 239,633 | +317 |
