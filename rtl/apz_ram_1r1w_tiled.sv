@@ -66,12 +66,17 @@ module apz_ram_1r1w_tiled
   logic [ROWS-1:0][LINE_W-1:0] tile_rdata;
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
-    logic ren;
-    logic wen;
+    logic              ren;
+    logic              wen;
+    logic [LINE_W-1:0] row_wmask;
     assign ren = i_re && (rd_tile == TILE_W'(r));
     assign wen = i_we && (wr_tile == TILE_W'(r));
 
+    // each row takes its own copy of the mask, which splits the load of the late mask nets
+    assign row_wmask = (wr_tile == TILE_W'(r)) ? line_wmask : '0;
+
     for (genvar c = 0; c < COLS; c++) begin : g_col
+`ifdef APZ_ASAP7_MACROS
       case (KIND)
         0: begin : g_32x46
           fakeregfile_32x46 u_macro (
@@ -82,7 +87,7 @@ module apz_ram_1r1w_tiled
               .raddr_in (rd_macro_addr),
               .waddr_in (wr_macro_addr),
               .wdata_in (line_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in (line_wmask[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (row_wmask[c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rdata_out(tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end
@@ -95,7 +100,7 @@ module apz_ram_1r1w_tiled
               .raddr_in (rd_macro_addr),
               .waddr_in (wr_macro_addr),
               .wdata_in (line_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in (line_wmask[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (row_wmask[c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rdata_out(tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end
@@ -109,11 +114,34 @@ module apz_ram_1r1w_tiled
               .raddr_in (rd_macro_addr),
               .waddr_in (wr_macro_addr),
               .wdata_in (line_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in (line_wmask[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (row_wmask[c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rdata_out(tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end
       endcase
+`else
+      // macro model
+      logic [MACRO_WIDTH-1:0] mem_r   [MACRO_DEPTH];
+      logic [MACRO_WIDTH-1:0] rdata_r;
+      logic [MACRO_WIDTH-1:0] mask;
+
+      assign mask = row_wmask[c*MACRO_WIDTH+:MACRO_WIDTH];
+
+      always_ff @(posedge i_clk) begin
+        if (wen) begin
+          mem_r[wr_macro_addr] <= (mem_r[wr_macro_addr] & ~mask) |
+              (line_wdata[c*MACRO_WIDTH+:MACRO_WIDTH] & mask);
+        end
+        if (ren) rdata_r <= mem_r[rd_macro_addr];
+`ifndef SYNTHESIS
+        // a read of the word being written, and the output after a cycle without a read, are
+        // unknown in the macro
+        if (!ren || (wen && rd_macro_addr == wr_macro_addr)) rdata_r <= 'x;
+`endif
+      end
+
+      assign tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH] = rdata_r;
+`endif
     end
   end
 
@@ -154,5 +182,17 @@ module apz_ram_1r1w_tiled
   if (AW > FULL_AW) begin : g_aw_check
     $error("apz_ram_1r1w_tiled: address wider than the tiling");
   end
+
+`ifndef SYNTHESIS
+  a_word_collision :
+  assert property (@(posedge i_clk) !(i_re && i_we && rd_tile == wr_tile &&
+                                      rd_macro_addr == wr_macro_addr))
+  else
+    $error(
+        "apz_ram_1r1w_tiled: read of address %0d while address %0d of its word is written",
+        i_raddr,
+        i_waddr
+    );
+`endif
 
 endmodule
