@@ -4,7 +4,8 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported the
 faults they could show. A second reading of the plan against the requirements
-added the cases R1 to R6. Every fix below is part of the code and decoder
+added the cases R1 to R6, and R7 to R10 were found later, by the tests and by
+reading the units against the specification. Every fix below is part of the code and decoder
 specification or the interface specification, and the last column names the
 make target or run that covers it.
 
@@ -108,8 +109,11 @@ make target or run that covers it.
      - timing risk
      - Difference form with the loop inputs computed ahead of the loop and
        narrow loop adders.
-     - ``syn/inner/run.sh`` (+527 ps) and ``syn/outer/run.sh`` (+646 ps) at
-       the slow corner, before placement
+     - ``make synth UNIT=apz_inner_rec FLIST=rtl/apz_inner_siso.f
+       SDC=syn/internal.sdc`` (+638 ps) and ``make synth
+       UNIT=apz_outer_recursion FLIST=rtl/apz_outer_siso.f
+       SDC=syn/internal.sdc`` (+596 ps) at the slow corner, before placement,
+       and the whole block (``make synth``)
    * - 12
      - With NZ_MAX = 4 and a background of 0.01 at M = 64 nearly every
        codeword overflows and fails.
@@ -174,3 +178,44 @@ make target or run that covers it.
        W channel and the slot stream.
      - ``test-dma`` (``soft``); ``test-encoder`` (soft reset with a beat
        waiting); top-level assertion on the slot stream
+   * - R7
+     - Four extrinsic entries share one register-file word. Both SISOs read
+       one entry of a word while a masked write changes another entry of it
+       in the same cycle, about 180,000 times over the interleaver sweep, and
+       the macro leaves that read undefined.
+     - data corruption (silicon only)
+     - Every bank takes its writes through a five-entry buffer that sends to
+       the macro only an entry outside the word being read, merges writes to
+       a parked address and forwards parked data to a read. Simulation packs
+       the words as the macros do and returns X on a collision.
+     - ``test-ilv-check`` (the buffer on every bank at every M, rate and
+       engine count, both sides); assertions ``a_word_collision`` and
+       ``a_room``; ``test-ileave``, ``test-core``
+   * - R8
+     - The input slips by a few beats in LOCK without an erasure burst. A
+       marker at another position was ignored in LOCK, so one misaligned
+       codeword was accepted before FLYWHEEL re-acquired.
+     - target miss
+     - An early hit at ``ACQ_THR`` after a codeword ends enters VERIFY there
+       and the old position is checked once more. A late marker is followed
+       from FLYWHEEL.
+     - ``test-frontend-slip`` (slips of 3 and 1 beats either way at M = 16
+       and 128); top-level slip test
+   * - R9
+     - ``CTRL.LOOPBACK`` switched between jobs: sync kept the state of the
+       other input, so software had to add a soft reset, which discards every
+       codeword in flight. The loopback ready was also high for one cycle
+       while the old input was still selected, which lost a beat.
+     - hang of sync, lost beat
+     - A change of the input select restarts sync in SEARCH with the first
+       beat of the new input, and the loopback ready follows the registered
+       select.
+     - ``test-frontend-input``; top-level loopback switch test
+   * - R10
+     - Jobs of different M back to back: the interface did not say when
+       sync moves to the new M or what happens to a codeword that is still
+       filling at the old M, so the rule could not be verified.
+     - unspecified
+     - The last codeword fills at the old M, and the search at the new M
+       starts with the beat after it (interface specification, Slot input).
+     - ``test-frontend-order``; top-level job-change test
