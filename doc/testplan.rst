@@ -81,6 +81,14 @@ Tests
      - Clean input started at offsets spread over one frame period at each M. LOCK is reached within two frame periods plus one marker, and the provisional codeword is committed.
      - Review 10; lock-regain target
      - passes at M = 16, offsets 0, 1, 31 and 1,906 beats
+   * - ``test-top-slip-m16``
+     - In LOCK on clean M = 16 input, the slot timing slips inside a codeword by -3, -1, +1 and +3 beats (beats dropped, or silent beats inserted), with no erasure. The codeword across the slip is compared with the model fed the beats that the ingest takes, a late slip of more than one beat leaves a SYNC_LOST record without data for the codeword started in FLYWHEEL, and the next frame is decoded and good. Every good record carries a frame that was sent and CRC_OK, the records are contiguous and in order, STATUS.SYNC goes from LOCK through VERIFY (after FLYWHEEL for a late slip) back to LOCK and never to SEARCH, and CNT_LOCK, CNT_LOCK_LOSS and IRQ_STATUS count one lock and one loss. Lock must come within two frame periods and a marker of the slip.
+     - Slips; review 9; lock-regain target
+     - passes; lock at most 1.95 frame periods after the slip
+   * - ``test-top-slip-m128-early``, ``-late``
+     - As ``test-top-slip-m16`` at M = 128, with slips of -3 and -1 beats in one run and +1 and +3 beats in the other.
+     - Slips; review 9; lock-regain target
+     - partly; in the last run every sync, counter and record check passed and lock came at most 1.94 frame periods after the slip, but the clean codewords failed their CRC in the model and the RTL alike at an LLR scale of 2.0, so the scale is now 4.0 at M = 128, not yet run
    * - ``test-top-axi-stall``
      - The AXI write channel (AW, W and B in turn) stalled while the next codewords arrive: the decision buffers fill, acceptance stops, codewords are dropped and counted, nothing accepted is lost, and traffic resumes in order when the stall ends. The slave-side protocol checker runs throughout.
      - Corner case: stalled AXI write channel

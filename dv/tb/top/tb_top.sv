@@ -279,6 +279,7 @@ module tb_top;
   `include "dv/tb/top/tb_top_feed.svh"
   `include "dv/tb/top/tb_top_tests.svh"
   `include "dv/tb/top/tb_top_loopback.svh"
+  `include "dv/tb/top/tb_top_sync.svh"
 
   // ports that are constant in every state
   a_bready_high :
@@ -317,6 +318,9 @@ module tb_top;
       "lock-time": test_lock_time();
       "throughput": test_throughput();
       "loopback": test_loopback();
+      "slip-m16": test_slip_m16();
+      "slip-m128-early": test_slip_m128_early();
+      "slip-m128-late": test_slip_m128_late();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish();

@@ -1,0 +1,14 @@
+# sync tests on the top-level testbench binary: slips in LOCK, the input switch, lock from clean
+# input at every M and loss under erasure bursts; a test that fails on the design stays in TESTS
+# and is listed in KNOWN_FAIL as well
+
+TOP_SYNC_TESTS := slip-m16 slip-m128-early slip-m128-late
+TOP_SYNC_KNOWN_FAIL :=
+
+TESTS += $(addprefix test-top-,$(TOP_SYNC_TESTS))
+KNOWN_FAIL += $(addprefix test-top-,$(TOP_SYNC_KNOWN_FAIL))
+
+.PHONY: $(addprefix test-top-,$(TOP_SYNC_TESTS))
+$(addprefix test-top-,$(TOP_SYNC_TESTS)): test-top-%:
+	$(TOP_BINARY)
+	$(TOP_DIR)/Vtb_top +test=$* +seed=11 +verilator+seed+11 +verilator+rand+reset+2

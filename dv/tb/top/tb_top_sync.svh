@@ -1,0 +1,423 @@
+  // sync states as STATUS.SYNC reads them
+  localparam int SYNC_STATE_SEARCH = 0;
+  localparam int SYNC_STATE_VERIFY = 1;
+  localparam int SYNC_STATE_LOCK = 2;
+  localparam int SYNC_STATE_FLYWHEEL = 3;
+  localparam int unsigned SYNC_FLAG_LOST = 7;
+
+  // expected record kinds
+  localparam int SYNC_RECORD_SENT = 0;
+  localparam int SYNC_RECORD_SEEN = 1;
+  localparam int SYNC_RECORD_LOST = 2;
+
+  // LLR scale of the clean test jobs: at M = 128 the model needs 4.0 a photon to pass a clean
+  // codeword with a pulse count of 2, and fails it at 2.0
+  function automatic int sync_scale(input int mode);
+    return (mode == MODE_M128) ? 32 : 16;
+  endfunction
+
+  // one beat of the slot stream: a beat of a model frame, or silence when h is negative
+  typedef struct {
+    int h;
+    int beat;
+  } sync_beat_t;
+
+  // STATUS.SYNC sampled over APB, each change kept once
+  bit sync_poll_on = 1'b0;
+  bit sync_poll_busy = 1'b0;
+  int sync_states[$];
+  bit sync_watch_ready = 1'b0;
+
+  task automatic sync_poll();
+    logic [31:0] data;
+    while (sync_poll_on) begin
+      reg_read(REG_STATUS, data);
+      if (sync_states.size() == 0 || sync_states[$] != int'(data[1:0]))
+        sync_states.push_back(int'(data[1:0]));
+      wait_cycles(2);
+    end
+    sync_poll_busy = 1'b0;
+  endtask
+
+  task automatic sync_poll_start();
+    sync_states.delete();
+    sync_poll_on = 1'b1;
+    sync_poll_busy = 1'b1;
+    fork
+      sync_poll();
+    join_none
+  endtask
+
+  task automatic sync_poll_stop();
+    logic [31:0] data;
+    sync_poll_on = 1'b0;
+    while (sync_poll_busy) @(posedge clk);
+    reg_read(REG_STATUS, data);
+    if (sync_states.size() == 0 || sync_states[$] != int'(data[1:0]))
+      sync_states.push_back(int'(data[1:0]));
+  endtask
+
+  function automatic string sync_state_name(input int state);
+    case (state)
+      SYNC_STATE_SEARCH: return "SEARCH";
+      SYNC_STATE_VERIFY: return "VERIFY";
+      SYNC_STATE_LOCK: return "LOCK";
+      default: return "FLYWHEEL";
+    endcase
+  endfunction
+
+  function automatic string sync_state_trace();
+    string text;
+    text = "";
+    foreach (sync_states[i]) text = {text, (i == 0) ? "" : " ", sync_state_name(sync_states[i])};
+    return text;
+  endfunction
+
+  // waits until a beat of a feed item has been taken
+  task automatic sync_wait_item_beat(input int item, input int beat, input longint unsigned timeout,
+                                     input string what);
+    longint unsigned start;
+    start = cycle;
+    while ((feed_item_start.size() <= item || slot_beats < feed_item_start[item] + beat) &&
+           cycle - start < timeout)
+      @(posedge clk);
+    check(feed_item_start.size() > item && slot_beats >= feed_item_start[item] + beat, $sformatf(
+          "%s: beat %0d of input item %0d not taken in %0d cycles", what, beat, item, timeout));
+  endtask
+
+  function automatic void sync_feed_part(input int h, input int first, input int last);
+    feed_item_t item;
+    item.h = h;
+    item.start = first;
+    item.beats = last + 1;
+    feed_q.push_back(item);
+  endfunction
+
+  function automatic int sync_count(input sync_beat_t beat, input int lane);
+    return (beat.h < 0) ? 0 : apz_m_rx_count(beat.h, beat.beat, lane);
+  endfunction
+
+  function automatic int sync_erased(input sync_beat_t beat, input int lane);
+    return (beat.h < 0) ? 0 : apz_m_rx_erased(beat.h, beat.beat, lane);
+  endfunction
+
+  // marker correlation H of a stream with the marker starting at beat first
+  function automatic int sync_hits(ref sync_beat_t stream[$], input int first, input int mode);
+    int hits;
+    int symbol_beats;
+    hits = 0;
+    symbol_beats = marker_beats(mode) / MARKER_SYMS;
+    for (int j = 0; j < MARKER_SYMS; j++) begin
+      int slot;
+      int beat;
+      slot = apz_m_marker_slot(mode + 4, j);
+      beat = first + j * symbol_beats + slot / LANES;
+      if (first < 0 || beat >= stream.size()) continue;
+      if (sync_count(stream[beat], slot % LANES) != 0 && sync_erased(stream[beat], slot % LANES) == 0)
+        hits++;
+    end
+    return hits;
+  endfunction
+
+  // a model frame whose received beats are the first frame period of a stream
+  function automatic top_frame sync_seen_frame(input int frame_seed, input int mode,
+                                               ref sync_beat_t stream[$]);
+    top_frame frame;
+    frame = new_frame(frame_seed, 0, 0, mode);
+    for (int b = 0; b < frame.shape.frame_beats; b++) begin
+      for (int lane = 0; lane < LANES; lane++)
+        apz_m_set_rx(frame.h, b, lane, sync_count(stream[b], lane), sync_erased(stream[b], lane));
+    end
+    return frame;
+  endfunction
+
+  // records against a list of expected kinds; a good record must carry a frame that was sent
+  function automatic void sync_check_records(ref top_record list[$], ref int kinds[$],
+                                             ref top_frame expected[$], ref top_frame sent[$],
+                                             input job_t job, input string what);
+    check_eq(list.size(), kinds.size(), $sformatf("%s: records against the codewords accepted",
+                                                  what));
+    foreach (list[i]) begin
+      string name;
+      name = $sformatf("%s seq %0d", what, i);
+      if (list[i].flag(F_GOOD))
+        check(match_frame(list[i], sent, 0) >= 0 && list[i].flag(F_CRC_OK), $sformatf(
+              "%s: good record whose bytes match no frame sent, or without CRC_OK", name));
+      if (i >= kinds.size()) continue;
+      case (kinds[i])
+        SYNC_RECORD_LOST: begin
+          logic [7:0] status[STATUS_BYTES];
+          expected_status(job, i, 0, 1'b0, 0, 32'(1 << SYNC_FLAG_LOST), 1'b0, status);
+          compare_status(list[i], status, $sformatf("%s (sync lost)", name));
+        end
+        SYNC_RECORD_SEEN: begin
+          check_decoded(list[i], expected[i], job, i, $sformatf("%s (codeword across the slip)",
+                                                                 name));
+        end
+        default: begin
+          check_decoded(list[i], expected[i], job, i, name);
+          check(list[i].flag(F_GOOD), $sformatf("%s: clean codeword not good", name));
+        end
+      endcase
+    end
+  endfunction
+
+  // slips of the slot timing in LOCK: each case slips inside codeword A, which is followed by B
+  task automatic sync_slip(input int mode, ref int slips[$], ref int positions[$]);
+    localparam int LIMIT = 3;
+    top_frame        sent          [$];
+    top_frame        expected      [$];
+    int              kinds         [$];
+    top_record       list          [$];
+    int              first_item    [$];
+    int              a_record      [$];
+    int              slip_at       [$];
+    int              period;
+    int              marker;
+    int              codeword;
+    int              cases;
+    int              item;
+    int unsigned     count;
+    longint unsigned start;
+    longint unsigned worst;
+    logic     [31:0] lock_base;
+    logic     [31:0] loss_base;
+    job_t            job;
+    period = frame_beats(mode);
+    marker = marker_beats(mode);
+    codeword = codeword_beats(mode);
+    cases = slips.size();
+    u_watchdog.set_limit(64'(cases * 2 + 6) * 64'(period) * 2 + 200_000);
+    job = make_job(8'h91, LIMIT, 1, sync_scale(mode), 40, 0, mode);
+
+    // input: two frames to lock, then A and B for every case, then one frame to commit the last B
+    item = 0;
+    for (int i = 0; i < 2; i++) begin
+      sent.push_back(new_frame(seed * 100 + sent.size(), 0, 0, mode));
+      feed_frame(sent[$].h);
+      expected.push_back(sent[$]);
+      kinds.push_back(SYNC_RECORD_SENT);
+      item++;
+    end
+    for (int c = 0; c < cases; c++) begin
+      sync_beat_t stream[$];
+      sync_beat_t beat;
+      top_frame   frame_a;
+      top_frame   frame_b;
+      int         slip;
+      int         cut;
+      int         seed_a;
+      slip = slips[c];
+      cut = marker + positions[c];
+      seed_a = seed * 100 + sent.size();
+      frame_a = new_frame(seed_a, 0, 0, mode);
+      frame_b = new_frame(seed * 100 + sent.size() + 1, 0, 0, mode);
+      sent.push_back(frame_a);
+      sent.push_back(frame_b);
+
+      // A up to the cut, then beats dropped or silence inserted, the rest of A, then B
+      first_item.push_back(item);
+      sync_feed_part(frame_a.h, 0, cut - 1);
+      item++;
+      if (slip < 0) begin
+        sync_feed_part(frame_a.h, cut - slip, period - 1);
+        item++;
+      end else begin
+        feed_silence(slip);
+        sync_feed_part(frame_a.h, cut, period - 1);
+        item += 2;
+      end
+      feed_frame(frame_b.h);
+      item++;
+      slip_at.push_back(cut);
+
+      // the beats the ingest takes from A's marker on
+      for (int b = 0; b < cut; b++) begin
+        beat.h = frame_a.h;
+        beat.beat = b;
+        stream.push_back(beat);
+      end
+      for (int b = 0; b < slip; b++) begin
+        beat.h = -1;
+        beat.beat = 0;
+        stream.push_back(beat);
+      end
+      for (int b = (slip < 0) ? cut - slip : cut; b < period; b++) begin
+        beat.h = frame_a.h;
+        beat.beat = b;
+        stream.push_back(beat);
+      end
+      for (int b = 0; b < period; b++) begin
+        beat.h = frame_b.h;
+        beat.beat = b;
+        stream.push_back(beat);
+      end
+
+      // the expected marker misses, and only B's marker reaches the acquisition threshold
+      check(sync_hits(stream, period, mode) < lock_threshold(mode), $sformatf(
+            "input, slip %0d: the expected position still hits (%0d)", slip,
+            sync_hits(stream, period, mode)));
+      check(sync_hits(stream, period + slip, mode) >= acq_threshold(mode), $sformatf(
+            "input, slip %0d: B's marker below the acquisition threshold", slip));
+      for (int s = period - marker; s <= period + marker / 2; s++) begin
+        if (s != period + slip && sync_hits(stream, s, mode) >= acq_threshold(mode))
+          fail($sformatf("input, slip %0d: a second acquisition hit at beat %0d", slip, s));
+      end
+
+      // records: A as the ingest took it, the codeword started in FLYWHEEL, then B
+      a_record.push_back(kinds.size());
+      expected.push_back(sync_seen_frame(seed_a, mode, stream));
+      kinds.push_back(SYNC_RECORD_SEEN);
+      if (slip > 1) begin
+        expected.push_back(null);
+        kinds.push_back(SYNC_RECORD_LOST);
+      end
+      expected.push_back(frame_b);
+      kinds.push_back(SYNC_RECORD_SENT);
+    end
+    sent.push_back(new_frame(seed * 100 + sent.size(), 0, 0, mode));
+    feed_frame(sent[$].h);
+    expected.push_back(sent[$]);
+    kinds.push_back(SYNC_RECORD_SENT);
+
+    axi_random(100, 0, 0);
+    u_slot_source.gap_percent = 0;
+    setup_ring(16);
+    set_sync(mode);
+    push_job(job);
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_LOCK));
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    feed_on = 1'b1;
+
+    worst = 0;
+    for (int c = 0; c < cases; c++) begin
+      int              slip_item;
+      int unsigned     rises;
+      longint unsigned slip_start;
+      longint unsigned beats;
+      string           trace;
+      string           what;
+      what = $sformatf("M = %0d slip %s%0d", ppm_order(mode), (slips[c] > 0) ? "+" : "", slips[c]);
+      slip_item = first_item[c] + 1;
+
+      // in LOCK at A's marker, counters and interrupt taken before the slip
+      sync_wait_item_beat(first_item[c], marker + LOCK_LATENCY + 20, 4 * period, what);
+      check_eq(irq_rises, c + 1, $sformatf("%s: lock interrupts before the slip", what));
+      reg_write(REG_IRQ_STATUS, 32'h1FFF);
+      reg_read(REG_CNT_LOCK, lock_base);
+      reg_read(REG_CNT_LOCK_LOSS, loss_base);
+      reg_check(REG_STATUS, 32'h3, SYNC_STATE_LOCK, $sformatf("%s: STATUS.SYNC before the slip",
+                                                              what));
+      rises = irq_rises;
+      sync_poll_start();
+      check(feed_item_start.size() <= slip_item, $sformatf(
+            "testbench, %s: the slip came before the counters were read", what));
+      while (feed_item_start.size() <= slip_item) @(posedge clk);
+      slip_start = feed_item_start[slip_item];
+
+      start = cycle;
+      while (irq_rises == rises && cycle - start < 4 * period) @(posedge clk);
+      sync_poll_stop();
+      trace = sync_state_trace();
+      check(irq_rises != rises, $sformatf("%s: no lock after the slip", what));
+      beats = irq_rise_beats - slip_start;
+      if (beats > worst) worst = beats;
+      $display("%s at codeword beat %0d: lock after %0d beats, %0.2f frame periods; STATUS.SYNC %s",
+               what, positions[c], beats, real'(beats) / period, trace);
+      check(beats <= 2 * period + marker + LOCK_LATENCY, $sformatf(
+            "%s: lock after %0d beats, more than two frame periods and a marker", what, beats));
+      if (slips[c] < 0)
+        check(trace == "LOCK VERIFY LOCK", $sformatf("%s: STATUS.SYNC went %s", what, trace));
+      else
+        check(trace == "LOCK VERIFY LOCK" || trace == "LOCK FLYWHEEL VERIFY LOCK", $sformatf(
+              "%s: STATUS.SYNC went %s", what, trace));
+
+      // one loss and one lock counted, nothing dropped
+      reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, lock_base + 1, $sformatf("%s: CNT_LOCK", what));
+      reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, loss_base + 1, $sformatf("%s: CNT_LOCK_LOSS",
+                                                                          what));
+      reg_check(REG_IRQ_STATUS, 32'((1 << IRQ_LOCK) | (1 << IRQ_LOSS) | (1 << IRQ_DROP)),
+                32'((1 << IRQ_LOCK) | (1 << IRQ_LOSS)), $sformatf("%s: IRQ_STATUS", what));
+    end
+
+    feed_wait_empty(4 * period);
+    drain_records(300_000, count);
+    consumer_stop();
+    check_sequence(0, 0, count, list);
+    sync_check_records(list, kinds, expected, sent, job, $sformatf("M = %0d", ppm_order(mode)));
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
+    reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, count, "CNT_RECORDS");
+    reg_check(REG_STATUS, 32'h3, SYNC_STATE_LOCK, "STATUS.SYNC at the end");
+
+    // first good record from A on, counted in frames after A
+    for (int c = 0; c < cases; c++) begin
+      int first_good;
+      int frames_after;
+      int slip;
+      slip = slips[c];
+      first_good = -1;
+      for (int i = a_record[c]; i < list.size(); i++) begin
+        if (list[i].flag(F_GOOD) && match_frame(list[i], sent, 0) >= 0) begin
+          first_good = i;
+          break;
+        end
+      end
+      check(first_good >= 0, $sformatf("slip %0d: no good codeword after the slip", slip));
+      if (first_good < 0) continue;
+      frames_after = match_frame(list[first_good], sent, 0) - (2 + 2 * c);
+      check(frames_after == 0 || frames_after == 1, $sformatf(
+            "slip %0d: first good codeword %0d frames after the slipped one", slip, frames_after));
+      $display("MEASURED M = %0d slip %s%0d beats at codeword beat %0d: first good codeword %0d frame(s) after the slipped one, its last beat %0.2f frame periods after the slip",
+               ppm_order(mode), (slip > 0) ? "+" : "", slip, positions[c], frames_after,
+               real'((frames_after == 0) ? period - slip_at[c] :
+                     2 * period + slip - slip_at[c] + (frames_after - 1) * period) / period);
+    end
+    $display("MEASURED lock after a slip at M = %0d: %0.2f frame periods at worst (target 2)",
+             ppm_order(mode), real'(worst) / period);
+    free_frames(sent);
+    foreach (expected[i]) if (kinds[i] == SYNC_RECORD_SEEN) apz_m_free(expected[i].h);
+  endtask
+
+  task automatic test_slip_m16();
+    int slips[$];
+    int positions[$];
+    slips = '{-3, -1, 1, 3};
+    positions = '{200, 1890, 1891, 3700};
+    sync_slip(MODE_M16, slips, positions);
+  endtask
+
+  task automatic test_slip_m128_early();
+    int slips[$];
+    int positions[$];
+    slips = '{-3, -1};
+    positions = '{1000, 8640};
+    sync_slip(MODE_M128, slips, positions);
+  endtask
+
+  task automatic test_slip_m128_late();
+    int slips[$];
+    int positions[$];
+    slips = '{1, 3};
+    positions = '{8641, 16800};
+    sync_slip(MODE_M128, slips, positions);
+  endtask
+
+  // STATUS.SYNC is read until SEARCH for at most 32 cycles after a CTRL.LOOPBACK write, because
+  // the specification gives the restart no latency
+  task automatic sync_expect_search(input string what);
+    localparam int unsigned SWITCH_CYCLES = 32;
+    logic [31:0]     data;
+    longint unsigned start;
+    start = cycle;
+    do reg_read(REG_STATUS, data); while (data[1:0] != 2'(SYNC_STATE_SEARCH) &&
+                                           cycle - start < SWITCH_CYCLES);
+    check(data[1:0] == 2'(SYNC_STATE_SEARCH), $sformatf(
+          "%s: STATUS.SYNC reads 0x%0h, not SEARCH, %0d cycles after the write", what, data[1:0],
+          cycle - start));
+    $display("%s: STATUS.SYNC SEARCH %0d cycles after the write", what, cycle - start);
+  endtask
+
