@@ -84,11 +84,11 @@ Tests
    * - ``test-top-slip-m16``
      - In LOCK on clean M = 16 input, the slot timing slips inside a codeword by -3, -1, +1 and +3 beats (beats dropped, or silent beats inserted), with no erasure. The codeword across the slip is compared with the model fed the beats that the ingest takes, a late slip of more than one beat leaves a SYNC_LOST record without data for the codeword started in FLYWHEEL, and the next frame is decoded and good. Every good record carries a frame that was sent and CRC_OK, the records are contiguous and in order, STATUS.SYNC goes from LOCK through VERIFY (after FLYWHEEL for a late slip) back to LOCK and never to SEARCH, and CNT_LOCK, CNT_LOCK_LOSS and IRQ_STATUS count one lock and one loss. Lock must come within two frame periods and a marker of the slip.
      - Slips; review 9; lock-regain target
-     - passes; lock at most 1.95 frame periods after the slip
+     - passes, lock at most 1.95 frame periods after the slip
    * - ``test-top-slip-m128-early``, ``-late``
      - As ``test-top-slip-m16`` at M = 128, with slips of -3 and -1 beats in one run and +1 and +3 beats in the other.
      - Slips; review 9; lock-regain target
-     - partly; in the last run every sync, counter and record check passed and lock came at most 1.94 frame periods after the slip, but the clean codewords failed their CRC in the model and the RTL alike at an LLR scale of 2.0, so the scale is now 4.0 at M = 128, not yet run
+     - partly. In the last run every sync, counter and record check passed, with lock at most 1.94 frame periods after the slip, but the clean codewords failed their CRC in the model and the RTL alike at an LLR scale of 2.0. The scale is now 4.0 at M = 128, and that version has not been run yet.
    * - ``test-top-axi-stall``
      - The AXI write channel (AW, W and B in turn) stalled while the next codewords arrive: the decision buffers fill, acceptance stops, codewords are dropped and counted, nothing accepted is lost, and traffic resumes in order when the stall ends. The slave-side protocol checker runs throughout.
      - Corner case: stalled AXI write channel
@@ -129,6 +129,10 @@ Tests
      - The encoder's stream decoded in loopback with the decoder stalled, so the encoder is held between codewords and nothing is dropped.
      - Loopback
      - partly (loopback to lock and three records, the decoder not stalled)
+   * - ``test-top-loopback-switch``
+     - External M = 16 input to LOCK, then CTRL.LOOPBACK set while an accepted codeword fills, without a soft reset. That codeword is reported failed with SYNC_LOST and no data, STATUS.SYNC reads SEARCH, and sync locks on the encoder's stream and its three frames decode. Back on the external input in mid-codeword, STATUS.SYNC reads SEARCH and then VERIFY at the next marker, a switch to loopback and back while the provisional codeword fills leaves no record, and lock comes at the second marker after the last switch. CNT_LOCK_LOSS and IRQ_STATUS.LOSS stay 0, and the external beats ignored in loopback are not counted as dropped.
+     - Input switch
+     - partly. In the last run every check passed except the three STATUS.SYNC reads made at once after a switch, which still showed the state before it. The specification gives the restart no latency, so these reads now wait up to 32 cycles for SEARCH, and that version has not been run yet.
    * - ``test-top-throughput``
      - Continuous input at M = 16, rate 1/2, a fixed 8 iterations and early stopping off: cycles per codeword measured against 12,000.
      - Throughput target

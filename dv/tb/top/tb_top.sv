@@ -321,6 +321,7 @@ module tb_top;
       "slip-m16": test_slip_m16();
       "slip-m128-early": test_slip_m128_early();
       "slip-m128-late": test_slip_m128_late();
+      "loopback-switch": test_loopback_switch();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish();

@@ -421,3 +421,147 @@
     $display("%s: STATUS.SYNC SEARCH %0d cycles after the write", what, cycle - start);
   endtask
 
+  // the current input item once its codeword is well under way
+  task automatic sync_wait_mid_codeword(input int marker, input int codeword, output int item);
+    longint unsigned start;
+    start = cycle;
+    forever begin
+      @(posedge clk);
+      item = feed_item_start.size() - 1;
+      if (item >= 0 && slot_beats >= feed_item_start[item] + marker + codeword / 8 &&
+          slot_beats < feed_item_start[item] + marker + codeword / 2)
+        break;
+      if (cycle - start > 4 * (marker + codeword)) begin
+        fail("testbench: no input item in mid-codeword");
+        break;
+      end
+    end
+  endtask
+
+  // CTRL.LOOPBACK switched both ways: sync restarts in SEARCH on the new input
+  task automatic test_loopback_switch();
+    localparam int unsigned EXTERNAL = 16;
+    localparam int unsigned ENCODED = 3;
+    top_frame        external[$];
+    top_frame        encoded [$];
+    top_frame        sent    [$];
+    top_frame        expected[$];
+    int              kinds   [$];
+    top_record       list    [$];
+    job_t            job;
+    int              period;
+    int              marker;
+    int              codeword;
+    int              back;
+    int unsigned     count;
+    int unsigned     good;
+    longint unsigned start;
+    period = frame_beats(MODE_M16);
+    marker = marker_beats(MODE_M16);
+    codeword = codeword_beats(MODE_M16);
+    u_watchdog.set_limit(64'(EXTERNAL + 8) * 64'(period) + 200_000);
+    job = make_job(8'hA1, 4, 1, 16, 40, 0);
+    for (int i = 0; i < EXTERNAL; i++) begin
+      external.push_back(new_frame(seed * 100 + i, 0, 0));
+      sent.push_back(external[i]);
+    end
+    for (int i = 0; i < ENCODED; i++) begin
+      encoded.push_back(new_frame(seed * 100 + EXTERNAL + i, 0, 0));
+      sent.push_back(encoded[i]);
+    end
+
+    axi_random(100, 0, 0);
+    u_slot_source.gap_percent = 0;
+    setup_ring(16);
+    set_sync(MODE_M16);
+    set_encoder(MODE_M16, RATE_12);
+    push_job(job);
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_LOCK));
+    set_ctrl(1'b1, 1'b0);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    foreach (external[i]) feed_frame(external[i].h);
+    feed_on = 1'b1;
+    sync_watch_ready = 1'b1;
+
+    // external input to LOCK, then loopback while codeword 2 fills
+    expect_lock(4 * period, "external input");
+    sync_wait_item_beat(2, marker + codeword / 3, 4 * period, "external input");
+    check_eq(feed_item_start.size(), 3, "testbench: the switch falls in codeword 2");
+    reg_write(REG_IRQ_STATUS, 32'h1FFF);
+    set_ctrl(1'b1, 1'b1);
+    sync_expect_search("switch to loopback");
+    for (int i = 0; i < 3; i++) begin
+      expected.push_back(external[i]);
+      kinds.push_back((i == 2) ? SYNC_RECORD_LOST : SYNC_RECORD_SENT);
+    end
+
+    // the encoder's frames lock and decode
+    foreach (encoded[i]) begin
+      send_user_frame(encoded[i]);
+      expected.push_back(encoded[i]);
+      kinds.push_back(SYNC_RECORD_SENT);
+    end
+    expect_lock(6 * period, "loopback");
+    reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, 2, "CNT_LOCK after the lock in loopback");
+    reg_wait(REG_CNT_ENC_FRAMES, 32'hFFFF_FFFF, ENCODED, 6 * period, "encoder frames sent");
+    check_eq(u_data_source.pending(), 0, "user beats left in the source");
+    wait_records(ENCODED + 3, 100_000, "loopback");
+
+    // back to the external input in mid-codeword: SEARCH, then VERIFY at the next marker
+    reg_write(REG_IRQ_STATUS, 32'h1FFF);
+    sync_wait_mid_codeword(marker, codeword, back);
+    set_ctrl(1'b1, 1'b0);
+    sync_expect_search("switch back");
+    check(back + 3 < EXTERNAL, "testbench: too few external frames after the switch back");
+    sync_wait_item_beat(back + 1, marker + LOCK_LATENCY + 20, 2 * period, "switch back");
+    reg_check(REG_STATUS, 32'h3, SYNC_STATE_VERIFY, "STATUS.SYNC at the first marker after the switch back");
+
+    // to loopback and back while the provisional codeword fills: it leaves no record
+    sync_wait_item_beat(back + 1, marker + codeword / 4, period, "provisional codeword");
+    set_ctrl(1'b1, 1'b1);
+    sync_expect_search("switch with a provisional codeword");
+    wait_cycles(300);
+    check_eq(feed_item_start.size(), back + 2, "testbench: second switch back in the same codeword");
+    set_ctrl(1'b1, 1'b0);
+    sync_expect_search("second switch back");
+    for (int i = back + 2; i < EXTERNAL; i++) begin
+      expected.push_back(external[i]);
+      kinds.push_back(SYNC_RECORD_SENT);
+    end
+    start = slot_beats;
+    expect_lock(4 * period, "after the switch back");
+    $display("lock %0d beats after the switch back, at the second marker after it", irq_rise_beats -
+             start);
+    check(irq_rise_beats >= feed_item_start[back+3] + marker &&
+          irq_rise_beats <= feed_item_start[back+3] + marker + LOCK_LATENCY, $sformatf(
+          "lock after the switch back at beat %0d, expected at the end of the marker at beat %0d",
+          irq_rise_beats, feed_item_start[back+3] + marker));
+
+    feed_wait_empty(EXTERNAL * period);
+    drain_records(300_000, count);
+    consumer_stop();
+    sync_watch_ready = 1'b0;
+    check_sequence(0, 0, count, list);
+    sync_check_records(list, kinds, expected, sent, job, "loopback switch");
+    good = 0;
+    foreach (list[i]) if (list[i].flag(F_GOOD)) good++;
+    reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, 3, "CNT_LOCK at the end");
+    reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, 0, "CNT_LOCK_LOSS, the switches not counted");
+    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_LOSS), 0, "IRQ_STATUS.LOSS after the switches");
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
+    reg_check(REG_CNT_DROP_BEAT, 32'hFFFF_FFFF, 0, "CNT_DROP_BEAT, beats ignored in loopback");
+    reg_check(REG_CNT_ENC_FRAMES, 32'hFFFF_FFFF, ENCODED, "CNT_ENC_FRAMES");
+    reg_check(REG_CNT_GOOD, 32'hFFFF_FFFF, good, "CNT_GOOD");
+    reg_check(REG_CNT_FAILED, 32'hFFFF_FFFF, count - good, "CNT_FAILED");
+    check_eq(count - good, 1, "failed records: the codeword filling at the first switch");
+    check_eq(tx_beats_seen, 0, "tx beats offered");
+    free_frames(sent);
+  endtask
+
+  // the slot input stays ready in loopback and across the switches
+  a_sync_slot_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_watch_ready |-> slot_tready)
+  else fail("sync: slot input not ready");
