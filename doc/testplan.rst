@@ -81,6 +81,10 @@ Tests
      - Clean input started at offsets spread over one frame period at each M. LOCK is reached within two frame periods plus one marker, and the provisional codeword is committed.
      - Review 10; lock-regain target
      - passes at M = 16, offsets 0, 1, 31 and 1,906 beats
+   * - ``test-top-lock-time-m32``, ``-m64``, ``-m128``
+     - As ``test-top-lock-time`` at M = 32 (offsets 0, 1, 63 and 3,057 beats), 64 (0, 1, 127 and 5,105) and 128 (1, 255 and 8,769). Lock is dropped in half a frame period of silence with LOSS_COUNT at 1, which keeps the runs short, and restored to 3 before the clean input. The first complete codeword is decoded and good, and CNT_LOCK and CNT_LOCK_LOSS count every lock and loss.
+     - Review 10; lock-regain target
+     - passes at M = 32 and 64, 2.00 frame periods at worst at each. At M = 128 lock came within 2.00 frame periods at every offset, but the clean codewords failed their CRC in the model and the RTL alike at an LLR scale of 2.0, so their records matched no frame sent. The scale is now 4.0 at M = 128, and that version has not been run yet.
    * - ``test-top-slip-m16``
      - In LOCK on clean M = 16 input, the slot timing slips inside a codeword by -3, -1, +1 and +3 beats (beats dropped, or silent beats inserted), with no erasure. The codeword across the slip is compared with the model fed the beats that the ingest takes, a late slip of more than one beat leaves a SYNC_LOST record without data for the codeword started in FLYWHEEL, and the next frame is decoded and good. Every good record carries a frame that was sent and CRC_OK, the records are contiguous and in order, STATUS.SYNC goes from LOCK through VERIFY (after FLYWHEEL for a late slip) back to LOCK and never to SEARCH, and CNT_LOCK, CNT_LOCK_LOSS and IRQ_STATUS count one lock and one loss. Lock must come within two frame periods and a marker of the slip.
      - Slips; review 9; lock-regain target

@@ -322,6 +322,9 @@ module tb_top;
       "slip-m128-early": test_slip_m128_early();
       "slip-m128-late": test_slip_m128_late();
       "loopback-switch": test_loopback_switch();
+      "lock-time-m32": test_lock_time_m32();
+      "lock-time-m64": test_lock_time_m64();
+      "lock-time-m128": test_lock_time_m128();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish();

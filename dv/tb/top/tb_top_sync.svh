@@ -561,6 +561,129 @@
     free_frames(sent);
   endtask
 
+  // clean input after a loss of lock, started at several offsets into a frame
+  task automatic sync_lock_time(input int mode, ref int offsets[$]);
+    localparam int unsigned LOSS_FAST = 1;
+    top_frame        frames  [$];
+    top_record       list    [$];
+    int              expected_first[$];
+    job_t            job;
+    int unsigned     count;
+    longint unsigned worst;
+    longint unsigned start;
+    int              period;
+    int              marker;
+    int              silence;
+    period = frame_beats(mode);
+    marker = marker_beats(mode);
+    silence = period / 2;
+    u_watchdog.set_limit(64'(offsets.size() * 4 + 3) * 64'(period) + 300_000);
+
+    job = make_job(8'hB1, 2, 1, sync_scale(mode), 40, 0, mode);
+    axi_random(100, 0, 0);
+    u_slot_source.gap_percent = 0;
+    setup_ring(8);
+    set_sync(mode);
+    push_job(job);
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_LOCK));
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    for (int i = 0; i < 2; i++) begin
+      frames.push_back(new_frame(seed * 100 + frames.size(), 0, 0, mode));
+      feed_frame(frames[$].h);
+    end
+    feed_on = 1'b1;
+    worst = 0;
+    foreach (offsets[o]) begin
+      int              item;
+      int              silent_item;
+      longint unsigned clean_start;
+      longint unsigned beats;
+      int unsigned     rises;
+
+      // one missed marker drops lock in the silence, so that the test stays short
+      reg_write(REG_SYNC_CFG, 32'((LOSS_FAST << 16) | (lock_threshold(mode) << 8) |
+                                  acq_threshold(mode)));
+      silent_item = feed_items_done + feed_q.size();
+      feed_silence(silence);
+      item = silent_item + 1;
+      for (int i = 0; i < 3; i++) begin
+        frames.push_back(new_frame(seed * 100 + frames.size(), 0, 0, mode));
+        feed_frame(frames[$].h, (i == 0) ? offsets[o] : 0);
+      end
+      expected_first.push_back(frames.size() - ((offsets[o] == 0) ? 3 : 2));
+
+      sync_wait_item_beat(silent_item, marker + LOCK_LATENCY + 20, 5 * period, "silence");
+      reg_check(REG_STATUS, 32'h3, SYNC_STATE_SEARCH, $sformatf(
+                "M = %0d offset %0d: STATUS.SYNC in the silence", ppm_order(mode), offsets[o]));
+      set_sync(mode);
+      reg_write(REG_IRQ_STATUS, 32'h1FFF);
+      rises = irq_rises;
+      check(feed_item_start.size() <= item, "testbench: clean input began before the setup");
+      while (feed_item_start.size() <= item) @(posedge clk);
+      clean_start = feed_item_start[item];
+      start = cycle;
+      while (irq_rises == rises && cycle - start < 4 * period) @(posedge clk);
+      check(irq_rises != rises, $sformatf("M = %0d offset %0d: no lock on clean input",
+                                          ppm_order(mode), offsets[o]));
+      beats = irq_rise_beats - clean_start;
+      if (beats > worst) worst = beats;
+      $display("M = %0d offset %0d: lock after %0d beats of clean input, %0.2f frame periods",
+               ppm_order(mode), offsets[o], beats, real'(beats) / period);
+      check(beats <= 2 * period + marker + LOCK_LATENCY, $sformatf(
+            "M = %0d offset %0d: lock after %0d beats, more than two frame periods and a marker",
+            ppm_order(mode), offsets[o], beats));
+    end
+    feed_wait_empty(4 * period);
+    drain_records(300_000, count);
+    consumer_stop();
+    check_sequence(0, 0, count, list);
+    check_by_content(list, frames, job, 0);
+    foreach (expected_first[o]) begin
+      bit found;
+      found = 1'b0;
+      foreach (list[i]) begin
+        if (list[i].flag(F_HAS_DATA) &&
+            bytes_differing(list[i].data, frames[expected_first[o]].user) == 0) begin
+          found = 1'b1;
+          check_decoded(list[i], frames[expected_first[o]], job, list[i].seq(), $sformatf(
+                        "M = %0d offset %0d: first complete clean codeword", ppm_order(mode),
+                        offsets[o]));
+          check(list[i].flag(F_GOOD), $sformatf("M = %0d offset %0d: first complete codeword not good",
+                                                ppm_order(mode), offsets[o]));
+        end
+      end
+      check(found, $sformatf("M = %0d offset %0d: first complete clean codeword not decoded",
+                             ppm_order(mode), offsets[o]));
+    end
+    reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, offsets.size() + 1, "CNT_LOCK");
+    reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, offsets.size(), "CNT_LOCK_LOSS");
+    $display("MEASURED lock regain at M = %0d: %0.2f frame periods of clean input at worst (target 2)",
+             ppm_order(mode), real'(worst) / period);
+    free_frames(frames);
+  endtask
+
+  task automatic test_lock_time_m32();
+    int offsets[$];
+    offsets = '{0, 1, 63, 3057};
+    sync_lock_time(MODE_M32, offsets);
+  endtask
+
+  task automatic test_lock_time_m64();
+    int offsets[$];
+    offsets = '{0, 1, 127, 5105};
+    sync_lock_time(MODE_M64, offsets);
+  endtask
+
+  task automatic test_lock_time_m128();
+    int offsets[$];
+    offsets = '{1, 255, 8769};
+    sync_lock_time(MODE_M128, offsets);
+  endtask
+
   // the slot input stays ready in loopback and across the switches
   a_sync_slot_ready :
   assert property (@(posedge clk) disable iff (!rst_n) sync_watch_ready |-> slot_tready)
