@@ -93,6 +93,10 @@ Tests
      - As ``test-top-slip-m16`` at M = 128, with slips of -3 and -1 beats in one run and +1 and +3 beats in the other.
      - Slips; review 9; lock-regain target
      - partly. In the last run every sync, counter and record check passed, with lock at most 1.94 frame periods after the slip, but the clean codewords failed their CRC in the model and the RTL alike at an LLR scale of 2.0. The scale is now 4.0 at M = 128, and that version has not been run yet.
+   * - ``test-top-sync-loss``
+     - At M = 128, an erasure burst over one marker (FLYWHEEL, then LOCK at the next marker), then bursts over LOSS_COUNT consecutive markers: FLYWHEEL after the first and second miss with no loss counted, SEARCH and one loss at the third, whose codeword is not accepted. Clean input then gives VERIFY and LOCK within two frame periods and a marker of the end of the burst. STATUS.SYNC is sampled throughout, and the codewords behind erased markers are decoded against the model.
+     - Corner case: marker hit by an erasure burst; loss and reacquisition with hysteresis
+     - partly. In the last run every state, counter and lock check passed, with lock 2.00 frame periods after the end of the last burst, but the clean codewords failed their CRC in the model and the RTL alike at an LLR scale of 2.0. The scale is now 4.0, and that version has not been run yet.
    * - ``test-top-axi-stall``
      - The AXI write channel (AW, W and B in turn) stalled while the next codewords arrive: the decision buffers fill, acceptance stops, codewords are dropped and counted, nothing accepted is lost, and traffic resumes in order when the stall ends. The slave-side protocol checker runs throughout.
      - Corner case: stalled AXI write channel

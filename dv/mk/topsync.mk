@@ -2,7 +2,7 @@
 # input at every M and loss under erasure bursts; a test that fails on the design stays in TESTS
 # and is listed in KNOWN_FAIL as well
 
-TOP_SYNC_TESTS := slip-m16 slip-m128-early slip-m128-late loopback-switch lock-time-m32 lock-time-m64 lock-time-m128
+TOP_SYNC_TESTS := slip-m16 slip-m128-early slip-m128-late loopback-switch lock-time-m32 lock-time-m64 lock-time-m128 sync-loss
 TOP_SYNC_KNOWN_FAIL :=
 
 TESTS += $(addprefix test-top-,$(TOP_SYNC_TESTS))

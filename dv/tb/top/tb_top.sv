@@ -325,6 +325,7 @@ module tb_top;
       "lock-time-m32": test_lock_time_m32();
       "lock-time-m64": test_lock_time_m64();
       "lock-time-m128": test_lock_time_m128();
+      "sync-loss": test_sync_loss();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish();

@@ -684,6 +684,94 @@
     sync_lock_time(MODE_M128, offsets);
   endtask
 
+  // erasure bursts over markers at M = 128: one miss and back, then LOSS_COUNT misses and back
+  task automatic test_sync_loss();
+    localparam int MODE = MODE_M128;
+    localparam int FRAMES = 9;
+    localparam int BURST_FIRST = 8;
+    localparam int BURST_AFTER_MARKER = 40;
+    int              erased   [FRAMES] = '{0, 0, 1, 0, 1, 1, 1, 0, 0};
+    int              state    [FRAMES] = '{1, 2, 3, 2, 3, 3, 0, 1, 2};
+    top_frame        frames   [$];
+    top_frame        expected [$];
+    int              kinds    [$];
+    top_record       list     [$];
+    job_t            job;
+    int              period;
+    int              marker;
+    int unsigned     count;
+    longint unsigned burst_end;
+    longint unsigned beats;
+    period = frame_beats(MODE);
+    marker = marker_beats(MODE);
+    u_watchdog.set_limit(64'(FRAMES + 3) * 64'(period) + 300_000);
+    job = make_job(8'hC1, 3, 1, sync_scale(MODE), 40, 0, MODE);
+
+    for (int i = 0; i < FRAMES; i++) begin
+      frames.push_back(new_frame(seed * 100 + i, 0, 0, MODE));
+      if (erased[i] != 0) erase_beats(frames[i].h, BURST_FIRST, marker + BURST_AFTER_MARKER);
+      check(erased[i] == 0 || marker_hits(frames[i]) < lock_threshold(MODE), $sformatf(
+            "input: frame %0d marker still hit under the burst", i));
+      // the third consecutive miss returns to SEARCH, so that frame is not accepted
+      if (i != 6) begin
+        expected.push_back(frames[i]);
+        kinds.push_back(SYNC_RECORD_SENT);
+      end
+      feed_frame(frames[i].h);
+    end
+
+    axi_random(100, 0, 0);
+    u_slot_source.gap_percent = 0;
+    setup_ring(16);
+    set_sync(MODE);
+    push_job(job);
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_LOCK));
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    sync_poll_start();
+    feed_on = 1'b1;
+
+    // the state after every marker, with the loss counted only at the third miss in a row
+    for (int i = 0; i < FRAMES; i++) begin
+      string what;
+      what = $sformatf("frame %0d", i);
+      sync_wait_item_beat(i, marker + LOCK_LATENCY + 64, 3 * period, what);
+      reg_check(REG_STATUS, 32'h3, state[i], $sformatf("%s: STATUS.SYNC %s expected", what,
+                                                       sync_state_name(state[i])));
+      reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, (i >= 6) ? 1 : 0, $sformatf("%s: CNT_LOCK_LOSS",
+                                                                             what));
+      reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_LOSS), (i >= 6) ? 32'(1 << IRQ_LOSS) : 0, $sformatf(
+                "%s: IRQ_STATUS.LOSS", what));
+      reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, (i >= 8) ? 2 : ((i >= 1) ? 1 : 0), $sformatf(
+                "%s: CNT_LOCK", what));
+      if (i == 1) reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_LOCK));
+    end
+    sync_poll_stop();
+    check(sync_state_trace() == "SEARCH VERIFY LOCK FLYWHEEL LOCK FLYWHEEL SEARCH VERIFY LOCK",
+          $sformatf("STATUS.SYNC went %s", sync_state_trace()));
+
+    // regained from the end of the last burst
+    check(irq_rises == 2, $sformatf("%0d lock interrupts, expected 2", irq_rises));
+    burst_end = feed_item_start[6] + marker + BURST_AFTER_MARKER + 1;
+    beats = irq_rise_beats - burst_end;
+    $display("MEASURED lock regain at M = 128 after %0d missed markers: %0d beats, %0.2f frame periods of clean input (target 2)",
+             LOSS_COUNT, beats, real'(beats) / period);
+    check(irq_rise_beats > burst_end && beats <= 2 * period + marker + LOCK_LATENCY, $sformatf(
+          "lock %0d beats after the burst, more than two frame periods and a marker", beats));
+
+    feed_wait_empty(2 * period);
+    drain_records(300_000, count);
+    consumer_stop();
+    check_sequence(0, 0, count, list);
+    sync_check_records(list, kinds, expected, frames, job, "erasure bursts");
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
+    reg_check(REG_STATUS, 32'h3, SYNC_STATE_LOCK, "STATUS.SYNC at the end");
+    free_frames(frames);
+  endtask
+
   // the slot input stays ready in loopback and across the switches
   a_sync_slot_ready :
   assert property (@(posedge clk) disable iff (!rst_n) sync_watch_ready |-> slot_tready)
