@@ -280,6 +280,7 @@ module tb_top;
   `include "dv/tb/top/tb_top_tests.svh"
   `include "dv/tb/top/tb_top_loopback.svh"
   `include "dv/tb/top/tb_top_modes.svh"
+  `include "dv/tb/top/tb_top_sync.svh"
 
   // ports that are constant in every state
   a_bready_high :
@@ -319,6 +320,14 @@ module tb_top;
       "throughput": test_throughput();
       "loopback": test_loopback();
       "modes": test_modes();
+      "slip-m16": test_slip_m16();
+      "slip-m128-early": test_slip_m128_early();
+      "slip-m128-late": test_slip_m128_late();
+      "loopback-switch": test_loopback_switch();
+      "lock-time-m32": test_lock_time_m32();
+      "lock-time-m64": test_lock_time_m64();
+      "lock-time-m128": test_lock_time_m128();
+      "sync-loss": test_sync_loss();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish();

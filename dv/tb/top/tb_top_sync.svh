@@ -1,0 +1,778 @@
+  // sync states as STATUS.SYNC reads them
+  localparam int SYNC_STATE_SEARCH = 0;
+  localparam int SYNC_STATE_VERIFY = 1;
+  localparam int SYNC_STATE_LOCK = 2;
+  localparam int SYNC_STATE_FLYWHEEL = 3;
+  localparam int unsigned SYNC_FLAG_LOST = 7;
+
+  // expected record kinds
+  localparam int SYNC_RECORD_SENT = 0;
+  localparam int SYNC_RECORD_SEEN = 1;
+  localparam int SYNC_RECORD_LOST = 2;
+
+  // LLR scale of the clean test jobs: at M = 128 the model needs 4.0 a photon to pass a clean
+  // codeword with a pulse count of 2, and fails it at 2.0
+  function automatic int sync_scale(input int mode);
+    return (mode == MODE_M128) ? 32 : 16;
+  endfunction
+
+  // one beat of the slot stream: a beat of a model frame, or silence when h is negative
+  typedef struct {
+    int h;
+    int beat;
+  } sync_beat_t;
+
+  // STATUS.SYNC sampled over APB, each change kept once
+  bit sync_poll_on = 1'b0;
+  bit sync_poll_busy = 1'b0;
+  int sync_states[$];
+  bit sync_watch_ready = 1'b0;
+
+  task automatic sync_poll();
+    logic [31:0] data;
+    while (sync_poll_on) begin
+      reg_read(REG_STATUS, data);
+      if (sync_states.size() == 0 || sync_states[$] != int'(data[1:0]))
+        sync_states.push_back(int'(data[1:0]));
+      wait_cycles(2);
+    end
+    sync_poll_busy = 1'b0;
+  endtask
+
+  task automatic sync_poll_start();
+    sync_states.delete();
+    sync_poll_on = 1'b1;
+    sync_poll_busy = 1'b1;
+    fork
+      sync_poll();
+    join_none
+  endtask
+
+  task automatic sync_poll_stop();
+    logic [31:0] data;
+    sync_poll_on = 1'b0;
+    while (sync_poll_busy) @(posedge clk);
+    reg_read(REG_STATUS, data);
+    if (sync_states.size() == 0 || sync_states[$] != int'(data[1:0]))
+      sync_states.push_back(int'(data[1:0]));
+  endtask
+
+  function automatic string sync_state_name(input int state);
+    case (state)
+      SYNC_STATE_SEARCH: return "SEARCH";
+      SYNC_STATE_VERIFY: return "VERIFY";
+      SYNC_STATE_LOCK: return "LOCK";
+      default: return "FLYWHEEL";
+    endcase
+  endfunction
+
+  function automatic string sync_state_trace();
+    string text;
+    text = "";
+    foreach (sync_states[i]) text = {text, (i == 0) ? "" : " ", sync_state_name(sync_states[i])};
+    return text;
+  endfunction
+
+  // waits until a beat of a feed item has been taken
+  task automatic sync_wait_item_beat(input int item, input int beat, input longint unsigned timeout,
+                                     input string what);
+    longint unsigned start;
+    start = cycle;
+    while ((feed_item_start.size() <= item || slot_beats < feed_item_start[item] + beat) &&
+           cycle - start < timeout)
+      @(posedge clk);
+    check(feed_item_start.size() > item && slot_beats >= feed_item_start[item] + beat, $sformatf(
+          "%s: beat %0d of input item %0d not taken in %0d cycles", what, beat, item, timeout));
+  endtask
+
+  function automatic void sync_feed_part(input int h, input int first, input int last);
+    feed_item_t item;
+    item.h = h;
+    item.start = first;
+    item.beats = last + 1;
+    feed_q.push_back(item);
+  endfunction
+
+  function automatic int sync_count(input sync_beat_t beat, input int lane);
+    return (beat.h < 0) ? 0 : apz_m_rx_count(beat.h, beat.beat, lane);
+  endfunction
+
+  function automatic int sync_erased(input sync_beat_t beat, input int lane);
+    return (beat.h < 0) ? 0 : apz_m_rx_erased(beat.h, beat.beat, lane);
+  endfunction
+
+  // marker correlation H of a stream with the marker starting at beat first
+  function automatic int sync_hits(ref sync_beat_t stream[$], input int first, input int mode);
+    int hits;
+    int symbol_beats;
+    hits = 0;
+    symbol_beats = marker_beats(mode) / MARKER_SYMS;
+    for (int j = 0; j < MARKER_SYMS; j++) begin
+      int slot;
+      int beat;
+      slot = apz_m_marker_slot(mode + 4, j);
+      beat = first + j * symbol_beats + slot / LANES;
+      if (first < 0 || beat >= stream.size()) continue;
+      if (sync_count(stream[beat], slot % LANES) != 0 && sync_erased(stream[beat], slot % LANES) == 0)
+        hits++;
+    end
+    return hits;
+  endfunction
+
+  // a model frame whose received beats are the first frame period of a stream
+  function automatic top_frame sync_seen_frame(input int frame_seed, input int mode,
+                                               ref sync_beat_t stream[$]);
+    top_frame frame;
+    frame = new_frame(frame_seed, 0, 0, mode);
+    for (int b = 0; b < frame.shape.frame_beats; b++) begin
+      for (int lane = 0; lane < LANES; lane++)
+        apz_m_set_rx(frame.h, b, lane, sync_count(stream[b], lane), sync_erased(stream[b], lane));
+    end
+    return frame;
+  endfunction
+
+  // records against a list of expected kinds; a good record must carry a frame that was sent
+  function automatic void sync_check_records(ref top_record list[$], ref int kinds[$],
+                                             ref top_frame expected[$], ref top_frame sent[$],
+                                             input job_t job, input string what);
+    check_eq(list.size(), kinds.size(), $sformatf("%s: records against the codewords accepted",
+                                                  what));
+    foreach (list[i]) begin
+      string name;
+      name = $sformatf("%s seq %0d", what, i);
+      if (list[i].flag(F_GOOD))
+        check(match_frame(list[i], sent, 0) >= 0 && list[i].flag(F_CRC_OK), $sformatf(
+              "%s: good record whose bytes match no frame sent, or without CRC_OK", name));
+      if (i >= kinds.size()) continue;
+      case (kinds[i])
+        SYNC_RECORD_LOST: begin
+          logic [7:0] status[STATUS_BYTES];
+          expected_status(job, i, 0, 1'b0, 0, 32'(1 << SYNC_FLAG_LOST), 1'b0, status);
+          compare_status(list[i], status, $sformatf("%s (sync lost)", name));
+        end
+        SYNC_RECORD_SEEN: begin
+          check_decoded(list[i], expected[i], job, i, $sformatf("%s (codeword across the slip)",
+                                                                 name));
+        end
+        default: begin
+          check_decoded(list[i], expected[i], job, i, name);
+          check(list[i].flag(F_GOOD), $sformatf("%s: clean codeword not good", name));
+        end
+      endcase
+    end
+  endfunction
+
+  // slips of the slot timing in LOCK: each case slips inside codeword A, which is followed by B
+  task automatic sync_slip(input int mode, ref int slips[$], ref int positions[$]);
+    localparam int LIMIT = 3;
+    top_frame        sent          [$];
+    top_frame        expected      [$];
+    int              kinds         [$];
+    top_record       list          [$];
+    int              first_item    [$];
+    int              a_record      [$];
+    int              slip_at       [$];
+    int              period;
+    int              marker;
+    int              codeword;
+    int              cases;
+    int              item;
+    int unsigned     count;
+    longint unsigned start;
+    longint unsigned worst;
+    logic     [31:0] lock_base;
+    logic     [31:0] loss_base;
+    job_t            job;
+    period = frame_beats(mode);
+    marker = marker_beats(mode);
+    codeword = codeword_beats(mode);
+    cases = slips.size();
+    u_watchdog.set_limit(64'(cases * 2 + 6) * 64'(period) * 2 + 200_000);
+    job = make_job(8'h91, LIMIT, 1, sync_scale(mode), 40, 0, mode);
+
+    // input: two frames to lock, then A and B for every case, then one frame to commit the last B
+    item = 0;
+    for (int i = 0; i < 2; i++) begin
+      sent.push_back(new_frame(seed * 100 + sent.size(), 0, 0, mode));
+      feed_frame(sent[$].h);
+      expected.push_back(sent[$]);
+      kinds.push_back(SYNC_RECORD_SENT);
+      item++;
+    end
+    for (int c = 0; c < cases; c++) begin
+      sync_beat_t stream[$];
+      sync_beat_t beat;
+      top_frame   frame_a;
+      top_frame   frame_b;
+      int         slip;
+      int         cut;
+      int         seed_a;
+      slip = slips[c];
+      cut = marker + positions[c];
+      seed_a = seed * 100 + sent.size();
+      frame_a = new_frame(seed_a, 0, 0, mode);
+      frame_b = new_frame(seed * 100 + sent.size() + 1, 0, 0, mode);
+      sent.push_back(frame_a);
+      sent.push_back(frame_b);
+
+      // A up to the cut, then beats dropped or silence inserted, the rest of A, then B
+      first_item.push_back(item);
+      sync_feed_part(frame_a.h, 0, cut - 1);
+      item++;
+      if (slip < 0) begin
+        sync_feed_part(frame_a.h, cut - slip, period - 1);
+        item++;
+      end else begin
+        feed_silence(slip);
+        sync_feed_part(frame_a.h, cut, period - 1);
+        item += 2;
+      end
+      feed_frame(frame_b.h);
+      item++;
+      slip_at.push_back(cut);
+
+      // the beats the ingest takes from A's marker on
+      for (int b = 0; b < cut; b++) begin
+        beat.h = frame_a.h;
+        beat.beat = b;
+        stream.push_back(beat);
+      end
+      for (int b = 0; b < slip; b++) begin
+        beat.h = -1;
+        beat.beat = 0;
+        stream.push_back(beat);
+      end
+      for (int b = (slip < 0) ? cut - slip : cut; b < period; b++) begin
+        beat.h = frame_a.h;
+        beat.beat = b;
+        stream.push_back(beat);
+      end
+      for (int b = 0; b < period; b++) begin
+        beat.h = frame_b.h;
+        beat.beat = b;
+        stream.push_back(beat);
+      end
+
+      // the expected marker misses, and only B's marker reaches the acquisition threshold
+      check(sync_hits(stream, period, mode) < lock_threshold(mode), $sformatf(
+            "input, slip %0d: the expected position still hits (%0d)", slip,
+            sync_hits(stream, period, mode)));
+      check(sync_hits(stream, period + slip, mode) >= acq_threshold(mode), $sformatf(
+            "input, slip %0d: B's marker below the acquisition threshold", slip));
+      for (int s = period - marker; s <= period + marker / 2; s++) begin
+        if (s != period + slip && sync_hits(stream, s, mode) >= acq_threshold(mode))
+          fail($sformatf("input, slip %0d: a second acquisition hit at beat %0d", slip, s));
+      end
+
+      // records: A as the ingest took it, the codeword started in FLYWHEEL, then B
+      a_record.push_back(kinds.size());
+      expected.push_back(sync_seen_frame(seed_a, mode, stream));
+      kinds.push_back(SYNC_RECORD_SEEN);
+      if (slip > 1) begin
+        expected.push_back(null);
+        kinds.push_back(SYNC_RECORD_LOST);
+      end
+      expected.push_back(frame_b);
+      kinds.push_back(SYNC_RECORD_SENT);
+    end
+    sent.push_back(new_frame(seed * 100 + sent.size(), 0, 0, mode));
+    feed_frame(sent[$].h);
+    expected.push_back(sent[$]);
+    kinds.push_back(SYNC_RECORD_SENT);
+
+    axi_random(100, 0, 0);
+    u_slot_source.gap_percent = 0;
+    setup_ring(16);
+    set_sync(mode);
+    push_job(job);
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_LOCK));
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    feed_on = 1'b1;
+
+    worst = 0;
+    for (int c = 0; c < cases; c++) begin
+      int              slip_item;
+      int unsigned     rises;
+      longint unsigned slip_start;
+      longint unsigned beats;
+      string           trace;
+      string           what;
+      what = $sformatf("M = %0d slip %s%0d", ppm_order(mode), (slips[c] > 0) ? "+" : "", slips[c]);
+      slip_item = first_item[c] + 1;
+
+      // in LOCK at A's marker, counters and interrupt taken before the slip
+      sync_wait_item_beat(first_item[c], marker + LOCK_LATENCY + 20, 4 * period, what);
+      check_eq(irq_rises, c + 1, $sformatf("%s: lock interrupts before the slip", what));
+      reg_write(REG_IRQ_STATUS, 32'h1FFF);
+      reg_read(REG_CNT_LOCK, lock_base);
+      reg_read(REG_CNT_LOCK_LOSS, loss_base);
+      reg_check(REG_STATUS, 32'h3, SYNC_STATE_LOCK, $sformatf("%s: STATUS.SYNC before the slip",
+                                                              what));
+      rises = irq_rises;
+      sync_poll_start();
+      check(feed_item_start.size() <= slip_item, $sformatf(
+            "testbench, %s: the slip came before the counters were read", what));
+      while (feed_item_start.size() <= slip_item) @(posedge clk);
+      slip_start = feed_item_start[slip_item];
+
+      start = cycle;
+      while (irq_rises == rises && cycle - start < 4 * period) @(posedge clk);
+      sync_poll_stop();
+      trace = sync_state_trace();
+      check(irq_rises != rises, $sformatf("%s: no lock after the slip", what));
+      beats = irq_rise_beats - slip_start;
+      if (beats > worst) worst = beats;
+      $display("%s at codeword beat %0d: lock after %0d beats, %0.2f frame periods; STATUS.SYNC %s",
+               what, positions[c], beats, real'(beats) / period, trace);
+      check(beats <= 2 * period + marker + LOCK_LATENCY, $sformatf(
+            "%s: lock after %0d beats, more than two frame periods and a marker", what, beats));
+      if (slips[c] < 0)
+        check(trace == "LOCK VERIFY LOCK", $sformatf("%s: STATUS.SYNC went %s", what, trace));
+      else
+        check(trace == "LOCK VERIFY LOCK" || trace == "LOCK FLYWHEEL VERIFY LOCK", $sformatf(
+              "%s: STATUS.SYNC went %s", what, trace));
+
+      // one loss and one lock counted, nothing dropped
+      reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, lock_base + 1, $sformatf("%s: CNT_LOCK", what));
+      reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, loss_base + 1, $sformatf("%s: CNT_LOCK_LOSS",
+                                                                          what));
+      reg_check(REG_IRQ_STATUS, 32'((1 << IRQ_LOCK) | (1 << IRQ_LOSS) | (1 << IRQ_DROP)),
+                32'((1 << IRQ_LOCK) | (1 << IRQ_LOSS)), $sformatf("%s: IRQ_STATUS", what));
+    end
+
+    feed_wait_empty(4 * period);
+    drain_records(300_000, count);
+    consumer_stop();
+    check_sequence(0, 0, count, list);
+    sync_check_records(list, kinds, expected, sent, job, $sformatf("M = %0d", ppm_order(mode)));
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
+    reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, count, "CNT_RECORDS");
+    reg_check(REG_STATUS, 32'h3, SYNC_STATE_LOCK, "STATUS.SYNC at the end");
+
+    // first good record from A on, counted in frames after A
+    for (int c = 0; c < cases; c++) begin
+      int first_good;
+      int frames_after;
+      int slip;
+      slip = slips[c];
+      first_good = -1;
+      for (int i = a_record[c]; i < list.size(); i++) begin
+        if (list[i].flag(F_GOOD) && match_frame(list[i], sent, 0) >= 0) begin
+          first_good = i;
+          break;
+        end
+      end
+      check(first_good >= 0, $sformatf("slip %0d: no good codeword after the slip", slip));
+      if (first_good < 0) continue;
+      frames_after = match_frame(list[first_good], sent, 0) - (2 + 2 * c);
+      check(frames_after == 0 || frames_after == 1, $sformatf(
+            "slip %0d: first good codeword %0d frames after the slipped one", slip, frames_after));
+      $display("MEASURED M = %0d slip %s%0d beats at codeword beat %0d: first good codeword %0d frame(s) after the slipped one, its last beat %0.2f frame periods after the slip",
+               ppm_order(mode), (slip > 0) ? "+" : "", slip, positions[c], frames_after,
+               real'((frames_after == 0) ? period - slip_at[c] :
+                     2 * period + slip - slip_at[c] + (frames_after - 1) * period) / period);
+    end
+    $display("MEASURED lock after a slip at M = %0d: %0.2f frame periods at worst (target 2)",
+             ppm_order(mode), real'(worst) / period);
+    free_frames(sent);
+    foreach (expected[i]) if (kinds[i] == SYNC_RECORD_SEEN) apz_m_free(expected[i].h);
+  endtask
+
+  task automatic test_slip_m16();
+    int slips[$];
+    int positions[$];
+    slips = '{-3, -1, 1, 3};
+    positions = '{200, 1890, 1891, 3700};
+    sync_slip(MODE_M16, slips, positions);
+  endtask
+
+  task automatic test_slip_m128_early();
+    int slips[$];
+    int positions[$];
+    slips = '{-3, -1};
+    positions = '{1000, 8640};
+    sync_slip(MODE_M128, slips, positions);
+  endtask
+
+  task automatic test_slip_m128_late();
+    int slips[$];
+    int positions[$];
+    slips = '{1, 3};
+    positions = '{8641, 16800};
+    sync_slip(MODE_M128, slips, positions);
+  endtask
+
+  // STATUS.SYNC is read until SEARCH for at most 32 cycles after a CTRL.LOOPBACK write, because
+  // the specification gives the restart no latency
+  task automatic sync_expect_search(input string what);
+    localparam int unsigned SWITCH_CYCLES = 32;
+    logic [31:0]     data;
+    longint unsigned start;
+    start = cycle;
+    do reg_read(REG_STATUS, data); while (data[1:0] != 2'(SYNC_STATE_SEARCH) &&
+                                           cycle - start < SWITCH_CYCLES);
+    check(data[1:0] == 2'(SYNC_STATE_SEARCH), $sformatf(
+          "%s: STATUS.SYNC reads 0x%0h, not SEARCH, %0d cycles after the write", what, data[1:0],
+          cycle - start));
+    $display("%s: STATUS.SYNC SEARCH %0d cycles after the write", what, cycle - start);
+  endtask
+
+  // the current input item once its codeword is well under way
+  task automatic sync_wait_mid_codeword(input int marker, input int codeword, output int item);
+    longint unsigned start;
+    start = cycle;
+    forever begin
+      @(posedge clk);
+      item = feed_item_start.size() - 1;
+      if (item >= 0 && slot_beats >= feed_item_start[item] + marker + codeword / 8 &&
+          slot_beats < feed_item_start[item] + marker + codeword / 2)
+        break;
+      if (cycle - start > 4 * (marker + codeword)) begin
+        fail("testbench: no input item in mid-codeword");
+        break;
+      end
+    end
+  endtask
+
+  // CTRL.LOOPBACK switched both ways: sync restarts in SEARCH on the new input
+  task automatic test_loopback_switch();
+    localparam int unsigned EXTERNAL = 16;
+    localparam int unsigned ENCODED = 3;
+    top_frame        external[$];
+    top_frame        encoded [$];
+    top_frame        sent    [$];
+    top_frame        expected[$];
+    int              kinds   [$];
+    top_record       list    [$];
+    job_t            job;
+    int              period;
+    int              marker;
+    int              codeword;
+    int              back;
+    int unsigned     count;
+    int unsigned     good;
+    longint unsigned start;
+    period = frame_beats(MODE_M16);
+    marker = marker_beats(MODE_M16);
+    codeword = codeword_beats(MODE_M16);
+    u_watchdog.set_limit(64'(EXTERNAL + 8) * 64'(period) + 200_000);
+    job = make_job(8'hA1, 4, 1, 16, 40, 0);
+    for (int i = 0; i < EXTERNAL; i++) begin
+      external.push_back(new_frame(seed * 100 + i, 0, 0));
+      sent.push_back(external[i]);
+    end
+    for (int i = 0; i < ENCODED; i++) begin
+      encoded.push_back(new_frame(seed * 100 + EXTERNAL + i, 0, 0));
+      sent.push_back(encoded[i]);
+    end
+
+    axi_random(100, 0, 0);
+    u_slot_source.gap_percent = 0;
+    setup_ring(16);
+    set_sync(MODE_M16);
+    set_encoder(MODE_M16, RATE_12);
+    push_job(job);
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_LOCK));
+    set_ctrl(1'b1, 1'b0);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    foreach (external[i]) feed_frame(external[i].h);
+    feed_on = 1'b1;
+    sync_watch_ready = 1'b1;
+
+    // external input to LOCK, then loopback while codeword 2 fills
+    expect_lock(4 * period, "external input");
+    sync_wait_item_beat(2, marker + codeword / 3, 4 * period, "external input");
+    check_eq(feed_item_start.size(), 3, "testbench: the switch falls in codeword 2");
+    reg_write(REG_IRQ_STATUS, 32'h1FFF);
+    set_ctrl(1'b1, 1'b1);
+    sync_expect_search("switch to loopback");
+    for (int i = 0; i < 3; i++) begin
+      expected.push_back(external[i]);
+      kinds.push_back((i == 2) ? SYNC_RECORD_LOST : SYNC_RECORD_SENT);
+    end
+
+    // the encoder's frames lock and decode
+    foreach (encoded[i]) begin
+      send_user_frame(encoded[i]);
+      expected.push_back(encoded[i]);
+      kinds.push_back(SYNC_RECORD_SENT);
+    end
+    expect_lock(6 * period, "loopback");
+    reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, 2, "CNT_LOCK after the lock in loopback");
+    reg_wait(REG_CNT_ENC_FRAMES, 32'hFFFF_FFFF, ENCODED, 6 * period, "encoder frames sent");
+    check_eq(u_data_source.pending(), 0, "user beats left in the source");
+    wait_records(ENCODED + 3, 100_000, "loopback");
+
+    // back to the external input in mid-codeword: SEARCH, then VERIFY at the next marker
+    reg_write(REG_IRQ_STATUS, 32'h1FFF);
+    sync_wait_mid_codeword(marker, codeword, back);
+    set_ctrl(1'b1, 1'b0);
+    sync_expect_search("switch back");
+    check(back + 3 < EXTERNAL, "testbench: too few external frames after the switch back");
+    sync_wait_item_beat(back + 1, marker + LOCK_LATENCY + 20, 2 * period, "switch back");
+    reg_check(REG_STATUS, 32'h3, SYNC_STATE_VERIFY, "STATUS.SYNC at the first marker after the switch back");
+
+    // to loopback and back while the provisional codeword fills: it leaves no record
+    sync_wait_item_beat(back + 1, marker + codeword / 4, period, "provisional codeword");
+    set_ctrl(1'b1, 1'b1);
+    sync_expect_search("switch with a provisional codeword");
+    wait_cycles(300);
+    check_eq(feed_item_start.size(), back + 2, "testbench: second switch back in the same codeword");
+    set_ctrl(1'b1, 1'b0);
+    sync_expect_search("second switch back");
+    for (int i = back + 2; i < EXTERNAL; i++) begin
+      expected.push_back(external[i]);
+      kinds.push_back(SYNC_RECORD_SENT);
+    end
+    start = slot_beats;
+    expect_lock(4 * period, "after the switch back");
+    $display("lock %0d beats after the switch back, at the second marker after it", irq_rise_beats -
+             start);
+    check(irq_rise_beats >= feed_item_start[back+3] + marker &&
+          irq_rise_beats <= feed_item_start[back+3] + marker + LOCK_LATENCY, $sformatf(
+          "lock after the switch back at beat %0d, expected at the end of the marker at beat %0d",
+          irq_rise_beats, feed_item_start[back+3] + marker));
+
+    feed_wait_empty(EXTERNAL * period);
+    drain_records(300_000, count);
+    consumer_stop();
+    sync_watch_ready = 1'b0;
+    check_sequence(0, 0, count, list);
+    sync_check_records(list, kinds, expected, sent, job, "loopback switch");
+    good = 0;
+    foreach (list[i]) if (list[i].flag(F_GOOD)) good++;
+    reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, 3, "CNT_LOCK at the end");
+    reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, 0, "CNT_LOCK_LOSS, the switches not counted");
+    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_LOSS), 0, "IRQ_STATUS.LOSS after the switches");
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
+    reg_check(REG_CNT_DROP_BEAT, 32'hFFFF_FFFF, 0, "CNT_DROP_BEAT, beats ignored in loopback");
+    reg_check(REG_CNT_ENC_FRAMES, 32'hFFFF_FFFF, ENCODED, "CNT_ENC_FRAMES");
+    reg_check(REG_CNT_GOOD, 32'hFFFF_FFFF, good, "CNT_GOOD");
+    reg_check(REG_CNT_FAILED, 32'hFFFF_FFFF, count - good, "CNT_FAILED");
+    check_eq(count - good, 1, "failed records: the codeword filling at the first switch");
+    check_eq(tx_beats_seen, 0, "tx beats offered");
+    free_frames(sent);
+  endtask
+
+  // clean input after a loss of lock, started at several offsets into a frame
+  task automatic sync_lock_time(input int mode, ref int offsets[$]);
+    localparam int unsigned LOSS_FAST = 1;
+    top_frame        frames  [$];
+    top_record       list    [$];
+    int              expected_first[$];
+    job_t            job;
+    int unsigned     count;
+    longint unsigned worst;
+    longint unsigned start;
+    int              period;
+    int              marker;
+    int              silence;
+    period = frame_beats(mode);
+    marker = marker_beats(mode);
+    silence = period / 2;
+    u_watchdog.set_limit(64'(offsets.size() * 4 + 3) * 64'(period) + 300_000);
+
+    job = make_job(8'hB1, 2, 1, sync_scale(mode), 40, 0, mode);
+    axi_random(100, 0, 0);
+    u_slot_source.gap_percent = 0;
+    setup_ring(8);
+    set_sync(mode);
+    push_job(job);
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_LOCK));
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    for (int i = 0; i < 2; i++) begin
+      frames.push_back(new_frame(seed * 100 + frames.size(), 0, 0, mode));
+      feed_frame(frames[$].h);
+    end
+    feed_on = 1'b1;
+    worst = 0;
+    foreach (offsets[o]) begin
+      int              item;
+      int              silent_item;
+      longint unsigned clean_start;
+      longint unsigned beats;
+      int unsigned     rises;
+
+      // one missed marker drops lock in the silence, so that the test stays short
+      reg_write(REG_SYNC_CFG, 32'((LOSS_FAST << 16) | (lock_threshold(mode) << 8) |
+                                  acq_threshold(mode)));
+      silent_item = feed_items_done + feed_q.size();
+      feed_silence(silence);
+      item = silent_item + 1;
+      for (int i = 0; i < 3; i++) begin
+        frames.push_back(new_frame(seed * 100 + frames.size(), 0, 0, mode));
+        feed_frame(frames[$].h, (i == 0) ? offsets[o] : 0);
+      end
+      expected_first.push_back(frames.size() - ((offsets[o] == 0) ? 3 : 2));
+
+      sync_wait_item_beat(silent_item, marker + LOCK_LATENCY + 20, 5 * period, "silence");
+      reg_check(REG_STATUS, 32'h3, SYNC_STATE_SEARCH, $sformatf(
+                "M = %0d offset %0d: STATUS.SYNC in the silence", ppm_order(mode), offsets[o]));
+      set_sync(mode);
+      reg_write(REG_IRQ_STATUS, 32'h1FFF);
+      rises = irq_rises;
+      check(feed_item_start.size() <= item, "testbench: clean input began before the setup");
+      while (feed_item_start.size() <= item) @(posedge clk);
+      clean_start = feed_item_start[item];
+      start = cycle;
+      while (irq_rises == rises && cycle - start < 4 * period) @(posedge clk);
+      check(irq_rises != rises, $sformatf("M = %0d offset %0d: no lock on clean input",
+                                          ppm_order(mode), offsets[o]));
+      beats = irq_rise_beats - clean_start;
+      if (beats > worst) worst = beats;
+      $display("M = %0d offset %0d: lock after %0d beats of clean input, %0.2f frame periods",
+               ppm_order(mode), offsets[o], beats, real'(beats) / period);
+      check(beats <= 2 * period + marker + LOCK_LATENCY, $sformatf(
+            "M = %0d offset %0d: lock after %0d beats, more than two frame periods and a marker",
+            ppm_order(mode), offsets[o], beats));
+    end
+    feed_wait_empty(4 * period);
+    drain_records(300_000, count);
+    consumer_stop();
+    check_sequence(0, 0, count, list);
+    check_by_content(list, frames, job, 0);
+    foreach (expected_first[o]) begin
+      bit found;
+      found = 1'b0;
+      foreach (list[i]) begin
+        if (list[i].flag(F_HAS_DATA) &&
+            bytes_differing(list[i].data, frames[expected_first[o]].user) == 0) begin
+          found = 1'b1;
+          check_decoded(list[i], frames[expected_first[o]], job, list[i].seq(), $sformatf(
+                        "M = %0d offset %0d: first complete clean codeword", ppm_order(mode),
+                        offsets[o]));
+          check(list[i].flag(F_GOOD), $sformatf("M = %0d offset %0d: first complete codeword not good",
+                                                ppm_order(mode), offsets[o]));
+        end
+      end
+      check(found, $sformatf("M = %0d offset %0d: first complete clean codeword not decoded",
+                             ppm_order(mode), offsets[o]));
+    end
+    reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, offsets.size() + 1, "CNT_LOCK");
+    reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, offsets.size(), "CNT_LOCK_LOSS");
+    $display("MEASURED lock regain at M = %0d: %0.2f frame periods of clean input at worst (target 2)",
+             ppm_order(mode), real'(worst) / period);
+    free_frames(frames);
+  endtask
+
+  task automatic test_lock_time_m32();
+    int offsets[$];
+    offsets = '{0, 1, 63, 3057};
+    sync_lock_time(MODE_M32, offsets);
+  endtask
+
+  task automatic test_lock_time_m64();
+    int offsets[$];
+    offsets = '{0, 1, 127, 5105};
+    sync_lock_time(MODE_M64, offsets);
+  endtask
+
+  task automatic test_lock_time_m128();
+    int offsets[$];
+    offsets = '{1, 255, 8769};
+    sync_lock_time(MODE_M128, offsets);
+  endtask
+
+  // erasure bursts over markers at M = 128: one miss and back, then LOSS_COUNT misses and back
+  task automatic test_sync_loss();
+    localparam int MODE = MODE_M128;
+    localparam int FRAMES = 9;
+    localparam int BURST_FIRST = 8;
+    localparam int BURST_AFTER_MARKER = 40;
+    int              erased   [FRAMES] = '{0, 0, 1, 0, 1, 1, 1, 0, 0};
+    int              state    [FRAMES] = '{1, 2, 3, 2, 3, 3, 0, 1, 2};
+    top_frame        frames   [$];
+    top_frame        expected [$];
+    int              kinds    [$];
+    top_record       list     [$];
+    job_t            job;
+    int              period;
+    int              marker;
+    int unsigned     count;
+    longint unsigned burst_end;
+    longint unsigned beats;
+    period = frame_beats(MODE);
+    marker = marker_beats(MODE);
+    u_watchdog.set_limit(64'(FRAMES + 3) * 64'(period) + 300_000);
+    job = make_job(8'hC1, 3, 1, sync_scale(MODE), 40, 0, MODE);
+
+    for (int i = 0; i < FRAMES; i++) begin
+      frames.push_back(new_frame(seed * 100 + i, 0, 0, MODE));
+      if (erased[i] != 0) erase_beats(frames[i].h, BURST_FIRST, marker + BURST_AFTER_MARKER);
+      check(erased[i] == 0 || marker_hits(frames[i]) < lock_threshold(MODE), $sformatf(
+            "input: frame %0d marker still hit under the burst", i));
+      // the third consecutive miss returns to SEARCH, so that frame is not accepted
+      if (i != 6) begin
+        expected.push_back(frames[i]);
+        kinds.push_back(SYNC_RECORD_SENT);
+      end
+      feed_frame(frames[i].h);
+    end
+
+    axi_random(100, 0, 0);
+    u_slot_source.gap_percent = 0;
+    setup_ring(16);
+    set_sync(MODE);
+    push_job(job);
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_LOCK));
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    sync_poll_start();
+    feed_on = 1'b1;
+
+    // the state after every marker, with the loss counted only at the third miss in a row
+    for (int i = 0; i < FRAMES; i++) begin
+      string what;
+      what = $sformatf("frame %0d", i);
+      sync_wait_item_beat(i, marker + LOCK_LATENCY + 64, 3 * period, what);
+      reg_check(REG_STATUS, 32'h3, state[i], $sformatf("%s: STATUS.SYNC %s expected", what,
+                                                       sync_state_name(state[i])));
+      reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, (i >= 6) ? 1 : 0, $sformatf("%s: CNT_LOCK_LOSS",
+                                                                             what));
+      reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_LOSS), (i >= 6) ? 32'(1 << IRQ_LOSS) : 0, $sformatf(
+                "%s: IRQ_STATUS.LOSS", what));
+      reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, (i >= 8) ? 2 : ((i >= 1) ? 1 : 0), $sformatf(
+                "%s: CNT_LOCK", what));
+      if (i == 1) reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_LOCK));
+    end
+    sync_poll_stop();
+    check(sync_state_trace() == "SEARCH VERIFY LOCK FLYWHEEL LOCK FLYWHEEL SEARCH VERIFY LOCK",
+          $sformatf("STATUS.SYNC went %s", sync_state_trace()));
+
+    // regained from the end of the last burst
+    check(irq_rises == 2, $sformatf("%0d lock interrupts, expected 2", irq_rises));
+    burst_end = feed_item_start[6] + marker + BURST_AFTER_MARKER + 1;
+    beats = irq_rise_beats - burst_end;
+    $display("MEASURED lock regain at M = 128 after %0d missed markers: %0d beats, %0.2f frame periods of clean input (target 2)",
+             LOSS_COUNT, beats, real'(beats) / period);
+    check(irq_rise_beats > burst_end && beats <= 2 * period + marker + LOCK_LATENCY, $sformatf(
+          "lock %0d beats after the burst, more than two frame periods and a marker", beats));
+
+    feed_wait_empty(2 * period);
+    drain_records(300_000, count);
+    consumer_stop();
+    check_sequence(0, 0, count, list);
+    sync_check_records(list, kinds, expected, frames, job, "erasure bursts");
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
+    reg_check(REG_STATUS, 32'h3, SYNC_STATE_LOCK, "STATUS.SYNC at the end");
+    free_frames(frames);
+  endtask
+
+  // the slot input stays ready in loopback and across the switches
+  a_sync_slot_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_watch_ready |-> slot_tready)
+  else fail("sync: slot input not ready");
