@@ -7,6 +7,7 @@ TOP_SYNC_KNOWN_FAIL :=
 
 TESTS += $(addprefix test-top-,$(TOP_SYNC_TESTS))
 KNOWN_FAIL += $(addprefix test-top-,$(TOP_SYNC_KNOWN_FAIL))
+$(call RESULT,$(addprefix test-top-,$(TOP_SYNC_TESTS))): $(TOP_DIR)/Vtb_top
 
 .PHONY: $(addprefix test-top-,$(TOP_SYNC_TESTS))
 $(addprefix test-top-,$(TOP_SYNC_TESTS)): test-top-%:
