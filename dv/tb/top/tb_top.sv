@@ -279,6 +279,7 @@ module tb_top;
   `include "dv/tb/top/tb_top_feed.svh"
   `include "dv/tb/top/tb_top_tests.svh"
   `include "dv/tb/top/tb_top_loopback.svh"
+  `include "dv/tb/top/tb_top_jobs.svh"
 
   // ports that are constant in every state
   a_bready_high :
@@ -317,6 +318,13 @@ module tb_top;
       "lock-time": test_lock_time();
       "throughput": test_throughput();
       "loopback": test_loopback();
+      "errors-128": test_errors_128();
+      "errors-128-sync": test_errors_128_sync();
+      "errors-128-stall": test_errors_128_stall();
+      "jobs": test_job_change(MODE_M16, RATE_12, MODE_M128, RATE_23, 950, 16, CHANGE_COUNT);
+      "jobs-64": test_job_change(MODE_M64, RATE_12, MODE_M32, RATE_23, 700, 10, CHANGE_COUNT);
+      "jobs-abort": test_job_change(MODE_M16, RATE_12, MODE_M128, RATE_23, 950, 16, CHANGE_ABORT);
+      "jobs-flush": test_job_change(MODE_M64, RATE_12, MODE_M32, RATE_23, 700, 10, CHANGE_FLUSH);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish();
