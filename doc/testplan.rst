@@ -45,6 +45,30 @@ Tests
      - One job at M = 16 with a limit of 6: a clean codeword that passes at iteration 1, a codeword that needs the whole limit with a double flip armed into the extrinsic memory 1,500 cycles after its last beat (ECC_DED, failed, the decisions of its last completed pass), a clean codeword right after it (good), a symbol with NZ_MAX + 1 firing slots (OVERFLOW, failed), a marker erased by a burst that runs on into the codeword (lock held, decoded as the model) and an all-erased codeword (runs to the limit and fails). The records are compared with the model.
      - Corner cases: CRC pass at iteration 1, double-bit error mid-iteration, symbol over NZ_MAX, marker hit by an erasure burst; all-erased codeword
      - passes
+   * - ``test-top-errors-128``
+     - One job at M = 128, rate 2/3 with a limit of 6: a clean codeword that passes at iteration 1, a weak codeword (Ks = 0.9, Kb = 0.01) with a double flip armed into the extrinsic memory 6,000 cycles after its last beat (ECC_DED, failed, ITERS below the model's and the decisions of its last completed pass), the next codeword arriving directly behind it (good, as the model), and a clean codeword with one symbol of NZ_MAX + 1 firing slots (OVERFLOW and CRC_OK, failed, OVF_COUNT from the model). CNT_OVF_CW counts every codeword with an overflowed symbol, the weak one included.
+     - Corner cases at M = 128: CRC pass at iteration 1, double-bit error mid-iteration, symbol over NZ_MAX
+     - not yet run in its present form
+   * - ``test-top-errors-128-sync``
+     - At M = 128, rate 2/3 in LOCK, a marker erased by a burst that runs into its codeword: STATUS.SYNC reads FLYWHEEL after the missed marker and LOCK after the next one, no loss of lock is counted, and the codeword is decoded as the model. An all-erased codeword then runs to the limit of 5 and fails. The job's SCALE is 24, because the model fails a noiseless M = 128, rate 2/3 codeword of pulse count 2 at SCALE 16 and 20. Every record is compared with the model.
+     - Corner cases at M = 128: marker hit by an erasure burst, all-erased codeword
+     - not yet run in its present form
+   * - ``test-top-errors-128-stall``
+     - Clean M = 128, rate 2/3 codewords with the write data channel held from the first record until CNT_DROP_CW reads nonzero, then one more codeword after the release. Records and dropped codewords add up to the codewords sent, CNT_DROP_BEAT is 17,280 beats per dropped codeword, the records are contiguous, in frame order and as the model, and the codeword after the release is the last record.
+     - Corner case at M = 128: stalled AXI write channel
+     - not yet run in its present form
+   * - ``test-top-jobs``, ``test-top-jobs-64``
+     - Two jobs queued back to back, M = 16 rate 1/2 (limit 16) then M = 128 rate 2/3 (limit 4), and M = 64 rate 1/2 (limit 10) then M = 32 rate 2/3 (limit 4), each with its own LLR scale and erasure metric and a count of two. The old job's second codeword is weak, so it runs to its limit, and the first codeword of the new M follows its last beat directly. The old job ends by count while that codeword fills, and software loads the new thresholds at the job end. Both codewords of each job are accepted and decoded under their own job's settings, the new job's first record follows the old job's last within one inner pass (so the two decoded side by side), CNT_LOCK is 2 and CNT_LOCK_LOSS is 0.
+     - M or rate change between jobs; every accepted codeword yields one record
+     - passes
+   * - ``test-top-jobs-abort``
+     - As ``test-top-jobs`` at M = 16 then M = 128, with ``JOB_CMD.ABORT`` of the old job's id once both codewords of the new job are taken and the old job's last codeword still decodes. That codeword is reported failed with ABORTED and the decisions of its last completed pass, the new job's codewords match the model and the new job stays at the head.
+     - Abort of a job that is no longer at the head
+     - passes
+   * - ``test-top-jobs-flush``
+     - As ``test-top-jobs-64``, with the old job's count at 0 and ``JOB_CMD.FLUSH`` while its second codeword fills. The job ends by flush, the filling codeword is decoded normally and the new M is found directly behind it.
+     - Flush in mid-job with a change of M
+     - passes
    * - ``test-top-resets``
      - Three soft resets at random points of continuous traffic with write responses held back, under the protocol checker. The next frame's first beat waits on the slot input through the datapath reset and is taken in its first cycle, APB reads run back to back across the reset, and LOST_UPTO is read as NEXT_SEQ. The records are contiguous in sequence number with each once, the lost-to-reset records come first and lie below LOST_UPTO, and the first frame after each reset is decoded. Then a hard reset in mid-traffic, an ID read whose access phase and a slot beat fall in the first cycle after it, the reset values, lock at the second marker and the records of the next frames.
      - Review 6 and 7; resets
