@@ -48,11 +48,11 @@ Tests
    * - ``test-top-errors-128``
      - One job at M = 128, rate 2/3 with a limit of 6: a clean codeword that passes at iteration 1, a weak codeword (Ks = 0.9, Kb = 0.01) with a double flip armed into the extrinsic memory 6,000 cycles after its last beat (ECC_DED, failed, ITERS below the model's and the decisions of its last completed pass), the next codeword arriving directly behind it (good, as the model), and a clean codeword with one symbol of NZ_MAX + 1 firing slots (OVERFLOW and CRC_OK, failed, OVF_COUNT from the model). CNT_OVF_CW counts every codeword with an overflowed symbol, the weak one included.
      - Corner cases at M = 128: CRC pass at iteration 1, double-bit error mid-iteration, symbol over NZ_MAX
-     - not yet run in its present form
+     - passes
    * - ``test-top-errors-128-sync``
      - At M = 128, rate 2/3 in LOCK, a marker erased by a burst that runs into its codeword: STATUS.SYNC reads FLYWHEEL after the missed marker and LOCK after the next one, no loss of lock is counted, and the codeword is decoded as the model. An all-erased codeword then runs to the limit of 5 and fails. The job's SCALE is 24, because the model fails a noiseless M = 128, rate 2/3 codeword of pulse count 2 at SCALE 16 and 20. Every record is compared with the model.
      - Corner cases at M = 128: marker hit by an erasure burst, all-erased codeword
-     - not yet run in its present form
+     - passes
    * - ``test-top-errors-128-stall``
      - Clean M = 128, rate 2/3 codewords with the write data channel held from the first record until CNT_DROP_CW reads nonzero, then one more codeword after the release. Records and dropped codewords add up to the codewords sent, CNT_DROP_BEAT is 17,280 beats per dropped codeword, the records are contiguous, in frame order and as the model, and the codeword after the release is the last record.
      - Corner case at M = 128: stalled AXI write channel
