@@ -56,7 +56,7 @@ Tests
    * - ``test-top-errors-128-stall``
      - Clean M = 128, rate 2/3 codewords with the write data channel held from the first record until CNT_DROP_CW reads nonzero, then one more codeword after the release. Records and dropped codewords add up to the codewords sent, CNT_DROP_BEAT is 17,280 beats per dropped codeword, the records are contiguous, in frame order and as the model, and the codeword after the release is the last record.
      - Corner case at M = 128: stalled AXI write channel
-     - not yet run in its present form
+     - passes
    * - ``test-top-jobs``, ``test-top-jobs-64``
      - Two jobs queued back to back, M = 16 rate 1/2 (limit 16) then M = 128 rate 2/3 (limit 4), and M = 64 rate 1/2 (limit 10) then M = 32 rate 2/3 (limit 4), each with its own LLR scale and erasure metric and a count of two. The old job's second codeword is weak, so it runs to its limit, and the first codeword of the new M follows its last beat directly. The old job ends by count while that codeword fills, and software loads the new thresholds at the job end. Both codewords of each job are accepted and decoded under their own job's settings, the new job's first record follows the old job's last within one inner pass (so the two decoded side by side), CNT_LOCK is 2 and CNT_LOCK_LOSS is 0.
      - M or rate change between jobs; every accepted codeword yields one record
