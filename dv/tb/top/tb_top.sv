@@ -281,6 +281,7 @@ module tb_top;
   `include "dv/tb/top/tb_top_loopback.svh"
   `include "dv/tb/top/tb_top_modes.svh"
   `include "dv/tb/top/tb_top_sync.svh"
+  `include "dv/tb/top/tb_top_jobs.svh"
 
   // ports that are constant in every state
   a_bready_high :
@@ -328,6 +329,13 @@ module tb_top;
       "lock-time-m64": test_lock_time_m64();
       "lock-time-m128": test_lock_time_m128();
       "sync-loss": test_sync_loss();
+      "errors-128": test_errors_128();
+      "errors-128-sync": test_errors_128_sync();
+      "errors-128-stall": test_errors_128_stall();
+      "jobs": test_job_change(MODE_M16, RATE_12, MODE_M128, RATE_23, 950, 16, CHANGE_COUNT);
+      "jobs-64": test_job_change(MODE_M64, RATE_12, MODE_M32, RATE_23, 700, 10, CHANGE_COUNT);
+      "jobs-abort": test_job_change(MODE_M16, RATE_12, MODE_M128, RATE_23, 950, 16, CHANGE_ABORT);
+      "jobs-flush": test_job_change(MODE_M64, RATE_12, MODE_M32, RATE_23, 700, 10, CHANGE_FLUSH);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish();
