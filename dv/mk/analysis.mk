@@ -32,8 +32,21 @@ analysis: $(ANALYSIS_DIR)/sync_analysis $(ANALYSIS_DIR)/overflow_analysis
 	$(ANALYSIS_DIR)/overflow_analysis | tee $(ANALYSIS_DIR)/overflow_analysis.log || status=1; \
 	exit $$status
 
-# FER_FRAMES scales the frame counts and FER_ORDER (16 or 64) runs one order alone
-FER_FRAMES ?= 1
-FER_ORDER ?=
-fer: $(ANALYSIS_DIR)/fer_compare
-	set -o pipefail; $(ANALYSIS_DIR)/fer_compare $(FER_FRAMES) $(FER_ORDER) | tee $(ANALYSIS_DIR)/fer_compare.log
+# a point is order:level_db:chunks, and chunk k of a point decodes frames k*FER_CHUNK onward
+FER_CHUNK ?= 500
+FER_POINTS ?= 16:-0.30:2 16:-0.36:2 64:-0.03:2 64:-0.10:2
+FER_DIR := $(ANALYSIS_DIR)/fer
+
+fer_field = $(word $(1),$(subst :, ,$(2)))
+fer_files = $(foreach p,$(FER_POINTS),$(foreach k,$(shell seq 0 $$(($(call fer_field,3,$(p)) - 1))),\
+	$(FER_DIR)/m$(call fer_field,1,$(p))_$(call fer_field,2,$(p))_$(FER_CHUNK)_$(k).txt))
+
+# stem is order_level_frames_index
+$(FER_DIR)/m%.txt: $(ANALYSIS_DIR)/fer_compare
+	mkdir -p $(FER_DIR)
+	$(ANALYSIS_DIR)/fer_compare chunk $(subst _, ,$*) > $@.part
+	mv $@.part $@
+
+# chunks run in parallel under make -j
+fer: $(ANALYSIS_DIR)/fer_compare $(fer_files)
+	set -o pipefail; $(ANALYSIS_DIR)/fer_compare combine $(fer_files) | tee $(ANALYSIS_DIR)/fer_compare.log
