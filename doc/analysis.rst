@@ -252,61 +252,105 @@ Fixed-point loss
 ****************
 
 The fixed-point decoder and the floating-point log-MAP decoder of the C
-reference model decode the same frames from the same Poisson channel, at
-rate 1/2 with an iteration limit of 16 and CRC early stopping. The fixed-point
-decoder runs the default build (``NZ_MAX`` 4, ``LLR_W`` 7, ``SM_W`` 8,
-``N_OUTER`` 8) with ``SCALE`` and ``E`` set from the true ``Ks`` and ``Kb`` as
-the specification prescribes. The floating-point decoder sees the full slot
-counts with the same ``Ks`` and ``Kb``. A frame is in error when any decided
-info bit differs from the sent one, and for the fixed-point decoder also when a
-symbol overflowed. The background is ``Kb = 0.001`` at both orders. At the
-signal levels of the crossing the overflow probability per codeword is
-3.1e-6 at M = 16 and 9e-4 at M = 64, so overflow stays below 1e-3 and the
-comparison measures the arithmetic. Note that at M = 64 this background sits
-close to the ``NZ_MAX = 4`` limit (9.5e-4 at ``Ks = 2``).
+reference model decode the same frames from the same Poisson channel draws,
+at rate 1/2 with an iteration limit of 16 and CRC early stopping. The
+fixed-point decoder runs the default build (``NZ_MAX`` 4, ``LLR_W`` 7,
+``SM_W`` 8, ``N_OUTER`` 8) with ``SCALE`` and ``E`` set from the true ``Ks``
+and ``Kb`` as the specification prescribes. The floating-point decoder sees
+the full slot counts with the same ``Ks`` and ``Kb``. A frame is in error when
+any decided info bit differs from the sent one, and for the fixed-point
+decoder also when a symbol overflowed. The background is ``Kb = 0.001`` at
+both orders. At the levels of the run the overflow probability per codeword
+is 3.1e-6 at M = 16 and 8.9e-4 to 9.1e-4 at M = 64, so overflow stays below
+1e-3 and the comparison measures the arithmetic. Note that at M = 64 this
+background sits close to the ``NZ_MAX = 4`` limit (9.5e-4 at ``Ks = 2``).
 
-The run walks down from a start level in steps of 0.1 dB of ``Ks`` until both
-decoders fail at least 10% of the frames. A point runs up to 600 frames at
-M = 16 and 250 at M = 64, and stops early once both decoders have 50 frame
-errors. The level at a frame error rate of 1e-2 is interpolated linearly in
-the logarithm of the error rate between the two grid points around it (a point
-with no error counts as half an error). The 95% range comes from the
-Clopper-Pearson bounds of the two points. The M = 16 part took 693 s of one core,
-and M = 64 takes longer per frame, so a whole run exceeds 15 minutes.
+Method
+======
 
-.. list-table:: ``make fer`` at M = 16
+Each order is run at two levels of ``Ks`` that bracket a frame error rate of
+1e-2 for both decoders. A level is run in chunks of 250 frames. Frame ``i`` of
+a level takes its data from seed ``1 + i`` and its channel from a seed that
+packs the order, the level and ``i``, so no two frames of a run share a
+channel draw, and every chunk is a process of its own. ``make fer`` runs the
+chunks that ``FER_POINTS`` names (order, level in dB and number of chunks for
+each point) and then combines them, and it runs several chunks at once under
+``make -j``. The results below come from::
+
+    make -j3 fer FER_POINTS="16:-0.30:111 16:-0.40:15 64:0.00:65 64:-0.15:9"
+
+The levels were chosen from a shorter run of 750 to 1,000 frames at -0.28,
+-0.32, -0.36 and -0.40 dB (M = 16) and at 0.00, -0.05, -0.10 and -0.15 dB
+(M = 64), so that both decoders sit far enough from 1e-2 (a factor of about
+1.3 or more) for their 95% bounds at 100 errors to stay on one side of it.
+They are -0.30 and -0.40 dB at M = 16 and 0.00 and -0.15 dB at M = 64, and the
+chunks of the shorter run at those levels count towards the results. Chunks
+were then added at each level until both decoders had at least 100 frame
+errors there, first at M = 16 and then at M = 64, with three processes for
+about two and a half hours.
+The time ran out before the upper level at M = 64 reached 100 errors, so
+0.00 dB ends with 16,250 frames and 71 fixed-point and 50 floating-point errors. Every
+other point passed 100 errors for both decoders.
+
+The level at a frame error rate of 1e-2 is interpolated linearly in the
+logarithm of the error rate between the two levels. Its range takes the 95%
+Clopper-Pearson bounds of both levels, the lower bounds for one end and the
+upper bounds for the other. The range of the gap runs from the lower end of
+the fixed-point range less the upper end of the floating-point range to the
+upper end less the lower end. It ignores that both decoders see the same
+frames, so it is wider than the uncertainty of the gap itself. ``make fer``
+passes an order only when the upper end of its gap range is within 0.2 dB.
+
+One frame takes about 0.07 s in the fixed-point decoder and 0.22 s in the
+floating-point decoder at M = 16, and 0.15 s and 0.36 s at M = 64, on one
+core of a loaded machine.
+
+Results
+=======
+
+.. list-table:: Frame errors of ``make fer``
    :header-rows: 1
 
-   * - Ks (dB)
+   * - M
+     - Ks (dB)
      - frames
-     - fixed-point errors
-     - floating-point errors
+     - fixed-point errors (FER, 95% range)
+     - floating-point errors (FER, 95% range)
      - fixed only
      - floating only
-   * - -0.2
-     - 600
+     - overflows
+   * - 16
+     - -0.30
+     - 27,750
+     - 145 (5.23e-03, 4.41e-03 to 6.15e-03)
+     - 100 (3.60e-03, 2.93e-03 to 4.38e-03)
+     - 55
+     - 10
      - 0
-     - 0
-     - 0
-     - 0
-   * - -0.3
-     - 600
-     - 4
-     - 4
-     - 0
-     - 0
-   * - -0.4
-     - 600
+   * - 16
+     - -0.40
+     - 3,750
+     - 155 (4.13e-02, 3.52e-02 to 4.82e-02)
+     - 119 (3.17e-02, 2.64e-02 to 3.79e-02)
      - 42
-     - 32
-     - 11
+     - 6
+     - 0
+   * - 64
+     - 0.00
+     - 16,250
+     - 71 (4.37e-03, 3.41e-03 to 5.51e-03)
+     - 50 (3.08e-03, 2.28e-03 to 4.05e-03)
+     - 27
+     - 6
+     - 13
+   * - 64
+     - -0.15
+     - 2,250
+     - 135 (6.00e-02, 5.05e-02 to 7.06e-02)
+     - 112 (4.98e-02, 4.12e-02 to 5.96e-02)
+     - 27
+     - 4
      - 1
-   * - -0.5
-     - 245
-     - 50
-     - 50
-     - 2
-     - 2
 
 .. list-table:: Level at a frame error rate of 1e-2
    :header-rows: 1
@@ -317,30 +361,30 @@ and M = 64 takes longer per frame, so a whole run exceeds 15 minutes.
      - gap
      - target
    * - 16
-     - -0.32 dB (-0.35 .. -0.25)
-     - -0.32 dB (-0.36 .. -0.25)
-     - 0.002 dB
+     - -0.332 dB (-0.340 to -0.325)
+     - -0.348 dB (-0.356 to -0.339)
+     - +0.015 dB (-0.001 to +0.032)
      - 0.2 dB
    * - 64
-     - -0.06 dB (-0.11 .. not resolved)
-     - -0.06 dB (-0.09 .. not resolved)
-     - 0.00 dB
+     - -0.047 dB (-0.060 to -0.035)
+     - -0.064 dB (-0.077 to -0.050)
+     - +0.016 dB (-0.009 to +0.042)
      - 0.2 dB
 
-At M = 16 the fixed-point decoder is within 0.01 dB of floating point, well
-inside the 0.2 dB target. Each decoder's crossing is known only to about
-+-0.05 dB with 600 frames a point, but the decoders see the same frames, so the
-gap is known far better than either level. Of the 600 frames at -0.4 dB, 11
-failed only in fixed point and 1 only in floating point, which puts the
-fixed-point error rate about 1.3 times higher at that level. On a waterfall
-that falls a decade in about 0.1 dB this is near 0.01 dB.
+At M = 16 the fixed-point decoder reaches a frame error rate of 1e-2
+0.015 dB above the floating-point decoder, and the whole range of the gap,
+-0.001 to +0.032 dB, is well inside the 0.2 dB target. The frames that only
+one decoder lost agree with this: 55 against 10 at -0.30 dB and 42 against 6
+at -0.40 dB. The fixed-point error rate is 1.3 to 1.45 times the
+floating-point one at both levels, which on this waterfall (about 0.9 decades
+in 0.1 dB) is near 0.015 dB.
 
-At M = 64 the run had 250 frames a point at 0.0, -0.1 and -0.2 dB and 153 at
--0.3 dB. Fixed point failed 0, 6, 26 and 56 frames there and floating point
-0, 7, 24 and 50, so both cross 1e-2 near -0.06 dB and the gap is below the
-resolution of the run. No frame failed at 0.0 dB, so the upper ends of the
-ranges are not resolved. This order was run alone with
-``make fer FER_ORDER=64``.
+At M = 64 the gap is 0.016 dB with a range of -0.009 to +0.042 dB, also well
+inside the target, although the floating-point decoder reached only 50 errors
+at 0.00 dB, which widens its range at that end. Thirteen frames at 0.00 dB
+(8.0e-4 a codeword, against 9.1e-4 expected) and one at -0.15 dB overflowed
+and count as fixed-point errors, so part of the gap at M = 64 is the
+``NZ_MAX`` limit rather than the arithmetic.
 
 State-metric width
 ******************

@@ -33,8 +33,8 @@ analysis: $(ANALYSIS_DIR)/sync_analysis $(ANALYSIS_DIR)/overflow_analysis
 	exit $$status
 
 # a point is order:level_db:chunks, and chunk k of a point decodes frames k*FER_CHUNK onward
-FER_CHUNK ?= 500
-FER_POINTS ?= 16:-0.30:2 16:-0.36:2 64:-0.03:2 64:-0.10:2
+FER_CHUNK ?= 250
+FER_POINTS ?= 16:-0.30:111 16:-0.40:15 64:0.00:65 64:-0.15:9
 FER_DIR := $(ANALYSIS_DIR)/fer
 
 fer_field = $(word $(1),$(subst :, ,$(2)))

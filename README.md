@@ -60,8 +60,8 @@ extrinsic in every half-iteration, at every M and both rates (`test-core`).
 | --- | --- | --- | --- |
 | Cycles per codeword, M = 16, rate 1/2, 8 iterations, continuous input | 12,000 or fewer | 8,833 at the top level, 8,136 in the decoder core | `test-top-throughput`, `measure-core-throughput` |
 | Lock regained from clean input | within 2 codewords | 2.00 frame periods at worst, the first clean codeword decoded | `test-top-lock-time`, `test-frontend-acq` |
-| Fixed against floating point at FER 1e-2, M = 16 | within 0.2 dB | 0.002 dB (600 frames a point) | `make fer` |
-| Fixed against floating point at FER 1e-2, M = 64 | within 0.2 dB | 0.00 dB (250 frames a point) | `make fer` |
+| Fixed against floating point at FER 1e-2, M = 16 | within 0.2 dB | +0.015 dB (range -0.001 to +0.032); errors fixed/float 145/100 in 27,750 frames at -0.30 dB, 155/119 in 3,750 at -0.40 dB | `make -j3 fer FER_POINTS="16:-0.30:111 16:-0.40:15"` |
+| Fixed against floating point at FER 1e-2, M = 64 | within 0.2 dB | +0.016 dB (range -0.009 to +0.042); errors fixed/float 71/50 in 16,250 frames at 0.00 dB (short of 100), 135/112 in 2,250 at -0.15 dB | `make -j3 fer FER_POINTS="64:0.00:65 64:-0.15:9"` |
 | Background up to which overflow stays below 1e-3 a codeword, NZ_MAX = 4, Ks = 2 | | 3.9e-3 (M = 16), 1.9e-3 (32), 9.5e-4 (64), 4.8e-4 (128) photons a slot | `make analysis` |
 | Encoder frame period | continuous stream | exactly 3,812 / 6,112 / 10,208 / 17,536 beats | `test-encoder` |
 | Inner pass at M = 16 / outer pass at rate 1/2 with 8 engines | | 1,014 / 989 cycles | `test-inner`, `test-outer` |
