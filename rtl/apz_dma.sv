@@ -470,23 +470,87 @@ module apz_dma
   endgenerate
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!dp_rst_n) take_cmp |-> (i_cmp.desc.seq == oldest_r))
+  logic             hard_q;
+  logic             dp_q;
+  logic             drained_q;
+  logic             check_r;
+  logic             commit_r;
+  logic [IDX_W-1:0] wr_idx_q;
+  logic [IDX_W-1:0] wr_idx_next_q;
+  logic             reserved;
+
+  // previous-cycle values; hard_q and dp_q follow the resets themselves
+  always_ff @(posedge i_clk) begin
+    hard_q <= i_rst_n;
+    if (!i_rst_n) begin
+      dp_q      <= 1'b0;
+      drained_q <= 1'b0;
+      check_r   <= 1'b0;
+      commit_r  <= 1'b0;
+    end else begin
+      dp_q      <= i_dp_rst_n;
+      drained_q <= o_drained;
+      check_r   <= 1'b1;
+      commit_r  <= commit;
+    end
+    wr_idx_q      <= wr_idx_r;
+    wr_idx_next_q <= wr_idx_next;
+  end
+
+  // an entry is held from the space check to its commit
+  assign reserved = (state_r == ST_DATA) || (state_r == ST_DATA_RESP) || (state_r == ST_STATUS) ||
+      (state_r == ST_STATUS_RESP);
+
+  a_cmp_order :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n) !take_cmp || (i_cmp.desc.seq == oldest_r))
   else $error("apz_dma: completion out of sequence order");
 
-  assert property (@(posedge i_clk) disable iff (!dp_rst_n) commit |->
-      (status_r[0][REC_SEQ+:SEQ_W] == oldest_r))
+  a_record_order :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n)
+    !commit || (status_r[0][REC_SEQ+:SEQ_W] == oldest_r))
   else $error("apz_dma: record written out of sequence order");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
-  ) && (i_soft_req || !i_dp_rst_n) |-> o_m_bready)
+  a_bready_soft :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(hard_q && (i_soft_req || !i_dp_rst_n)) || o_m_bready)
   else $error("apz_dma: bready low during a soft reset");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(i_dp_rst_n) |-> $past(o_drained))
+  a_dp_reset_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(dp_q && !i_dp_rst_n) || drained_q)
   else $error("apz_dma: datapath reset before the write channels drained");
 
-  assert property (@(posedge i_clk) disable iff (!dp_rst_n) (state_r == ST_STATUS) |-> (pending_r == '0))
+  a_status_after_frame :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n) (state_r != ST_STATUS) || (pending_r == '0))
   else $error("apz_dma: status record started with frame responses outstanding");
+
+  // ring index
+  a_ring_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !check_r || (wr_idx_r == (commit_r ? wr_idx_next_q : wr_idx_q)))
+  else $error("apz_dma: ring write index moved without a committed record");
+
+  a_ring_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cfg_enable || (wr_idx_r < i_cfg_ring_entries))
+  else $error("apz_dma: ring write index past the ring size");
+
+  a_ring_reserved :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n) !reserved || (wr_idx_next != i_cfg_ring_rd_idx))
+  else $error("apz_dma: ring entry written while the ring is full");
+
+  a_ring_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !commit || (wr_idx_next != i_cfg_ring_rd_idx))
+  else $error("apz_dma: ring write index passed the read index");
+
+  // outstanding responses
+  a_pending_overflow :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n)
+    !(cmd_done && !resp_valid) || (pending_r != '1))
+  else $error("apz_dma: outstanding response count overflow");
+
+  a_pending_underflow :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n)
+    !(resp_valid && !cmd_done) || (pending_r != '0))
+  else $error("apz_dma: response without an outstanding burst");
 `endif
 
 endmodule

@@ -137,21 +137,29 @@ module apz_dma_resp #(
   assign o_ev_timeout = ev_timeout_r;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_done |-> (owed_r != '0) || i_aw_done)
+  a_owed_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !b_done || (owed_r != '0) || i_aw_done)
   else $error("apz_dma_resp: write response without an accepted address");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_done |-> (due_r != '0))
+  a_due_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !b_done || (due_r != '0))
   else $error("apz_dma_resp: write response before the last data beat");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wlast_done |-> deadline_ready)
+  a_owed_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r <= OWED_W'(OWED_MAX))
+  else $error("apz_dma_resp: more bursts outstanding than allowed");
+
+  a_deadline_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_wlast_done || deadline_ready)
   else $error("apz_dma_resp: more responses due than bursts allowed");
 
+  a_deadline_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) OWED_W'(deadline_count) == due_r)
   else $error("apz_dma_resp: deadline queue out of step with the due count");
 
+  a_count_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (due_r <= owed_r) && (stale_r <= owed_r))
   else $error("apz_dma_resp: response counts out of order");
-
 `endif
 
 endmodule

@@ -323,6 +323,8 @@ module apz_dma_wr
   assign o_drained = i_drain && !awvalid_r && !wq_valid && !wvalid_r;
 
 `ifndef SYNTHESIS
+  // the burst length check keeps a queue, which the prover cannot read
+`ifndef FORMAL
   logic        [LEN_W-1:0] aw_len_queue [$];
   int unsigned             w_beats_seen;
 
@@ -345,37 +347,57 @@ module apz_dma_wr
       end
     end
   end
+`endif
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_awvalid && !i_m_awready |=>
-      o_m_awvalid && $stable(
-      o_m_awaddr
-  ) && $stable(
-      o_m_awlen
-  ))
+  logic                  aw_stall_r;
+  logic                  w_stall_r;
+  logic [          39:0] awaddr_q;
+  logic [           7:0] awlen_q;
+  logic [DEC_WORD_W-1:0] wdata_q;
+  logic [BEAT_BYTES-1:0] wstrb_q;
+  logic                  wlast_q;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_stall_r <= 1'b0;
+      w_stall_r  <= 1'b0;
+    end else begin
+      aw_stall_r <= o_m_awvalid && !i_m_awready;
+      w_stall_r  <= o_m_wvalid && !i_m_wready;
+    end
+    awaddr_q <= o_m_awaddr;
+    awlen_q  <= o_m_awlen;
+    wdata_q  <= o_m_wdata;
+    wstrb_q  <= o_m_wstrb;
+    wlast_q  <= o_m_wlast;
+  end
+
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !aw_stall_r || (o_m_awvalid && (o_m_awaddr == awaddr_q) && (o_m_awlen == awlen_q)))
   else $error("apz_dma_wr: address dropped or changed before acceptance");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_wvalid && !i_m_wready |=>
-      o_m_wvalid && $stable(
-      o_m_wdata
-  ) && $stable(
-      o_m_wstrb
-  ) && $stable(
-      o_m_wlast
-  ))
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !w_stall_r || (o_m_wvalid && (o_m_wdata == wdata_q) && (o_m_wstrb == wstrb_q) && (o_m_wlast == wlast_q)))
   else $error("apz_dma_wr: data beat dropped or changed before acceptance");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_awvalid |->
-      ({2'b0, o_m_awaddr[11:0]} + {5'd0, o_m_awlen[3:0] + 5'd1, 4'd0}) <= 14'h1000)
+  a_aw_4k :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_m_awvalid ||
+      (({2'b0, o_m_awaddr[11:0]} + {5'd0, o_m_awlen[3:0] + 5'd1, 4'd0}) <= 14'h1000))
   else $error("apz_dma_wr: burst crosses a 4 KiB boundary");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_awvalid |->
-      (o_m_awaddr[3:0] == '0) && (o_m_awlen[7:LEN_W] == '0))
+  a_aw_shape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_m_awvalid ||
+      ((o_m_awaddr[3:0] == '0) && (o_m_awlen[7:LEN_W] == '0)))
   else $error("apz_dma_wr: unaligned or overlong burst");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_out.valid |-> data_push_ready)
+  a_data_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !tag_out.valid || data_push_ready)
   else $error("apz_dma_wr: data queue overrun");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_done |-> (wq_count < WQ_CNT_W'(W_AHEAD)))
+  a_wq_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !aw_done || (wq_count < WQ_CNT_W'(W_AHEAD)))
   else $error("apz_dma_wr: burst queue overrun");
 `endif
 
