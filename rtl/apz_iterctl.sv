@@ -549,72 +549,128 @@ module apz_iterctl
   assign o_idle = (count_r == '0) && !inner_active_r && !outer_active_r && dec_idle;
 
 `ifndef SYNTHESIS
-  logic [N_SLOT-1:0] slot_dup;
+  logic       [  N_SLOT-1:0] slot_dup;
+  logic       [N_DECBUF-1:0] dec_dup;
+  logic                      cmp_stall_r;
+  logic                      rdy_stall_r;
+  logic                      dec_free_r;
+  decbuf_t                   dec_free_buf_q;
+  cw_result_t                cmp_q;
+  logic                      head_hands_over;
+  decbuf_t                   head_dec;
+  logic                      outer_owns;
+
+  // array elements are read here, because yosys cannot read them inside an assertion
+  assign head_hands_over = ctx_r[head_r].bound && ctx_r[head_r].has_data;
+  assign head_dec = ctx_r[head_r].dec;
+  assign outer_owns = ctx_r[outer_ctx_r].bound && ctx_r[outer_ctx_r].state == CTX_OUTER &&
+      ctx_r[outer_ctx_r].dec == o_out_dec;
 
   always_comb begin
     slot_dup = '0;
+    dec_dup  = '0;
     for (int i = 0; i < N_CTX; i++) begin
+      if (live[i] && ctx_r[i].bound && dec_dma_r[ctx_r[i].dec]) dec_dup[ctx_r[i].dec] = 1'b1;
       for (int k = i + 1; k < N_CTX; k++) begin
         if (live[i] && live[k] && ctx_r[i].bound && ctx_r[k].bound &&
             ctx_r[i].state != CTX_DONE && ctx_r[k].state != CTX_DONE &&
             ctx_r[i].slot == ctx_r[k].slot)
           slot_dup[ctx_r[i].slot] = 1'b1;
+        if (live[i] && live[k] && ctx_r[i].bound && ctx_r[k].bound && ctx_r[i].dec == ctx_r[k].dec)
+          dec_dup[ctx_r[i].dec] = 1'b1;
       end
     end
   end
+
+  // previous-cycle flags, reset so that a one-cycle reset leaves no stale antecedent
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmp_stall_r <= 1'b0;
+      rdy_stall_r <= 1'b0;
+      dec_free_r  <= 1'b0;
+    end else begin
+      cmp_stall_r <= o_cmp_valid && !i_cmp_ready;
+      rdy_stall_r <= i_rdy_valid && !o_rdy_ready;
+      dec_free_r  <= i_dec_free_valid;
+    end
+    cmp_q          <= o_cmp;
+    dec_free_buf_q <= i_dec_free_buf;
+  end
+
+  a_ctx_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= (CTX_W + 1)'(N_CTX))
+  else $error("apz_iterctl: codeword count out of range");
 
   a_slot_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_dup == '0)
   else $error("apz_iterctl: two codewords on one slot");
 
-  a_cmp_stable :
+  // every decision buffer is free, bound to one codeword or held by the dma
+  a_dec_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_dup == '0)
+  else $error("apz_iterctl: decision buffer with two owners");
+
+  a_dec_handover :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cmp_valid && !i_cmp_ready |=> o_cmp_valid && $stable(
-      o_cmp
-  ))
+    !(pop && head_hands_over) || !dec_dma_r[head_dec])
+  else $error("apz_iterctl: decision buffer handed to the dma twice");
+
+  a_dec_returned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !dec_free_r || !dec_dma_r[dec_free_buf_q])
+  else $error("apz_iterctl: decision buffer returned by the dma but still held");
+
+  a_dec_take_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(take && !take_direct) || (!dec_bound[free_dec] && !dec_dma_r[free_dec]))
+  else $error("apz_iterctl: decision buffer bound while owned");
+
+  a_dec_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !outer_active_r ||
+      (live[outer_ctx_r] && outer_owns))
+  else $error("apz_iterctl: outer pass writes a decision buffer its codeword does not hold");
+
+  a_cmp_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !cmp_stall_r || (o_cmp_valid && (o_cmp == cmp_q)))
   else $error("apz_iterctl: record changed before it was taken");
 
   a_rdy_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rdy_valid && !o_rdy_ready |=> i_rdy_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rdy_stall_r || i_rdy_valid)
   else $error("apz_iterctl: ready codeword withdrawn");
 
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_in_start |-> !i_in_busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_in_start || !i_in_busy)
   else $error("apz_iterctl: inner start while busy");
 
   a_start_idle_outer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_out_start |-> !i_out_busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_out_start || !i_out_busy)
   else $error("apz_iterctl: outer start while busy");
 
   // kept as two properties, because verilator ignores disable iff when both operands of a
   // property and fail in one cycle
   a_in_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_in_done |-> inner_active_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_in_done || inner_active_r)
   else $error("apz_iterctl: inner siso done without a pass");
 
   a_out_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_out_done |-> outer_active_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_out_done || outer_active_r)
   else $error("apz_iterctl: outer siso done without a pass");
 
   a_free_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec_free_valid |-> dec_dma_r[i_dec_free_buf])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_dec_free_valid || dec_dma_r[i_dec_free_buf])
   else $error("apz_iterctl: decision buffer returned that the dma does not hold");
 
   a_read_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec_rd_valid |-> dec_dma_r[i_dec_rd_buf])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_dec_rd_valid || dec_dma_r[i_dec_rd_buf])
   else $error("apz_iterctl: dma reads a decision buffer it does not hold");
 
   a_decisions_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec_valid |-> outer_active_r && i_dec_buf == o_out_dec)
+    !i_dec_valid || (outer_active_r && (i_dec_buf == o_out_dec)))
   else $error("apz_iterctl: decisions outside the outer pass");
 
   a_free_slot_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_in_start && o_out_start |-> o_in_slot != o_out_slot)
+    !(o_in_start && o_out_start) || (o_in_slot != o_out_slot))
   else $error("apz_iterctl: both sisos started on one slot");
 `endif
 
