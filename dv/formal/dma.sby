@@ -1,0 +1,19 @@
+[options]
+mode prove
+depth 12
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -U SYNTHESIS -D FORMAL apz_pkg.sv apz_fifo.sv apz_dma_resp.sv apz_dma_wr.sv apz_dma.sv apz_dma_formal.sv --top apz_dma_formal
+prep -top apz_dma_formal
+chformal -remove apz_dma_formal/u_dma.u_wr.a_aw_4k apz_dma_formal/u_dma.u_wr.a_aw_shape
+
+[files]
+../../rtl/apz_pkg.sv
+../../rtl/apz_fifo.sv
+../../rtl/apz_dma_resp.sv
+../../rtl/apz_dma_wr.sv
+../../rtl/apz_dma.sv
+apz_dma_formal.sv

@@ -1,0 +1,25 @@
+# symbiyosys proofs at small sizes: fifo order, decision buffer ownership, dma ring and response counts
+
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_JOBS := fifo iterctl dma
+FORMAL_TOOLS := sby yosys yosys-smtbmc bitwuzla
+
+.PHONY: formal
+
+# a missing tool, an error or an undecided proof fails the target
+formal:
+	@for tool in $(FORMAL_TOOLS); do \
+		command -v $$tool >/dev/null || { echo "FORMAL FAIL: $$tool not found"; exit 1; }; \
+	done
+	@mkdir -p $(FORMAL_DIR); status=0; start=$$(date +%s); \
+	for job in $(FORMAL_JOBS); do \
+		(cd dv/formal && sby -f --prefix $(abspath $(FORMAL_DIR))/$$job $$job.sby) >$(FORMAL_DIR)/$$job.log 2>&1 || status=1; \
+		results=$$(grep -E 'DONE \(' $(FORMAL_DIR)/$$job.log | sed -E 's/.*\[[^]]*\/([^]/]*)\] DONE \(([A-Z]+).*/\1 \2/'); \
+		if [[ -z $$results ]]; then echo "$$job: no result"; status=1; fi; \
+		while read -r name result; do \
+			[[ -z $$name ]] && continue; \
+			echo "formal $$name: $$result"; \
+			[[ $$result == PASS ]] || status=1; \
+		done <<<"$$results"; \
+	done; \
+	echo "formal time: $$(( $$(date +%s) - start )) s"; exit $$status
