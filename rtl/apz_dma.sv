@@ -479,7 +479,7 @@ module apz_dma
   logic [IDX_W-1:0] wr_idx_next_q;
   logic             reserved;
 
-  // previous-cycle values; hard_q and dp_q follow the resets themselves
+  // previous-cycle values, all low after the hard reset
   always_ff @(posedge i_clk) begin
     hard_q <= i_rst_n;
     if (!i_rst_n) begin
