@@ -1,0 +1,29 @@
+module fakeregfile_128x64 (
+    input         rclk,
+    input         wclk,
+    input         ren_in,
+    input         wen_in,
+    input  [ 6:0] raddr_in,
+    input  [ 6:0] waddr_in,
+    input  [63:0] wdata_in,
+    input  [63:0] wmask_in,
+    output [63:0] rdata_out
+);
+
+  apz_gate_fakeregfile #(
+      .BITS      (64),
+      .WORD_DEPTH(128),
+      .ADDR_WIDTH(7)
+  ) u_model (
+      .rclk     (rclk),
+      .wclk     (wclk),
+      .ren_in   (ren_in),
+      .wen_in   (wen_in),
+      .raddr_in (raddr_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in),
+      .rdata_out(rdata_out)
+  );
+
+endmodule
