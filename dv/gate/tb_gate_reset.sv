@@ -169,26 +169,39 @@ module tb_gate_reset;
     end
   endtask
 
-  // apb read, data sampled in the access phase
-  task apb_read(input [11:0] address, input [31:0] expected, input [8*12-1:0] name);
+  // apb transfer, response sampled in the access phase
+  task apb_access(input write, input [11:0] address, input [31:0] wdata, input [3:0] strobe,
+                  input [31:0] expected, input expected_error, input [8*14-1:0] name);
     begin
       apb_psel    = 1'b1;
       apb_penable = 1'b0;
-      apb_pwrite  = 1'b0;
+      apb_pwrite  = write;
       apb_paddr   = address;
+      apb_pwdata  = wdata;
+      apb_pstrb   = strobe;
       @(negedge clk);
       apb_penable = 1'b1;
       @(negedge clk);
-      if (apb_pready !== 1'b1 || apb_pslverr !== 1'b0 || apb_prdata !== expected) begin
+      if (apb_pready !== 1'b1 || apb_pslverr !== expected_error
+          || (!write && apb_prdata !== expected)) begin
         errors = errors + 1;
-        $display("gate: read of %0s (0x%03h) gave 0x%08h pready %b pslverr %b, expected 0x%08h",
-                 name, address, apb_prdata, apb_pready, apb_pslverr, expected);
+        $display("gate: %0s of %0s (0x%03h) gave 0x%08h pready %b pslverr %b, expected 0x%08h %b",
+                 write ? "write" : "read", name, address, apb_prdata, apb_pready, apb_pslverr,
+                 expected, expected_error);
       end
       apb_psel    = 1'b0;
       apb_penable = 1'b0;
+      apb_pwrite  = 1'b0;
+      apb_pstrb   = 4'h0;
       @(negedge clk);
     end
   endtask
+
+  task apb_read(input [11:0] address, input [31:0] expected, input [8*14-1:0] name);
+    apb_access(1'b0, address, 32'h0, 4'h0, expected, 1'b0, name);
+  endtask
+
+  integer counter;
 
   initial begin
     $display("gate: reset held for %0d cycles", RESET_CYCLES);
@@ -220,6 +233,29 @@ module tb_gate_reset;
     apb_read(12'h038, 32'h0000_0000, "NEXT_SEQ");
     apb_read(12'h03C, 32'h0000_0000, "OLDEST_SEQ");
     apb_read(12'h040, 32'h0003_0D10, "SYNC_CFG");
+    apb_read(12'h044, 32'h0004_0000, "WDOG_CYCLES");
+    apb_read(12'h048, 32'h0010_0000, "BRESP_TIMEOUT");
+    apb_read(12'h050, 32'h0000_0000, "RING_BASE_LO");
+    apb_read(12'h054, 32'h0000_0000, "RING_BASE_HI");
+    apb_read(12'h058, 32'h0000_0010, "RING_ENTRIES");
+    apb_read(12'h05C, 32'h0000_0000, "RING_RD_IDX");
+    apb_read(12'h060, 32'h0000_0000, "RING_WR_IDX");
+    apb_read(12'h070, 32'h0000_1000, "ENC_CTRL");
+    for (counter = 12'h100; counter <= 12'h140; counter = counter + 4) begin
+      apb_read(counter, 32'h0, "error counter");
+    end
+
+    // errors, reserved bits and byte strobes
+    apb_access(1'b0, 12'h0FC, 32'h0, 4'h0, 32'h0, 1'b1, "unmapped");
+    apb_access(1'b0, 12'h800, 32'h0, 4'h0, 32'h0, 1'b1, "unmapped");
+    apb_access(1'b1, 12'h000, 32'h1234_5678, 4'hF, 32'h0, 1'b1, "ID");
+    apb_read(12'h000, 32'h4150_5A01, "ID");
+    apb_access(1'b1, 12'h050, 32'hDEAD_BEEF, 4'hF, 32'h0, 1'b0, "RING_BASE_LO");
+    apb_read(12'h050, 32'hDEAD_B800, "RING_BASE_LO");
+    apb_access(1'b1, 12'h054, 32'h1234_56A5, 4'h1, 32'h0, 1'b0, "RING_BASE_HI");
+    apb_read(12'h054, 32'h0000_00A5, "RING_BASE_HI");
+    apb_access(1'b1, 12'h044, 32'h1234_5678, 4'h5, 32'h0, 1'b0, "WDOG_CYCLES");
+    apb_read(12'h044, 32'h0034_0078, "WDOG_CYCLES");
     report_unknown();
 
     if (errors == 0) begin
