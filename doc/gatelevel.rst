@@ -39,7 +39,7 @@ Reset check
 Every flip-flop and macro word starts unknown. ``i_rst_n`` is held low for 16
 cycles with the inputs idle: every valid low, every ready high, the APB bus
 idle and the data inputs 0. After the release the testbench watches the
-control outputs for 400 cycles and then during the register reads below, and
+control outputs for 400 cycles and then during the register accesses below, and
 fails if any of them is unknown in any cycle, naming the output and the first
 cycle.
 
@@ -70,11 +70,18 @@ cycle.
    * - ``o_irq``
      - known, and 0 after 400 cycles
 
-The testbench then reads ``ID``, ``CTRL``, ``STATUS``, ``IRQ_STATUS``,
-``IRQ_ENABLE``, ``JOB_CFG``, ``JOB_LLR``, ``JOB_COUNT``, ``JOB_STATUS``,
-``NEXT_SEQ``, ``OLDEST_SEQ`` and ``SYNC_CFG`` over APB and compares each with
+The testbench then reads every register with a fixed reset value over APB
+(``PARAMS``, ``JOB_CMD`` and ``INJ_CMD`` excepted) and compares each with
 its reset value in the register map of the interface specification, with
-``PSLVERR`` low.
+``PSLVERR`` low. It also checks the access rules of the register block:
+
+* reads of the unmapped addresses 0x0FC and 0x800 return 0 with ``PSLVERR``;
+* a write to ``ID`` gives ``PSLVERR`` and leaves the value unchanged;
+* ``RING_BASE_LO`` written with 0xDEAD_BEEF reads back 0xDEAD_B800;
+* ``RING_BASE_HI`` written with 0x1234_56A5 and ``PSTRB`` = 0x1 reads back
+  0x0000_00A5;
+* ``WDOG_CYCLES`` written with 0x1234_5678 and ``PSTRB`` = 0x5 reads back
+  0x0034_0078.
 
 Each Icarus process is limited to 6 GB of address space (``GATE_MEMORY``) and
 the simulation to one hour (``GATE_TIMEOUT``). Exceeding either fails the
@@ -92,11 +99,11 @@ Results
    * - netlist
      - ``apz_scppm`` at full size, 420,077 cells, 71 MB
    * - compile (Icarus 13)
-     - 116 s, 4.5 GB peak
+     - 74 s to 116 s with the machine's load, 4.5 GB peak
    * - simulation
-     - 452 cycles in 156 s, 1.6 GB peak
-   * - other control outputs, port levels, register reads
-     - known in every cycle, levels and reset values as specified
+     - 557 cycles in 125 s, 1.6 GB peak
+   * - other control outputs, port levels, register accesses
+     - known in every cycle, levels, values and errors as specified
    * - ``o_tx_tlast``, ``o_m_wlast``
      - unknown in every cycle after reset, so the check fails
 
@@ -105,3 +112,11 @@ loaded only with a beat (the encoder's output register and the DMA's W
 register), so they stay unknown until the first transfer. The RTL
 simulations do not show this, because Verilator starts every flip-flop at a
 random 0 or 1.
+
+No top-level test of the testbench for the RTL has been run on the netlist.
+Verilator 5.052 was given the netlist, the PDK's combinational cell models and
+a plain flip-flop model in place of the PDK's table-based one. Its front end
+was stopped after 9 minutes with module inlining and after 21 minutes without
+it, at 4.3 GB and before any C++ was written, in both cases in one
+single-threaded pass. Such a run needs either a Verilator that handles a flat
+netlist of this size or a netlist kept hierarchical by unit in synthesis.
