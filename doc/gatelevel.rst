@@ -12,9 +12,10 @@ Models
 ******
 
 The standard cells use the ASAP7 Verilog models of the PDK with zero delay.
-The RAM macros have no simulation models in the PDK that match their Liberty
-pins, so the testbench has its own behavioral model of each macro used, with
-the pins and widths of the macro's Liberty file.
+The PDK's Verilog models of the register-file macros do not have the pins of
+their Liberty files, and its RAM models merge a written word with the old one
+by OR. The testbench therefore has its own behavioral model of each macro
+used, with the pins and widths of the macro's Liberty file.
 
 .. list-table:: Macro models
    :header-rows: 1
