@@ -112,9 +112,10 @@ Results
 loaded only with a beat (the encoder's output register and the DMA's W
 register), so they stay unknown until the first transfer. The RTL
 simulations do not show this, because Verilator starts every flip-flop at a
-random 0 or 1.
+random 0 or 1. With a synchronous reset to 0 added to these two flip-flops in a
+copy of the netlist, ``make gate`` passes.
 
-No top-level test of the testbench for the RTL has been run on the netlist.
+The top-level testbench (test ``smoke``) has not been run on the netlist.
 Verilator 5.052 was given the netlist, the PDK's combinational cell models and
 a plain flip-flop model in place of the PDK's table-based one. Its front end
 was stopped after 9 minutes with module inlining and after 21 minutes without
