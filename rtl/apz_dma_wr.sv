@@ -298,10 +298,12 @@ module apz_dma_wr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wvalid_r <= 1'b0;
+      wlast_r  <= 1'b0;
       w_beat_r <= '0;
     end else begin
       if (w_load) wvalid_r <= 1'b1;
       else if (w_free) wvalid_r <= 1'b0;
+      if (w_load) wlast_r <= w_load_last;
       if (wq_pop) w_beat_r <= '0;
       else if (w_load) w_beat_r <= w_beat_r + 1'b1;
     end
@@ -311,7 +313,6 @@ module apz_dma_wr
     if (w_load) begin
       wdata_r <= i_drain ? '0 : data_head[DATA_W-1-:DEC_WORD_W];
       wstrb_r <= i_drain ? '0 : data_head[BEAT_BYTES-1:0];
-      wlast_r <= w_load_last;
     end
   end
 

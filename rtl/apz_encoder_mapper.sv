@@ -330,8 +330,10 @@ module apz_encoder_mapper
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_tx_tvalid <= 1'b0;
+      o_tx_tlast  <= 1'b0;
     end else if (tx_load) begin
       o_tx_tvalid <= 1'b1;
+      o_tx_tlast  <= tx_next.last;
     end else if (i_tx_tready) begin
       o_tx_tvalid <= 1'b0;
     end
@@ -340,7 +342,6 @@ module apz_encoder_mapper
   always_ff @(posedge i_clk) begin
     if (tx_load) begin
       o_tx_tdata   <= tx_next.data;
-      o_tx_tlast   <= tx_next.last;
       tx_len_err_r <= tx_next.len_err;
     end
   end
