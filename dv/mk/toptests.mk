@@ -1,7 +1,7 @@
 # top-level tests on the top-level testbench binary, each chosen by +test=NAME; a test that fails
 # on the design stays in TESTS and is listed in KNOWN_FAIL as well
 
-TOP_TESTS := decode axi-stall resets errors lock-time throughput loopback
+TOP_TESTS := decode axi-stall resets errors lock-time throughput loopback cancel
 TOP_TESTS_KNOWN_FAIL :=
 
 # decode at every PPM order and rate, on the slot input and through the loopback: M = 16 at
@@ -22,7 +22,7 @@ TOP_PARAM_FLAGS := $(filter-out -O2 -CFLAGS,$(VSIM_FLAGS)) -CFLAGS -O0
 TOP_PARAM_DEFINES_low := +define+APZ_NZ_MAX=2 +define+APZ_LLR_W=5 +define+APZ_N_OUTER=4
 TOP_PARAM_DEFINES_high := +define+APZ_NZ_MAX=8 +define+APZ_LLR_W=8 +define+APZ_N_OUTER=16
 
-TOP_ALL := smoke $(TOP_TESTS) $(addprefix modes-,$(TOP_MODES_RUNS)) init \
+TOP_ALL := smoke $(TOP_TESTS) cancel-128 $(addprefix modes-,$(TOP_MODES_RUNS)) init \
 	$(addprefix params-,$(TOP_PARAM_BUILDS))
 TESTS += $(addprefix test-top-,$(TOP_ALL))
 KNOWN_FAIL += $(addprefix test-top-,$(TOP_TESTS_KNOWN_FAIL))
@@ -40,6 +40,11 @@ test-top-smoke:
 $(addprefix test-top-,$(TOP_TESTS)): test-top-%:
 	$(TOP_BINARY)
 	$(TOP_DIR)/Vtb_top +test=$* +seed=11 +verilator+seed+11 +verilator+rand+reset+2
+
+# the watchdog case of the cancel test at M = 128
+test-top-cancel-128:
+	$(TOP_BINARY)
+	$(TOP_DIR)/Vtb_top +test=cancel +mode=3 +seed=11 +verilator+seed+11 +verilator+rand+reset+2
 
 test-top-modes: $(addprefix test-top-modes-,$(TOP_MODES_RUNS))
 

@@ -319,6 +319,7 @@ module tb_top;
       "throughput": test_throughput();
       "loopback": test_loopback();
       "modes": test_modes();
+      "cancel": test_cancel();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish();

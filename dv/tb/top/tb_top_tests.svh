@@ -720,3 +720,163 @@
             "%0.0f cycles per codeword, above the target", per_codeword));
     end
   endtask
+
+  // a codeword stopped in mid-pass: its flag, the decisions of its last completed pass, no GOOD
+  function automatic void check_stopped(input top_record rec, input top_frame frame,
+                                        input job_t job, input int unsigned seq,
+                                        input int unsigned flag_bit, input string what);
+    logic [7:0] status[STATUS_BYTES];
+    logic [7:0] decided[];
+    int         iters;
+    bit         crc;
+    if (!frame.decoded) frame.decode(job);
+    iters = rec.iters();
+    crc = iters != 0 && apz_m_crc_ok(frame.h, 2 * iters) != 0;
+    $display("%s: ITERS %0d, FLAGS 0x%03h, model iterations %0d", what, iters, rec.flags(),
+             frame.iters);
+    check(rec.flag(flag_bit) && !rec.flag(F_GOOD), $sformatf(
+          "%s: FLAGS 0x%03h without bit %0d or with GOOD", what, rec.flags(), flag_bit));
+    check(iters < frame.iters, $sformatf("%s: ITERS %0d, the model needs %0d, so not stopped",
+                                         what, iters, frame.iters));
+    check(!rec.flag(F_HAS_DATA) || iters != 0, $sformatf(
+          "%s: frame bytes without a completed pass", what));
+    expected_status(job, seq, iters, crc, frame.ovf, 32'(1 << flag_bit), rec.flag(F_HAS_DATA),
+                    status);
+    compare_status(rec, status, what);
+    if (rec.flag(F_HAS_DATA) && iters != 0) begin
+      frame.decisions(2 * iters, decided);
+      check_eq(bytes_differing(rec.data, decided), 0, $sformatf(
+               "%s: frame bytes differing from the model's decisions of pass %0d", what, iters));
+    end
+  endfunction
+
+  // watchdog, abort and a double-bit error, each stopping a weak codeword in mid-pass while
+  // the next codewords keep arriving
+  task automatic test_cancel();
+    localparam logic [11:0] REG_WDOG_CYCLES = 12'h044;
+    localparam logic [11:0] REG_CNT_WDOG = 12'h12C;
+    localparam logic [31:0] CMD_ABORT = 32'h4;
+    localparam int unsigned F_WATCHDOG = 5;
+    localparam int unsigned F_ABORTED = 6;
+    localparam int KS = 1200;
+    localparam int KB = 10;
+    localparam int KS_WEAK = 500;
+    localparam int LIMIT = 16;
+    localparam int STOP_AFTER = 1_500;
+    // frame roles: the watchdog run, then the abort and the double-bit error at M = 16 only
+    localparam int WDOG = 0;
+    localparam int ABORTED = 5;
+    localparam int ABORTED_FILLING = 6;
+    localparam int FIRST_OF_NEXT_JOB = 7;
+    localparam int DED = 9;
+    localparam int FRAMES_SHORT = 3;
+    localparam int FRAMES_LONG = 12;
+    top_frame    frames[$];
+    top_record   list  [$];
+    job_t        job;
+    job_t        next_job;
+    int          mode;
+    int          frames_total;
+    int          period;
+    int unsigned wdog_cycles;
+    logic [31:0] data;
+    mode = MODE_M16;
+    void'($value$plusargs("mode=%d", mode));
+    frames_total = (mode == MODE_M16) ? FRAMES_LONG : FRAMES_SHORT;
+    period = frame_beats(mode);
+    // fires three to five passes into the weak codeword, well after a clean one completes
+    wdog_cycles = (mode == MODE_M16) ? 10_000 : 40_000;
+    u_watchdog.set_limit(longint'(frames_total + 6) * period * 2 + 100_000);
+
+    job = make_job(8'hA1, LIMIT, 1, apz_m_nominal_scale(KS, KB), apz_m_nominal_erase(KS), 0,
+                   mode);
+    next_job = make_job(8'hA2, LIMIT, 1, job.scale, job.erase, 0, mode);
+    for (int i = 0; i < frames_total; i++) begin
+      bit stopped;
+      stopped = i == WDOG || i == ABORTED || i == DED;
+      if (stopped && mode == MODE_M16) begin
+        frames.push_back(new_frame(seed * 100 + i, KS_WEAK, KB, mode));
+        clean_marker(frames[i].h);
+      end else begin
+        frames.push_back(new_frame(seed * 100 + i, 0, 0, mode));
+        if (stopped)
+          erase_beats(frames[i].h, frames[i].shape.marker_beats, frames[i].shape.frame_beats - 1);
+      end
+      frames[i].decode((i < FIRST_OF_NEXT_JOB) ? job : next_job);
+      $display("frame %0d: model iterations %0d, crc %0b", i, frames[i].iters, frames[i].crc);
+      if (stopped) check(frames[i].iters == LIMIT && !frames[i].crc, $sformatf(
+            "input: weak frame %0d passes before the limit", i));
+      else check(frames[i].iters == 1 && frames[i].crc, $sformatf(
+            "input: clean frame %0d not passing at iteration 1", i));
+    end
+
+    axi_random(90, 5, 10);
+    u_slot_source.gap_percent = 0;
+    setup_ring(16);
+    set_sync(mode);
+    reg_write(REG_WDOG_CYCLES, wdog_cycles);
+    push_job(job);
+    if (mode == MODE_M16) push_job(next_job);
+    reg_write(REG_IRQ_STATUS, 32'h1FFF);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    foreach (frames[i]) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+
+    // watchdog, then off before the next weak codeword is bound
+    wait_records(WDOG + 1, 20 * period + wdog_cycles, "watchdog record");
+    reg_write(REG_WDOG_CYCLES, 0);
+    $display("%0d: watchdog record seen, watchdog off", cycle);
+
+    if (mode == MODE_M16) begin
+      while (feed_items_done < ABORTED + 1) @(posedge clk);
+      check(records_valid() == ABORTED, $sformatf(
+            "%0d records when the codeword to abort was received, expected %0d", records_valid(),
+            ABORTED));
+      wait_cycles(STOP_AFTER);
+      $display("%0d: abort of job 0x%02h", cycle, job.id);
+      reg_write(REG_JOB_CMD, CMD_ABORT | 32'(job.id) << 8);
+
+      while (feed_items_done < DED + 1) @(posedge clk);
+      wait_cycles(STOP_AFTER);
+      $display("%0d: double-bit injection armed", cycle);
+      reg_write(REG_INJ_CMD, INJ_EXTR | INJ_DOUBLE);
+    end
+
+    wait_records(frames_total, 40 * period + 200_000, "cancel");
+    consumer_stop();
+    wait_cycles(50);
+    check_sequence(0, 0, frames_total, list);
+    if (list.size() != frames_total) return;
+
+    check_stopped(list[WDOG], frames[WDOG], job, WDOG, F_WATCHDOG, "watchdog");
+    if (mode == MODE_M16) begin
+      logic [7:0] status[STATUS_BYTES];
+      check_stopped(list[ABORTED], frames[ABORTED], job, ABORTED, F_ABORTED, "aborted in mid-pass");
+      expected_status(job, ABORTED_FILLING, 0, 1'b0, 0, 32'(1 << F_ABORTED), 1'b0, status);
+      compare_status(list[ABORTED_FILLING], status, "aborted while filling");
+      check_stopped(list[DED], frames[DED], next_job, DED, F_ECC_DED, "double-bit error");
+    end
+    foreach (list[i]) begin
+      if (i == WDOG || i == ABORTED || i == ABORTED_FILLING || i == DED) continue;
+      check_decoded(list[i], frames[i], (i < FIRST_OF_NEXT_JOB) ? job : next_job, i, $sformatf(
+                    "seq %0d", i));
+      check(list[i].flag(F_GOOD), $sformatf("seq %0d: clean codeword not good", i));
+    end
+
+    reg_check(REG_CNT_WDOG, 32'hFFFF_FFFF, 1, "CNT_WDOG");
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
+    reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, frames_total, "CNT_RECORDS");
+    if (mode == MODE_M16) begin
+      reg_read(REG_CNT_EXT_DED, data);
+      check(data != 0, "CNT_EXT_DED after the double-bit error");
+      reg_check(REG_JOB_STATUS, 32'h07FF_FF03, {5'd0, 1'b1, 2'd2, job.id, next_job.id, 8'd1},
+                "JOB_STATUS after the abort");
+      reg_check(REG_IRQ_STATUS, 32'((1 << IRQ_JOB_END) | (1 << IRQ_ECC_DED)),
+                32'((1 << IRQ_JOB_END) | (1 << IRQ_ECC_DED)), "IRQ_STATUS JOB_END and ECC_DED");
+    end
+    free_frames(frames);
+  endtask
