@@ -320,6 +320,7 @@ module tb_top;
       "loopback": test_loopback();
       "modes": test_modes();
       "cancel": test_cancel();
+      "axi-err": test_axi_err();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish();

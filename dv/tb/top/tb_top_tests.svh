@@ -880,3 +880,109 @@
     end
     free_frames(frames);
   endtask
+
+  // waits for the address of a status burst, then returns the number of the next burst
+  task automatic next_record_burst(output int unsigned burst_no);
+    int unsigned seen;
+    seen = u_memory.bursts.size();
+    forever begin
+      @(posedge clk);
+      if (u_memory.bursts.size() > seen &&
+          u_memory.bursts[$].addr[10:0] == 11'(STATUS_OFFSET)) break;
+      seen = u_memory.bursts.size();
+    end
+    burst_no = u_memory.bursts.size();
+  endtask
+
+  // an error response on a frame burst halts the DMA until a soft reset
+  task automatic test_axi_err();
+    localparam logic [11:0] REG_CNT_AXI_ERR = 12'h13C;
+    localparam int unsigned IRQ_AXI_ERR = 8;
+    localparam logic [31:0] STATUS_HALTED = 32'h20;
+    localparam int unsigned FRAMES = 6;
+    localparam int unsigned AFTER = 4;
+    localparam int unsigned QUIET = 20_000;
+    top_frame        frames[$];
+    top_record       list  [$];
+    job_t            job;
+    job_t            next_job;
+    int unsigned     burst_no;
+    int unsigned     count;
+    int unsigned     halted_records;
+    int unsigned     lost_upto;
+    int unsigned     lost;
+    longint unsigned release_cycle;
+    u_watchdog.set_limit(600_000);
+
+    job = make_job(8'hB1, 4, 1, 16, 40, 0);
+    next_job = make_job(8'hB2, 4, 1, 16, 40, 0);
+    for (int i = 0; i < FRAMES + AFTER; i++) frames.push_back(new_frame(seed * 100 + i, 0, 0));
+    axi_random(80, 5, 20);
+    u_slot_source.gap_percent = 0;
+    setup_ring(8);
+    push_job(job);
+    reg_write(REG_IRQ_STATUS, 32'h1FFF);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    for (int i = 0; i < FRAMES; i++) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+
+    // an error on the second frame burst of the third record
+    wait_records(1, 100_000, "before the error");
+    next_record_burst(burst_no);
+    burst_no++;
+    u_memory.inject_error(burst_no);
+    while (u_memory.bursts.size() <= burst_no || u_memory.bursts[burst_no].b_cycle == u_memory.NEVER)
+      @(posedge clk);
+    check(u_memory.bursts[burst_no].addr[10:0] != 11'(STATUS_OFFSET), "error response on a status burst");
+    $display("%0d: error response on the burst at 0x%0h", cycle, u_memory.bursts[burst_no].addr);
+    reg_wait(REG_STATUS, STATUS_HALTED, STATUS_HALTED, 2_000, "STATUS.HALTED");
+    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_AXI_ERR), 32'(1 << IRQ_AXI_ERR), "IRQ_STATUS.AXI_ERR");
+    reg_check(REG_CNT_AXI_ERR, 32'hFFFF_FFFF, 1, "CNT_AXI_ERR");
+    halted_records = records_valid();
+    wait_cycles(QUIET);
+    check_eq(records_valid(), halted_records, "records written while halted");
+    reg_check(REG_STATUS, STATUS_HALTED, STATUS_HALTED, "STATUS.HALTED before the soft reset");
+    reg_check(REG_CNT_AXI_ERR, 32'hFFFF_FFFF, 1, "CNT_AXI_ERR before the soft reset");
+
+    soft_reset(next_job, job.id, frames, FRAMES, AFTER, 0, release_cycle, lost_upto);
+    reg_check(REG_STATUS, STATUS_HALTED, 0, "STATUS.HALTED after the soft reset");
+    feed_wait_empty(200_000);
+    drain_records(200_000, count);
+    consumer_stop();
+
+    check_sequence(0, 0, count, list);
+    lost = 0;
+    foreach (list[i]) begin
+      if (list[i].flag(F_LOST_RESET)) begin
+        lost++;
+        check(list[i].seq() >= halted_records && list[i].seq() < lost_upto, $sformatf(
+              "lost record seq %0d outside %0d .. LOST_UPTO %0d", list[i].seq(), halted_records,
+              lost_upto));
+      end else if (list[i].seq() < halted_records) begin
+        check_decoded(list[i], frames[i], job, i, $sformatf("seq %0d before the error", i));
+      end
+    end
+    check_eq(lost, lost_upto - halted_records, "lost-to-reset records, the failed frame's included");
+    check(lost != 0, "no lost-to-reset record");
+    begin
+      int unsigned after;
+      after = 0;
+      foreach (list[i]) if (list[i].seq() >= lost_upto) after++;
+      check_eq(after, AFTER, "records of the frames sent after the soft reset");
+      foreach (list[i]) begin
+        int f;
+        if (list[i].seq() < lost_upto) continue;
+        f = match_frame(list[i], frames, FRAMES);
+        check(f >= 0, $sformatf("seq %0d: not a frame sent after the soft reset", list[i].seq()));
+        if (f >= 0)
+          check_decoded(list[i], frames[f], next_job, list[i].seq(), $sformatf(
+                        "seq %0d after the soft reset", list[i].seq()));
+      end
+    end
+    reg_check(REG_CNT_AXI_ERR, 32'hFFFF_FFFF, 1, "CNT_AXI_ERR at the end");
+    free_frames(frames);
+  endtask
