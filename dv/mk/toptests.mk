@@ -1,7 +1,8 @@
 # top-level tests on the top-level testbench binary, each chosen by +test=NAME; a test that fails
 # on the design stays in TESTS and is listed in KNOWN_FAIL as well
 
-TOP_TESTS := decode axi-stall resets errors lock-time throughput loopback cancel axi-err
+TOP_TESTS := decode axi-stall resets errors lock-time throughput loopback cancel axi-err \
+	bresp-timeout
 TOP_TESTS_KNOWN_FAIL :=
 
 # decode at every PPM order and rate, on the slot input and through the loopback: M = 16 at

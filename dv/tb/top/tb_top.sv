@@ -321,6 +321,7 @@ module tb_top;
       "modes": test_modes();
       "cancel": test_cancel();
       "axi-err": test_axi_err();
+      "bresp-timeout": test_bresp_timeout();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish();

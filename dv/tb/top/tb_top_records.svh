@@ -164,6 +164,17 @@
     logic [7:0]  len;
   } aw_t;
 
+  // APB access phases, logged while a test asks for them
+  typedef struct {
+    longint unsigned cycle;
+    logic [11:0]     addr;
+    bit              write;
+    logic [31:0]     data;
+  } apb_access_t;
+
+  bit          apb_log_on = 1'b0;
+  apb_access_t apb_log[$];
+
   longint unsigned cycle = 0;
   int unsigned     reset_cycles = 0;
   int unsigned     hard_epoch = 0;
@@ -173,6 +184,8 @@
   int unsigned     last_status_burst[longint unsigned];
   longint unsigned slot_beats = 0;
   longint unsigned irq_rise_cycle = 0;
+  longint unsigned irq_fall_cycle = 0;
+  longint unsigned status_response_cycle = 0;
   longint unsigned irq_rise_beats = 0;
   int unsigned     irq_rises = 0;
   logic            irq_prev = 1'b0;
@@ -287,6 +300,7 @@
           fail("axi: response without an address");
         end else begin
           aw = aw_q.pop_front();
+          if (aw.addr[10:0] == 11'(STATUS_OFFSET)) status_response_cycle = cycle;
           if (aw.addr[10:0] == 11'(STATUS_OFFSET) && bresp == 2'd0) capture(aw.addr);
         end
       end
@@ -294,6 +308,15 @@
         irq_rise_cycle = cycle;
         irq_rise_beats = slot_beats;
         irq_rises++;
+      end
+      if (!irq && irq_prev) irq_fall_cycle = cycle;
+      if (apb_log_on && psel && penable) begin
+        apb_access_t access;
+        access.cycle = cycle;
+        access.addr = paddr;
+        access.write = pwrite;
+        access.data = pwrite ? pwdata : prdata;
+        apb_log.push_back(access);
       end
     end
     irq_prev = irq && rst_n;

@@ -986,3 +986,143 @@
     reg_check(REG_CNT_AXI_ERR, 32'hFFFF_FFFF, 1, "CNT_AXI_ERR at the end");
     free_frames(frames);
   endtask
+
+  // hard reset in mid-traffic, with the feed restarted and the ring and job set up again
+  task automatic hard_reset_restart(input job_t job, ref top_frame frames[$], input int first,
+                                    input int count);
+    @(negedge clk);
+    rst_n = 1'b0;
+    hard_epoch++;
+    first_burst = u_memory.bursts.size();
+    wait_cycles(2);
+    feed_on = 1'b0;
+    feed_q.delete();
+    feed_beat = -1;
+    u_slot_source.clear();
+    wait_cycles(8);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    setup_ring(ring_entries);
+    push_job(job);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    for (int i = first; i < first + count; i++) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+  endtask
+
+  // a write response that never arrives: the timeout at its cycle, a halt that outlasts the
+  // soft reset, and the hard reset
+  task automatic test_bresp_timeout();
+    localparam logic [11:0] REG_BRESP_TIMEOUT = 12'h048;
+    localparam logic [11:0] REG_CNT_BRESP_TIMEOUT = 12'h140;
+    localparam int unsigned IRQ_TIMEOUT = 9;
+    localparam logic [31:0] STATUS_HALTED = 32'h20;
+    localparam int unsigned TIMEOUT = 300;
+    localparam int unsigned FRAMES = 8;
+    localparam int unsigned AFTER = 2;
+    localparam int unsigned QUIET = 10_000;
+    top_frame        frames[$];
+    top_record       list  [$];
+    job_t            job;
+    int unsigned     burst_no;
+    int unsigned     count;
+    int unsigned     halted_records;
+    longint unsigned offset;
+    longint unsigned last_w;
+    longint unsigned raised;
+    logic     [31:0] data;
+    int unsigned     reads;
+    u_watchdog.set_limit(400_000);
+
+    job = make_job(8'hC1, 4, 1, 16, 40, 0);
+    for (int i = 0; i < FRAMES + AFTER; i++) frames.push_back(new_frame(seed * 100 + i, 0, 0));
+
+    // every response on the last cycle that is still in time
+    axi_random(100, TIMEOUT - 1, 0);
+    u_slot_source.gap_percent = 0;
+    setup_ring(16);
+    reg_write(REG_BRESP_TIMEOUT, TIMEOUT);
+    push_job(job);
+    reg_write(REG_IRQ_STATUS, 32'h1FFF);
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_TIMEOUT));
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    for (int i = 0; i < FRAMES; i++) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+    @(negedge clk);
+    offset = cycle - u_memory.cycle;
+
+    wait_records(2, 100_000, "responses in time");
+    reg_check(REG_CNT_BRESP_TIMEOUT, 32'hFFFF_FFFF, 0, "CNT_BRESP_TIMEOUT with responses in time");
+    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_TIMEOUT), 0, "IRQ_STATUS.TIMEOUT with responses in time");
+    check(!irq, "o_irq with responses in time");
+
+    // the second frame burst of the next record keeps its response
+    next_record_burst(burst_no);
+    burst_no++;
+    u_memory.drop_response(burst_no);
+    while (u_memory.bursts.size() <= burst_no || u_memory.bursts[burst_no].last_w_cycle == u_memory.NEVER)
+      @(posedge clk);
+    last_w = u_memory.bursts[burst_no].last_w_cycle + offset;
+    raised = last_w + TIMEOUT + 1;
+    $display("%0d: last beat of the burst without a response taken in cycle %0d", cycle, last_w);
+
+    // reads of the counter and the status on either side of the cycle of the timeout
+    while (cycle + 8 < raised) @(posedge clk);
+    apb_log.delete();
+    apb_log_on = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      reg_read(REG_CNT_BRESP_TIMEOUT, data);
+      reg_read(REG_IRQ_STATUS, data);
+    end
+    apb_log_on = 1'b0;
+    reads = 0;
+    foreach (apb_log[i]) begin
+      longint unsigned setup;
+      logic [31:0] expected;
+      setup = apb_log[i].cycle - 1;
+      if (apb_log[i].write) continue;
+      if (apb_log[i].addr == REG_CNT_BRESP_TIMEOUT) expected = (setup > raised) ? 1 : 0;
+      else expected = (setup > raised) ? 32'(1 << IRQ_TIMEOUT) : 0;
+      if (apb_log[i].addr == REG_IRQ_STATUS) apb_log[i].data &= 32'(1 << IRQ_TIMEOUT);
+      check_eq(apb_log[i].data, expected, $sformatf(
+               "read of 0x%03h with its setup phase %0d cycles after the last beat",
+               apb_log[i].addr, setup - last_w));
+      reads++;
+    end
+    check(reads == 16 && apb_log[0].cycle - 1 <= raised && apb_log[$].cycle - 1 > raised + 1,
+          "reads do not span the cycle of the timeout");
+    check_eq(irq_rise_cycle, raised + 2, "o_irq rise against the cycle of the timeout");
+    reg_wait(REG_STATUS, STATUS_HALTED, STATUS_HALTED, 100, "STATUS.HALTED");
+    halted_records = records_valid();
+    wait_cycles(QUIET);
+    check_eq(records_valid(), halted_records, "records written after the timeout");
+    reg_check(REG_CNT_BRESP_TIMEOUT, 32'hFFFF_FFFF, 1, "CNT_BRESP_TIMEOUT counted once");
+
+    // the soft reset keeps the halt
+    consumer_stop();
+    feed_stop();
+    reg_write(REG_CTRL, CTRL_ENABLE | CTRL_SOFT_RESET);
+    reg_wait(REG_CTRL, CTRL_SOFT_RESET, 0, 20_000, "CTRL.SOFT_RESET cleared");
+    reg_check(REG_STATUS, STATUS_HALTED, STATUS_HALTED, "STATUS.HALTED after the soft reset");
+    wait_cycles(QUIET);
+    check_eq(records_valid(), halted_records, "records written after the soft reset");
+
+    // the hard reset clears it
+    u_memory.resp_delay = 0;
+    ring_rd = 0;
+    hard_reset_restart(job, frames, FRAMES, AFTER);
+    start_consumer();
+    reg_check(REG_STATUS, STATUS_HALTED, 0, "STATUS.HALTED after the hard reset");
+    reg_check(REG_CNT_BRESP_TIMEOUT, 32'hFFFF_FFFF, 0, "CNT_BRESP_TIMEOUT after the hard reset");
+    wait_records(AFTER, 100_000, "after the hard reset");
+    consumer_stop();
+    wait_cycles(50);
+    check_sequence(1, 0, AFTER, list);
+    foreach (list[i])
+      check_decoded(list[i], frames[FRAMES+i], job, i, $sformatf("after the hard reset: seq %0d", i));
+    free_frames(frames);
+  endtask
