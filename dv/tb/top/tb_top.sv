@@ -322,6 +322,7 @@ module tb_top;
       "cancel": test_cancel();
       "axi-err": test_axi_err();
       "bresp-timeout": test_bresp_timeout();
+      "ring-full": test_ring_full();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish();

@@ -1126,3 +1126,82 @@
       check_decoded(list[i], frames[FRAMES+i], job, i, $sformatf("after the hard reset: seq %0d", i));
     free_frames(frames);
   endtask
+
+  // a ring of two entries read slowly: the DMA waits at a full ring and resumes in order
+  task automatic test_ring_full();
+    localparam int unsigned FRAMES = 8;
+    localparam int unsigned ENTRIES = 2;
+    localparam int unsigned HOLD = 6_000;
+    top_frame        frames[$];
+    top_record       list  [$];
+    job_t            job;
+    int unsigned     count;
+    int unsigned     bursts_at_full;
+    int unsigned     stalls;
+    int unsigned     wr;
+    logic     [31:0] data;
+    logic     [31:0] next_seq;
+    logic     [31:0] drops;
+    longint unsigned advance_cycle;
+    longint unsigned worst;
+    u_watchdog.set_limit(600_000);
+
+    job = make_job(8'hD1, 4, 1, 16, 40, 0);
+    for (int i = 0; i < FRAMES; i++) frames.push_back(new_frame(seed * 100 + i, 0, 0));
+    axi_random(100, 2, 4);
+    u_slot_source.gap_percent = 0;
+    setup_ring(ENTRIES);
+    push_job(job);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    foreach (frames[i]) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+
+    // software frees one entry each time the ring has sat full for a while
+    stalls = 0;
+    worst = 0;
+    wr = 0;
+    forever begin
+      longint unsigned start;
+      start = cycle;
+      while (records_valid() == stalls && cycle - start < 200_000) @(posedge clk);
+      if (records_valid() == stalls) break;
+      wait_cycles(20);
+      wr = (wr + 1) % ENTRIES;
+      check_eq(records_valid(), stalls + 1, "records written into a full ring");
+      reg_check(REG_RING_WR_IDX, 32'hFFFF_FFFF, wr, "RING_WR_IDX after a record");
+      bursts_at_full = u_memory.bursts.size();
+      wait_cycles(HOLD);
+      check_eq(u_memory.bursts.size(), bursts_at_full, $sformatf(
+               "bursts issued while the ring was full (entry %0d)", wr));
+      check_eq(records_valid(), stalls + 1, "records while the ring was full");
+      reg_check(REG_RING_WR_IDX, 32'hFFFF_FFFF, wr, "RING_WR_IDX while the ring was full");
+      stalls++;
+      reg_write(REG_RING_RD_IDX, wr);
+      advance_cycle = cycle;
+      ring_rd = wr;
+      start = cycle;
+      while (u_memory.bursts.size() == bursts_at_full && cycle - start < 2_000) @(posedge clk);
+      if (u_memory.bursts.size() != bursts_at_full) begin
+        check_eq((u_memory.bursts[bursts_at_full].addr - RING_BASE) / ENTRY_BYTES, wr,
+                 "entry of the first burst after the advance");
+        if (cycle - advance_cycle > worst) worst = cycle - advance_cycle;
+      end
+      reg_read(REG_NEXT_SEQ, next_seq);
+      if (feed_q.size() == 0 && u_slot_source.pending() == 0 && next_seq[15:0] == stalls &&
+          u_memory.bursts.size() == bursts_at_full)
+        break;
+    end
+    $display("%0d records through a ring of %0d entries, first address at most %0d cycles after the advance",
+             records_valid(), ENTRIES, worst);
+    reg_read(REG_NEXT_SEQ, next_seq);
+    reg_check(REG_OLDEST_SEQ, 32'hFFFF, next_seq[15:0], "OLDEST_SEQ after the last record");
+    count = records_valid();
+    check_eq(count, next_seq[15:0], "records against NEXT_SEQ");
+    check(stalls >= 3, "the ring filled fewer than three times");
+    check_sequence(0, 0, count, list);
+    check_by_content(list, frames, job, 0);
+    reg_read(REG_CNT_DROP_CW, drops);
+    check_eq(count + drops, FRAMES, "records and dropped codewords against the frames sent");
+    reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, count, "CNT_RECORDS");
+    free_frames(frames);
+  endtask
