@@ -1205,3 +1205,53 @@
     reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, count, "CNT_RECORDS");
     free_frames(frames);
   endtask
+
+  // loopback with the write channel held: the encoder waits between codewords and the decoder
+  // drops nothing
+  task automatic test_loopback_stall();
+    localparam int unsigned FRAMES = 10;
+    localparam int unsigned STALL = 40_000;
+    top_frame    frames[$];
+    top_record   list  [$];
+    job_t        job;
+    u_watchdog.set_limit(600_000);
+
+    job = make_job(8'h5B, 8, 1, 16, 40, FRAMES);
+    for (int i = 0; i < FRAMES; i++) begin
+      frames.push_back(new_frame(seed * 1000 + i, 0, 0));
+      frames[i].decode(job);
+    end
+    axi_random(100, 0, 0);
+    u_data_source.gap_percent = 0;
+    setup_ring(16);
+    set_sync(MODE_M16);
+    set_encoder(MODE_M16, RATE_12);
+    set_ctrl(1'b1, 1'b1);
+    push_job(job);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    foreach (frames[i]) send_user_frame(frames[i]);
+
+    wait_records(1, 100_000, "before the stall");
+    $display("%0d: write data stalled for %0d cycles", cycle, STALL);
+    u_memory.stall_w(STALL);
+    // unheld, the encoder would have taken every frame by the end of the stall
+    wait_cycles(STALL - 100);
+    check(u_data_source.pending() != 0, "user frames all taken while the decoder was stalled");
+    wait_cycles(100);
+    wait_records(FRAMES, 200_000, "loopback after the stall");
+    consumer_stop();
+    wait_cycles(50);
+    check_sequence(0, 0, FRAMES, list);
+    foreach (list[i]) begin
+      check_decoded(list[i], frames[i], job, i, $sformatf("loopback seq %0d", i));
+      check(list[i].flag(F_GOOD), $sformatf("loopback seq %0d: clean codeword not good", i));
+    end
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
+    reg_check(REG_CNT_DROP_BEAT, 32'hFFFF_FFFF, 0, "CNT_DROP_BEAT");
+    reg_check(REG_CNT_ENC_FRAMES, 32'hFFFF_FFFF, FRAMES, "CNT_ENC_FRAMES");
+    reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, FRAMES, "CNT_RECORDS");
+    free_frames(frames);
+  endtask
