@@ -2,7 +2,7 @@
 # on the design stays in TESTS and is listed in KNOWN_FAIL as well
 
 TOP_TESTS := decode axi-stall resets errors lock-time throughput loopback cancel axi-err \
-	bresp-timeout ring-full loopback-stall
+	bresp-timeout ring-full irq loopback-stall
 TOP_TESTS_KNOWN_FAIL :=
 
 # decode at every PPM order and rate, on the slot input and through the loopback: M = 16 at

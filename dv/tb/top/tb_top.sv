@@ -323,6 +323,7 @@ module tb_top;
       "axi-err": test_axi_err();
       "bresp-timeout": test_bresp_timeout();
       "ring-full": test_ring_full();
+      "irq": test_irq();
       "loopback-stall": test_loopback_stall();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -1206,6 +1206,152 @@
     free_frames(frames);
   endtask
 
+  // access-phase cycle of the last logged APB access to an address
+  function automatic longint unsigned logged_access(input logic [11:0] addr);
+    for (int i = apb_log.size() - 1; i >= 0; i--) if (apb_log[i].addr == addr) return apb_log[i].cycle;
+    return 0;
+  endfunction
+
+  // a status response held on the B channel until the test releases it
+  task automatic hold_next_status(output int unsigned burst_no);
+    next_record_burst(burst_no);
+    u_memory.b_stall = 1'b1;
+    burst_no--;
+    while (u_memory.bursts[burst_no].last_w_cycle == u_memory.NEVER) @(posedge clk);
+    wait_cycles(u_memory.resp_delay + 4);
+  endtask
+
+  // releases the held response after release_wait cycles and writes addr after write_wait
+  // cycles, both counted from one clock edge
+  task automatic release_and_write(input int unsigned release_wait, input int unsigned write_wait,
+                                   input logic [11:0] addr, input logic [31:0] value);
+    fork
+      begin
+        wait_cycles(release_wait);
+        u_memory.b_stall = 1'b0;
+      end
+      begin
+        wait_cycles(write_wait);
+        reg_write(addr, value);
+      end
+    join
+    wait_cycles(8);
+  endtask
+
+  // interrupt and counter writes meeting their own events, and o_irq timing
+  task automatic test_irq();
+    localparam int unsigned FRAMES = 9;
+    localparam int unsigned LEAD = 20;
+    top_frame        frames[$];
+    top_record       list  [$];
+    job_t            job;
+    int unsigned     burst_no;
+    longint unsigned start;
+    longint unsigned write_latency;
+    longint unsigned release_latency;
+    longint unsigned event_latency;
+    longint unsigned event_cycle;
+    longint unsigned access;
+    logic     [31:0] data;
+    u_watchdog.set_limit(400_000);
+
+    job = make_job(8'hE1, 4, 1, 16, 40, 0);
+    for (int i = 0; i < FRAMES; i++) frames.push_back(new_frame(seed * 100 + i, 0, 0));
+    axi_random(100, 10, 0);
+    u_slot_source.gap_percent = 0;
+    setup_ring(16);
+    push_job(job);
+    reg_write(REG_IRQ_STATUS, 32'h1FFF);
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_RECORD));
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    foreach (frames[i]) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+    apb_log_on = 1'b1;
+
+    // latencies: the driver's call to its access phase, a release to the response, and the
+    // response to the RECORD event, which o_irq shows two cycles later
+    hold_next_status(burst_no);
+    consumer_stop();
+    @(posedge clk);
+    start = cycle;
+    reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_RECORD));
+    write_latency = logged_access(REG_IRQ_STATUS) - start;
+    check(!irq, "o_irq high with IRQ_STATUS cleared");
+    @(posedge clk);
+    start = cycle;
+    release_and_write(LEAD, 2 * LEAD, REG_IRQ_ENABLE, 32'(1 << IRQ_RECORD));
+    release_latency = status_response_cycle - start;
+    check(irq_rise_cycle > status_response_cycle, "o_irq did not rise after the status response");
+    event_latency = irq_rise_cycle - 2 - status_response_cycle;
+    $display("APB access %0d cycles after the call, response %0d cycles after the release, RECORD event %0d cycles after the response",
+             write_latency, release_latency - LEAD, event_latency);
+    start_consumer();
+
+    // W1C write one cycle before, in and one cycle after the cycle of the event
+    for (int d = -1; d <= 1; d++) begin
+      int unsigned wait_write;
+      hold_next_status(burst_no);
+      consumer_stop();
+      reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_RECORD));
+      @(posedge clk);
+      start = cycle;
+      wait_write = int'(release_latency + event_latency - write_latency) + d;
+      release_and_write(LEAD, wait_write, REG_IRQ_STATUS, 32'(1 << IRQ_RECORD));
+      event_cycle = status_response_cycle + event_latency;
+      access = logged_access(REG_IRQ_STATUS);
+      check_eq(longint'(access) - longint'(event_cycle), d, $sformatf(
+               "W1C write %0d: access phase against the event", d));
+      check_eq(irq_rise_cycle, event_cycle + 2, $sformatf("W1C write %0d: o_irq rise", d));
+      reg_read(REG_IRQ_STATUS, data);
+      check_eq(data[IRQ_RECORD], d <= 0, $sformatf(
+               "W1C write %0d cycles from the event: IRQ_STATUS.RECORD", d));
+      check_eq(irq, d <= 0, $sformatf("W1C write %0d cycles from the event: o_irq", d));
+      if (d > 0) check_eq(irq_fall_cycle, access + 2, "o_irq fall after the W1C write");
+      start_consumer();
+    end
+
+    // counter clear one cycle before, in and one cycle after the cycle of the event
+    for (int d = -1; d <= 1; d++) begin
+      int unsigned wait_write;
+      hold_next_status(burst_no);
+      consumer_stop();
+      @(posedge clk);
+      start = cycle;
+      wait_write = int'(release_latency + event_latency - write_latency) + d;
+      release_and_write(LEAD, wait_write, REG_CNT_RECORDS, 32'h0);
+      event_cycle = status_response_cycle + event_latency;
+      access = logged_access(REG_CNT_RECORDS);
+      check_eq(longint'(access) - longint'(event_cycle), d, $sformatf(
+               "counter clear %0d: access phase against the event", d));
+      reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, (d <= 0) ? 1 : 0, $sformatf(
+                "CNT_RECORDS cleared %0d cycles from the event", d));
+      start_consumer();
+    end
+
+    // o_irq one cycle after IRQ_ENABLE and IRQ_STATUS change, with responses held
+    consumer_stop();
+    u_memory.b_stall = 1'b1;
+    wait_cycles(100);
+    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_RECORD), 32'(1 << IRQ_RECORD), "IRQ_STATUS.RECORD set");
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+    wait_cycles(4);
+    check_eq(irq_fall_cycle, logged_access(REG_IRQ_ENABLE) + 2, "o_irq fall after IRQ_ENABLE cleared");
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_RECORD));
+    wait_cycles(4);
+    check_eq(irq_rise_cycle, logged_access(REG_IRQ_ENABLE) + 2, "o_irq rise after IRQ_ENABLE set");
+    reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_RECORD));
+    wait_cycles(4);
+    check_eq(irq_fall_cycle, logged_access(REG_IRQ_STATUS) + 2, "o_irq fall after the W1C write");
+    apb_log_on = 1'b0;
+    check(!irq, "o_irq high after the status was cleared");
+    feed_stop();
+    u_memory.b_stall = 1'b0;
+  endtask
+
   // loopback with the write channel held: the encoder waits between codewords and the decoder
   // drops nothing
   task automatic test_loopback_stall();
