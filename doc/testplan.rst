@@ -90,25 +90,25 @@ Tests
      - Corner case: stalled AXI write channel
      - passes
    * - ``test-top-ring-full``
-     - A ring with two entries and software reading slowly: the DMA stalls before writing entry RING_WR_IDX, and a RING_RD_IDX write in the cycle of the full check delays it by one cycle only.
+     - A ring of two entries that software frees one entry at a time, 6,000 cycles after each record, while clean M = 16 codewords keep arriving. While the ring is full no burst is issued and ``RING_WR_IDX`` stays, the first burst after each ``RING_RD_IDX`` write goes into entry ``RING_WR_IDX``, and the records come in order, contiguous, each once and against the model, with the records and ``CNT_DROP_CW`` adding up to the codewords sent. The one-cycle delay of an advance in the cycle of the full check is not aimed at; the cycles from the advance to the first address are reported.
      - Flow control
-     - planned
+     - passes
    * - ``test-top-axi-err``
-     - An error response on a frame burst: the DMA halts with AXI_ERR and HALTED, a soft reset writes lost-to-reset records, and the sequence numbers of all records are contiguous with each appearing once.
+     - An error response on the second frame burst of a record in clean M = 16 traffic: ``STATUS.HALTED``, ``IRQ_STATUS.AXI_ERR``, ``CNT_AXI_ERR`` at 1, and no record in the next 20,000 cycles. A soft reset then clears the halt and writes a lost-to-reset record for every sequence number from the first unreported one up to ``LOST_UPTO``, the failed frame's included. The records before the error and those of the frames sent after the reset match the model, and all records are contiguous, each once.
      - Review 7
-     - planned
+     - passes
    * - ``test-top-soft-reset``
      - Soft resets at random points of the AXI traffic (AWVALID raised, W beats owed) under the protocol checker, with responses held back so that they arrive after the reset. Lost-to-reset records cover every accepted, unreported codeword, and the next frame's status is written only after its own responses.
      - Review 5, 6 and 7; reset under traffic
      - partly (test-top-resets)
    * - ``test-top-bresp-timeout``
-     - A write response that never arrives: TIMEOUT and CNT_BRESP_TIMEOUT after BRESP_TIMEOUT cycles, and only the hard reset clears the halt.
+     - With ``BRESP_TIMEOUT`` at 300 every response of two records returns in the last cycle that is in time, and no timeout is raised. Then one frame burst's response is withheld. Reads of ``CNT_BRESP_TIMEOUT`` and ``IRQ_STATUS`` on either side of the timeout must show 0 up to the cycle of the timeout and 1 from the cycle after, in their setup phase, ``o_irq`` rises two cycles after the timeout, ``STATUS.HALTED`` sets, the counter stays at 1 and no record follows. A soft reset keeps the halt. The hard reset clears it, and the next codewords are reported against the model.
      - Review 5
-     - planned
+     - passes
    * - ``test-top-cancel``
-     - Watchdog, abort and double-bit-error stops injected in mid-pass at M = 16 and 128, with the next codeword arriving at once. The cancelled codeword is reported with its flag, its resources are freed only after the SISO acknowledges, and the next codeword matches the model.
+     - At M = 16 one run of 12 codewords with weak codewords (Ks = 0.5, limit 16) stopped by the watchdog (``WDOG_CYCLES`` 10,000), by an abort of the head job 1,500 cycles after the last beat of the codeword, and by a double flip armed into the extrinsic memory 1,500 cycles after its last beat, with clean codewords arriving behind each without a gap. The stopped codeword carries ``WATCHDOG``, ``ABORTED`` or ``ECC_DED``, is not good and matches the model's decisions of its last completed pass. The codeword filling at the abort is reported aborted without a decode, the waiting job takes the next codeword, and every clean codeword matches the model. ``CNT_WDOG``, ``CNT_EXT_DED``, ``CNT_DROP_CW`` and ``JOB_STATUS`` are checked. ``test-top-cancel-128`` runs the watchdog case at M = 128 (``WDOG_CYCLES`` 40,000, an all-erased codeword). That a cancelled codeword's resources wait for the SISO's acknowledgement is not observable at the ports and is not checked.
      - Review 8
-     - planned
+     - passes
    * - ``test-top-jobs``
      - Jobs with different M, rate, iteration limit and LLR scale back to back, flush and abort in mid-job, a refused push. Codewords in flight keep the settings they were accepted with.
      - M or rate change between jobs
@@ -122,9 +122,9 @@ Tests
      - Review 3
      - partly (test-top-loopback, two frames at M = 16 rate 1/2 on the encoded output with back-pressure; every M and rate through the loopback in test-top-modes)
    * - ``test-top-loopback``
-     - Registers after the hard reset (ID, PARAMS, reset values, read-back, strobes, PSLVERR). Three user frames at M = 16 through the encoder and the loopback while the slot input carries noise that must be ignored: lock, records against the model, counters and interrupts. Then loopback off and two frames on the encoded output under back-pressure, against the model's encoder. Still to do: the decoder stalled, so that the encoder is held between codewords and nothing is dropped.
+     - Registers after the hard reset (ID, PARAMS, reset values, read-back, strobes, PSLVERR). Three user frames at M = 16 through the encoder and the loopback while the slot input carries noise that must be ignored: lock, records against the model, counters and interrupts. Then loopback off and two frames on the encoded output under back-pressure, against the model's encoder. ``test-top-loopback-stall`` sends ten frames through the loopback with the write data channel held for 40,000 cycles after the first record: user beats are still waiting at the end of the stall, so the encoder was held, ``CNT_DROP_CW`` and ``CNT_DROP_BEAT`` stay 0 and every frame gets its record once, against the model.
      - Loopback
-     - partly (the decoder not stalled)
+     - passes
    * - ``test-top-throughput``
      - Continuous input at M = 16, rate 1/2, a fixed 8 iterations and early stopping off: cycles per codeword measured against 12,000.
      - Throughput target
@@ -134,9 +134,9 @@ Tests
      - Random initial state
      - passes
    * - ``test-top-irq``
-     - IRQ_STATUS events against W1C writes in the same cycle, counter clears against events, o_irq timing.
+     - The cycle of the ``RECORD`` event is found from ``o_irq`` while a status response is held on the B channel and released. A W1C write of ``IRQ_STATUS.RECORD`` one cycle before, in and one cycle after the cycle of the event leaves the bit at 1, 1 and 0, and ``o_irq`` rises two cycles after the event and falls two cycles after the late write. A write to ``CNT_RECORDS`` at the same three offsets leaves it at 1, 1 and 0. ``o_irq`` follows ``IRQ_ENABLE`` and W1C writes two cycles after their access phase (one cycle after the register changes).
      - Simultaneous requests
-     - planned
+     - passes
 
 Results
 *******
@@ -193,6 +193,34 @@ under heavy load.
      - every record and frame matches the model
      - 562, 940, 1,267, 1,862
      - 28, 89, 96, 123
+   * - ``test-top-cancel``
+     - passes, stopped at ITERS 4 (watchdog), 0 (abort) and 1 (double-bit error)
+     - 545
+     - 6
+   * - ``test-top-cancel-128``
+     - passes, stopped by the watchdog at ITERS 6
+     - 392
+     - 8
+   * - ``test-top-axi-err``
+     - passes
+     - 533
+     - 6
+   * - ``test-top-bresp-timeout``
+     - passes
+     - 367
+     - 7
+   * - ``test-top-ring-full``
+     - passes, the first address 4 cycles after an advance at most
+     - 289
+     - 7
+   * - ``test-top-loopback-stall``
+     - passes, no codeword dropped
+     - 602
+     - 9
+   * - ``test-top-irq``
+     - passes, the RECORD event 3 cycles after the status response
+     - 313
+     - 26
    * - ``test-top-init``
      - passes from seeds 1 to 6
      - 86 each
@@ -205,6 +233,14 @@ under heavy load.
      - passes, with overflowed symbols in the noisy frames
      - 750
      - 151
+
+The cancel, AXI error, response timeout, ring-full and loopback-stall rows
+come from the default build of a testbench that differed from the current one
+only in the closing ``o_irq`` checks of ``test-top-irq``, which then read the
+interrupt edge before it could occur. The ``test-top-irq`` row and a second run
+of all seven of these targets on the current testbench come from a build of
+the default parameters without C++ optimization, where each passes with the
+same number of checks in 26 to 54 s.
 
 The figures of the modes runs in the table come from the default build of the
 testbench before its last corrections, which wait 50 cycles before the record
