@@ -336,6 +336,12 @@ module tb_top;
       "jobs-64": test_job_change(MODE_M64, RATE_12, MODE_M32, RATE_23, 700, 10, CHANGE_COUNT);
       "jobs-abort": test_job_change(MODE_M16, RATE_12, MODE_M128, RATE_23, 950, 16, CHANGE_ABORT);
       "jobs-flush": test_job_change(MODE_M64, RATE_12, MODE_M32, RATE_23, 700, 10, CHANGE_FLUSH);
+      "cancel": test_cancel();
+      "axi-err": test_axi_err();
+      "bresp-timeout": test_bresp_timeout();
+      "ring-full": test_ring_full();
+      "irq": test_irq();
+      "loopback-stall": test_loopback_stall();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish();

@@ -720,3 +720,684 @@
             "%0.0f cycles per codeword, above the target", per_codeword));
     end
   endtask
+
+  // a codeword stopped in mid-pass: its flag, the decisions of its last completed pass, no GOOD
+  function automatic void check_stopped(input top_record rec, input top_frame frame,
+                                        input job_t job, input int unsigned seq,
+                                        input int unsigned flag_bit, input string what);
+    logic [7:0] status[STATUS_BYTES];
+    logic [7:0] decided[];
+    int         iters;
+    bit         crc;
+    if (!frame.decoded) frame.decode(job);
+    iters = rec.iters();
+    crc = iters != 0 && apz_m_crc_ok(frame.h, 2 * iters) != 0;
+    $display("%s: ITERS %0d, FLAGS 0x%03h, model iterations %0d", what, iters, rec.flags(),
+             frame.iters);
+    check(rec.flag(flag_bit) && !rec.flag(F_GOOD), $sformatf(
+          "%s: FLAGS 0x%03h without bit %0d or with GOOD", what, rec.flags(), flag_bit));
+    check(iters < frame.iters, $sformatf("%s: ITERS %0d, the model needs %0d, so not stopped",
+                                         what, iters, frame.iters));
+    check(!rec.flag(F_HAS_DATA) || iters != 0, $sformatf(
+          "%s: frame bytes without a completed pass", what));
+    expected_status(job, seq, iters, crc, frame.ovf, 32'(1 << flag_bit), rec.flag(F_HAS_DATA),
+                    status);
+    compare_status(rec, status, what);
+    if (rec.flag(F_HAS_DATA) && iters != 0) begin
+      frame.decisions(2 * iters, decided);
+      check_eq(bytes_differing(rec.data, decided), 0, $sformatf(
+               "%s: frame bytes differing from the model's decisions of pass %0d", what, iters));
+    end
+  endfunction
+
+  // watchdog, abort and a double-bit error, each stopping a weak codeword in mid-pass while
+  // the next codewords keep arriving
+  task automatic test_cancel();
+    localparam logic [11:0] REG_WDOG_CYCLES = 12'h044;
+    localparam logic [11:0] REG_CNT_WDOG = 12'h12C;
+    localparam logic [31:0] CMD_ABORT = 32'h4;
+    localparam int unsigned F_WATCHDOG = 5;
+    localparam int unsigned F_ABORTED = 6;
+    localparam int KS = 1200;
+    localparam int KB = 10;
+    localparam int KS_WEAK = 500;
+    localparam int LIMIT = 16;
+    localparam int STOP_AFTER = 1_500;
+    // frame roles: the watchdog run, then the abort and the double-bit error at M = 16 only
+    localparam int WDOG = 0;
+    localparam int ABORTED = 5;
+    localparam int ABORTED_FILLING = 6;
+    localparam int FIRST_OF_NEXT_JOB = 7;
+    localparam int DED = 9;
+    localparam int FRAMES_SHORT = 3;
+    localparam int FRAMES_LONG = 12;
+    top_frame    frames[$];
+    top_record   list  [$];
+    job_t        job;
+    job_t        next_job;
+    int          mode;
+    int          frames_total;
+    int          period;
+    int unsigned wdog_cycles;
+    logic [31:0] data;
+    mode = MODE_M16;
+    void'($value$plusargs("mode=%d", mode));
+    frames_total = (mode == MODE_M16) ? FRAMES_LONG : FRAMES_SHORT;
+    period = frame_beats(mode);
+    // fires three to five passes into the weak codeword, well after a clean one completes
+    wdog_cycles = (mode == MODE_M16) ? 10_000 : 40_000;
+    u_watchdog.set_limit(longint'(frames_total + 6) * period * 2 + 100_000);
+
+    job = make_job(8'hA1, LIMIT, 1, apz_m_nominal_scale(KS, KB), apz_m_nominal_erase(KS), 0,
+                   mode);
+    next_job = make_job(8'hA2, LIMIT, 1, job.scale, job.erase, 0, mode);
+    for (int i = 0; i < frames_total; i++) begin
+      bit stopped;
+      stopped = i == WDOG || i == ABORTED || i == DED;
+      if (stopped && mode == MODE_M16) begin
+        frames.push_back(new_frame(seed * 100 + i, KS_WEAK, KB, mode));
+        clean_marker(frames[i].h);
+      end else begin
+        frames.push_back(new_frame(seed * 100 + i, 0, 0, mode));
+        if (stopped)
+          erase_beats(frames[i].h, frames[i].shape.marker_beats, frames[i].shape.frame_beats - 1);
+      end
+      frames[i].decode((i < FIRST_OF_NEXT_JOB) ? job : next_job);
+      $display("frame %0d: model iterations %0d, crc %0b", i, frames[i].iters, frames[i].crc);
+      if (stopped) check(frames[i].iters == LIMIT && !frames[i].crc, $sformatf(
+            "input: weak frame %0d passes before the limit", i));
+      else check(frames[i].iters == 1 && frames[i].crc, $sformatf(
+            "input: clean frame %0d not passing at iteration 1", i));
+    end
+
+    axi_random(90, 5, 10);
+    u_slot_source.gap_percent = 0;
+    setup_ring(16);
+    set_sync(mode);
+    reg_write(REG_WDOG_CYCLES, wdog_cycles);
+    push_job(job);
+    if (mode == MODE_M16) push_job(next_job);
+    reg_write(REG_IRQ_STATUS, 32'h1FFF);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    foreach (frames[i]) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+
+    // watchdog, then off before the next weak codeword is bound
+    wait_records(WDOG + 1, 20 * period + wdog_cycles, "watchdog record");
+    reg_write(REG_WDOG_CYCLES, 0);
+    $display("%0d: watchdog record seen, watchdog off", cycle);
+
+    if (mode == MODE_M16) begin
+      while (feed_items_done < ABORTED + 1) @(posedge clk);
+      check(records_valid() == ABORTED, $sformatf(
+            "%0d records when the codeword to abort was received, expected %0d", records_valid(),
+            ABORTED));
+      wait_cycles(STOP_AFTER);
+      $display("%0d: abort of job 0x%02h", cycle, job.id);
+      reg_write(REG_JOB_CMD, CMD_ABORT | 32'(job.id) << 8);
+
+      while (feed_items_done < DED + 1) @(posedge clk);
+      wait_cycles(STOP_AFTER);
+      $display("%0d: double-bit injection armed", cycle);
+      reg_write(REG_INJ_CMD, INJ_EXTR | INJ_DOUBLE);
+    end
+
+    wait_records(frames_total, 40 * period + 200_000, "cancel");
+    consumer_stop();
+    wait_cycles(50);
+    check_sequence(0, 0, frames_total, list);
+    if (list.size() != frames_total) return;
+
+    check_stopped(list[WDOG], frames[WDOG], job, WDOG, F_WATCHDOG, "watchdog");
+    if (mode == MODE_M16) begin
+      logic [7:0] status[STATUS_BYTES];
+      check_stopped(list[ABORTED], frames[ABORTED], job, ABORTED, F_ABORTED, "aborted in mid-pass");
+      expected_status(job, ABORTED_FILLING, 0, 1'b0, 0, 32'(1 << F_ABORTED), 1'b0, status);
+      compare_status(list[ABORTED_FILLING], status, "aborted while filling");
+      check_stopped(list[DED], frames[DED], next_job, DED, F_ECC_DED, "double-bit error");
+    end
+    foreach (list[i]) begin
+      if (i == WDOG || i == ABORTED || i == ABORTED_FILLING || i == DED) continue;
+      check_decoded(list[i], frames[i], (i < FIRST_OF_NEXT_JOB) ? job : next_job, i, $sformatf(
+                    "seq %0d", i));
+      check(list[i].flag(F_GOOD), $sformatf("seq %0d: clean codeword not good", i));
+    end
+
+    reg_check(REG_CNT_WDOG, 32'hFFFF_FFFF, 1, "CNT_WDOG");
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
+    reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, frames_total, "CNT_RECORDS");
+    if (mode == MODE_M16) begin
+      reg_read(REG_CNT_EXT_DED, data);
+      check(data != 0, "CNT_EXT_DED after the double-bit error");
+      reg_check(REG_JOB_STATUS, 32'h07FF_FF03, {5'd0, 1'b1, 2'd2, job.id, next_job.id, 8'd1},
+                "JOB_STATUS after the abort");
+      reg_check(REG_IRQ_STATUS, 32'((1 << IRQ_JOB_END) | (1 << IRQ_ECC_DED)),
+                32'((1 << IRQ_JOB_END) | (1 << IRQ_ECC_DED)), "IRQ_STATUS JOB_END and ECC_DED");
+    end
+    free_frames(frames);
+  endtask
+
+  // waits for the address of a status burst, then returns the number of the next burst
+  task automatic next_record_burst(output int unsigned burst_no);
+    int unsigned seen;
+    seen = u_memory.bursts.size();
+    forever begin
+      @(posedge clk);
+      if (u_memory.bursts.size() > seen &&
+          u_memory.bursts[$].addr[10:0] == 11'(STATUS_OFFSET)) break;
+      seen = u_memory.bursts.size();
+    end
+    burst_no = u_memory.bursts.size();
+  endtask
+
+  // an error response on a frame burst halts the DMA until a soft reset
+  task automatic test_axi_err();
+    localparam logic [11:0] REG_CNT_AXI_ERR = 12'h13C;
+    localparam int unsigned IRQ_AXI_ERR = 8;
+    localparam logic [31:0] STATUS_HALTED = 32'h20;
+    localparam int unsigned FRAMES = 6;
+    localparam int unsigned AFTER = 4;
+    localparam int unsigned QUIET = 20_000;
+    top_frame        frames[$];
+    top_record       list  [$];
+    job_t            job;
+    job_t            next_job;
+    int unsigned     burst_no;
+    int unsigned     count;
+    int unsigned     halted_records;
+    int unsigned     lost_upto;
+    int unsigned     lost;
+    longint unsigned release_cycle;
+    u_watchdog.set_limit(600_000);
+
+    job = make_job(8'hB1, 4, 1, 16, 40, 0);
+    next_job = make_job(8'hB2, 4, 1, 16, 40, 0);
+    for (int i = 0; i < FRAMES + AFTER; i++) frames.push_back(new_frame(seed * 100 + i, 0, 0));
+    axi_random(80, 5, 20);
+    u_slot_source.gap_percent = 0;
+    setup_ring(8);
+    push_job(job);
+    reg_write(REG_IRQ_STATUS, 32'h1FFF);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    for (int i = 0; i < FRAMES; i++) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+
+    // an error on the second frame burst of the third record
+    wait_records(1, 100_000, "before the error");
+    next_record_burst(burst_no);
+    burst_no++;
+    u_memory.inject_error(burst_no);
+    while (u_memory.bursts.size() <= burst_no || u_memory.bursts[burst_no].b_cycle == u_memory.NEVER)
+      @(posedge clk);
+    check(u_memory.bursts[burst_no].addr[10:0] != 11'(STATUS_OFFSET), "error response on a status burst");
+    $display("%0d: error response on the burst at 0x%0h", cycle, u_memory.bursts[burst_no].addr);
+    reg_wait(REG_STATUS, STATUS_HALTED, STATUS_HALTED, 2_000, "STATUS.HALTED");
+    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_AXI_ERR), 32'(1 << IRQ_AXI_ERR), "IRQ_STATUS.AXI_ERR");
+    reg_check(REG_CNT_AXI_ERR, 32'hFFFF_FFFF, 1, "CNT_AXI_ERR");
+    halted_records = records_valid();
+    wait_cycles(QUIET);
+    check_eq(records_valid(), halted_records, "records written while halted");
+    reg_check(REG_STATUS, STATUS_HALTED, STATUS_HALTED, "STATUS.HALTED before the soft reset");
+    reg_check(REG_CNT_AXI_ERR, 32'hFFFF_FFFF, 1, "CNT_AXI_ERR before the soft reset");
+
+    soft_reset(next_job, job.id, frames, FRAMES, AFTER, 0, release_cycle, lost_upto);
+    reg_check(REG_STATUS, STATUS_HALTED, 0, "STATUS.HALTED after the soft reset");
+    feed_wait_empty(200_000);
+    drain_records(200_000, count);
+    consumer_stop();
+
+    check_sequence(0, 0, count, list);
+    lost = 0;
+    foreach (list[i]) begin
+      if (list[i].flag(F_LOST_RESET)) begin
+        lost++;
+        check(list[i].seq() >= halted_records && list[i].seq() < lost_upto, $sformatf(
+              "lost record seq %0d outside %0d .. LOST_UPTO %0d", list[i].seq(), halted_records,
+              lost_upto));
+      end else if (list[i].seq() < halted_records) begin
+        check_decoded(list[i], frames[i], job, i, $sformatf("seq %0d before the error", i));
+      end
+    end
+    check_eq(lost, lost_upto - halted_records, "lost-to-reset records, the failed frame's included");
+    check(lost != 0, "no lost-to-reset record");
+    begin
+      int unsigned after;
+      after = 0;
+      foreach (list[i]) if (list[i].seq() >= lost_upto) after++;
+      check_eq(after, AFTER, "records of the frames sent after the soft reset");
+      foreach (list[i]) begin
+        int f;
+        if (list[i].seq() < lost_upto) continue;
+        f = match_frame(list[i], frames, FRAMES);
+        check(f >= 0, $sformatf("seq %0d: not a frame sent after the soft reset", list[i].seq()));
+        if (f >= 0)
+          check_decoded(list[i], frames[f], next_job, list[i].seq(), $sformatf(
+                        "seq %0d after the soft reset", list[i].seq()));
+      end
+    end
+    reg_check(REG_CNT_AXI_ERR, 32'hFFFF_FFFF, 1, "CNT_AXI_ERR at the end");
+    free_frames(frames);
+  endtask
+
+  // hard reset in mid-traffic, with the feed restarted and the ring and job set up again
+  task automatic hard_reset_restart(input job_t job, ref top_frame frames[$], input int first,
+                                    input int count);
+    @(negedge clk);
+    rst_n = 1'b0;
+    hard_epoch++;
+    first_burst = u_memory.bursts.size();
+    wait_cycles(2);
+    feed_on = 1'b0;
+    feed_q.delete();
+    feed_beat = -1;
+    u_slot_source.clear();
+    wait_cycles(8);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    setup_ring(ring_entries);
+    push_job(job);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    for (int i = first; i < first + count; i++) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+  endtask
+
+  // a write response that never arrives: the timeout at its cycle, a halt that outlasts the
+  // soft reset, and the hard reset
+  task automatic test_bresp_timeout();
+    localparam logic [11:0] REG_BRESP_TIMEOUT = 12'h048;
+    localparam logic [11:0] REG_CNT_BRESP_TIMEOUT = 12'h140;
+    localparam int unsigned IRQ_TIMEOUT = 9;
+    localparam logic [31:0] STATUS_HALTED = 32'h20;
+    localparam int unsigned TIMEOUT = 300;
+    localparam int unsigned FRAMES = 8;
+    localparam int unsigned AFTER = 2;
+    localparam int unsigned QUIET = 10_000;
+    top_frame        frames[$];
+    top_record       list  [$];
+    job_t            job;
+    int unsigned     burst_no;
+    int unsigned     count;
+    int unsigned     halted_records;
+    longint unsigned offset;
+    longint unsigned last_w;
+    longint unsigned raised;
+    logic     [31:0] data;
+    int unsigned     reads;
+    u_watchdog.set_limit(400_000);
+
+    job = make_job(8'hC1, 4, 1, 16, 40, 0);
+    for (int i = 0; i < FRAMES + AFTER; i++) frames.push_back(new_frame(seed * 100 + i, 0, 0));
+
+    // every response on the last cycle that is still in time
+    axi_random(100, TIMEOUT - 1, 0);
+    u_slot_source.gap_percent = 0;
+    setup_ring(16);
+    reg_write(REG_BRESP_TIMEOUT, TIMEOUT);
+    push_job(job);
+    reg_write(REG_IRQ_STATUS, 32'h1FFF);
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_TIMEOUT));
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    for (int i = 0; i < FRAMES; i++) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+    @(negedge clk);
+    offset = cycle - u_memory.cycle;
+
+    wait_records(2, 100_000, "responses in time");
+    reg_check(REG_CNT_BRESP_TIMEOUT, 32'hFFFF_FFFF, 0, "CNT_BRESP_TIMEOUT with responses in time");
+    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_TIMEOUT), 0, "IRQ_STATUS.TIMEOUT with responses in time");
+    check(!irq, "o_irq with responses in time");
+
+    // the second frame burst of the next record keeps its response
+    next_record_burst(burst_no);
+    burst_no++;
+    u_memory.drop_response(burst_no);
+    while (u_memory.bursts.size() <= burst_no || u_memory.bursts[burst_no].last_w_cycle == u_memory.NEVER)
+      @(posedge clk);
+    last_w = u_memory.bursts[burst_no].last_w_cycle + offset;
+    raised = last_w + TIMEOUT + 1;
+    $display("%0d: last beat of the burst without a response taken in cycle %0d", cycle, last_w);
+
+    // reads of the counter and the status on either side of the cycle of the timeout
+    while (cycle + 8 < raised) @(posedge clk);
+    apb_log.delete();
+    apb_log_on = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      reg_read(REG_CNT_BRESP_TIMEOUT, data);
+      reg_read(REG_IRQ_STATUS, data);
+    end
+    apb_log_on = 1'b0;
+    reads = 0;
+    foreach (apb_log[i]) begin
+      longint unsigned setup;
+      logic [31:0] expected;
+      setup = apb_log[i].cycle - 1;
+      if (apb_log[i].write) continue;
+      if (apb_log[i].addr == REG_CNT_BRESP_TIMEOUT) expected = (setup > raised) ? 1 : 0;
+      else expected = (setup > raised) ? 32'(1 << IRQ_TIMEOUT) : 0;
+      if (apb_log[i].addr == REG_IRQ_STATUS) apb_log[i].data &= 32'(1 << IRQ_TIMEOUT);
+      check_eq(apb_log[i].data, expected, $sformatf(
+               "read of 0x%03h with its setup phase %0d cycles after the last beat",
+               apb_log[i].addr, setup - last_w));
+      reads++;
+    end
+    check(reads == 16 && apb_log[0].cycle - 1 <= raised && apb_log[$].cycle - 1 > raised + 1,
+          "reads do not span the cycle of the timeout");
+    check_eq(irq_rise_cycle, raised + 2, "o_irq rise against the cycle of the timeout");
+    reg_wait(REG_STATUS, STATUS_HALTED, STATUS_HALTED, 100, "STATUS.HALTED");
+    halted_records = records_valid();
+    wait_cycles(QUIET);
+    check_eq(records_valid(), halted_records, "records written after the timeout");
+    reg_check(REG_CNT_BRESP_TIMEOUT, 32'hFFFF_FFFF, 1, "CNT_BRESP_TIMEOUT counted once");
+
+    // the soft reset keeps the halt
+    consumer_stop();
+    feed_stop();
+    reg_write(REG_CTRL, CTRL_ENABLE | CTRL_SOFT_RESET);
+    reg_wait(REG_CTRL, CTRL_SOFT_RESET, 0, 20_000, "CTRL.SOFT_RESET cleared");
+    reg_check(REG_STATUS, STATUS_HALTED, STATUS_HALTED, "STATUS.HALTED after the soft reset");
+    wait_cycles(QUIET);
+    check_eq(records_valid(), halted_records, "records written after the soft reset");
+
+    // the hard reset clears it
+    u_memory.resp_delay = 0;
+    ring_rd = 0;
+    hard_reset_restart(job, frames, FRAMES, AFTER);
+    start_consumer();
+    reg_check(REG_STATUS, STATUS_HALTED, 0, "STATUS.HALTED after the hard reset");
+    reg_check(REG_CNT_BRESP_TIMEOUT, 32'hFFFF_FFFF, 0, "CNT_BRESP_TIMEOUT after the hard reset");
+    wait_records(AFTER, 100_000, "after the hard reset");
+    consumer_stop();
+    wait_cycles(50);
+    check_sequence(1, 0, AFTER, list);
+    foreach (list[i])
+      check_decoded(list[i], frames[FRAMES+i], job, i, $sformatf("after the hard reset: seq %0d", i));
+    free_frames(frames);
+  endtask
+
+  // a ring of two entries read slowly: the DMA waits at a full ring and resumes in order
+  task automatic test_ring_full();
+    localparam int unsigned FRAMES = 8;
+    localparam int unsigned ENTRIES = 2;
+    localparam int unsigned HOLD = 6_000;
+    top_frame        frames[$];
+    top_record       list  [$];
+    job_t            job;
+    int unsigned     count;
+    int unsigned     bursts_at_full;
+    int unsigned     stalls;
+    int unsigned     wr;
+    logic     [31:0] data;
+    logic     [31:0] next_seq;
+    logic     [31:0] drops;
+    longint unsigned advance_cycle;
+    longint unsigned worst;
+    u_watchdog.set_limit(600_000);
+
+    job = make_job(8'hD1, 4, 1, 16, 40, 0);
+    for (int i = 0; i < FRAMES; i++) frames.push_back(new_frame(seed * 100 + i, 0, 0));
+    axi_random(100, 2, 4);
+    u_slot_source.gap_percent = 0;
+    setup_ring(ENTRIES);
+    push_job(job);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    foreach (frames[i]) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+
+    // software frees one entry each time the ring has sat full for a while
+    stalls = 0;
+    worst = 0;
+    wr = 0;
+    forever begin
+      longint unsigned start;
+      start = cycle;
+      while (records_valid() == stalls && cycle - start < 200_000) @(posedge clk);
+      if (records_valid() == stalls) break;
+      wait_cycles(20);
+      wr = (wr + 1) % ENTRIES;
+      check_eq(records_valid(), stalls + 1, "records written into a full ring");
+      reg_check(REG_RING_WR_IDX, 32'hFFFF_FFFF, wr, "RING_WR_IDX after a record");
+      bursts_at_full = u_memory.bursts.size();
+      wait_cycles(HOLD);
+      check_eq(u_memory.bursts.size(), bursts_at_full, $sformatf(
+               "bursts issued while the ring was full (entry %0d)", wr));
+      check_eq(records_valid(), stalls + 1, "records while the ring was full");
+      reg_check(REG_RING_WR_IDX, 32'hFFFF_FFFF, wr, "RING_WR_IDX while the ring was full");
+      stalls++;
+      reg_write(REG_RING_RD_IDX, wr);
+      advance_cycle = cycle;
+      ring_rd = wr;
+      start = cycle;
+      while (u_memory.bursts.size() == bursts_at_full && cycle - start < 2_000) @(posedge clk);
+      if (u_memory.bursts.size() != bursts_at_full) begin
+        check_eq((u_memory.bursts[bursts_at_full].addr - RING_BASE) / ENTRY_BYTES, wr,
+                 "entry of the first burst after the advance");
+        if (cycle - advance_cycle > worst) worst = cycle - advance_cycle;
+      end
+      reg_read(REG_NEXT_SEQ, next_seq);
+      if (feed_q.size() == 0 && u_slot_source.pending() == 0 && next_seq[15:0] == stalls &&
+          u_memory.bursts.size() == bursts_at_full)
+        break;
+    end
+    $display("%0d records through a ring of %0d entries, first address at most %0d cycles after the advance",
+             records_valid(), ENTRIES, worst);
+    reg_read(REG_NEXT_SEQ, next_seq);
+    reg_check(REG_OLDEST_SEQ, 32'hFFFF, next_seq[15:0], "OLDEST_SEQ after the last record");
+    count = records_valid();
+    check_eq(count, next_seq[15:0], "records against NEXT_SEQ");
+    check(stalls >= 3, "the ring filled fewer than three times");
+    check_sequence(0, 0, count, list);
+    check_by_content(list, frames, job, 0);
+    reg_read(REG_CNT_DROP_CW, drops);
+    check_eq(count + drops, FRAMES, "records and dropped codewords against the frames sent");
+    reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, count, "CNT_RECORDS");
+    free_frames(frames);
+  endtask
+
+  // access-phase cycle of the last logged APB access to an address
+  function automatic longint unsigned logged_access(input logic [11:0] addr);
+    for (int i = apb_log.size() - 1; i >= 0; i--) if (apb_log[i].addr == addr) return apb_log[i].cycle;
+    return 0;
+  endfunction
+
+  // a status response held on the B channel until the test releases it
+  task automatic hold_next_status(output int unsigned burst_no);
+    next_record_burst(burst_no);
+    u_memory.b_stall = 1'b1;
+    burst_no--;
+    while (u_memory.bursts[burst_no].last_w_cycle == u_memory.NEVER) @(posedge clk);
+    wait_cycles(u_memory.resp_delay + 4);
+  endtask
+
+  // releases the held response after release_wait cycles and writes addr after write_wait
+  // cycles, both counted from one clock edge
+  task automatic release_and_write(input int unsigned release_wait, input int unsigned write_wait,
+                                   input logic [11:0] addr, input logic [31:0] value);
+    fork
+      begin
+        wait_cycles(release_wait);
+        u_memory.b_stall = 1'b0;
+      end
+      begin
+        wait_cycles(write_wait);
+        reg_write(addr, value);
+      end
+    join
+    wait_cycles(8);
+  endtask
+
+  // interrupt and counter writes meeting their own events, and o_irq timing
+  task automatic test_irq();
+    localparam int unsigned FRAMES = 9;
+    localparam int unsigned LEAD = 20;
+    top_frame        frames[$];
+    top_record       list  [$];
+    job_t            job;
+    int unsigned     burst_no;
+    longint unsigned start;
+    longint unsigned write_latency;
+    longint unsigned release_latency;
+    longint unsigned event_latency;
+    longint unsigned event_cycle;
+    longint unsigned access;
+    logic     [31:0] data;
+    u_watchdog.set_limit(400_000);
+
+    job = make_job(8'hE1, 4, 1, 16, 40, 0);
+    for (int i = 0; i < FRAMES; i++) frames.push_back(new_frame(seed * 100 + i, 0, 0));
+    axi_random(100, 10, 0);
+    u_slot_source.gap_percent = 0;
+    setup_ring(16);
+    push_job(job);
+    reg_write(REG_IRQ_STATUS, 32'h1FFF);
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_RECORD));
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    foreach (frames[i]) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+    apb_log_on = 1'b1;
+
+    // latencies: the driver's call to its access phase, a release to the response, and the
+    // response to the RECORD event, which o_irq shows two cycles later
+    hold_next_status(burst_no);
+    consumer_stop();
+    @(posedge clk);
+    start = cycle;
+    reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_RECORD));
+    write_latency = logged_access(REG_IRQ_STATUS) - start;
+    check(!irq, "o_irq high with IRQ_STATUS cleared");
+    @(posedge clk);
+    start = cycle;
+    release_and_write(LEAD, 2 * LEAD, REG_IRQ_ENABLE, 32'(1 << IRQ_RECORD));
+    release_latency = status_response_cycle - start;
+    check(irq_rise_cycle > status_response_cycle, "o_irq did not rise after the status response");
+    event_latency = irq_rise_cycle - 2 - status_response_cycle;
+    $display("APB access %0d cycles after the call, response %0d cycles after the release, RECORD event %0d cycles after the response",
+             write_latency, release_latency - LEAD, event_latency);
+    start_consumer();
+
+    // W1C write one cycle before, in and one cycle after the cycle of the event
+    for (int d = -1; d <= 1; d++) begin
+      int unsigned wait_write;
+      hold_next_status(burst_no);
+      consumer_stop();
+      reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_RECORD));
+      @(posedge clk);
+      start = cycle;
+      wait_write = int'(release_latency + event_latency - write_latency) + d;
+      release_and_write(LEAD, wait_write, REG_IRQ_STATUS, 32'(1 << IRQ_RECORD));
+      event_cycle = status_response_cycle + event_latency;
+      access = logged_access(REG_IRQ_STATUS);
+      check_eq(longint'(access) - longint'(event_cycle), d, $sformatf(
+               "W1C write %0d: access phase against the event", d));
+      check_eq(irq_rise_cycle, event_cycle + 2, $sformatf("W1C write %0d: o_irq rise", d));
+      reg_read(REG_IRQ_STATUS, data);
+      check_eq(data[IRQ_RECORD], d <= 0, $sformatf(
+               "W1C write %0d cycles from the event: IRQ_STATUS.RECORD", d));
+      check_eq(irq, d <= 0, $sformatf("W1C write %0d cycles from the event: o_irq", d));
+      if (d > 0) check_eq(irq_fall_cycle, access + 2, "o_irq fall after the W1C write");
+      start_consumer();
+    end
+
+    // counter clear one cycle before, in and one cycle after the cycle of the event
+    for (int d = -1; d <= 1; d++) begin
+      int unsigned wait_write;
+      hold_next_status(burst_no);
+      consumer_stop();
+      @(posedge clk);
+      start = cycle;
+      wait_write = int'(release_latency + event_latency - write_latency) + d;
+      release_and_write(LEAD, wait_write, REG_CNT_RECORDS, 32'h0);
+      event_cycle = status_response_cycle + event_latency;
+      access = logged_access(REG_CNT_RECORDS);
+      check_eq(longint'(access) - longint'(event_cycle), d, $sformatf(
+               "counter clear %0d: access phase against the event", d));
+      reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, (d <= 0) ? 1 : 0, $sformatf(
+                "CNT_RECORDS cleared %0d cycles from the event", d));
+      start_consumer();
+    end
+
+    // o_irq one cycle after IRQ_ENABLE and IRQ_STATUS change, with responses held
+    consumer_stop();
+    u_memory.b_stall = 1'b1;
+    wait_cycles(100);
+    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_RECORD), 32'(1 << IRQ_RECORD), "IRQ_STATUS.RECORD set");
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+    wait_cycles(4);
+    check_eq(irq_fall_cycle, logged_access(REG_IRQ_ENABLE) + 2, "o_irq fall after IRQ_ENABLE cleared");
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_RECORD));
+    wait_cycles(4);
+    check_eq(irq_rise_cycle, logged_access(REG_IRQ_ENABLE) + 2, "o_irq rise after IRQ_ENABLE set");
+    reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_RECORD));
+    wait_cycles(4);
+    check_eq(irq_fall_cycle, logged_access(REG_IRQ_STATUS) + 2, "o_irq fall after the W1C write");
+    apb_log_on = 1'b0;
+    check(!irq, "o_irq high after the status was cleared");
+    feed_stop();
+    u_memory.b_stall = 1'b0;
+  endtask
+
+  // loopback with the write channel held: the encoder waits between codewords and the decoder
+  // drops nothing
+  task automatic test_loopback_stall();
+    localparam int unsigned FRAMES = 10;
+    localparam int unsigned STALL = 40_000;
+    top_frame    frames[$];
+    top_record   list  [$];
+    job_t        job;
+    u_watchdog.set_limit(600_000);
+
+    job = make_job(8'h5B, 8, 1, 16, 40, FRAMES);
+    for (int i = 0; i < FRAMES; i++) begin
+      frames.push_back(new_frame(seed * 1000 + i, 0, 0));
+      frames[i].decode(job);
+    end
+    axi_random(100, 0, 0);
+    u_data_source.gap_percent = 0;
+    setup_ring(16);
+    set_sync(MODE_M16);
+    set_encoder(MODE_M16, RATE_12);
+    set_ctrl(1'b1, 1'b1);
+    push_job(job);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    foreach (frames[i]) send_user_frame(frames[i]);
+
+    wait_records(1, 100_000, "before the stall");
+    $display("%0d: write data stalled for %0d cycles", cycle, STALL);
+    u_memory.stall_w(STALL);
+    // unheld, the encoder would have taken every frame by the end of the stall
+    wait_cycles(STALL - 100);
+    check(u_data_source.pending() != 0, "user frames all taken while the decoder was stalled");
+    wait_cycles(100);
+    wait_records(FRAMES, 200_000, "loopback after the stall");
+    consumer_stop();
+    wait_cycles(50);
+    check_sequence(0, 0, FRAMES, list);
+    foreach (list[i]) begin
+      check_decoded(list[i], frames[i], job, i, $sformatf("loopback seq %0d", i));
+      check(list[i].flag(F_GOOD), $sformatf("loopback seq %0d: clean codeword not good", i));
+    end
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
+    reg_check(REG_CNT_DROP_BEAT, 32'hFFFF_FFFF, 0, "CNT_DROP_BEAT");
+    reg_check(REG_CNT_ENC_FRAMES, 32'hFFFF_FFFF, FRAMES, "CNT_ENC_FRAMES");
+    reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, FRAMES, "CNT_RECORDS");
+    free_frames(frames);
+  endtask
