@@ -1,7 +1,6 @@
   localparam logic [11:0] REG_CNT_LOCK_COUNT = 12'h108;
   localparam logic [31:0] JOB_CMD_FLUSH = 32'h2;
   localparam logic [31:0] JOB_CMD_ABORT = 32'h4;
-  localparam int unsigned SYNC_STATE_FLYWHEEL = 3;
   localparam int unsigned FLAG_ABORTED = 6;
   localparam int unsigned END_BY_COUNT = 0;
   localparam int unsigned END_BY_FLUSH = 1;
@@ -39,9 +38,9 @@
   endtask
 
   // a codeword stopped in mid-decode: the record against the model at the passes it completed
-  function automatic void check_stopped(input top_record rec, input top_frame frame,
-                                        input job_t job, input int unsigned seq,
-                                        input int unsigned flag, input string what);
+  function automatic void check_stopped_job(input top_record rec, input top_frame frame,
+                                            input job_t job, input int unsigned seq,
+                                            input int unsigned flag, input string what);
     logic [7:0] status[STATUS_BYTES];
     logic [7:0] decided[];
     int         iters;
@@ -140,7 +139,7 @@
     check_decoded(list[CLEAN], frames[CLEAN], job, CLEAN, "clean codeword");
     check(list[CLEAN].flag(F_GOOD) && list[CLEAN].iters() == 1,
           "clean codeword: not good at iteration 1");
-    check_stopped(list[DED], frames[DED], job, DED, F_ECC_DED, "double-bit error");
+    check_stopped_job(list[DED], frames[DED], job, DED, F_ECC_DED, "double-bit error");
     check_decoded(list[AFTER_DED], frames[AFTER_DED], job, AFTER_DED, "codeword after the error");
     check(list[AFTER_DED].flag(F_GOOD), "codeword after the double-bit error not good");
     check_decoded(list[OVERFLOW], frames[OVERFLOW], job, OVERFLOW, "overflow codeword");
@@ -372,7 +371,7 @@
     check_sequence(0, 0, FRAMES, list);
     if (list.size() != FRAMES) return;
     check_decoded(list[0], frames[0], old_job, 0, "old job, first codeword");
-    if (how == CHANGE_ABORT) check_stopped(list[1], frames[1], old_job, 1, FLAG_ABORTED, "aborted codeword");
+    if (how == CHANGE_ABORT) check_stopped_job(list[1], frames[1], old_job, 1, FLAG_ABORTED, "aborted codeword");
     else check_decoded(list[1], frames[1], old_job, 1, "old job, last codeword");
     check_decoded(list[2], frames[2], new_job, 2, "new job, first codeword");
     check_decoded(list[3], frames[3], new_job, 3, "new job, second codeword");
