@@ -200,7 +200,8 @@ make target or run that covers it.
        and the old position is checked once more. A late marker is followed
        from FLYWHEEL.
      - ``test-frontend-slip`` (slips of 3 and 1 beats either way at M = 16
-       and 128); top-level slip test
+       and 128); ``test-top-slip-m16``, ``test-top-slip-m128-early`` and
+       ``-late``
    * - R9
      - ``CTRL.LOOPBACK`` switched between jobs: sync kept the state of the
        other input, so software had to add a soft reset, which discards every
@@ -210,7 +211,7 @@ make target or run that covers it.
      - A change of the input select restarts sync in SEARCH with the first
        beat of the new input, and the loopback ready follows the registered
        select.
-     - ``test-frontend-input``; top-level loopback switch test
+     - ``test-frontend-input``; ``test-top-loopback-switch``
    * - R10
      - Jobs of different M back to back: the interface did not say when
        sync moves to the new M or what happens to a codeword that is still
@@ -218,4 +219,5 @@ make target or run that covers it.
      - unspecified
      - The last codeword fills at the old M, and the search at the new M
        starts with the beat after it (interface specification, Slot input).
-     - ``test-frontend-order``; top-level job-change test
+     - ``test-frontend-order``; ``test-top-jobs``, ``test-top-jobs-64``,
+       ``test-top-jobs-abort`` and ``test-top-jobs-flush``

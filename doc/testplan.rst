@@ -92,7 +92,7 @@ Tests
    * - ``test-top-ecc``
      - INJ_CMD single and double flips into the channel store and the extrinsic memory while a codeword is in mid-iteration. A single flip is corrected and counted and the decisions match the model. A double flip cancels the pass, the record carries ECC_DED, and the next codeword, arriving at once, still matches the model. Run at M = 16 and 128.
      - Corner case: double-bit error mid-iteration; review 8
-     - partly (test-top-errors, a double flip into the extrinsic memory at M = 16)
+     - partly (a double flip into the extrinsic memory at M = 16 and 128 in test-top-errors, test-top-errors-128 and test-top-cancel)
    * - ``test-top-overflow``
      - Symbols with more than NZ_MAX nonzero slots (directed at one symbol, and random at a background above the NZ_MAX limit). The kept pairs follow the tie rule, OVF_COUNT matches the model and the record is failed with OVERFLOW even when the CRC passes. Built at NZ_MAX 2, 4 and 8.
      - Corner case: symbol over NZ_MAX; review 12
@@ -104,7 +104,7 @@ Tests
    * - ``test-top-sync-burst``
      - An erasure burst over a marker in LOCK: FLYWHEEL keeps acceptance, LOSS_COUNT misses drop lock, and clean input regains it. A one-beat slip after a burst is followed within two codewords.
      - Corner case: marker hit by an erasure burst; review 9
-     - partly (test-top-errors, a burst over one marker)
+     - partly (a burst over one marker in test-top-errors and test-top-errors-128-sync, bursts over LOSS_COUNT markers at M = 128 in test-top-sync-loss; the slip after a burst in test-frontend-sync only)
    * - ``test-top-lock-time``
      - Clean input started at offsets spread over one frame period at each M. LOCK is reached within two frame periods plus one marker, and the provisional codeword is committed.
      - Review 10; lock-regain target
@@ -112,7 +112,7 @@ Tests
    * - ``test-top-lock-time-m32``, ``-m64``, ``-m128``
      - As ``test-top-lock-time`` at M = 32 (offsets 0, 1, 63 and 3,057 beats), 64 (0, 1, 127 and 5,105) and 128 (1, 255 and 8,769). Lock is dropped in half a frame period of silence with LOSS_COUNT at 1, which keeps the runs short, and restored to 3 before the clean input. The first complete codeword is decoded and good, and CNT_LOCK and CNT_LOCK_LOSS count every lock and loss.
      - Review 10; lock-regain target
-     - passes at M = 32 and 64, 2.00 frame periods at worst at each. At M = 128 lock came within 2.00 frame periods at every offset, but the clean codewords failed their CRC in the model and the RTL alike at an LLR scale of 2.0, so their records matched no frame sent. The scale is now 4.0 at M = 128, and that version has not been run yet.
+     - passes, 2.00 frame periods at worst at each M
    * - ``test-top-slip-m16``
      - In LOCK on clean M = 16 input, the slot timing slips inside a codeword by -3, -1, +1 and +3 beats (beats dropped, or silent beats inserted), with no erasure. The codeword across the slip is compared with the model fed the beats that the ingest takes, a late slip of more than one beat leaves a SYNC_LOST record without data for the codeword started in FLYWHEEL, and the next frame is decoded and good. Every good record carries a frame that was sent and CRC_OK, the records are contiguous and in order, STATUS.SYNC goes from LOCK through VERIFY (after FLYWHEEL for a late slip) back to LOCK and never to SEARCH, and CNT_LOCK, CNT_LOCK_LOSS and IRQ_STATUS count one lock and one loss. Lock must come within two frame periods and a marker of the slip.
      - Slips; review 9; lock-regain target
@@ -120,11 +120,11 @@ Tests
    * - ``test-top-slip-m128-early``, ``-late``
      - As ``test-top-slip-m16`` at M = 128, with slips of -3 and -1 beats in one run and +1 and +3 beats in the other.
      - Slips; review 9; lock-regain target
-     - partly. In the last run every sync, counter and record check passed, with lock at most 1.94 frame periods after the slip, but the clean codewords failed their CRC in the model and the RTL alike at an LLR scale of 2.0. The scale is now 4.0 at M = 128, and that version has not been run yet.
+     - passes, lock at most 1.94 frame periods after the slip
    * - ``test-top-sync-loss``
      - At M = 128, an erasure burst over one marker (FLYWHEEL, then LOCK at the next marker), then bursts over LOSS_COUNT consecutive markers: FLYWHEEL after the first and second miss with no loss counted, SEARCH and one loss at the third, whose codeword is not accepted. Clean input then gives VERIFY and LOCK within two frame periods and a marker of the end of the burst. STATUS.SYNC is sampled throughout, and the codewords behind erased markers are decoded against the model.
      - Corner case: marker hit by an erasure burst; loss and reacquisition with hysteresis
-     - partly. In the last run every state, counter and lock check passed, with lock 2.00 frame periods after the end of the last burst, but the clean codewords failed their CRC in the model and the RTL alike at an LLR scale of 2.0. The scale is now 4.0, and that version has not been run yet.
+     - passes, lock 2.00 frame periods after the end of the last burst
    * - ``test-top-axi-stall``
      - The AXI write channel (AW, W and B in turn) stalled while the next codewords arrive: the decision buffers fill, acceptance stops, codewords are dropped and counted, nothing accepted is lost, and traffic resumes in order when the stall ends. The slave-side protocol checker runs throughout.
      - Corner case: stalled AXI write channel
@@ -149,10 +149,6 @@ Tests
      - At M = 16 one run of 12 codewords with weak codewords (Ks = 0.5, limit 16) stopped by the watchdog (``WDOG_CYCLES`` 10,000), by an abort of the head job 1,500 cycles after the last beat of the codeword, and by a double flip armed into the extrinsic memory 1,500 cycles after its last beat, with clean codewords arriving behind each without a gap. The stopped codeword carries ``WATCHDOG``, ``ABORTED`` or ``ECC_DED``, is not good and matches the model's decisions of its last completed pass. The codeword filling at the abort is reported aborted without a decode, the waiting job takes the next codeword, and every clean codeword matches the model. ``CNT_WDOG``, ``CNT_EXT_DED``, ``CNT_DROP_CW`` and ``JOB_STATUS`` are checked. ``test-top-cancel-128`` runs the watchdog case at M = 128 (``WDOG_CYCLES`` 40,000, an all-erased codeword). That a cancelled codeword's resources wait for the SISO's acknowledgement is not observable at the ports and is not checked.
      - Review 8
      - passes
-   * - ``test-top-jobs``
-     - Jobs with different M, rate, iteration limit and LLR scale back to back, flush and abort in mid-job, a refused push. Codewords in flight keep the settings they were accepted with.
-     - M or rate change between jobs
-     - planned
    * - ``test-top-reset``
      - The hard reset alone and the soft reset alone, each in mid-traffic, and an APB access and a slot beat in the first cycle after each reset ends. No port accepts a transfer while its logic is in reset.
      - Resets
@@ -168,7 +164,7 @@ Tests
    * - ``test-top-loopback-switch``
      - External M = 16 input to LOCK, then CTRL.LOOPBACK set while an accepted codeword fills, without a soft reset. That codeword is reported failed with SYNC_LOST and no data, STATUS.SYNC reads SEARCH, and sync locks on the encoder's stream and its three frames decode. Back on the external input in mid-codeword, STATUS.SYNC reads SEARCH and then VERIFY at the next marker, a switch to loopback and back while the provisional codeword fills leaves no record, and lock comes at the second marker after the last switch. CNT_LOCK_LOSS and IRQ_STATUS.LOSS stay 0, and the external beats ignored in loopback are not counted as dropped.
      - Input switch
-     - partly. In the last run every check passed except the three STATUS.SYNC reads made at once after a switch, which still showed the state before it. The specification gives the restart no latency, so these reads now wait up to 32 cycles for SEARCH, and that version has not been run yet.
+     - passes
    * - ``test-top-throughput``
      - Continuous input at M = 16, rate 1/2, a fixed 8 iterations and early stopping off: cycles per codeword measured against 12,000.
      - Throughput target
