@@ -32,3 +32,24 @@ report_tns -digits 1
 report_worst "worst setup"
 report_worst "worst register to register" -from [all_registers -clock_pins] \
   -to [all_registers -data_pins]
+report_worst "ten worst endpoints" -group_path_count 10 -endpoint_path_count 1
+
+# the worst path from each unit of the top level to each other unit
+if {$::env(UNIT) == "apz_scppm"} {
+  set units [dict create]
+  foreach cell [get_cells *] {
+    if {[regexp {^(u_[a-z_]+)\.} [get_full_name $cell] -> unit]} { dict set units $unit 1 }
+  }
+  foreach from [dict keys $units] {
+    set launch [concat [get_pins -quiet "${from}.*/CLK"] [get_pins -quiet "${from}.*/clk"]]
+    foreach to [dict keys $units] {
+      set capture [get_pins -quiet "${to}.*/D"]
+      if {$from == $to || [llength $launch] == 0 || [llength $capture] == 0} continue
+      foreach path [find_timing_paths -path_delay max -from $launch -to $capture] {
+        puts [format "between units %s -> %s: %s -> %s, slack %.1f ps" $from $to \
+          [get_full_name [get_property $path startpoint]] \
+          [get_full_name [get_property $path endpoint]] [get_property $path slack]]
+      }
+    }
+  }
+}
