@@ -181,9 +181,10 @@ Tests
 Results
 *******
 
-The last runs of each target are listed below, on the default build unless
-the target says otherwise. The times are wall-clock times on a shared machine
-under heavy load.
+The table below lists every top-level target of ``make test`` with its result
+in the last run of ``.ci/run`` on a fresh clone, the number of checks that
+passed (one number for each run of a target with several runs) and the
+simulation time in seconds, without the build.
 
 .. list-table::
    :header-rows: 1
@@ -192,120 +193,170 @@ under heavy load.
      - result
      - checks
      - time (s)
+   * - ``test-top-errors-128``
+     - passes
+     - 117
+     - 72
+   * - ``test-top-errors-128-sync``
+     - passes
+     - 132
+     - 88
+   * - ``test-top-errors-128-stall``
+     - passes
+     - 1,249
+     - 152
+   * - ``test-top-jobs``
+     - passes
+     - 378
+     - 46
+   * - ``test-top-jobs-64``
+     - passes
+     - 840
+     - 53
+   * - ``test-top-jobs-abort``
+     - passes
+     - 363
+     - 49
+   * - ``test-top-jobs-flush``
+     - passes
+     - 844
+     - 56
+   * - ``test-top-slip-m16``
+     - passes
+     - 6,684
+     - 44
+   * - ``test-top-slip-m128-early``
+     - passes
+     - 14,916
+     - 122
+   * - ``test-top-slip-m128-late``
+     - passes
+     - 14,928
+     - 122
+   * - ``test-top-loopback-switch``
+     - passes
+     - 1,858
+     - 61
+   * - ``test-top-lock-time-m32``
+     - passes
+     - 899
+     - 89
+   * - ``test-top-lock-time-m64``
+     - passes
+     - 1,235
+     - 144
+   * - ``test-top-lock-time-m128``
+     - passes
+     - 1,450
+     - 208
+   * - ``test-top-sync-loss``
+     - passes
+     - 29,244
+     - 159
    * - ``test-top-smoke``
      - passes
      - 86
-     - 11
+     - 12
    * - ``test-top-decode``
      - passes
      - 390
-     - 45
-   * - ``test-top-errors``
-     - passes
-     - 191
-     - 32
-   * - ``test-top-resets``
-     - passes
-     - 1,143
-     - 80
+     - 44
    * - ``test-top-axi-stall``
      - passes
      - 1,272
-     - 105
+     - 131
+   * - ``test-top-resets``
+     - passes
+     - 1,143
+     - 90
+   * - ``test-top-errors``
+     - passes
+     - 191
+     - 34
    * - ``test-top-lock-time``
-     - passes, lock after 2.00 frame periods of clean input at worst
+     - passes
      - 1,059
-     - 121
+     - 100
    * - ``test-top-throughput``
-     - passes, 8,833 cycles per codeword
+     - passes
      - 783
-     - 104
+     - 80
    * - ``test-top-loopback``
      - passes
      - 491
-     - 21
-   * - ``test-top-modes-slot-16``, ``-32``, ``-64``, ``-128``
-     - every record and frame matches the model; lock at the second marker
-       (3,848, 6,182, 10,339 and 17,797 beats of clean input)
-     - 500, 910, 1,378, 2,213
-     - 53, 102, 156, 159
-   * - ``test-top-modes-loopback-16``, ``-32``, ``-64``, ``-128``
-     - every record and frame matches the model
-     - 562, 940, 1,267, 1,862
-     - 28, 89, 96, 123
+     - 31
    * - ``test-top-cancel``
-     - passes, stopped at ITERS 4 (watchdog), 0 (abort) and 1 (double-bit error)
+     - passes
      - 545
-     - 6
-   * - ``test-top-cancel-128``
-     - passes, stopped by the watchdog at ITERS 6
-     - 392
-     - 8
+     - 49
    * - ``test-top-axi-err``
      - passes
      - 533
-     - 6
+     - 48
    * - ``test-top-bresp-timeout``
      - passes
      - 367
-     - 7
+     - 45
    * - ``test-top-ring-full``
-     - passes, the first address 4 cycles after an advance at most
+     - passes
      - 289
-     - 7
-   * - ``test-top-loopback-stall``
-     - passes, no codeword dropped
-     - 602
-     - 9
+     - 54
    * - ``test-top-irq``
-     - passes, the RECORD event 3 cycles after the status response
+     - passes
      - 313
-     - 26
+     - 28
+   * - ``test-top-loopback-stall``
+     - passes
+     - 602
+     - 62
+   * - ``test-top-cancel-128``
+     - passes
+     - 392
+     - 54
+   * - ``test-top-modes-slot-16``
+     - passes
+     - 499
+     - 30
+   * - ``test-top-modes-slot-32``
+     - passes
+     - 911
+     - 67
+   * - ``test-top-modes-slot-64``
+     - passes
+     - 1,379
+     - 106
+   * - ``test-top-modes-slot-128``
+     - passes
+     - 2,214
+     - 165
+   * - ``test-top-modes-loopback-16``
+     - passes
+     - 563
+     - 22
+   * - ``test-top-modes-loopback-32``
+     - passes
+     - 941
+     - 57
+   * - ``test-top-modes-loopback-64``
+     - passes
+     - 1,274
+     - 83
+   * - ``test-top-modes-loopback-128``
+     - passes
+     - 1,877
+     - 136
    * - ``test-top-init``
-     - passes from seeds 1 to 6
-     - 86 each
-     - 11 each
+     - passes
+     - 86 + 86 + 86 + 86 + 86 + 86
+     - 75
+   * - ``test-top-params-low``
+     - passes
+     - 750
+     - 44
    * - ``test-top-params-high``
      - passes
      - 653
-     - 396
-   * - ``test-top-params-low``
-     - passes, with overflowed symbols in the noisy frames
-     - 750
-     - 151
-
-The cancel, AXI error, response timeout, ring-full and loopback-stall rows
-come from the default build of a testbench that differed from the current one
-only in the closing ``o_irq`` checks of ``test-top-irq``, which then read the
-interrupt edge before it could occur. The ``test-top-irq`` row and a second run
-of all seven of these targets on the current testbench come from a build of
-the default parameters without C++ optimization, where each passes with the
-same number of checks in 26 to 54 s.
-
-The figures of the modes runs in the table come from the default build of the
-testbench before its last corrections, which wait 50 cycles before the record
-counter is read and set a SCALE of 6.0 in the loopback runs. Before them every
-modes run failed its CNT_RECORDS check by one, read in the cycles right after
-the last status response, and in the loopback runs at M = 64 rate 2/3 and at
-M = 128 the clean frames fail in the model at the reset SCALE of 2.0, which the
-design matched. Every other check of those runs passed. The corrected
-testbench was then run on a build of the default parameters without C++
-optimization, before the signal of the decodable frame was made to rise with
-each try (its first try succeeds in every default run). All eight modes
-targets pass there, with 499, 911, 1,379 and 2,214 checks on the slot input
-(191, 232, 295 and 412 s) and 563, 941, 1,274 and 1,877 checks through the
-loopback (55, 194, 396 and 647 s) at M = 16, 32, 64 and 128. The default build
-with C++ optimization has not run the corrected testbench.
-
-In a first run of ``test-top-params-low`` no frame at the working signal
-decoded within the limit at LLR_W 5. The modes test now raises the signal of
-that frame by a quarter on each try, and the model decodes it in two
-iterations at 2.1 photons (rate 1/2) and 3.75 photons (rate 2/3) a pulse.
-
-Design review findings 11 (state-metric loop timing) and 14 (memory macros) are
-covered by the synthesis and timing runs, and finding 13 (maxstar table) by the
-primitive unit test. Finding 2 is covered by the unit testbenches of both SISOs
-and by the bit-exact decisions of ``test-top-modes``.
+     - 92
 
 Parameter builds
 ****************

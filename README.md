@@ -146,7 +146,13 @@ and six times faster than at -O0. When ccache is installed it keeps the
 objects in `build/ccache` for the mutant copies, which differ from the tree in
 one line. `.ci/run` installs the distribution packages it needs and runs the
 test command with one job a core, or fewer where there is less than 2.5 GB of
-memory a job. CITIME
+memory a job. On this 8-core machine with no other load, `.ci/run` from a
+fresh clone with an empty HOME took 1,255 s (21 minutes), the steps running
+side by side: lint 49 s, elab 60 s, formal 34 s, test 964 s (67 passed, 0
+failed) and mutants 291 s. In that run two mutant rows of the extrinsic memory
+did not find their lines, which an edit above them had moved by one line. Their
+line numbers are updated in the table, and both were run again on their own
+(`make mutants MUTANT_UNITS=ileave`).
 
 Build parameters are set with `+define+APZ_NZ_MAX=`, `APZ_LLR_W`, `APZ_SM_W`
 and `APZ_N_OUTER` (defaults 4, 7, 8 and 8). One build ships, with the
@@ -157,7 +163,7 @@ ranges (NZ_MAX 2, LLR_W 5 and 4 engines, and NZ_MAX 8, LLR_W 8 and 16 engines)
 for one decode each (`test-top-params-low`, `test-top-params-high`). `make
 sweep` builds the values between the range ends (the decoder core at LLR_W 6,
 the inner SISO at NZ_MAX 3, 5, 6 and 7, and the front end at every NZ_MAX from
-2 to 8), and all of its tests pass.
+2 to 8), and all of its tests passed on its last run.
 
 Jobs of different M can be queued back to back. `SYNC_CFG` is not part of a
 job, so software writes the thresholds of the new M when the old job ends
@@ -187,4 +193,11 @@ job, so software writes the thresholds of the new M when the old job ends
   interface specification (`doc/formal.rst`).
 - An abort that arrives after a codeword has completed an outer pass is not
   exercised at the top level (`test-top-cancel` aborts in the first pass).
-CIISSUE
+- CI takes longer than the ten minutes aimed at: 21 minutes on an 8-core
+  machine (above). Most of it is the test step, in which the top-level
+  testbench is built (about 8 minutes beside the other builds) and then runs
+  its 41 targets, the longest at M = 128 taking up to 152 s at -O0. The
+  testbench module compiles to one C++ file of about 18 MB, which gcc had not
+  finished after 47 minutes at -O1, so the top is built without optimization.
+  This is the second attempt at the ten-minute aim, and the miss stands with
+  this figure.
