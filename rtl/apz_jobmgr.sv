@@ -284,13 +284,18 @@ module apz_jobmgr
   assign o_status.soft_busy = (soft_state_r != SOFT_IDLE);
 
 `ifndef SYNTHESIS
-  logic  desc_valid_q;
-  logic  take_q;
-  desc_t desc_q;
-  logic  soft_req_q;
-  seq_t  lost_upto_q;
-  logic  hold_q;
-  logic  drained_q;
+  localparam int unsigned SOFT_FIXED = DP_RST_CYCLES + 2;
+
+  logic        desc_valid_q;
+  logic        take_q;
+  desc_t       desc_q;
+  logic        soft_req_q;
+  seq_t        lost_upto_q;
+  logic        hold_q;
+  logic        drained_q;
+  logic        end_head_q;
+  logic [ 2:0] hold_run_r;
+  logic [ 3:0] soft_fixed_r;
 
   // the previous-cycle flags are reset, so a reset of one cycle leaves no stale antecedent
   always_ff @(posedge i_clk) begin
@@ -300,12 +305,20 @@ module apz_jobmgr
       soft_req_q   <= 1'b0;
       hold_q       <= 1'b0;
       drained_q    <= 1'b0;
+      end_head_q   <= 1'b0;
+      hold_run_r   <= '0;
+      soft_fixed_r <= '0;
     end else begin
       desc_valid_q <= o_desc_valid;
       take_q       <= take;
       soft_req_q   <= o_soft_req;
       hold_q       <= dp_hold_r;
       drained_q    <= i_drained;
+      end_head_q   <= end_head;
+      if (!dp_hold_r) hold_run_r <= '0;
+      else if (hold_run_r != '1) hold_run_r <= hold_run_r + 1'b1;
+      if (soft_state_r == SOFT_IDLE) soft_fixed_r <= '0;
+      else if (soft_state_r != SOFT_DRAIN && soft_fixed_r != '1) soft_fixed_r <= soft_fixed_r + 1'b1;
     end
     desc_q      <= o_desc;
     lost_upto_q <= o_lost_upto;
@@ -315,45 +328,56 @@ module apz_jobmgr
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= 2'd2);
   a_push_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> o_push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_push || o_push_ready);
   a_push_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_push |-> (i_push_job.iter_limit != '0) && (i_push_job.iter_limit <= ITER_W'(ITER_LIMIT_MAX)));
+    !i_push || ((i_push_job.iter_limit != '0) && (i_push_job.iter_limit <= ITER_W'(ITER_LIMIT_MAX))));
   a_empty_accepted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (count_r == 2'd0) |-> (accepted_r == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_r != 2'd0) || (accepted_r == '0));
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_valid && (head_r.count != '0) |-> (accepted_r + remaining_r == head_r.count));
+    !(head_valid && (head_r.count != '0)) || (accepted_r + remaining_r == head_r.count));
 
   // descriptor handshake
   a_take_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_desc_take |-> o_desc_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_desc_take || o_desc_valid);
   a_desc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_desc_valid && desc_valid_q && !take_q |-> (o_desc == desc_q));
+    !(o_desc_valid && desc_valid_q && !take_q) || (o_desc == desc_q));
   a_seq_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_desc_valid && desc_valid_q && take_q |-> (o_desc.seq == desc_q.seq + SEQ_W'(1)));
+    !(o_desc_valid && desc_valid_q && take_q) || (o_desc.seq == desc_q.seq + SEQ_W'(1)));
   a_gap_between_jobs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_head |=> !o_desc_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !end_head_q || !o_desc_valid);
 
   // soft reset sequence
   a_no_accept_in_soft :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (soft_state_r != SOFT_IDLE) |-> !o_desc_valid);
+    (soft_state_r == SOFT_IDLE) || !o_desc_valid);
   a_hold_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    dp_hold_r && !hold_q |-> dp_hold_r [* DP_RST_CYCLES] ##1 !dp_hold_r);
+    !dp_hold_r || (hold_run_r < 3'(DP_RST_CYCLES)));
+  a_hold_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(hold_q && !dp_hold_r) || (hold_run_r == 3'(DP_RST_CYCLES)));
   a_lost_after_release :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !dp_hold_r && hold_q |-> o_lost_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(!dp_hold_r && hold_q) || o_lost_valid);
   a_req_until_release :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dp_hold_r |-> o_soft_req);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !dp_hold_r || o_soft_req);
   a_hold_after_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dp_hold_r && !hold_q |-> drained_q);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(dp_hold_r && !hold_q) || drained_q);
   a_upto_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_soft_req && soft_req_q |-> (o_lost_upto == lost_upto_q));
+    !(o_soft_req && soft_req_q) || (o_lost_upto == lost_upto_q));
+
+  // every codeword accepted before the soft reset falls in the lost range
+  a_lost_upto_seq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_lost_valid || (o_lost_upto == seq_r));
+
+  // apart from the wait for the drain, a soft reset takes DP_RST_CYCLES + 2 cycles
+  a_soft_fixed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) soft_fixed_r <= 4'(SOFT_FIXED))
+  else $error("apz_jobmgr: soft reset longer than its fixed steps");
 `endif
 
 endmodule
