@@ -365,51 +365,97 @@ module apz_chstore
   end
 
 `ifndef SYNTHESIS
+  buf_state_e         rd_buf_state;
+  buf_state_e         rel_buf_state;
+  logic               rdy_stall_r;
+  chbuf_t             rdy_buf_q;
+  desc_t              rdy_desc_q;
+  logic               open_committed;
+  logic [N_CHBUF-1:0] is_bound;
+
+  always_comb begin
+    for (int b = 0; b < N_CHBUF; b++) is_bound[b] = (state_r[b] == BUF_BOUND);
+  end
+
+  // array elements are read here, because yosys cannot read them inside an assertion
+  assign rd_buf_state   = state_r[i_rd_buf];
+  assign rel_buf_state  = state_r[i_rel_buf];
+  assign open_committed = committed_r[open_buf];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rdy_stall_r <= 1'b0;
+    else rdy_stall_r <= o_rdy_valid && !i_rdy_ready;
+    rdy_buf_q  <= o_rdy_buf;
+    rdy_desc_q <= o_rdy_desc;
+  end
+
   // reads come only from buffers handed to the iteration controller, never from a filling one
+  a_read_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_valid |-> i_rd_buf < chbuf_t'(N_CHBUF) && state_r[i_rd_buf] == BUF_BOUND)
+    !i_rd_valid || ((i_rd_buf < chbuf_t'(N_CHBUF)) && (rd_buf_state == BUF_BOUND)))
   else $error("apz_chstore: row read from a buffer that is not bound");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> i_rd_row < row_t'(ROWS))
+  a_read_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rd_valid || (i_rd_row < row_t'(ROWS)))
   else $error("apz_chstore: row read past the buffer");
 
+  a_release_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rel_valid |-> i_rel_buf < chbuf_t'(N_CHBUF) && state_r[i_rel_buf] == BUF_BOUND)
+    !i_rel_valid || ((i_rel_buf < chbuf_t'(N_CHBUF)) && (rel_buf_state == BUF_BOUND)))
   else $error("apz_chstore: release of a buffer that is not bound");
 
+  a_rdy_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rdy_valid && !i_rdy_ready |=> o_rdy_valid && $stable(
-      o_rdy_buf
-  ) && $stable(
-      o_rdy_desc
-  ))
+    !rdy_stall_r || (o_rdy_valid && (o_rdy_buf == rdy_buf_q) && (o_rdy_desc == rdy_desc_q)))
   else $error("apz_chstore: ready offer withdrawn or changed");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cw_start |-> |is_free)
+  a_start_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cw_start || (|is_free))
   else $error("apz_chstore: reservation without a free buffer");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_sym_valid || i_ev_lost) |-> |is_fill)
+  a_sym_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_sym_valid || i_ev_lost) || (|is_fill))
   else $error("apz_chstore: symbol without a filling buffer");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_en |-> row_r < row_t'(ROWS))
+  a_row_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !wr_en || (row_r < row_t'(ROWS)))
   else $error("apz_chstore: row write past the buffer");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ev_commit || i_ev_discard) |-> |is_open)
+  a_event_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_ev_commit || i_ev_discard) || (|is_open))
   else $error("apz_chstore: commit or discard without an open codeword");
 
+  a_event_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_ev_commit && i_ev_discard))
   else $error("apz_chstore: commit and discard together");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ev_discard |-> !committed_r[open_buf])
+  a_discard_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ev_discard || !open_committed)
   else $error("apz_chstore: discard of a committed codeword");
 
+  // one owner a buffer: symbols go to one filling buffer, offers come from a held one
+  a_fill_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (fill_oh & (fill_oh - 1'b1)) == '0)
+  else $error("apz_chstore: symbols for two buffers");
+
+  a_offer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_rdy_valid || ((head_oh & committed_r & ~is_fill) == head_oh && (head_oh & (head_oh - 1'b1)) == '0))
+  else $error("apz_chstore: offer of a buffer that is not held");
+
   for (genvar b = 0; b < N_CHBUF; b++) begin : g_check
+    a_bound_committed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        state_r[b] == BUF_BOUND |-> committed_r[b])
+      !is_bound[b] || committed_r[b])
     else $error("apz_chstore: bound buffer was never committed");
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ram_we[b] && i_rd_valid &&
-        i_rd_buf == chbuf_t'(b)))
+    a_write_fill :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !ram_we[b] || is_fill[b])
+    else $error("apz_chstore: symbol written into a buffer that is not filling");
+
+    a_read_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(ram_we[b] && i_rd_valid && (i_rd_buf == chbuf_t'(b))))
     else $error("apz_chstore: read and write on one buffer");
   end
 `endif
