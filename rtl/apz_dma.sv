@@ -478,6 +478,19 @@ module apz_dma
   logic [IDX_W-1:0] wr_idx_q;
   logic [IDX_W-1:0] wr_idx_next_q;
   logic             reserved;
+  logic             slave_stall;
+  logic [      7:0] drain_work_r;
+
+  // a drain sends at most W_AHEAD bursts of MAX_BURST beats, one address and one idle load
+  localparam int unsigned DRAIN_LIMIT = W_AHEAD * MAX_BURST + 2;
+
+  // the slave holds back an offered address or beat; the drain counts the other cycles
+  assign slave_stall = (o_m_awvalid && !i_m_awready) || (o_m_wvalid && !i_m_wready);
+
+  always_ff @(posedge i_clk) begin
+    if (!dp_rst_n || !drain || o_drained) drain_work_r <= '0;
+    else if (!slave_stall && drain_work_r != '1) drain_work_r <= drain_work_r + 1'b1;
+  end
 
   // previous-cycle values, all low after the hard reset
   always_ff @(posedge i_clk) begin
@@ -518,6 +531,21 @@ module apz_dma
   a_dp_reset_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(dp_q && !i_dp_rst_n) || drained_q)
   else $error("apz_dma: datapath reset before the write channels drained");
+
+  // lost-to-reset records stop at the first number accepted after the soft reset
+  a_lost_range :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n)
+    !(commit && lost_r) || (lost_have_r && (oldest_r != lost_upto_r)))
+  else $error("apz_dma: lost-to-reset record past the lost range");
+
+  a_lost_first :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n) !take_cmp || !lost_pend_r)
+  else $error("apz_dma: completion taken before the lost-to-reset records");
+
+  a_drain_bound :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n)
+    !drain || o_drained || (drain_work_r <= 8'(DRAIN_LIMIT)))
+  else $error("apz_dma: drain longer than its bound of unstalled cycles");
 
   a_status_after_frame :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n) (state_r != ST_STATUS) || (pending_r == '0))

@@ -200,6 +200,8 @@ module apz_dma_formal
         if (u_dma.state_r != ST_IDLE && !u_dma.lost_r)
           f_cmp_seq : assert (u_dma.cmp_r.desc.seq == oldest);
         if (reserved) f_status_seq : assert (u_dma.status_r[0][SEQ_W-1:0] == oldest);
+        if (u_dma.state_r != ST_IDLE && u_dma.lost_r)
+          f_lost_live : assert (u_dma.lost_have_r && u_dma.lost_upto_r != oldest);
       end
     end
   end
