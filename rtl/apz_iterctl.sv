@@ -559,12 +559,34 @@ module apz_iterctl
   logic                      head_hands_over;
   decbuf_t                   head_dec;
   logic                      outer_owns;
+  logic                      inner_owns;
+  logic                      inner_stop;
+  logic                      outer_stop;
+  logic                      seq_known_r;
+  seq_t                      acc_next_q;
+  seq_t                      rec_next_q;
+  logic                      in_cancel_q;
+  logic                      out_cancel_q;
+  logic [CANCEL_W-1:0]       in_stop_age_r;
+  logic [CANCEL_W-1:0]       out_stop_age_r;
+  logic                      in_late_r;
+  logic                      out_late_r;
+  logic       [ N_CHBUF-1:0] chbuf_held;
+  logic       [ N_CHBUF-1:0] chbuf_dup;
+  logic                      rdy_buf_held;
+
+  // a siso ends a cancelled pass after its reads in flight; the bench checks ILV_RD_LAT + 4
+  localparam int unsigned CANCEL_ACK = ILV_RD_LAT + 4;
 
   // array elements are read here, because yosys cannot read them inside an assertion
   assign head_hands_over = ctx_r[head_r].bound && ctx_r[head_r].has_data;
   assign head_dec = ctx_r[head_r].dec;
   assign outer_owns = ctx_r[outer_ctx_r].bound && ctx_r[outer_ctx_r].state == CTX_OUTER &&
-      ctx_r[outer_ctx_r].dec == o_out_dec;
+      ctx_r[outer_ctx_r].dec == o_out_dec && ctx_r[outer_ctx_r].slot == o_out_slot;
+  assign inner_owns = ctx_r[inner_ctx_r].bound && ctx_r[inner_ctx_r].state == CTX_INNER &&
+      ctx_r[inner_ctx_r].slot == o_in_slot && ctx_r[inner_ctx_r].chbuf == o_in_buf;
+  assign inner_stop = inner_active_r && ctx_r[inner_ctx_r].stop;
+  assign outer_stop = outer_active_r && ctx_r[outer_ctx_r].stop;
 
   always_comb begin
     slot_dup = '0;
@@ -582,6 +604,23 @@ module apz_iterctl
     end
   end
 
+  // channel buffers held from acceptance until their release has gone out
+  always_comb begin
+    chbuf_held = '0;
+    chbuf_dup  = '0;
+    for (int i = 0; i < N_CTX; i++) begin
+      if (live[i] && (ctx_r[i].state != CTX_DONE || ctx_r[i].rel_pend)) begin
+        if (chbuf_held[ctx_r[i].chbuf]) chbuf_dup[ctx_r[i].chbuf] = 1'b1;
+        chbuf_held[ctx_r[i].chbuf] = 1'b1;
+      end
+    end
+    if (o_rel_valid) begin
+      if (chbuf_held[o_rel_buf]) chbuf_dup[o_rel_buf] = 1'b1;
+      chbuf_held[o_rel_buf] = 1'b1;
+    end
+    rdy_buf_held = chbuf_held[i_rdy_buf];
+  end
+
   // previous-cycle flags, reset so that a one-cycle reset leaves no stale antecedent
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -595,6 +634,38 @@ module apz_iterctl
     end
     cmp_q          <= o_cmp;
     dec_free_buf_q <= i_dec_free_buf;
+  end
+
+  // sequence numbers expected at the next acceptance and in the next record
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) seq_known_r <= 1'b0;
+    else if (take) seq_known_r <= 1'b1;
+    if (take) acc_next_q <= i_rdy_desc.seq + 1'b1;
+    if (pop) rec_next_q <= rec_next_q + 1'b1;
+    else if (take && !seq_known_r) rec_next_q <= i_rdy_desc.seq;
+  end
+
+  // age of a stop on a running pass, and whether its siso overran the cancel bound
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_cancel_q    <= 1'b0;
+      out_cancel_q   <= 1'b0;
+      in_stop_age_r  <= '0;
+      out_stop_age_r <= '0;
+      in_late_r      <= 1'b0;
+      out_late_r     <= 1'b0;
+    end else begin
+      in_cancel_q  <= o_in_cancel;
+      out_cancel_q <= o_out_cancel;
+      if (!inner_stop) in_stop_age_r <= '0;
+      else if (in_stop_age_r != '1) in_stop_age_r <= in_stop_age_r + 1'b1;
+      if (!outer_stop) out_stop_age_r <= '0;
+      else if (out_stop_age_r != '1) out_stop_age_r <= out_stop_age_r + 1'b1;
+      if (start_inner) in_late_r <= 1'b0;
+      else if (in_cancel_count_r >= CANCEL_W'(CANCEL_ACK)) in_late_r <= 1'b1;
+      if (start_outer) out_late_r <= 1'b0;
+      else if (out_cancel_count_r >= CANCEL_W'(CANCEL_ACK)) out_late_r <= 1'b1;
+    end
   end
 
   a_ctx_count :
@@ -667,6 +738,63 @@ module apz_iterctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_dec_valid || (outer_active_r && (i_dec_buf == o_out_dec)))
   else $error("apz_iterctl: decisions outside the outer pass");
+
+  // records leave in acceptance order, one for every codeword taken
+  a_take_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(take && seq_known_r) || (i_rdy_desc.seq == acc_next_q))
+  else $error("apz_iterctl: codeword offered out of sequence order");
+
+  a_cmp_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !pop || (seq_known_r && (o_cmp.desc.seq == rec_next_q)))
+  else $error("apz_iterctl: record out of acceptance order");
+
+  // channel buffers
+  a_chbuf_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chbuf_dup == '0)
+  else $error("apz_iterctl: channel buffer held by two codewords");
+
+  a_chbuf_offer_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_rdy_valid || ((i_rdy_buf < chbuf_t'(N_CHBUF)) && !rdy_buf_held))
+  else $error("apz_iterctl: channel buffer offered while still held");
+
+  // extrinsic slots
+  a_slot_inner_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !inner_active_r ||
+      (live[inner_ctx_r] && inner_owns))
+  else $error("apz_iterctl: inner pass on a slot or channel buffer its codeword does not hold");
+
+  a_slot_passes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(inner_active_r && outer_active_r) || (o_in_slot != o_out_slot))
+  else $error("apz_iterctl: both sisos on one slot");
+
+  a_slot_take_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take && !take_direct) ||
+      (!slot_busy[free_slot] && !(inner_active_r && (o_in_slot == free_slot)) &&
+       !(outer_active_r && (o_out_slot == free_slot))))
+  else $error("apz_iterctl: slot bound while a codeword or a pass holds it");
+
+  // a stopped pass ends within the cancel bound of its siso
+  a_in_cancel_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !in_cancel_q || o_in_cancel || !i_in_busy)
+  else $error("apz_iterctl: inner cancel dropped while the siso is busy");
+
+  a_out_cancel_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_cancel_q || o_out_cancel || !i_out_busy)
+  else $error("apz_iterctl: outer cancel dropped while the siso is busy");
+
+  a_in_stop_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_late_r || (in_stop_age_r <= CANCEL_W'(CANCEL_ACK + 1)))
+  else $error("apz_iterctl: stopped inner pass not ended within the cancel bound");
+
+  a_out_stop_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_late_r || (out_stop_age_r <= CANCEL_W'(CANCEL_ACK + 1)))
+  else $error("apz_iterctl: stopped outer pass not ended within the cancel bound");
 
   a_free_slot_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

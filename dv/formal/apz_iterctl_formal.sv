@@ -45,6 +45,8 @@ module apz_iterctl_formal
   localparam logic [2:0] CTX_OUTER = 3'd3;
   localparam logic [2:0] CTX_DONE = 3'd5;
   localparam int unsigned N_CTX = 4;
+  localparam int unsigned CANCEL_W = 11;
+  localparam int unsigned CANCEL_ACK = ILV_RD_LAT + 4;
 
   logic                        rdy_ready;
   logic                        rel_valid;
@@ -133,6 +135,37 @@ module apz_iterctl_formal
     else rdy_stall_r <= i_rdy_valid && !rdy_ready;
   end
 
+  // siso pass control: busy from the cycle after the start, done in the first cycle with busy low
+  logic in_busy_q;
+  logic out_busy_q;
+  logic in_start_q;
+  logic out_start_q;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_busy_q   <= 1'b0;
+      out_busy_q  <= 1'b0;
+      in_start_q  <= 1'b0;
+      out_start_q <= 1'b0;
+    end else begin
+      in_busy_q   <= i_in_busy;
+      out_busy_q  <= i_out_busy;
+      in_start_q  <= in_start;
+      out_start_q <= out_start;
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n && started_r) begin
+      assume (i_in_done == (in_busy_q && !i_in_busy));
+      assume (i_out_done == (out_busy_q && !i_out_busy));
+      if (in_start_q) assume (i_in_busy);
+      if (out_start_q) assume (i_out_busy);
+      if (i_in_busy && !in_busy_q) assume (in_start_q);
+      if (i_out_busy && !out_busy_q) assume (out_start_q);
+    end
+  end
+
   // sisos, channel store and dma keep their own handshakes; the decision buffer unit is cut
   always_comb begin
     if (!started_r) assume (!i_rst_n);
@@ -146,15 +179,25 @@ module apz_iterctl_formal
         assume (int'(i_dec_free_buf) < N_DECBUF && u_ctl.dec_dma_r[i_dec_free_buf]);
       if (i_dec_rd_valid) assume (int'(i_dec_rd_buf) < N_DECBUF && u_ctl.dec_dma_r[i_dec_rd_buf]);
       if (i_dec_valid) assume (u_ctl.outer_active_r && i_dec_buf == out_dec);
+      if (i_rdy_valid) assume (int'(i_rdy_buf) < N_CHBUF && !u_ctl.rdy_buf_held);
+      if (i_rdy_valid && u_ctl.seq_known_r) assume (i_rdy_desc.seq == u_ctl.acc_next_q);
     end
   end
 
   // invariants for the induction step
+  logic [1:0] offset[N_CTX];
+
+  always_comb begin
+    for (int i = 0; i < N_CTX; i++) offset[i] = 2'(i) - u_ctl.head_r;
+  end
+
   always_comb begin
     if (i_rst_n && started_r) begin
       for (int i = 0; i < N_CTX; i++) begin
         if (u_ctl.live[i]) begin
           assert (int'(u_ctl.ctx_r[i].dec) < N_DECBUF);
+          assert (int'(u_ctl.ctx_r[i].chbuf) < N_CHBUF);
+          assert (u_ctl.ctx_r[i].desc.seq == u_ctl.rec_next_q + seq_t'(offset[i]));
           if (!u_ctl.ctx_r[i].bound) assert (u_ctl.ctx_r[i].state == CTX_DONE);
           if (u_ctl.ctx_r[i].state == CTX_INNER)
             assert (u_ctl.inner_active_r && u_ctl.inner_ctx_r == 2'(i));
@@ -162,6 +205,22 @@ module apz_iterctl_formal
             assert (u_ctl.outer_active_r && u_ctl.outer_ctx_r == 2'(i));
         end
       end
+      f_in_active : assert (u_ctl.inner_active_r == (in_start || in_start_q || in_busy_q));
+      f_out_active : assert (u_ctl.outer_active_r == (out_start || out_start_q || out_busy_q));
+      if (u_ctl.in_cancel_count_r != '0) f_in_cancel : assert (u_ctl.in_cancel_q && u_ctl.inner_stop);
+      if (u_ctl.out_cancel_count_r != '0) f_out_cancel : assert (u_ctl.out_cancel_q && u_ctl.outer_stop);
+      if (!u_ctl.in_late_r) begin
+        f_in_count : assert (u_ctl.in_cancel_count_r <= CANCEL_W'(CANCEL_ACK));
+        if (u_ctl.inner_stop) f_in_age : assert (u_ctl.in_stop_age_r <= u_ctl.in_cancel_count_r + 1'b1);
+      end
+      if (!u_ctl.out_late_r) begin
+        f_out_count : assert (u_ctl.out_cancel_count_r <= CANCEL_W'(CANCEL_ACK));
+        if (u_ctl.outer_stop) f_out_age : assert (u_ctl.out_stop_age_r <= u_ctl.out_cancel_count_r + 1'b1);
+      end
+      if (rel_valid) f_rel_range : assert (int'(rel_buf) < N_CHBUF);
+      if (u_ctl.count_r != '0) f_seq_known : assert (u_ctl.seq_known_r);
+      if (u_ctl.seq_known_r)
+        f_seq_next : assert (u_ctl.acc_next_q == u_ctl.rec_next_q + seq_t'(u_ctl.count_r));
       if (u_ctl.inner_active_r)
         f_inner_live :
         assert (u_ctl.live[u_ctl.inner_ctx_r] && u_ctl.ctx_r[u_ctl.inner_ctx_r].state == CTX_INNER);
