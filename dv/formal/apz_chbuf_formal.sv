@@ -1,0 +1,332 @@
+module apz_chbuf_formal
+  import apz_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // front end into the channel store
+    input logic                  i_cw_start,
+    input logic                  i_sym_valid,
+    input sym_t                  i_sym,
+    input logic                  i_sym_cw_last,
+    input logic  [OVF_CNT_W-1:0] i_sym_ovf_count,
+    input logic                  i_ev_commit,
+    input desc_t                 i_ev_desc,
+    input logic                  i_ev_discard,
+    input logic                  i_ev_lost,
+    input logic                  i_inj_arm,
+    input logic                  i_inj_double,
+
+    // inner siso row reads
+    input logic i_rd_valid,
+    input row_t i_rd_row,
+
+    input logic     i_il_ecc_sec,
+    input logic     i_il_ecc_ded,
+    input slot_id_t i_il_ecc_slot,
+
+    input logic i_in_busy,
+    input logic i_in_done,
+    input logic i_out_busy,
+    input logic i_out_done,
+
+    input logic                  i_dec_valid,
+    input decbuf_t               i_dec_buf,
+    input step_t                 i_dec_step,
+    input logic    [N_OUTER-1:0] i_dec_bits,
+    input logic    [N_OUTER-1:0] i_dec_use,
+
+    input logic                     i_cmp_ready,
+    input logic                     i_dec_rd_valid,
+    input decbuf_t                  i_dec_rd_buf,
+    input logic    [DEC_ADDR_W-1:0] i_dec_rd_word,
+    input logic                     i_dec_free_valid,
+    input decbuf_t                  i_dec_free_buf,
+
+    input logic        i_abort,
+    input job_t        i_abort_job,
+    input logic [31:0] i_wdog_cycles
+);
+
+  localparam int unsigned N_CTX = 4;
+
+  // state encodings of apz_iterctl and apz_chstore
+  localparam logic [2:0] CTX_INNER = 3'd1;
+  localparam logic [2:0] CTX_OUTER = 3'd3;
+  localparam logic [2:0] CTX_DONE = 3'd5;
+  localparam logic [1:0] BUF_FREE = 2'd0;
+  localparam logic [1:0] BUF_FILL = 2'd1;
+  localparam logic [1:0] BUF_HELD = 2'd2;
+  localparam logic [1:0] BUF_BOUND = 2'd3;
+
+  // channel store
+  logic                          buf_free;
+  logic                          rdy_valid;
+  logic                          rdy_ready;
+  chbuf_t                        rdy_buf;
+  desc_t                         rdy_desc;
+  logic          [OVF_CNT_W-1:0] rdy_ovf_count;
+  logic                          rdy_sync_lost;
+  logic                          rel_valid;
+  chbuf_t                        rel_buf;
+  sym_t          [ ROW_SYMS-1:0] rd_sym;
+  logic                          ch_ecc_sec;
+  logic                          ch_ecc_ded;
+  chbuf_t                        ch_ecc_buf;
+
+  // iteration controller
+  logic                          in_start;
+  slot_id_t                      in_slot;
+  chbuf_t                        in_buf;
+  desc_t                         in_desc;
+  logic                          in_first;
+  logic                          in_cancel;
+  logic                          out_start;
+  slot_id_t                      out_slot;
+  decbuf_t                       out_dec;
+  desc_t                         out_desc;
+  logic                          out_first;
+  logic                          out_cancel;
+  logic                          cmp_valid;
+  cw_result_t                    cmp;
+  logic          [DEC_WORD_W-1:0] dec_rd_data;
+  logic                          wdog_stuck;
+  logic                          idle;
+
+  apz_chstore u_ch (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cw_start     (i_cw_start),
+      .i_sym_valid    (i_sym_valid),
+      .i_sym          (i_sym),
+      .i_sym_cw_last  (i_sym_cw_last),
+      .i_sym_ovf_count(i_sym_ovf_count),
+      .i_ev_commit    (i_ev_commit),
+      .i_ev_desc      (i_ev_desc),
+      .i_ev_discard   (i_ev_discard),
+      .i_ev_lost      (i_ev_lost),
+      .o_buf_free     (buf_free),
+      .o_rdy_valid    (rdy_valid),
+      .i_rdy_ready    (rdy_ready),
+      .o_rdy_buf      (rdy_buf),
+      .o_rdy_desc     (rdy_desc),
+      .o_rdy_ovf_count(rdy_ovf_count),
+      .o_rdy_sync_lost(rdy_sync_lost),
+      .i_rel_valid    (rel_valid),
+      .i_rel_buf      (rel_buf),
+      .i_rd_valid     (i_rd_valid),
+      .i_rd_buf       (in_buf),
+      .i_rd_row       (i_rd_row),
+      .o_rd_sym       (rd_sym),
+      .i_inj_arm      (i_inj_arm),
+      .i_inj_double   (i_inj_double),
+      .o_ecc_sec      (ch_ecc_sec),
+      .o_ecc_ded      (ch_ecc_ded),
+      .o_ecc_buf      (ch_ecc_buf)
+  );
+
+  apz_iterctl u_ctl (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rdy_valid     (rdy_valid),
+      .o_rdy_ready     (rdy_ready),
+      .i_rdy_buf       (rdy_buf),
+      .i_rdy_desc      (rdy_desc),
+      .i_rdy_ovf_count (rdy_ovf_count),
+      .i_rdy_sync_lost (rdy_sync_lost),
+      .o_rel_valid     (rel_valid),
+      .o_rel_buf       (rel_buf),
+      .i_ch_ecc_sec    (ch_ecc_sec),
+      .i_ch_ecc_ded    (ch_ecc_ded),
+      .i_ch_ecc_buf    (ch_ecc_buf),
+      .i_il_ecc_sec    (i_il_ecc_sec),
+      .i_il_ecc_ded    (i_il_ecc_ded),
+      .i_il_ecc_slot   (i_il_ecc_slot),
+      .o_in_start      (in_start),
+      .o_in_slot       (in_slot),
+      .o_in_buf        (in_buf),
+      .o_in_desc       (in_desc),
+      .o_in_first      (in_first),
+      .o_in_cancel     (in_cancel),
+      .i_in_busy       (i_in_busy),
+      .i_in_done       (i_in_done),
+      .o_out_start     (out_start),
+      .o_out_slot      (out_slot),
+      .o_out_dec       (out_dec),
+      .o_out_desc      (out_desc),
+      .o_out_first     (out_first),
+      .o_out_cancel    (out_cancel),
+      .i_out_busy      (i_out_busy),
+      .i_out_done      (i_out_done),
+      .i_dec_valid     (i_dec_valid),
+      .i_dec_buf       (i_dec_buf),
+      .i_dec_step      (i_dec_step),
+      .i_dec_bits      (i_dec_bits),
+      .i_dec_use       (i_dec_use),
+      .o_cmp_valid     (cmp_valid),
+      .i_cmp_ready     (i_cmp_ready),
+      .o_cmp           (cmp),
+      .i_dec_rd_valid  (i_dec_rd_valid),
+      .i_dec_rd_buf    (i_dec_rd_buf),
+      .i_dec_rd_word   (i_dec_rd_word),
+      .o_dec_rd_data   (dec_rd_data),
+      .i_dec_free_valid(i_dec_free_valid),
+      .i_dec_free_buf  (i_dec_free_buf),
+      .i_abort         (i_abort),
+      .i_abort_job     (i_abort_job),
+      .i_wdog_cycles   (i_wdog_cycles),
+      .o_wdog_stuck    (wdog_stuck),
+      .o_idle          (idle)
+  );
+
+  // reset in the first cycle
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) started_r <= 1'b1;
+
+  // sequence numbers committed by the front end and offered to the controller
+  logic take_rdy;
+  seq_t commit_seq_r;
+  seq_t offer_seq_r;
+
+  assign take_rdy = rdy_valid && rdy_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_seq_r <= '0;
+      offer_seq_r  <= '0;
+    end else begin
+      if (i_ev_commit) commit_seq_r <= commit_seq_r + 1'b1;
+      if (take_rdy) offer_seq_r <= offer_seq_r + 1'b1;
+    end
+  end
+
+  // siso pass control, as in the controller proof
+  logic in_busy_q;
+  logic out_busy_q;
+  logic in_start_q;
+  logic out_start_q;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_busy_q   <= 1'b0;
+      out_busy_q  <= 1'b0;
+      in_start_q  <= 1'b0;
+      out_start_q <= 1'b0;
+    end else begin
+      in_busy_q   <= i_in_busy;
+      out_busy_q  <= i_out_busy;
+      in_start_q  <= in_start;
+      out_start_q <= out_start;
+    end
+  end
+
+  // environment
+  always_comb begin
+    if (!started_r) assume (!i_rst_n);
+    if (i_rst_n && started_r) begin
+      // front end events, as the channel store requires them
+      if (i_cw_start) assume (|u_ch.is_free);
+      if (i_sym_valid || i_ev_lost) assume (|u_ch.is_fill);
+      if (i_ev_commit || i_ev_discard) assume (|u_ch.is_open);
+      assume (!(i_ev_commit && i_ev_discard));
+      if (i_ev_discard) assume (!u_ch.open_committed);
+      if (i_ev_commit) assume (i_ev_desc.seq == commit_seq_r);
+      if (u_ch.wr_en && u_ch.row_r == row_t'(ROWS - 1)) assume (i_sym_cw_last);
+
+      // the inner siso reads rows of its own pass while busy
+      if (i_rd_valid) assume (i_in_busy && i_rd_row < row_t'(ROWS));
+
+      assume (i_in_done == (in_busy_q && !i_in_busy));
+      assume (i_out_done == (out_busy_q && !i_out_busy));
+      if (in_start_q) assume (i_in_busy);
+      if (out_start_q) assume (i_out_busy);
+      if (i_in_busy && !in_busy_q) assume (in_start_q);
+      if (i_out_busy && !out_busy_q) assume (out_start_q);
+
+      // the dma reads and returns only decision buffers it holds
+      if (i_dec_free_valid)
+        assume (int'(i_dec_free_buf) < N_DECBUF && u_ctl.dec_dma_r[i_dec_free_buf]);
+      if (i_dec_rd_valid) assume (int'(i_dec_rd_buf) < N_DECBUF && u_ctl.dec_dma_r[i_dec_rd_buf]);
+      if (i_dec_valid) assume (u_ctl.outer_active_r && i_dec_buf == out_dec);
+    end
+  end
+
+  // invariants for the induction step
+  logic [1:0] waiting_older[N_CHBUF];
+  logic [1:0] waiting_count;
+  logic [1:0] offset[N_CTX];
+  logic [N_CHBUF-1:0] live_buf;
+  logic [N_CHBUF-1:0] committed_waiting;
+
+  always_comb begin
+    for (int i = 0; i < N_CTX; i++) offset[i] = 2'(i) - u_ctl.head_r;
+    for (int b = 0; b < N_CHBUF; b++) begin
+      live_buf[b] = u_ch.state_r[b] != BUF_FREE;
+      committed_waiting[b] = u_ch.committed_r[b] &&
+          (u_ch.state_r[b] == BUF_FILL || u_ch.state_r[b] == BUF_HELD);
+    end
+    waiting_count = '0;
+    for (int b = 0; b < N_CHBUF; b++) begin
+      waiting_count = waiting_count + 2'(committed_waiting[b]);
+      waiting_older[b] = '0;
+      for (int o = 0; o < N_CHBUF; o++) begin
+        if (o != b && committed_waiting[o] && u_ch.older_r[o][b])
+          waiting_older[b] = waiting_older[b] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n && started_r) begin
+      // one owner a buffer: free, the front end (filling), the store (held) or the controller
+      for (int b = 0; b < N_CHBUF; b++) begin
+        assert ((u_ch.state_r[b] == BUF_BOUND) == u_ctl.chbuf_held[b]);
+      end
+
+      // buffer age is a strict order among live buffers, committed ones first
+      for (int b = 0; b < N_CHBUF; b++) begin
+        for (int o = 0; o < N_CHBUF; o++) begin
+          if (b != o && live_buf[b] && live_buf[o]) begin
+            assert (u_ch.older_r[b][o] != u_ch.older_r[o][b]);
+            if (u_ch.committed_r[b] && !u_ch.committed_r[o]) assert (u_ch.older_r[b][o]);
+            for (int c = 0; c < N_CHBUF; c++) begin
+              if (c != b && c != o && live_buf[c] && u_ch.older_r[b][o] && u_ch.older_r[o][c])
+                assert (u_ch.older_r[b][c]);
+            end
+          end
+        end
+        if (committed_waiting[b])
+          assert (u_ch.desc_r[b].seq == offer_seq_r + seq_t'(waiting_older[b]));
+      end
+      f_row : assert (u_ch.row_r < row_t'(ROWS));
+      f_commit_seq : assert (commit_seq_r == offer_seq_r + seq_t'(waiting_count));
+
+      // controller, as in its own proof
+      if (rel_valid) f_rel_range : assert (int'(rel_buf) < N_CHBUF);
+      for (int i = 0; i < N_CTX; i++) begin
+        if (u_ctl.live[i]) begin
+          assert (int'(u_ctl.ctx_r[i].dec) < N_DECBUF);
+          assert (int'(u_ctl.ctx_r[i].chbuf) < N_CHBUF);
+          assert (u_ctl.ctx_r[i].desc.seq == u_ctl.rec_next_q + seq_t'(offset[i]));
+          if (!u_ctl.ctx_r[i].bound) assert (u_ctl.ctx_r[i].state == CTX_DONE);
+          if (u_ctl.ctx_r[i].state == CTX_INNER)
+            assert (u_ctl.inner_active_r && u_ctl.inner_ctx_r == 2'(i));
+          if (u_ctl.ctx_r[i].state == CTX_OUTER)
+            assert (u_ctl.outer_active_r && u_ctl.outer_ctx_r == 2'(i));
+        end
+      end
+      f_in_active : assert (u_ctl.inner_active_r == (in_start || in_start_q || in_busy_q));
+      f_out_active : assert (u_ctl.outer_active_r == (out_start || out_start_q || out_busy_q));
+      if (u_ctl.count_r != '0) f_seq_known : assert (u_ctl.seq_known_r);
+      if (u_ctl.seq_known_r) begin
+        f_seq_next : assert (u_ctl.acc_next_q == u_ctl.rec_next_q + seq_t'(u_ctl.count_r));
+        f_offer_next : assert (u_ctl.acc_next_q == offer_seq_r);
+      end
+      if (u_ctl.inner_active_r)
+        f_inner_live :
+        assert (u_ctl.live[u_ctl.inner_ctx_r] && u_ctl.ctx_r[u_ctl.inner_ctx_r].state == CTX_INNER);
+    end
+  end
+
+endmodule
