@@ -1,0 +1,323 @@
+module apz_drain_formal
+  import apz_pkg::*;
+  import apz_regs_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic        i_cfg_enable,
+    input logic [39:0] i_cfg_ring_base,
+    input logic [15:0] i_cfg_ring_entries,
+    input logic [15:0] i_cfg_ring_rd_idx,
+    input logic [31:0] i_cfg_bresp_timeout,
+
+    input logic                        i_cmp_valid,
+    input cw_result_t                  i_cmp,
+    input logic       [DEC_WORD_W-1:0] i_dec_rd_data,
+
+    input logic     i_push,
+    input job_cfg_t i_push_job,
+    input logic     i_flush,
+    input logic     i_abort,
+    input job_t     i_abort_id,
+    input logic     i_soft_start,
+    input logic     i_desc_take,
+
+    input logic       i_m_awready,
+    input logic       i_m_wready,
+    input logic       i_m_bvalid,
+    input logic [1:0] i_m_bresp,
+    input logic [3:0] i_m_bid
+);
+
+  localparam int unsigned OWED_MAX = 8;
+  localparam int unsigned W_AHEAD = 4;
+  localparam int unsigned OUT_W = 5;
+  localparam int unsigned MAX_BURST = 16;
+  localparam int unsigned DRAIN_LIMIT = W_AHEAD * MAX_BURST + 2;
+  localparam int unsigned SOFT_LIMIT = DRAIN_LIMIT + 7;
+
+  // state encoding of apz_jobmgr
+  localparam logic [2:0] SOFT_IDLE = 3'd0;
+  localparam logic [2:0] SOFT_STOP = 3'd1;
+  localparam logic [2:0] SOFT_DRAIN = 3'd2;
+  localparam logic [2:0] SOFT_HOLD = 3'd3;
+  localparam logic [2:0] SOFT_LOST = 3'd4;
+
+  // state encoding of apz_dma
+  localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_SPACE = 3'd1;
+  localparam logic [2:0] ST_DATA = 3'd2;
+  localparam logic [2:0] ST_DATA_RESP = 3'd3;
+  localparam logic [2:0] ST_STATUS = 3'd4;
+  localparam logic [2:0] ST_STATUS_RESP = 3'd5;
+
+  logic    [          15:0] ring_wr_idx;
+  logic                     cmp_ready;
+  logic                     dec_rd_valid;
+  decbuf_t                  dec_rd_buf;
+  logic    [DEC_ADDR_W-1:0] dec_rd_word;
+  logic                     dec_free_valid;
+  decbuf_t                  dec_free_buf;
+  logic                     drained;
+  seq_t                     oldest;
+  logic                     awvalid;
+  logic    [          39:0] awaddr;
+  logic    [           7:0] awlen;
+  logic    [           2:0] awsize;
+  logic    [           1:0] awburst;
+  logic    [           3:0] awid;
+  logic    [           3:0] awcache;
+  logic    [           2:0] awprot;
+  logic                     wvalid;
+  logic    [         127:0] wdata;
+  logic    [          15:0] wstrb;
+  logic                     wlast;
+  logic                     bready;
+  logic                     halted;
+  logic                     ev_record;
+  logic                     ev_axi_err;
+  logic                     ev_timeout;
+
+  // job manager
+  logic        push_ready;
+  job_status_t status;
+  logic        ev_job_end;
+  logic        ev_soft_done;
+  logic        desc_valid;
+  desc_t       desc;
+  logic        abort;
+  job_t        abort_job;
+  logic        soft_req;
+  logic        lost_valid;
+  seq_t        lost_upto;
+  logic        job_dp_rst_n;
+
+  apz_jobmgr u_job (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg_enable  (i_cfg_enable),
+      .i_push        (i_push),
+      .i_push_job    (i_push_job),
+      .o_push_ready  (push_ready),
+      .i_flush       (i_flush),
+      .i_abort       (i_abort),
+      .i_abort_id    (i_abort_id),
+      .i_soft_start  (i_soft_start),
+      .o_status      (status),
+      .o_ev_job_end  (ev_job_end),
+      .o_ev_soft_done(ev_soft_done),
+      .o_desc_valid  (desc_valid),
+      .o_desc        (desc),
+      .i_desc_take   (i_desc_take),
+      .o_abort       (abort),
+      .o_abort_job   (abort_job),
+      .o_soft_req    (soft_req),
+      .i_drained     (drained),
+      .o_lost_valid  (lost_valid),
+      .o_lost_upto   (lost_upto),
+      .o_dp_rst_n    (job_dp_rst_n)
+  );
+
+  apz_dma u_dma (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_dp_rst_n         (job_dp_rst_n),
+      .i_cfg_enable       (i_cfg_enable),
+      .i_cfg_ring_base    (i_cfg_ring_base),
+      .i_cfg_ring_entries (i_cfg_ring_entries),
+      .i_cfg_ring_rd_idx  (i_cfg_ring_rd_idx),
+      .i_cfg_bresp_timeout(i_cfg_bresp_timeout),
+      .o_ring_wr_idx      (ring_wr_idx),
+      .i_cmp_valid        (i_cmp_valid),
+      .o_cmp_ready        (cmp_ready),
+      .i_cmp              (i_cmp),
+      .o_dec_rd_valid     (dec_rd_valid),
+      .o_dec_rd_buf       (dec_rd_buf),
+      .o_dec_rd_word      (dec_rd_word),
+      .i_dec_rd_data      (i_dec_rd_data),
+      .o_dec_free_valid   (dec_free_valid),
+      .o_dec_free_buf     (dec_free_buf),
+      .i_soft_req         (soft_req),
+      .o_drained          (drained),
+      .i_lost_valid       (lost_valid),
+      .i_lost_upto        (lost_upto),
+      .o_oldest_unreported(oldest),
+      .o_m_awvalid        (awvalid),
+      .i_m_awready        (i_m_awready),
+      .o_m_awaddr         (awaddr),
+      .o_m_awlen          (awlen),
+      .o_m_awsize         (awsize),
+      .o_m_awburst        (awburst),
+      .o_m_awid           (awid),
+      .o_m_awcache        (awcache),
+      .o_m_awprot         (awprot),
+      .o_m_wvalid         (wvalid),
+      .i_m_wready         (i_m_wready),
+      .o_m_wdata          (wdata),
+      .o_m_wstrb          (wstrb),
+      .o_m_wlast          (wlast),
+      .i_m_bvalid         (i_m_bvalid),
+      .o_m_bready         (bready),
+      .i_m_bresp          (i_m_bresp),
+      .i_m_bid            (i_m_bid),
+      .o_halted           (halted),
+      .o_ev_record        (ev_record),
+      .o_ev_axi_err       (ev_axi_err),
+      .o_ev_timeout       (ev_timeout)
+  );
+
+  // reset in the first cycle
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) started_r <= 1'b1;
+
+  // previous-cycle inputs
+  logic [15:0] entries_q;
+  logic [15:0] rd_idx_q;
+  logic [15:0] wr_idx_q;
+  logic        dp_q;
+  logic        drained_q;
+
+  always_ff @(posedge i_clk) begin
+    entries_q <= i_cfg_ring_entries;
+    rd_idx_q  <= i_cfg_ring_rd_idx;
+    wr_idx_q  <= ring_wr_idx;
+    dp_q      <= job_dp_rst_n;
+    drained_q <= drained;
+  end
+
+  // write responses the slave still owes, after the address and after the last beat
+  logic [OUT_W-1:0] aw_open_r;
+  logic [OUT_W-1:0] w_open_r;
+  logic             aw_hs;
+  logic             w_hs;
+  logic             b_hs;
+
+  assign aw_hs = awvalid && i_m_awready;
+  assign w_hs  = wvalid && i_m_wready && wlast;
+  assign b_hs  = i_m_bvalid && bready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_open_r <= '0;
+      w_open_r  <= '0;
+    end else begin
+      aw_open_r <= aw_open_r + OUT_W'(aw_hs) - OUT_W'(b_hs);
+      w_open_r  <= w_open_r + OUT_W'(w_hs) - OUT_W'(b_hs);
+    end
+  end
+
+  // environment
+  always_comb begin
+    if (!started_r) assume (!i_rst_n);
+    assume (i_cfg_ring_entries >= 16'd2);
+    assume (i_cfg_ring_rd_idx < i_cfg_ring_entries);
+    if (!i_rst_n) assume (i_cfg_ring_rd_idx == '0);
+    if (started_r) assume (i_cfg_ring_entries == entries_q);
+    // software reads an entry only once it is complete
+    if (started_r && i_rst_n && (i_cfg_ring_rd_idx != rd_idx_q)) begin
+      assume (rd_idx_q != wr_idx_q);
+      assume (i_cfg_ring_rd_idx == ((rd_idx_q + 16'd1 >= i_cfg_ring_entries) ? 16'd0 : rd_idx_q + 16'd1));
+    end
+    if (i_cmp_valid) assume (i_cmp.desc.seq == oldest);
+    if (i_m_bvalid) assume ((aw_open_r != '0) && (w_open_r != '0));
+    if (i_push) assume (push_ready && i_push_job.iter_limit != '0 && i_push_job.iter_limit <= ITER_W'(ITER_LIMIT_MAX));
+    if (i_desc_take) assume (desc_valid);
+  end
+
+  // invariants for the induction step
+  logic             dp_rst_n;
+  logic [OUT_W-1:0] in_flight;
+  logic             reserved;
+
+  assign dp_rst_n = i_rst_n && job_dp_rst_n;
+  assign in_flight = OUT_W'(u_dma.u_wr.u_aw_cmd.count_r) + OUT_W'(u_dma.u_wr.awvalid_r) +
+      u_dma.u_resp.owed_r - u_dma.u_resp.stale_r + OUT_W'(u_dma.u_resp.resp_valid_r);
+  assign reserved = u_dma.state_r inside {ST_DATA, ST_DATA_RESP, ST_STATUS, ST_STATUS_RESP};
+
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      f_slave_owed : assert (aw_open_r == u_dma.u_resp.owed_r && w_open_r == u_dma.u_resp.due_r);
+      f_owed_room : assert (u_dma.u_resp.owed_r + OUT_W'(u_dma.u_wr.awvalid_r) <= OUT_W'(OWED_MAX));
+      f_wq_room : assert (u_dma.u_wr.wq_count + 3'(u_dma.u_wr.awvalid_r) <= 3'(W_AHEAD));
+      f_due :
+      assert (u_dma.u_resp.owed_r - u_dma.u_resp.due_r ==
+          OUT_W'(u_dma.u_wr.wq_count) + OUT_W'(u_dma.u_wr.wvalid_r && u_dma.u_wr.wlast_r));
+      f_data_room :
+      assert (4'(u_dma.u_wr.data_count) + 4'(u_dma.u_wr.inflight) <= 4'(DEC_RD_LAT + 4));
+      f_wr_range : assert (ring_wr_idx < i_cfg_ring_entries);
+      if (dp_rst_n) begin
+        f_pending : assert (u_dma.pending_r == in_flight);
+        if (u_dma.state_r inside {ST_IDLE, ST_SPACE, ST_STATUS})
+          f_pending_idle : assert (u_dma.pending_r == '0);
+        if (u_dma.state_r != ST_IDLE && !u_dma.lost_r)
+          f_cmp_seq : assert (u_dma.cmp_r.desc.seq == oldest);
+        if (reserved) f_status_seq : assert (u_dma.status_r[0][SEQ_W-1:0] == oldest);
+        if (u_dma.state_r != ST_IDLE && u_dma.lost_r)
+          f_lost_live : assert (u_dma.lost_have_r && u_dma.lost_upto_r != oldest);
+      end
+    end
+  end
+
+  // work left in a drain, in cycles in which the slave stalls neither channel: one a beat
+  // (every burst counted at MAX_BURST beats), one for the address and one for an idle load
+  logic [7:0] phi;
+  logic       load_gap;
+  logic [7:0] soft_work_r;
+
+  assign load_gap = !u_dma.u_wr.wvalid_r && (u_dma.u_wr.wq_valid || u_dma.u_wr.awvalid_r);
+  assign phi = 8'(u_dma.u_wr.wvalid_r) + 8'(MAX_BURST) * 8'(u_dma.u_wr.wq_count) -
+      (u_dma.u_wr.wq_valid ? 8'(u_dma.u_wr.w_beat_r) : 8'd0) +
+      8'(MAX_BURST + 1) * 8'(u_dma.u_wr.awvalid_r) + 8'(load_gap);
+
+  // soft reset cycles in which the slave stalls neither channel
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || u_job.soft_state_r == SOFT_IDLE) soft_work_r <= '0;
+    else if (!u_dma.slave_stall) soft_work_r <= soft_work_r + 1'b1;
+  end
+
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      f_soft_bound : assert (soft_work_r <= 8'(SOFT_LIMIT));
+
+      // job manager steps
+      case (u_job.soft_state_r)
+        SOFT_STOP: f_soft_stop : assert (u_job.soft_fixed_r == 4'd0 && u_job.hold_r == '0 && !u_job.dp_hold_r &&
+            soft_work_r == '0);
+        SOFT_DRAIN: begin
+          f_soft_drain : assert (u_job.soft_fixed_r == 4'd1 && u_job.hold_r == '0 && !u_job.dp_hold_r);
+          f_drain_work : assert (soft_work_r <= 8'd1 + u_dma.drain_work_r);
+        end
+        SOFT_HOLD: begin
+          f_soft_hold :
+          assert (u_job.soft_fixed_r == 4'd1 + 4'(u_job.hold_r) && u_job.dp_hold_r &&
+              u_job.hold_run_r == 3'(u_job.hold_r) && u_job.hold_q == (u_job.hold_r != '0));
+          f_hold_work : assert (soft_work_r <= 8'(DRAIN_LIMIT + 2) + 8'(u_job.hold_r));
+        end
+        SOFT_LOST: begin
+          f_soft_lost : assert (u_job.soft_fixed_r == 4'd5 && u_job.hold_r == '0 && !u_job.dp_hold_r &&
+              u_job.hold_q && u_job.hold_run_r == 3'd4);
+          f_lost_work : assert (soft_work_r <= 8'(DRAIN_LIMIT + 6));
+        end
+        SOFT_IDLE:
+        f_soft_idle : assert ((u_job.soft_fixed_r == 4'd0 || u_job.soft_fixed_r == 4'd6) &&
+            u_job.hold_r == '0 && !u_job.dp_hold_r && !u_job.hold_q);
+        default: f_soft_state : assert (1'b0);
+      endcase
+      if (u_job.soft_state_r != SOFT_HOLD && u_job.soft_state_r != SOFT_LOST)
+        f_hold_run : assert (u_job.hold_run_r == '0);
+      if (u_job.soft_state_r != SOFT_IDLE && u_job.soft_state_r != SOFT_STOP)
+        f_upto : assert (u_job.lost_upto_r == u_job.seq_r);
+      if (u_job.soft_state_r != SOFT_IDLE) f_no_take : assert (!desc_valid);
+
+      // write engine during a drain
+      if (!u_dma.u_wr.wq_valid) f_beat_idle : assert (u_dma.u_wr.w_beat_r == '0);
+      else f_beat_range : assert (u_dma.u_wr.w_beat_r <= u_dma.u_wr.wq_len);
+      f_phi_max : assert (phi <= 8'(DRAIN_LIMIT));
+      if (dp_rst_n && u_dma.drain) f_drain_phi : assert (u_dma.drain_work_r + phi <= 8'(DRAIN_LIMIT));
+      if (dp_rst_n && !u_dma.drain) f_drain_idle : assert (u_dma.drain_work_r == '0);
+    end
+  end
+
+endmodule
