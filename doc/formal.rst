@@ -1,23 +1,26 @@
 Formal proofs
 #############
 
-Three parts of the block are proved with SymbiYosys at small sizes: the FIFO
-primitive, the ownership of the decision buffers in the iteration controller,
-and the ring index and response counts of the output DMA. These are the
-properties that random simulation reaches least easily, because a fault in
-them shows only after a rare interleaving of handshakes. ``make formal`` runs
-all three and fails on a missing tool, a tool error, a counterexample or an
-undecided proof. It is not part of CI.
+The parts of the block where a fault shows only after a rare interleaving of
+handshakes are proved with SymbiYosys at small sizes. These are the FIFO
+primitive, the ownership of the channel buffers, extrinsic-memory slots and
+decision buffers, the ring index and response counts of the output DMA, the
+order and completeness of the status records, and the time a cancel and a
+soft reset may take. ``make formal`` runs every proof and fails on a missing
+tool, a tool error, a counterexample or an undecided proof. It is part of CI.
 
-Every property is written as a concurrent assertion at the end of its module,
-under ``ifndef SYNTHESIS``, so the Verilator tests check it as well. Yosys
-accepts a clocked ``assert property`` of one expression only, so an
-implication is written as ``!a || b`` and a previous-cycle value is kept in a
-register of the assertion section that is cleared by the reset. Each proof
-has a wrapper in ``dv/formal`` that instantiates the unit, assumes a reset in
-the first cycle, constrains the inputs to what the neighbouring units and the
-specification allow, and adds the invariants that the induction step needs.
-The wrappers read internal state through the hierarchy and never drive it.
+Every property of a unit is written as a concurrent assertion at the end of
+its module, under ``ifndef SYNTHESIS``, so the Verilator tests check it as
+well. Yosys accepts a clocked ``assert property`` of one expression only, so
+an implication is written as ``!a || b``, and a previous-cycle value or a run
+length is kept in a register of the assertion section that is cleared by the
+reset. A property that spans two units is stated in the proof wrapper only,
+where both units are visible, and is built from the assertions of the two
+units. Each proof has a wrapper in ``dv/formal`` that instantiates the units,
+assumes a reset in the first cycle, constrains the inputs to what the
+neighbouring units and the specification allow, and adds the invariants that
+the induction step needs (``f_`` names). The wrappers read internal state
+through the hierarchy and never drive it.
 
 Method
 ******
@@ -27,8 +30,16 @@ engine and the Bitwuzla solver. The base case checks every assertion on all
 traces from reset up to the stated depth, and the induction step shows that
 any run of that many cycles that satisfies the assertions is followed by a
 cycle that satisfies them too. A pass therefore holds for traces of any
-length. Note that the depth is the induction length, not a bound on the
-traces that were checked.
+length, and the depth is the induction length, not a bound on the traces that
+were checked. No proof is left as a bounded check.
+
+A bounded response (a cancel is acknowledged, a drain ends) is proved as a
+safety property. A counter in the assertion section counts the cycles since
+the request, and the assertion bounds the counter. Where the bound depends on
+a neighbour, either the counter counts only the cycles in which the neighbour
+did not hold things up, or the assertion is waived once the neighbour has
+overrun its own bound. The fairness condition is then part of the property
+and needs no assumption.
 
 FIFO (``apz_fifo``)
 *******************
@@ -55,54 +66,116 @@ assertion                  meaning
 ``a_count_step``           the count changes by the push minus the pop of
                            the previous cycle
 ``a_head_stable``          a stalled head stays valid and unchanged
-``f_a_head``, ``f_b_head`` a tagged entry reaches the head with its data
+``f_a_head``,              a tagged entry reaches the head with its data
+``f_b_head``
 ``f_order``,               ``b`` leaves after ``a``
 ``f_order_done``
-``f_a_once``, ``f_b_once`` a tagged entry leaves once
+``f_a_once``,              a tagged entry leaves once
+``f_b_once``
 =========================  =================================================
 
-Decision buffers (``apz_iterctl``)
-**********************************
+Iteration controller (``apz_iterctl``)
+**************************************
 
-Decision buffer ownership is kept in the iteration controller. A buffer is
-free, bound to one codeword from acceptance to its status record (reserved
-while the codeword waits, written by the outer SISO during its pass, checked
-while the CRC result is pending), or held by the DMA from the record hand-over
-until the DMA returns it. The proof runs at four outer engines with the
-default three decision buffers, two slots and four codeword contexts.
+The controller binds every accepted codeword to a context and, unless it is
+taken without a decode, to an extrinsic-memory slot and a decision buffer. A
+slot is held from acceptance until the codeword is DONE. A decision buffer is
+held until the status record, and then by the DMA until the DMA returns it. A
+channel buffer is held until its release has gone out. The proof runs at four
+outer engines with the default three decision buffers, two slots and four
+codeword contexts.
 
 The decision buffer unit (``apz_decbuf``) is cut from the proof. Its CRC
 result, its buffer number, its idle flag and its read data are free on every
 cycle, so every CRC outcome and every drain time is covered. The wrapper
-assumes that the SISOs signal done only during a pass and are idle when a pass
-starts, that the DMA reads and returns only buffers that it holds, that
-decisions arrive only during an outer pass and for its buffer, and that a
-ready codeword is held until it is taken. These are the environment
-assertions of the controller (``a_start_idle``, ``a_in_done_expected``,
-``a_free_owned``, ``a_read_owned``, ``a_decisions_owned``, ``a_rdy_stable``),
-which simulation checks against the real neighbours.
+assumes the pass-control handshake of the SISOs (``o_busy`` from the cycle
+after the start until the pass is complete, ``o_done`` in the first cycle with
+``o_busy`` low), that the DMA reads and returns only decision buffers it
+holds, that decisions arrive only during an outer pass and for its buffer,
+that a ready codeword is held until it is taken, and that the channel store
+offers only a buffer the controller does not hold, with consecutive sequence
+numbers. The last two are proved in the channel-buffer proof below. ECC
+events, aborts and the watchdog limit are free.
 
 =========================  =================================================
 assertion                  meaning
 =========================  =================================================
-``a_dec_exclusive``        no buffer is bound to two live codewords, or bound
-                           and held by the DMA at once
+``a_dec_exclusive``        no decision buffer is bound to two live
+                           codewords, or bound and held by the DMA at once
 ``a_dec_take_free``        a codeword is bound only to a free buffer
-``a_dec_writer``           the buffer of a running outer pass belongs to the
-                           codeword in that pass
+``a_dec_writer``           the decision buffer and slot of a running outer
+                           pass belong to the codeword in that pass
 ``a_dec_handover``         a record hands its buffer to the DMA only if the
                            DMA does not already hold it
 ``a_dec_returned``         a buffer returned by the DMA is free in the next
                            cycle
+``a_slot_exclusive``       no slot is held by two codewords
+``a_slot_inner_owner``     the slot and channel buffer of a running inner
+                           pass belong to the codeword in that pass
+``a_slot_passes``          the two SISOs never run on one slot
+``a_slot_take_free``       a slot is bound only while no codeword and no
+                           pass holds it
+``a_chbuf_exclusive``      no channel buffer is held by two codewords, or by
+                           a codeword and a release in flight
+``a_take_in_order``        codewords are offered with consecutive sequence
+                           numbers (an assumption here)
+``a_cmp_in_order``         records leave with the sequence numbers of the
+                           accepted codewords, in acceptance order
+``a_in_cancel_held``,      a cancel stays asserted while its SISO is busy
+``a_out_cancel_held``
+``a_in_stop_ends``,        a pass whose codeword is stopped ends within
+``a_out_stop_ends``        ``CANCEL_ACK + 1`` cycles of the stop, unless the
+                           SISO held the cancel for ``CANCEL_ACK`` cycles
 ``a_ctx_count``            the codeword count never exceeds four
-``a_slot_exclusive``       no slot is used by two codewords
 ``a_cmp_stable``           a record is held until it is taken
 =========================  =================================================
 
-Together, ``a_dec_handover`` and ``a_dec_returned`` make every buffer go to
-the DMA once per record and come back once. That the DMA returns each buffer
-once per committed record, and only a buffer it holds, is checked by
-``a_free_owned`` in the top-level tests, where both units are real.
+``CANCEL_ACK`` is ``ILV_RD_LAT + 4`` (7 cycles). A SISO ends a cancelled pass
+``ILV_RD_LAT + 1`` cycles after the cancel, which ``make test-outer`` checks
+against ``ILV_RD_LAT + 4``. The stop-to-end bound is therefore 8 cycles. The
+case of a SISO that never answers is covered by the stuck flag, which
+``make test-iterctl`` checks.
+
+Together, ``a_dec_handover`` and ``a_dec_returned`` make every decision
+buffer go to the DMA once per record and come back once. That the DMA reads
+only a buffer it holds (``a_read_owned``) is an assumption of this proof and
+is checked in the top-level tests.
+
+Channel buffers (``apz_chstore`` with ``apz_iterctl``)
+******************************************************
+
+A channel buffer is free, filling (owned by the front end), held (complete,
+waiting in the channel store) or bound (owned by the controller). The proof
+joins the channel store and the controller as they are connected in the top
+level, so the offers, the releases and the ECC events are real. The buffer
+memories and the SECDED decoders are cut, so the read data and every ECC
+event are free. The front end is free within the rules of the channel store:
+a codeword starts only with a free buffer, symbols arrive only with a filling
+buffer, a commit or discard acts only on an open codeword, a codeword ends by
+``ROWS`` rows, and commits carry consecutive sequence numbers. The inner SISO
+reads rows only while it is busy, from the buffer of its pass. The SISO and
+DMA assumptions are those of the controller proof.
+
+=========================  =================================================
+assertion                  meaning
+=========================  =================================================
+owner check, per buffer    a buffer is bound in the channel store exactly
+                           when the controller holds it
+``a_fill_one``             symbols go to one filling buffer
+``g_check.a_write_fill``   a buffer is written only while it is filling
+``a_offer_held``           only a held, committed buffer is offered
+``a_read_bound``           rows are read only from a bound buffer
+``a_release_bound``        only a bound buffer is released
+``a_chbuf_offer_free``     the store never offers a buffer the controller
+                           still holds
+``a_take_in_order``        the store offers codewords in commit order, so
+                           with consecutive sequence numbers
+``a_rdy_stable``           an offer is held until it is taken
+=========================  =================================================
+
+The wrapper keeps the buffer age relation of the store a strict order among
+the live buffers and ties the sequence number of every committed, waiting
+buffer to its place in that order.
 
 Output DMA ring (``apz_dma``)
 *****************************
@@ -138,29 +211,186 @@ assertion                  meaning
 ``a_status_after_frame``   a status record starts only when the frame
                            responses are in
 ``a_cmp_order``,           completions and records follow the sequence
-``a_record_order``         numbers
+``a_record_order``         numbers (``a_cmp_order`` is an assumption here)
+``a_lost_range``           a lost-to-reset record never passes the first
+                           number accepted after the soft reset
+``a_lost_first``           no completion is taken while lost-to-reset
+                           records are due
 =========================  =================================================
 
 The burst shape assertions of the write engine (``a_aw_4k`` and
 ``a_aw_shape``) are removed from this proof, because their induction would
 need invariants on every stored address. They are checked in simulation only,
 as is the burst length check of the write engine, which keeps a queue and is
-compiled out for the prover by the ``FORMAL`` define.
+compiled out for the prover by the ``FORMAL`` define. The drain bound
+(``a_drain_bound``) is proved in the soft-reset proof.
+
+Status records (``apz_jobmgr``, ``apz_iterctl``, ``apz_dma``)
+*************************************************************
+
+Every accepted codeword must yield exactly one status record, in acceptance
+order. The proof joins the job manager, the iteration controller and the DMA
+as they are connected in the top level. The job manager hands out the
+sequence numbers and runs the soft-reset sequence, whose datapath reset clears
+the controller and the DMA datapath. The front end between a descriptor take
+and the controller (ingest, compressor and channel store) is replaced by an
+in-order queue of at most ``N_CHBUF`` codewords that the datapath reset
+empties. Its order is proved in the channel-buffer proof. The SISOs follow
+the pass-control handshake and answer in any number of cycles, the decision
+buffer unit is cut as above, and the AXI slave and the software ring reads
+follow the rules of the DMA proof.
+
+Codewords may end in any way the controller allows: decoded good or failed,
+stopped by an abort, an ECC error or the watchdog, dropped after a sync loss,
+or lost to a soft reset. Soft resets may follow one another, also while the
+lost-to-reset records of the previous one are still due. The wrapper keeps the
+sequence number of the oldest codeword that the front end or the controller
+holds, and it asserts that every number from the oldest unreported one up to
+the next to be accepted is in exactly one place: the DMA's record in progress,
+the lost-to-reset range, a controller context or the front-end queue, in
+number order.
+
+=========================  =================================================
+assertion                  meaning
+=========================  =================================================
+``a_cmp_order``            a completion reaches the DMA with the oldest
+                           unreported number
+``a_record_order``         a record is written with the oldest unreported
+                           number
+``f_oldest_step``,         the oldest unreported number moves by one with
+``f_oldest_hold``          every record and never otherwise, so no number
+                           is written twice or skipped
+``f_record_accepted``      no record is written for a number not yet
+                           accepted
+``a_lost_range``,          lost-to-reset records cover exactly the numbers
+``a_lost_upto_seq``,       accepted before the soft reset and not yet
+``a_lost_first``,          reported, before any later completion
+``f_base_*``
+``a_take_in_order``,       the controller takes codewords and hands on their
+``a_cmp_in_order``         results in number order
+``a_soft_fixed``           a soft reset takes ``DP_RST_CYCLES + 2`` cycles
+                           besides its drain
+=========================  =================================================
+
+The wrapper assumes that at most 16 codewords lie between the oldest
+unreported one and the next to be accepted, so that 16-bit sequence numbers
+never wrap onto an unreported codeword. The pipeline holds at most eight, so
+only soft resets repeated while the ring stays full can reach this. That every
+codeword eventually gets its record is not proved, because it depends on the
+decode time and on software reading the ring. The controller's cancel
+assertions and ``a_read_owned`` are removed from this proof, because they are
+proved in the controller proof or assumed there. ``make formal-cover`` shows
+that both a decoded and a lost-to-reset record are reached, at 17 and 22
+cycles from reset. It took 687 s on the loaded machine, most of it spent
+writing the traces, and is not part of CI.
+
+Soft reset (``apz_jobmgr`` with ``apz_dma``)
+********************************************
+
+A soft reset stops acceptance, waits for the DMA to drain its write channels,
+holds the datapath reset for ``DP_RST_CYCLES`` cycles and hands the lost range
+to the DMA. The drain needs the AXI slave, so its bound counts only the cycles
+in which the slave stalls neither the address nor the data channel. In such a
+cycle a draining DMA moves one beat or one address, or loads the first beat of
+a burst. At most ``W_AHEAD`` bursts of 16 beats are owed, so a drain ends
+within ``W_AHEAD * 16 + 2`` such cycles (66), and the whole soft reset, from
+the request to the return of acceptance, within 73. With a slave that accepts
+every address and every beat within ``S`` cycles of its offer, the soft reset
+therefore ends within ``73 + 66 S`` cycles. This last figure is derived, not
+proved. The proof joins the job manager with the DMA of the ring proof, under
+the same slave and software assumptions. Write responses are not waited for,
+because the response tracker keeps its count across the datapath reset.
+
+=========================  =================================================
+assertion                  meaning
+=========================  =================================================
+``a_drain_bound``          a drain ends within 66 cycles in which the slave
+                           stalls neither channel
+``a_soft_fixed``           a soft reset takes ``DP_RST_CYCLES + 2`` cycles
+                           besides its drain
+``f_soft_bound``           a soft reset returns acceptance within 73 cycles
+                           in which the slave stalls neither channel
+``a_hold_length``,         the datapath reset lasts ``DP_RST_CYCLES`` cycles
+``a_hold_whole``
+``a_hold_after_drain``     the datapath reset starts only after the drain
+``a_lost_upto_seq``        the lost range ends at the next number to accept
+=========================  =================================================
+
+The wrapper bounds the work left in a drain by one cycle a beat (every owed
+burst counted at 16 beats), 17 for a pending address and one for an idle
+load, and shows that the count of unstalled drain cycles plus this work never
+exceeds 66.
 
 Results
 *******
 
-The results below were measured with ``make formal``. CPU time is the solver
-time of each proof as reported by SymbiYosys. The whole target took 31 s of
-wall time on a shared eight-core machine, including the Yosys front end.
+The results below were measured with ``make formal`` on a shared eight-core
+machine while other builds ran. The time is the wall time of each proof,
+including the Yosys front end.
 
-=================  ===========  =====  ======  ========
-proof              mode         depth  result  CPU time
-=================  ===========  =====  ======  ========
-FIFO, depth 3      k-induction  8      pass    2 s
-FIFO, depth 4      k-induction  8      pass    3 s
-decision buffers   k-induction  6      pass    5 s
-DMA ring           k-induction  4      pass    21 s
-=================  ===========  =====  ======  ========
+.. list-table::
+   :header-rows: 1
 
-Every proof closes by induction, so none is left as a bounded check.
+   * - proof
+     - property
+     - modules
+     - assumptions
+     - engine
+     - depth
+     - time
+     - result
+   * - ``fifo_depth3``, ``fifo_depth4``
+     - order, no loss, no duplicate
+     - ``apz_fifo``
+     - none
+     - k-induction
+     - 8
+     - 5 s, both depths
+     - pass
+   * - ``iterctl``
+     - decision buffer, slot and channel buffer ownership, record order,
+       cancel bound
+     - ``apz_iterctl``
+     - SISO handshake, DMA holds what it reads and returns, channel store
+       offers
+     - k-induction
+     - 6
+     - 36 s
+     - pass
+   * - ``chbuf``
+     - channel buffer ownership, offer order
+     - ``apz_chstore``, ``apz_iterctl``
+     - front-end rules, SISO handshake, DMA as above
+     - k-induction
+     - 6
+     - 40 s
+     - pass
+   * - ``dma``
+     - ring index, response counts, record order
+     - ``apz_dma``
+     - slave answers accepted bursts, software ring reads, completions in
+       order
+     - k-induction
+     - 12
+     - 37 s
+     - pass
+   * - ``records``
+     - one record a codeword, in acceptance order, lost-to-reset range
+     - ``apz_jobmgr``, ``apz_iterctl``, ``apz_dma``
+     - in-order front end of three codewords, at most 16 unreported, SISO
+       handshake, slave and ring reads as above
+     - k-induction
+     - 5
+     - 78 s
+     - pass
+   * - ``drain``
+     - drain and soft-reset bounds
+     - ``apz_jobmgr``, ``apz_dma``
+     - slave and ring reads as above, completions in order
+     - k-induction
+     - 6
+     - 12 s
+     - pass
+
+The whole target took 208 s with a load average of about 22 on the eight
+cores.

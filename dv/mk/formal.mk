@@ -29,6 +29,6 @@ FORMAL_RUN = @for tool in $(FORMAL_TOOLS); do \
 formal:
 	$(call FORMAL_RUN,$(FORMAL_JOBS))
 
-# reachability of the record kinds in the composed record proof, a few minutes, outside CI
+# reachability of both record kinds in the record proof, about ten minutes, outside CI
 formal-cover:
 	$(call FORMAL_RUN,$(FORMAL_COVER_JOBS))
