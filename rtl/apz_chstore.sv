@@ -365,13 +365,13 @@ module apz_chstore
   end
 
 `ifndef SYNTHESIS
-  buf_state_e         rd_buf_state;
-  buf_state_e         rel_buf_state;
-  logic               rdy_stall_r;
-  chbuf_t             rdy_buf_q;
-  desc_t              rdy_desc_q;
-  logic               open_committed;
-  logic [N_CHBUF-1:0] is_bound;
+  buf_state_e               rd_buf_state;
+  buf_state_e               rel_buf_state;
+  logic                     rdy_stall_r;
+  chbuf_t                   rdy_buf_q;
+  desc_t                    rdy_desc_q;
+  logic                     open_committed;
+  logic       [N_CHBUF-1:0] is_bound;
 
   always_comb begin
     for (int b = 0; b < N_CHBUF; b++) is_bound[b] = (state_r[b] == BUF_BOUND);
@@ -445,8 +445,7 @@ module apz_chstore
 
   for (genvar b = 0; b < N_CHBUF; b++) begin : g_check
     a_bound_committed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !is_bound[b] || committed_r[b])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !is_bound[b] || committed_r[b])
     else $error("apz_chstore: bound buffer was never committed");
 
     a_write_fill :

@@ -567,8 +567,8 @@ module apz_iterctl
   seq_t                      rec_next_q;
   logic                      in_cancel_q;
   logic                      out_cancel_q;
-  logic [CANCEL_W-1:0]       in_stop_age_r;
-  logic [CANCEL_W-1:0]       out_stop_age_r;
+  logic       [CANCEL_W-1:0] in_stop_age_r;
+  logic       [CANCEL_W-1:0] out_stop_age_r;
   logic                      in_late_r;
   logic                      out_late_r;
   logic       [ N_CHBUF-1:0] chbuf_held;

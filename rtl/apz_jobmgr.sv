@@ -294,8 +294,8 @@ module apz_jobmgr
   logic        hold_q;
   logic        drained_q;
   logic        end_head_q;
-  logic [ 2:0] hold_run_r;
-  logic [ 3:0] soft_fixed_r;
+  logic  [2:0] hold_run_r;
+  logic  [3:0] soft_fixed_r;
 
   // the previous-cycle flags are reset, so a reset of one cycle leaves no stale antecedent
   always_ff @(posedge i_clk) begin
@@ -318,7 +318,8 @@ module apz_jobmgr
       if (!dp_hold_r) hold_run_r <= '0;
       else if (hold_run_r != '1) hold_run_r <= hold_run_r + 1'b1;
       if (soft_state_r == SOFT_IDLE) soft_fixed_r <= '0;
-      else if (soft_state_r != SOFT_DRAIN && soft_fixed_r != '1) soft_fixed_r <= soft_fixed_r + 1'b1;
+      else if (soft_state_r != SOFT_DRAIN && soft_fixed_r != '1)
+        soft_fixed_r <= soft_fixed_r + 1'b1;
     end
     desc_q      <= o_desc;
     lost_upto_q <= o_lost_upto;

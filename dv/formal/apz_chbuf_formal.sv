@@ -60,38 +60,38 @@ module apz_chbuf_formal
   localparam logic [1:0] BUF_BOUND = 2'd3;
 
   // channel store
-  logic                          buf_free;
-  logic                          rdy_valid;
-  logic                          rdy_ready;
-  chbuf_t                        rdy_buf;
-  desc_t                         rdy_desc;
-  logic          [OVF_CNT_W-1:0] rdy_ovf_count;
-  logic                          rdy_sync_lost;
-  logic                          rel_valid;
-  chbuf_t                        rel_buf;
-  sym_t          [ ROW_SYMS-1:0] rd_sym;
-  logic                          ch_ecc_sec;
-  logic                          ch_ecc_ded;
-  chbuf_t                        ch_ecc_buf;
+  logic                        buf_free;
+  logic                        rdy_valid;
+  logic                        rdy_ready;
+  chbuf_t                      rdy_buf;
+  desc_t                       rdy_desc;
+  logic       [ OVF_CNT_W-1:0] rdy_ovf_count;
+  logic                        rdy_sync_lost;
+  logic                        rel_valid;
+  chbuf_t                      rel_buf;
+  sym_t       [  ROW_SYMS-1:0] rd_sym;
+  logic                        ch_ecc_sec;
+  logic                        ch_ecc_ded;
+  chbuf_t                      ch_ecc_buf;
 
   // iteration controller
-  logic                          in_start;
-  slot_id_t                      in_slot;
-  chbuf_t                        in_buf;
-  desc_t                         in_desc;
-  logic                          in_first;
-  logic                          in_cancel;
-  logic                          out_start;
-  slot_id_t                      out_slot;
-  decbuf_t                       out_dec;
-  desc_t                         out_desc;
-  logic                          out_first;
-  logic                          out_cancel;
-  logic                          cmp_valid;
-  cw_result_t                    cmp;
-  logic          [DEC_WORD_W-1:0] dec_rd_data;
-  logic                          wdog_stuck;
-  logic                          idle;
+  logic                        in_start;
+  slot_id_t                    in_slot;
+  chbuf_t                      in_buf;
+  desc_t                       in_desc;
+  logic                        in_first;
+  logic                        in_cancel;
+  logic                        out_start;
+  slot_id_t                    out_slot;
+  decbuf_t                     out_dec;
+  desc_t                       out_desc;
+  logic                        out_first;
+  logic                        out_cancel;
+  logic                        cmp_valid;
+  cw_result_t                  cmp;
+  logic       [DEC_WORD_W-1:0] dec_rd_data;
+  logic                        wdog_stuck;
+  logic                        idle;
 
   apz_chstore u_ch (
       .i_clk          (i_clk),

@@ -52,46 +52,46 @@ module apz_drain_formal
   localparam logic [2:0] ST_STATUS = 3'd4;
   localparam logic [2:0] ST_STATUS_RESP = 3'd5;
 
-  logic    [          15:0] ring_wr_idx;
-  logic                     cmp_ready;
-  logic                     dec_rd_valid;
-  decbuf_t                  dec_rd_buf;
-  logic    [DEC_ADDR_W-1:0] dec_rd_word;
-  logic                     dec_free_valid;
-  decbuf_t                  dec_free_buf;
-  logic                     drained;
-  seq_t                     oldest;
-  logic                     awvalid;
-  logic    [          39:0] awaddr;
-  logic    [           7:0] awlen;
-  logic    [           2:0] awsize;
-  logic    [           1:0] awburst;
-  logic    [           3:0] awid;
-  logic    [           3:0] awcache;
-  logic    [           2:0] awprot;
-  logic                     wvalid;
-  logic    [         127:0] wdata;
-  logic    [          15:0] wstrb;
-  logic                     wlast;
-  logic                     bready;
-  logic                     halted;
-  logic                     ev_record;
-  logic                     ev_axi_err;
-  logic                     ev_timeout;
+  logic        [          15:0] ring_wr_idx;
+  logic                         cmp_ready;
+  logic                         dec_rd_valid;
+  decbuf_t                      dec_rd_buf;
+  logic        [DEC_ADDR_W-1:0] dec_rd_word;
+  logic                         dec_free_valid;
+  decbuf_t                      dec_free_buf;
+  logic                         drained;
+  seq_t                         oldest;
+  logic                         awvalid;
+  logic        [          39:0] awaddr;
+  logic        [           7:0] awlen;
+  logic        [           2:0] awsize;
+  logic        [           1:0] awburst;
+  logic        [           3:0] awid;
+  logic        [           3:0] awcache;
+  logic        [           2:0] awprot;
+  logic                         wvalid;
+  logic        [         127:0] wdata;
+  logic        [          15:0] wstrb;
+  logic                         wlast;
+  logic                         bready;
+  logic                         halted;
+  logic                         ev_record;
+  logic                         ev_axi_err;
+  logic                         ev_timeout;
 
   // job manager
-  logic        push_ready;
-  job_status_t status;
-  logic        ev_job_end;
-  logic        ev_soft_done;
-  logic        desc_valid;
-  desc_t       desc;
-  logic        abort;
-  job_t        abort_job;
-  logic        soft_req;
-  logic        lost_valid;
-  seq_t        lost_upto;
-  logic        job_dp_rst_n;
+  logic                         push_ready;
+  job_status_t                  status;
+  logic                         ev_job_end;
+  logic                         ev_soft_done;
+  logic                         desc_valid;
+  desc_t                        desc;
+  logic                         abort;
+  job_t                         abort_job;
+  logic                         soft_req;
+  logic                         lost_valid;
+  seq_t                         lost_upto;
+  logic                         job_dp_rst_n;
 
   apz_jobmgr u_job (
       .i_clk         (i_clk),
@@ -222,7 +222,8 @@ module apz_drain_formal
     end
     if (i_cmp_valid) assume (i_cmp.desc.seq == oldest);
     if (i_m_bvalid) assume ((aw_open_r != '0) && (w_open_r != '0));
-    if (i_push) assume (push_ready && i_push_job.iter_limit != '0 && i_push_job.iter_limit <= ITER_W'(ITER_LIMIT_MAX));
+    if (i_push)
+      assume (push_ready && i_push_job.iter_limit != '0 && i_push_job.iter_limit <= ITER_W'(ITER_LIMIT_MAX));
     if (i_desc_take) assume (desc_valid);
   end
 
@@ -283,10 +284,13 @@ module apz_drain_formal
 
       // job manager steps
       case (u_job.soft_state_r)
-        SOFT_STOP: f_soft_stop : assert (u_job.soft_fixed_r == 4'd0 && u_job.hold_r == '0 && !u_job.dp_hold_r &&
+        SOFT_STOP:
+        f_soft_stop :
+        assert (u_job.soft_fixed_r == 4'd0 && u_job.hold_r == '0 && !u_job.dp_hold_r &&
             soft_work_r == '0);
         SOFT_DRAIN: begin
-          f_soft_drain : assert (u_job.soft_fixed_r == 4'd1 && u_job.hold_r == '0 && !u_job.dp_hold_r);
+          f_soft_drain :
+          assert (u_job.soft_fixed_r == 4'd1 && u_job.hold_r == '0 && !u_job.dp_hold_r);
           f_drain_work : assert (soft_work_r <= 8'd1 + u_dma.drain_work_r);
         end
         SOFT_HOLD: begin
@@ -296,12 +300,14 @@ module apz_drain_formal
           f_hold_work : assert (soft_work_r <= 8'(DRAIN_LIMIT + 2) + 8'(u_job.hold_r));
         end
         SOFT_LOST: begin
-          f_soft_lost : assert (u_job.soft_fixed_r == 4'd5 && u_job.hold_r == '0 && !u_job.dp_hold_r &&
+          f_soft_lost :
+          assert (u_job.soft_fixed_r == 4'd5 && u_job.hold_r == '0 && !u_job.dp_hold_r &&
               u_job.hold_q && u_job.hold_run_r == 3'd4);
           f_lost_work : assert (soft_work_r <= 8'(DRAIN_LIMIT + 6));
         end
         SOFT_IDLE:
-        f_soft_idle : assert ((u_job.soft_fixed_r == 4'd0 || u_job.soft_fixed_r == 4'd6) &&
+        f_soft_idle :
+        assert ((u_job.soft_fixed_r == 4'd0 || u_job.soft_fixed_r == 4'd6) &&
             u_job.hold_r == '0 && !u_job.dp_hold_r && !u_job.hold_q);
         default: f_soft_state : assert (1'b0);
       endcase
@@ -312,10 +318,13 @@ module apz_drain_formal
       if (u_job.soft_state_r != SOFT_IDLE) f_no_take : assert (!desc_valid);
 
       // write engine during a drain
-      if (!u_dma.u_wr.wq_valid) f_beat_idle : assert (u_dma.u_wr.w_beat_r == '0);
-      else f_beat_range : assert (u_dma.u_wr.w_beat_r <= u_dma.u_wr.wq_len);
+      if (!u_dma.u_wr.wq_valid)
+        f_beat_idle :
+        assert (u_dma.u_wr.w_beat_r == '0);
+        else f_beat_range : assert (u_dma.u_wr.w_beat_r <= u_dma.u_wr.wq_len);
       f_phi_max : assert (phi <= 8'(DRAIN_LIMIT));
-      if (dp_rst_n && u_dma.drain) f_drain_phi : assert (u_dma.drain_work_r + phi <= 8'(DRAIN_LIMIT));
+      if (dp_rst_n && u_dma.drain)
+        f_drain_phi : assert (u_dma.drain_work_r + phi <= 8'(DRAIN_LIMIT));
       if (dp_rst_n && !u_dma.drain) f_drain_idle : assert (u_dma.drain_work_r == '0);
     end
   end

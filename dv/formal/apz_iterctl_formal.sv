@@ -207,15 +207,19 @@ module apz_iterctl_formal
       end
       f_in_active : assert (u_ctl.inner_active_r == (in_start || in_start_q || in_busy_q));
       f_out_active : assert (u_ctl.outer_active_r == (out_start || out_start_q || out_busy_q));
-      if (u_ctl.in_cancel_count_r != '0) f_in_cancel : assert (u_ctl.in_cancel_q && u_ctl.inner_stop);
-      if (u_ctl.out_cancel_count_r != '0) f_out_cancel : assert (u_ctl.out_cancel_q && u_ctl.outer_stop);
+      if (u_ctl.in_cancel_count_r != '0)
+        f_in_cancel : assert (u_ctl.in_cancel_q && u_ctl.inner_stop);
+      if (u_ctl.out_cancel_count_r != '0)
+        f_out_cancel : assert (u_ctl.out_cancel_q && u_ctl.outer_stop);
       if (!u_ctl.in_late_r) begin
         f_in_count : assert (u_ctl.in_cancel_count_r <= CANCEL_W'(CANCEL_ACK));
-        if (u_ctl.inner_stop) f_in_age : assert (u_ctl.in_stop_age_r <= u_ctl.in_cancel_count_r + 1'b1);
+        if (u_ctl.inner_stop)
+          f_in_age : assert (u_ctl.in_stop_age_r <= u_ctl.in_cancel_count_r + 1'b1);
       end
       if (!u_ctl.out_late_r) begin
         f_out_count : assert (u_ctl.out_cancel_count_r <= CANCEL_W'(CANCEL_ACK));
-        if (u_ctl.outer_stop) f_out_age : assert (u_ctl.out_stop_age_r <= u_ctl.out_cancel_count_r + 1'b1);
+        if (u_ctl.outer_stop)
+          f_out_age : assert (u_ctl.out_stop_age_r <= u_ctl.out_cancel_count_r + 1'b1);
       end
       if (rel_valid) f_rel_range : assert (int'(rel_buf) < N_CHBUF);
       if (u_ctl.count_r != '0) f_seq_known : assert (u_ctl.seq_known_r);

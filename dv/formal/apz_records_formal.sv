@@ -299,20 +299,20 @@ module apz_records_formal
   end
 
   // previous-cycle values
-  logic        rdy_stall_r;
-  desc_t       rdy_desc_q;
-  chbuf_t      rdy_buf_q;
-  logic        rdy_sync_lost_q;
-  logic [15:0] entries_q;
-  logic [15:0] rd_idx_q;
-  logic [15:0] wr_idx_q;
-  logic        in_busy_q;
-  logic        out_busy_q;
-  logic        in_start_q;
-  logic        out_start_q;
-  logic        commit_q;
-  seq_t        oldest_q;
-  logic        hard_q;
+  logic          rdy_stall_r;
+  desc_t         rdy_desc_q;
+  chbuf_t        rdy_buf_q;
+  logic          rdy_sync_lost_q;
+  logic   [15:0] entries_q;
+  logic   [15:0] rd_idx_q;
+  logic   [15:0] wr_idx_q;
+  logic          in_busy_q;
+  logic          out_busy_q;
+  logic          in_start_q;
+  logic          out_start_q;
+  logic          commit_q;
+  seq_t          oldest_q;
+  logic          hard_q;
 
   always_ff @(posedge i_clk) begin
     if (!dp_rst_n) begin
@@ -381,7 +381,8 @@ module apz_records_formal
     if (!started_r) assume (!i_rst_n);
 
     // software
-    if (i_push) assume (push_ready && i_push_job.iter_limit != '0 &&
+    if (i_push)
+      assume (push_ready && i_push_job.iter_limit != '0 &&
                         i_push_job.iter_limit <= ITER_W'(ITER_LIMIT_MAX));
     assume (i_cfg_ring_entries >= 16'd2);
     assume (i_cfg_ring_rd_idx < i_cfg_ring_entries);
@@ -419,10 +420,10 @@ module apz_records_formal
   end
 
   // invariants for the induction step
-  logic             n_dma;
-  logic [OUT_W-1:0] in_flight;
-  logic             reserved;
-  logic [1:0]       offset[N_CTX];
+  logic                n_dma;
+  logic [   OUT_W-1:0] in_flight;
+  logic                reserved;
+  logic [         1:0] offset    [N_CTX];
   logic [N_DECBUF-1:0] dma_holds;
 
   assign n_dma = (u_dma.state_r != ST_IDLE) && !u_dma.lost_r;
@@ -452,17 +453,22 @@ module apz_records_formal
 
       // job manager
       case (u_job.soft_state_r)
-        SOFT_STOP: f_soft_stop : assert (u_job.soft_fixed_r == 4'd0 && u_job.hold_r == '0 && !u_job.dp_hold_r);
-        SOFT_DRAIN: f_soft_drain : assert (u_job.soft_fixed_r == 4'd1 && u_job.hold_r == '0 && !u_job.dp_hold_r);
+        SOFT_STOP:
+        f_soft_stop : assert (u_job.soft_fixed_r == 4'd0 && u_job.hold_r == '0 && !u_job.dp_hold_r);
+        SOFT_DRAIN:
+        f_soft_drain :
+        assert (u_job.soft_fixed_r == 4'd1 && u_job.hold_r == '0 && !u_job.dp_hold_r);
         SOFT_HOLD:
         f_soft_hold :
         assert (u_job.soft_fixed_r == 4'd1 + 4'(u_job.hold_r) && u_job.dp_hold_r &&
             u_job.hold_run_r == 3'(u_job.hold_r) && u_job.hold_q == (u_job.hold_r != '0));
         SOFT_LOST:
-        f_soft_lost : assert (u_job.soft_fixed_r == 4'd5 && u_job.hold_r == '0 && !u_job.dp_hold_r &&
+        f_soft_lost :
+        assert (u_job.soft_fixed_r == 4'd5 && u_job.hold_r == '0 && !u_job.dp_hold_r &&
             u_job.hold_q && u_job.hold_run_r == 3'd4);
         SOFT_IDLE:
-        f_soft_idle : assert ((u_job.soft_fixed_r == 4'd0 || u_job.soft_fixed_r == 4'd6) &&
+        f_soft_idle :
+        assert ((u_job.soft_fixed_r == 4'd0 || u_job.soft_fixed_r == 4'd6) &&
             u_job.hold_r == '0 && !u_job.dp_hold_r && !u_job.hold_q);
         default: f_soft_state : assert (1'b0);
       endcase
@@ -521,7 +527,8 @@ module apz_records_formal
             assert (u_ctl.ctx_r[i].desc.seq == base_r + seq_t'(offset[i]));
             assert (int'(u_ctl.ctx_r[i].dec) < N_DECBUF);
             assert (int'(u_ctl.ctx_r[i].chbuf) < N_CHBUF);
-            if (!u_ctl.ctx_r[i].bound) assert (u_ctl.ctx_r[i].state == CTX_DONE && !u_ctl.ctx_r[i].has_data);
+            if (!u_ctl.ctx_r[i].bound)
+              assert (u_ctl.ctx_r[i].state == CTX_DONE && !u_ctl.ctx_r[i].has_data);
             if (u_ctl.ctx_r[i].state == CTX_INNER)
               assert (u_ctl.inner_active_r && u_ctl.inner_ctx_r == 2'(i));
             if (u_ctl.ctx_r[i].state == CTX_OUTER)
