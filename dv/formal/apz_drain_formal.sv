@@ -329,4 +329,59 @@ module apz_drain_formal
     end
   end
 
+`ifdef SLAVE_FAIR
+  // a slave that accepts every address and every beat within SLAVE_WAIT cycles of its offer
+  localparam int unsigned SLAVE_WAIT = 2;
+  localparam int unsigned DRAIN_FAIR = (SLAVE_WAIT + 1) * DRAIN_LIMIT;
+  localparam int unsigned SOFT_FAIR = DRAIN_FAIR + 7;
+
+  logic [1:0] aw_wait_r;
+  logic [1:0] w_wait_r;
+  logic [9:0] psi;
+  logic [9:0] drain_total_r;
+  logic [9:0] soft_total_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_wait_r <= '0;
+      w_wait_r  <= '0;
+    end else begin
+      aw_wait_r <= (awvalid && !i_m_awready) ? aw_wait_r + 1'b1 : '0;
+      w_wait_r  <= (wvalid && !i_m_wready) ? w_wait_r + 1'b1 : '0;
+    end
+    if (!dp_rst_n || !u_dma.drain || drained) drain_total_r <= '0;
+    else drain_total_r <= drain_total_r + 1'b1;
+    if (!i_rst_n || u_job.soft_state_r == SOFT_IDLE) soft_total_r <= '0;
+    else soft_total_r <= soft_total_r + 1'b1;
+  end
+
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      if (aw_wait_r == 2'(SLAVE_WAIT)) assume (!awvalid || i_m_awready);
+      if (w_wait_r == 2'(SLAVE_WAIT)) assume (!wvalid || i_m_wready);
+    end
+  end
+
+  // each unit of drain work costs at most SLAVE_WAIT + 1 cycles, less what was waited already
+  assign psi = 10'(SLAVE_WAIT + 1) * 10'(phi) - 10'(aw_wait_r) - 10'(w_wait_r);
+
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      f_soft_fair : assert (soft_total_r <= 10'(SOFT_FAIR));
+      f_aw_wait : assert (aw_wait_r <= 2'(SLAVE_WAIT) && (awvalid || aw_wait_r == '0));
+      f_w_wait : assert (w_wait_r <= 2'(SLAVE_WAIT) && (wvalid || w_wait_r == '0));
+      if (dp_rst_n && u_dma.drain)
+        f_drain_psi : assert (11'(drain_total_r) + 11'(psi) <= 11'(DRAIN_FAIR));
+      if (dp_rst_n && !u_dma.drain) f_drain_total_idle : assert (drain_total_r == '0);
+      case (u_job.soft_state_r)
+        SOFT_STOP: f_stop_total : assert (soft_total_r == '0);
+        SOFT_DRAIN: f_drain_total : assert (soft_total_r <= 10'd1 + drain_total_r);
+        SOFT_HOLD: f_hold_total : assert (soft_total_r <= 10'(DRAIN_FAIR + 2) + 10'(u_job.hold_r));
+        SOFT_LOST: f_lost_total : assert (soft_total_r <= 10'(DRAIN_FAIR + 6));
+        default: ;
+      endcase
+    end
+  end
+`endif
+
 endmodule
