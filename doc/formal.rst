@@ -295,11 +295,14 @@ cycle a draining DMA moves one beat or one address, or loads the first beat of
 a burst. At most ``W_AHEAD`` bursts of 16 beats are owed, so a drain ends
 within ``W_AHEAD * 16 + 2`` such cycles (66), and the whole soft reset, from
 the request to the return of acceptance, within 73. With a slave that accepts
-every address and every beat within ``S`` cycles of its offer, the soft reset
-therefore ends within ``73 + 66 S`` cycles. This last figure is derived, not
-proved. The proof joins the job manager with the DMA of the ring proof, under
-the same slave and software assumptions. Write responses are not waited for,
-because the response tracker keeps its count across the datapath reset.
+every address and every beat within ``S`` cycles of its offer, each of these
+costs at most ``S + 1`` cycles, so the soft reset ends within ``73 + 66 S``
+cycles. The second task of the proof assumes such a slave with ``S`` = 2 and
+proves the bound of 205 cycles. Other values of ``S`` follow by the same
+count but were not run. The proof joins the job manager with the DMA of the
+ring proof, under the same slave and software assumptions. Write responses are
+not waited for, because the response tracker keeps its count across the
+datapath reset.
 
 =========================  =================================================
 assertion                  meaning
@@ -310,6 +313,8 @@ assertion                  meaning
                            besides its drain
 ``f_soft_bound``           a soft reset returns acceptance within 73 cycles
                            in which the slave stalls neither channel
+``f_soft_fair``            with a slave that waits at most 2 cycles a
+                           transfer, a soft reset ends within 205 cycles
 ``a_hold_length``,         the datapath reset lasts ``DP_RST_CYCLES`` cycles
 ``a_hold_whole``
 ``a_hold_after_drain``     the datapath reset starts only after the drain
@@ -319,7 +324,9 @@ assertion                  meaning
 The wrapper bounds the work left in a drain by one cycle a beat (every owed
 burst counted at 16 beats), 17 for a pending address and one for an idle
 load, and shows that the count of unstalled drain cycles plus this work never
-exceeds 66.
+exceeds 66. For the bound in all cycles, the work is weighted by ``S + 1``
+less the cycles already waited on each channel, and the drain cycles plus this
+weighted work never exceed 198.
 
 Results
 *******
@@ -345,7 +352,7 @@ including the Yosys front end.
      - none
      - k-induction
      - 8
-     - 5 s, both depths
+     - 4 s, both depths
      - pass
    * - ``iterctl``
      - decision buffer, slot and channel buffer ownership, record order,
@@ -355,7 +362,7 @@ including the Yosys front end.
        offers
      - k-induction
      - 6
-     - 36 s
+     - 21 s
      - pass
    * - ``chbuf``
      - channel buffer ownership, offer order
@@ -363,7 +370,7 @@ including the Yosys front end.
      - front-end rules, SISO handshake, DMA as above
      - k-induction
      - 6
-     - 40 s
+     - 28 s
      - pass
    * - ``dma``
      - ring index, response counts, record order
@@ -372,7 +379,7 @@ including the Yosys front end.
        order
      - k-induction
      - 12
-     - 37 s
+     - 27 s
      - pass
    * - ``records``
      - one record a codeword, in acceptance order, lost-to-reset range
@@ -381,16 +388,25 @@ including the Yosys front end.
        handshake, slave and ring reads as above
      - k-induction
      - 5
-     - 78 s
+     - 52 s
      - pass
-   * - ``drain``
-     - drain and soft-reset bounds
+   * - ``drain_unstalled``
+     - drain and soft-reset bounds in unstalled cycles
      - ``apz_jobmgr``, ``apz_dma``
      - slave and ring reads as above, completions in order
      - k-induction
      - 6
-     - 12 s
+     - 16 s, both tasks
+     - pass
+   * - ``drain_fair``
+     - soft-reset bound of 205 cycles
+     - ``apz_jobmgr``, ``apz_dma``
+     - as ``drain_unstalled``, and the slave waits at most 2 cycles a
+       transfer
+     - k-induction
+     - 6
+     - 16 s, both tasks
      - pass
 
-The whole target took 208 s with a load average of about 22 on the eight
+The whole target took 148 s with a load average of about 22 on the eight
 cores.
