@@ -125,7 +125,8 @@ assertion                  meaning
 ``a_out_cancel_held``
 ``a_in_stop_ends``,        a pass whose codeword is stopped ends within
 ``a_out_stop_ends``        ``CANCEL_ACK + 1`` cycles of the stop, unless the
-                           SISO held the cancel for ``CANCEL_ACK`` cycles
+                           SISO left the cancel unanswered for
+                           ``CANCEL_ACK`` cycles
 ``a_ctx_count``            the codeword count never exceeds four
 ``a_cmp_stable``           a record is held until it is taken
 =========================  =================================================
