@@ -509,7 +509,7 @@
       end
     end
     if (flags[F_GOOD])
-      check(flags[F_CRC_OK] && flags[F_HAS_DATA] && (flags & 32'h1FC) == 0, $sformatf(
+      check(flags[F_CRC_OK] && flags[F_HAS_DATA] && (flags & 32'h1F4) == 0, $sformatf(
             "%s: good without a passing CRC, with data and no error flag (FLAGS 0x%03h)", what,
             flags));
     check_eq(rec.length(), flags[F_HAS_DATA] ? frame_bytes(rec.rate()) : 0, $sformatf(
