@@ -77,3 +77,35 @@ $(addprefix test-top-params-,$(TOP_PARAM_BUILDS)): test-top-params-%:
 	@mkdir -p $(BUILD) && flock $(BUILD)/top_$*.lock $(MAKE) --no-print-directory $(BUILD)/top_$*/Vtb_top
 	$(BUILD)/top_$*/Vtb_top +test=modes +path=slot +mode=0 +rate=2 +seed=17 +verilator+seed+17 \
 		+verilator+rand+reset+2
+
+# resets, the first codeword, ECC injection and late stops; test-top-soft-reset runs on several
+# seeds and test-top-ecc at M = 16 and 128
+TOP_RESET_TESTS := reset first-cw cancel-late
+TOP_RESET_ALL := $(TOP_RESET_TESTS) soft-reset ecc ecc-128
+# test-top-reset: the encoder offers a new beat in the first cycle of the datapath reset
+TOP_RESET_KNOWN_FAIL := reset
+TOP_SOFT_RESET_SEEDS := 21 22 23
+
+TESTS += $(addprefix test-top-,$(TOP_RESET_ALL))
+KNOWN_FAIL += $(addprefix test-top-,$(TOP_RESET_KNOWN_FAIL))
+$(call RESULT,$(addprefix test-top-,$(TOP_RESET_ALL))): $(TOP_DIR)/Vtb_top
+
+.PHONY: $(addprefix test-top-,$(TOP_RESET_ALL))
+$(addprefix test-top-,$(TOP_RESET_TESTS)): test-top-%:
+	$(TOP_BINARY)
+	$(TOP_DIR)/Vtb_top +test=$* +seed=11 +verilator+seed+11 +verilator+rand+reset+2
+
+test-top-soft-reset:
+	$(TOP_BINARY)
+	@for s in $(TOP_SOFT_RESET_SEEDS); do \
+		echo "soft-reset, seed $$s"; \
+		$(TOP_DIR)/Vtb_top +test=soft-reset +seed=$$s +verilator+seed+$$s +verilator+rand+reset+2 || exit 1; \
+	done
+
+test-top-ecc:
+	$(TOP_BINARY)
+	$(TOP_DIR)/Vtb_top +test=ecc +seed=11 +verilator+seed+11 +verilator+rand+reset+2
+
+test-top-ecc-128:
+	$(TOP_BINARY)
+	$(TOP_DIR)/Vtb_top +test=ecc +mode=3 +seed=11 +verilator+seed+11 +verilator+rand+reset+2

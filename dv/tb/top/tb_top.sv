@@ -282,6 +282,8 @@ module tb_top;
   `include "dv/tb/top/tb_top_modes.svh"
   `include "dv/tb/top/tb_top_sync.svh"
   `include "dv/tb/top/tb_top_jobs.svh"
+  `include "dv/tb/top/tb_top_resets.svh"
+  `include "dv/tb/top/tb_top_stops.svh"
 
   // ports that are constant in every state
   a_bready_high :
@@ -342,6 +344,11 @@ module tb_top;
       "ring-full": test_ring_full();
       "irq": test_irq();
       "loopback-stall": test_loopback_stall();
+      "reset": test_reset();
+      "soft-reset": test_soft_reset();
+      "first-cw": test_first_cw();
+      "ecc": test_ecc();
+      "cancel-late": test_cancel_late();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish();
