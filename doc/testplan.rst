@@ -82,17 +82,17 @@ Tests
      - Bit-exact decisions at every M and rate; every accepted codeword yields one record; a rate change between jobs
      - passes (see Results)
    * - ``test-top-first-cw``
-     - The first codeword after the hard reset, and a channel buffer freed by an early CRC stop of the older codeword while the next codeword is still filling. An assertion checks that no row is read from a filling buffer.
+     - Ten M = 16 codewords back to back from the first cycle after the hard reset: noisy ones (Ks = 1.2, Kb = 0.01, four or five iterations) with two clean ones between them that stop at their first CRC, and a weak one at the end that runs to the limit of 8. The second clean codeword of a pair has no slow codeword ahead of it, and its record must come before the last beat of the noisy codeword behind it at least once in a run, so that its channel buffer is freed while that codeword fills. Every record, the first included, matches the model byte for byte, nothing is dropped, and the run is repeated after a hard reset in mid-traffic. That no row is read from a filling buffer is an assertion inside the design and is not checked here.
      - Review 1
-     - partly (the first codeword after the hard reset in test-top-resets)
+     - passes
    * - ``test-top-crc-iter1``
      - A clean, strong codeword that passes its CRC after the first outer pass with early stopping on: ITERS is 1 and the record is good. With early stopping off it runs to the limit.
      - Corner case: CRC pass at iteration 1
      - covered by test-top-modes at every M and rate, and by test-top-errors
    * - ``test-top-ecc``
-     - INJ_CMD single and double flips into the channel store and the extrinsic memory while a codeword is in mid-iteration. A single flip is corrected and counted and the decisions match the model. A double flip cancels the pass, the record carries ECC_DED, and the next codeword, arriving at once, still matches the model. Run at M = 16 and 128.
+     - One job with a limit of 4, at M = 16 (``test-top-ecc``) and M = 128 (``test-top-ecc-128``). A single flip and then a double flip are armed into the channel store while a noisy codeword fills, and a single and a double flip into the extrinsic memory in the second iteration of an all-erased codeword that decodes alone, with the next codeword arriving at once behind each. A single flip leaves the record as the model with ECC_SEC added (GOOD is unaffected), and CNT_CH_SEC counts at least once per inner pass. The double flip in the channel store stops the codeword in its first inner pass (ITERS 0, ECC_DED, no data). The double flip in the extrinsic memory stops the codeword after at least one completed iteration, with the decisions of its last completed pass when it has data. Every other record matches the model, IRQ_STATUS.ECC_SEC and ECC_DED are set, the SEC and DED counters of both memories are nonzero and nothing is dropped.
      - Corner case: double-bit error mid-iteration; review 8
-     - partly (a double flip into the extrinsic memory at M = 16 and 128 in test-top-errors, test-top-errors-128 and test-top-cancel)
+     - passes at M = 16 and 128
    * - ``test-top-overflow``
      - Symbols with more than NZ_MAX nonzero slots (directed at one symbol, and random at a background above the NZ_MAX limit). The kept pairs follow the tie rule, OVF_COUNT matches the model and the record is failed with OVERFLOW even when the CRC passes. Built at NZ_MAX 2, 4 and 8.
      - Corner case: symbol over NZ_MAX; review 12
@@ -138,9 +138,9 @@ Tests
      - Review 7
      - passes
    * - ``test-top-soft-reset``
-     - Soft resets at random points of the AXI traffic (AWVALID raised, W beats owed) under the protocol checker, with responses held back so that they arrive after the reset. Lost-to-reset records cover every accepted, unreported codeword, and the next frame's status is written only after its own responses.
+     - Three soft resets in each run, on seeds 21, 22 and 23, in clean M = 16 traffic with every codeword decoded to its limit of 3. Before each reset the slave holds AWREADY low for 400 cycles with AWVALID raised, or WREADY low for 300 cycles with a write beat offered, and holds every response for 2,500 cycles, so that responses owed at the reset return after it. During the drain no new burst starts and every write beat first offered from the fourth cycle after the soft-reset write has its strobes cleared, and the protocol checker runs throughout. The records are contiguous, each once. After each reset the lost-to-reset records come first and lie below LOST_UPTO (NEXT_SEQ read during the reset), and with the records before the reset they cover every sequence number below it. The first record after them has SEQ equal to LOST_UPTO and carries the first frame taken after the reset, unless the codewords accepted after the reset are lost to the next one. Every record with data is issued after the responses of its own frame bursts, and every decoded record matches the model under its own job. At least one response must return after the reset of its burst.
      - Review 5, 6 and 7; reset under traffic
-     - partly (test-top-resets)
+     - passes on seeds 21, 22 and 23
    * - ``test-top-bresp-timeout``
      - With ``BRESP_TIMEOUT`` at 300 every response of two records returns in the last cycle that is in time, and no timeout is raised. Then one frame burst's response is withheld. Reads of ``CNT_BRESP_TIMEOUT`` and ``IRQ_STATUS`` on either side of the timeout must show 0 up to the cycle of the timeout and 1 from the cycle after, in their setup phase, ``o_irq`` rises two cycles after the timeout, ``STATUS.HALTED`` sets, the counter stays at 1 and no record follows. A soft reset keeps the halt. The hard reset clears it, and the next codewords are reported against the model.
      - Review 5
@@ -149,10 +149,14 @@ Tests
      - At M = 16 one run of 12 codewords with weak codewords (Ks = 0.5, limit 16) stopped by the watchdog (``WDOG_CYCLES`` 10,000), by an abort of the head job 1,500 cycles after the last beat of the codeword, and by a double flip armed into the extrinsic memory 1,500 cycles after its last beat, with clean codewords arriving behind each without a gap. The stopped codeword carries ``WATCHDOG``, ``ABORTED`` or ``ECC_DED``, is not good and matches the model's decisions of its last completed pass. The codeword filling at the abort is reported aborted without a decode, the waiting job takes the next codeword, and every clean codeword matches the model. ``CNT_WDOG``, ``CNT_EXT_DED``, ``CNT_DROP_CW`` and ``JOB_STATUS`` are checked. ``test-top-cancel-128`` runs the watchdog case at M = 128 (``WDOG_CYCLES`` 40,000, an all-erased codeword). That a cancelled codeword's resources wait for the SISO's acknowledgement is not observable at the ports and is not checked.
      - Review 8
      - passes
+   * - ``test-top-cancel-late``
+     - At M = 16, three codewords of single-codeword jobs with early stopping off and a limit of 8 are stopped after at least one completed outer pass: two by an abort of their job id, 3,000 to 4,500 and 4,000 to 6,000 cycles after their last beat and after the job has ended by its count, and one by the watchdog at 5,500 cycles. The next codeword, of another job, arrives without a gap behind each. A stopped record carries ABORTED or WATCHDOG, is not good, has ITERS of at least 1 and the CRC_OK of its last completed pass, and carries the model's decisions of that pass when it has data. Every other codeword, noisy ones included, matches the model, CNT_WDOG is 1 and nothing is dropped. The run is not repeated at M = 128.
+     - Review 8
+     - passes
    * - ``test-top-reset``
-     - The hard reset alone and the soft reset alone, each in mid-traffic, and an APB access and a slot beat in the first cycle after each reset ends. No port accepts a transfer while its logic is in reset.
+     - The soft reset alone and then the hard reset alone, each in mid-traffic on every port: codewords filling and decoding on the slot input, user frames taken by the encoder and its codewords on the encoded output, and write bursts out under random back-pressure and response delays. While the datapath reset is asserted (``o_slot_tready`` low, for exactly 4 cycles) ``o_data_tready``, AWVALID and WVALID are low and ``o_tx_tvalid`` is high only for the beat that was on offer when the reset began. In the first cycle after each reset a slot beat is taken and an APB transfer is under way (an ID read in its access phase after the hard reset). After the soft reset the records are checked as in ``test-top-soft-reset``, and the encoder drops the rest of the interrupted user frame and encodes the following frames as the model. After the hard reset the registers read their reset values, a write issued during the reset is lost when its access phase falls in the reset, and the frames sent after it are decoded and encoded as the model.
      - Resets
-     - partly (test-top-resets)
+     - known issue: in the first cycle of the datapath reset of the soft reset the encoder offers a new beat, the previous one having been taken, and the design's assertion ``a_tx_idle_in_reset`` stops the run; the hard-reset half passes
    * - ``test-top-encoder``
      - Encoder frames at every M and both rates against the model, back-pressure on the output, wrong-length frames, and the throughput of one codeword per frame period at M = 16 with no gap.
      - Review 3
