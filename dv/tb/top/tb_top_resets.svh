@@ -38,7 +38,7 @@
         if (dp_low == 0) begin
           dp_start_cycle = cycle;
           dp_start_data_beats = data_taken;
-          dp_tx_held = tx_tvalid;
+          dp_tx_held = tx_prev[1] && !tx_prev[0];
           dp_tx_taken = 0;
         end
         dp_low++;
