@@ -154,7 +154,7 @@ Tests
      - Review 8
      - passes
    * - ``test-top-reset``
-     - The soft reset alone and then the hard reset alone, each in mid-traffic on every port: codewords filling and decoding on the slot input, user frames taken by the encoder and its codewords on the encoded output, and write bursts out under random back-pressure and response delays. While the datapath reset is asserted (``o_slot_tready`` low, for exactly 4 cycles) ``o_data_tready``, AWVALID and WVALID are low and ``o_tx_tvalid`` is high only for the beat that was on offer when the reset began. In the first cycle after each reset a slot beat is taken and an APB transfer is under way (an ID read in its access phase after the hard reset). After the soft reset the records are checked as in ``test-top-soft-reset``, and the encoder drops the rest of the interrupted user frame and encodes the following frames as the model. After the hard reset the registers read their reset values, a write issued during the reset is lost when its access phase falls in the reset, and the frames sent after it are decoded and encoded as the model.
+     - The hard reset alone and then the soft reset alone, each in mid-traffic on every port: codewords filling and decoding on the slot input, user frames taken by the encoder and their codewords on the encoded output, and write bursts out under random back-pressure and response delays. While the datapath reset is asserted (``o_slot_tready`` low, for exactly 4 cycles) ``o_data_tready``, AWVALID and WVALID are low and ``o_tx_tvalid`` is high only for the beat that was on offer when the reset began. In the first cycle after each reset a slot beat is taken and an APB transfer is under way (an ID read in its access phase after the hard reset). After the soft reset the records are checked as in ``test-top-soft-reset``, and the encoder drops the rest of the interrupted user frame and encodes the following frames as the model. After the hard reset the registers read their reset values, a write issued during the reset is lost when its access phase falls in the reset, and the frames sent after it are decoded and encoded as the model.
      - Resets
      - known issue: in the first cycle of the datapath reset of the soft reset the encoder offers a new beat, the previous one having been taken, and the design's assertion ``a_tx_idle_in_reset`` stops the run; the hard-reset half passes
    * - ``test-top-encoder``
