@@ -79,9 +79,9 @@ $(addprefix test-top-params-,$(TOP_PARAM_BUILDS)): test-top-params-%:
 		+verilator+rand+reset+2
 
 # resets, the first codeword, ECC injection and late stops; test-top-soft-reset runs on several
-# seeds and test-top-ecc at M = 16 and 128
+# seeds, and test-top-ecc and test-top-cancel-late run at M = 16 and 128
 TOP_RESET_TESTS := reset first-cw cancel-late
-TOP_RESET_ALL := $(TOP_RESET_TESTS) soft-reset ecc ecc-128
+TOP_RESET_ALL := $(TOP_RESET_TESTS) soft-reset ecc ecc-128 cancel-late-128
 # test-top-reset: the encoder offers a new beat in the first cycle of the datapath reset
 TOP_RESET_KNOWN_FAIL := reset
 TOP_SOFT_RESET_SEEDS := 21 22 23
@@ -109,3 +109,7 @@ test-top-ecc:
 test-top-ecc-128:
 	$(TOP_BINARY)
 	$(TOP_DIR)/Vtb_top +test=ecc +mode=3 +seed=11 +verilator+seed+11 +verilator+rand+reset+2
+
+test-top-cancel-late-128:
+	$(TOP_BINARY)
+	$(TOP_DIR)/Vtb_top +test=cancel-late +mode=3 +seed=11 +verilator+seed+11 +verilator+rand+reset+2

@@ -172,22 +172,30 @@
     int          period;
     int unsigned delay;
     int unsigned with_data;
-    logic [31:0] data;
-    period = frame_beats(MODE_M16);
+    int          mode;
+    int          stretch;
+    int          wdog_cycles;
+    mode = MODE_M16;
+    void'($value$plusargs("mode=%d", mode));
+    period = frame_beats(mode);
+    // an iteration at M = 128 takes about three times as long as at M = 16
+    stretch = (mode == MODE_M128) ? 3 : 1;
+    wdog_cycles = WDOG_CYCLES_M16 * stretch;
     u_watchdog.set_limit(longint'(FRAMES + 6) * period * 2 + 200_000);
 
     // jobs in queue order: a stopped codeword each for the first, third and fifth
-    jobs.push_back(make_job(8'hC1, LIMIT, 0, apz_m_nominal_scale(KS, KB), apz_m_nominal_erase(KS), 1));
-    jobs.push_back(make_job(8'hC2, LIMIT, 1, jobs[0].scale, jobs[0].erase, 2));
-    jobs.push_back(make_job(8'hC3, LIMIT, 0, jobs[0].scale, jobs[0].erase, 1));
-    jobs.push_back(make_job(8'hC4, LIMIT, 1, jobs[0].scale, jobs[0].erase, 2));
-    jobs.push_back(make_job(8'hC5, LIMIT, 0, jobs[0].scale, jobs[0].erase, 1));
-    jobs.push_back(make_job(8'hC6, LIMIT, 1, jobs[0].scale, jobs[0].erase, 0));
+    jobs.push_back(make_job(8'hC1, LIMIT, 0, apz_m_nominal_scale(KS, KB), apz_m_nominal_erase(KS), 1,
+                            mode));
+    jobs.push_back(make_job(8'hC2, LIMIT, 1, jobs[0].scale, jobs[0].erase, 2, mode));
+    jobs.push_back(make_job(8'hC3, LIMIT, 0, jobs[0].scale, jobs[0].erase, 1, mode));
+    jobs.push_back(make_job(8'hC4, LIMIT, 1, jobs[0].scale, jobs[0].erase, 2, mode));
+    jobs.push_back(make_job(8'hC5, LIMIT, 0, jobs[0].scale, jobs[0].erase, 1, mode));
+    jobs.push_back(make_job(8'hC6, LIMIT, 1, jobs[0].scale, jobs[0].erase, 0, mode));
     job_of = '{0, 1, 1, 2, 3, 3, 4, 5, 5, 5, 5};
     for (int i = 0; i < FRAMES; i++) begin
       bit noisy;
       noisy = i == 8 || i == 9;
-      frames.push_back(new_frame(seed * 100 + i, noisy ? KS : 0, KB));
+      frames.push_back(new_frame(seed * 100 + i, noisy ? KS : 0, KB, mode));
       clean_marker(frames[i].h);
       frames[i].decode(jobs[job_of[i]]);
       $display("frame %0d: job 0x%02h, model iterations %0d, crc %0b", i, jobs[job_of[i]].id,
@@ -198,6 +206,7 @@
     axi_random(90, 5, 10);
     u_slot_source.gap_percent = 0;
     setup_ring(16);
+    set_sync(mode);
     reg_write(REG_WDOG, 0);
     push_job(jobs[0]);
     push_job(jobs[1]);
@@ -218,21 +227,21 @@
     // aborts in the second or third iteration
     wait_frame_end(ABORT_1);
     rng = rng_next(rng);
-    delay = 3_000 + rng % 1_500;
+    delay = (3_000 + rng % 1_500) * stretch;
     wait_cycles(delay);
     $display("%0d: abort of job 0x%02h, %0d cycles after the last beat", cycle, jobs[0].id, delay);
     reg_write(REG_JOB_CMD, CMD_ABORT_JOB | 32'(jobs[0].id) << 8);
     wait_frame_end(ABORT_2);
     rng = rng_next(rng);
-    delay = 4_000 + rng % 2_000;
+    delay = (4_000 + rng % 2_000) * stretch;
     wait_cycles(delay);
     $display("%0d: abort of job 0x%02h, %0d cycles after the last beat", cycle, jobs[2].id, delay);
     reg_write(REG_JOB_CMD, CMD_ABORT_JOB | 32'(jobs[2].id) << 8);
 
     // watchdog on from the second stopped codeword's record until the third one's
     wait_records(ABORT_2 + 1, 20 * period, "second aborted record");
-    reg_write(REG_WDOG, WDOG_CYCLES_M16);
-    $display("%0d: watchdog at %0d cycles", cycle, WDOG_CYCLES_M16);
+    reg_write(REG_WDOG, wdog_cycles);
+    $display("%0d: watchdog at %0d cycles", cycle, wdog_cycles);
     wait_records(WDOG_CW + 1, 20 * period, "watchdog record");
     reg_write(REG_WDOG, 0);
     $display("%0d: watchdog off", cycle);
