@@ -150,9 +150,9 @@ Tests
      - Review 8
      - passes
    * - ``test-top-cancel-late``
-     - At M = 16, three codewords of single-codeword jobs with early stopping off and a limit of 8 are stopped after at least one completed outer pass: two by an abort of their job id, 3,000 to 4,500 and 4,000 to 6,000 cycles after their last beat and after the job has ended by its count, and one by the watchdog at 5,500 cycles. The next codeword, of another job, arrives without a gap behind each. A stopped record carries ABORTED or WATCHDOG, is not good, has ITERS of at least 1 and the CRC_OK of its last completed pass, and carries the model's decisions of that pass when it has data. Every other codeword, noisy ones included, matches the model, CNT_WDOG is 1 and nothing is dropped. The run is not repeated at M = 128.
+     - At M = 16, three codewords of single-codeword jobs with early stopping off and a limit of 8 are stopped after at least one completed outer pass: two by an abort of their job id, 3,000 to 4,500 and 4,000 to 6,000 cycles after their last beat and after the job has ended by its count, and one by the watchdog at 5,500 cycles. The next codeword, of another job, arrives without a gap behind each. A stopped record carries ABORTED or WATCHDOG, is not good, has ITERS of at least 1 and the CRC_OK of its last completed pass, and carries the model's decisions of that pass when it has data. Every other codeword, noisy ones included, matches the model, CNT_WDOG is 1 and nothing is dropped. ``test-top-cancel-late-128`` runs the same at M = 128, with the abort delays and the watchdog limit three times as long.
      - Review 8
-     - passes
+     - passes at M = 16 and 128
    * - ``test-top-reset``
      - The hard reset alone and then the soft reset alone, each in mid-traffic on every port: codewords filling and decoding on the slot input, user frames taken by the encoder and their codewords on the encoded output, and write bursts out under random back-pressure and response delays. While the datapath reset is asserted (``o_slot_tready`` low, for exactly 4 cycles) ``o_data_tready``, AWVALID and WVALID are low and ``o_tx_tvalid`` is high only for the beat that was on offer when the reset began. In the first cycle after each reset a slot beat is taken and an APB transfer is under way (an ID read in its access phase after the hard reset). After the soft reset the records are checked as in ``test-top-soft-reset``, and the encoder drops the rest of the interrupted user frame and encodes the following frames as the model. After the hard reset the registers read their reset values, a write issued during the reset is lost when its access phase falls in the reset, and the frames sent after it are decoded and encoded as the model.
      - Resets
