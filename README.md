@@ -163,7 +163,9 @@ ranges (NZ_MAX 2, LLR_W 5 and 4 engines, and NZ_MAX 8, LLR_W 8 and 16 engines)
 for one decode each (`test-top-params-low`, `test-top-params-high`). `make
 sweep` builds the values between the range ends (the decoder core at LLR_W 6,
 the inner SISO at NZ_MAX 3, 5, 6 and 7, and the front end at every NZ_MAX from
-2 to 8), and all of its tests passed on its last run.
+2 to 8). All six of its tests passed on the RTL with the
+extrinsic-memory write buffers and the register-file model of the RAM wrappers
+(`make sweep`, 2,530 s with two jobs).
 
 Jobs of different M can be queued back to back. `SYNC_CFG` is not part of a
 job, so software writes the thresholds of the new M when the old job ends
@@ -183,9 +185,6 @@ job, so software writes the thresholds of the new M when the old job ends
 - The floating-point decoder reached 50 frame errors, not the 100 aimed at, at
   the upper level of the M = 64 comparison (0.00 dB), so that end of the M =
   64 gap rests on fewer errors (`make fer`, the analysis document).
-- `make sweep` last ran before the extrinsic-memory write buffers and the
-  register-file model in the RAM wrappers, and has not been repeated on this
-  RTL.
 - The formal proofs assume what the neighbouring units and software do: the
   decision-buffer proof cuts out the buffers' contents and assumes that the
   DMA returns only buffers it holds, and the ring proof assumes a constant
