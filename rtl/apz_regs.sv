@@ -86,93 +86,93 @@ module apz_regs
   localparam int unsigned CNT_IDX_W = 5;
 
   // apb phases
-  logic                        setup;
-  logic                        access;
-  logic                        wr;
+  logic                             setup;
+  logic                             access;
+  logic                             wr;
 
   // address decode
-  logic                        sel_ctrl;
-  logic                        sel_irq_status;
-  logic                        sel_irq_enable;
-  logic                        sel_job_cfg;
-  logic                        sel_job_llr;
-  logic                        sel_job_count;
-  logic                        sel_job_cmd;
-  logic                        sel_sync_cfg;
-  logic                        sel_wdog;
-  logic                        sel_bresp;
-  logic                        sel_inj;
-  logic                        sel_ring_base_lo;
-  logic                        sel_ring_base_hi;
-  logic                        sel_ring_entries;
-  logic                        sel_ring_rd_idx;
-  logic                        sel_enc_ctrl;
-  logic                        sel_counter;
-  logic     [   CNT_IDX_W-1:0] counter_idx;
-  logic                        mapped;
-  logic                        read_only;
-  logic     [      APB_AW-1:0] word_addr;
-  logic     [            31:0] wmask;
+  logic                             sel_ctrl;
+  logic                             sel_irq_status;
+  logic                             sel_irq_enable;
+  logic                             sel_job_cfg;
+  logic                             sel_job_llr;
+  logic                             sel_job_count;
+  logic                             sel_job_cmd;
+  logic                             sel_sync_cfg;
+  logic                             sel_wdog;
+  logic                             sel_bresp;
+  logic                             sel_inj;
+  logic                             sel_ring_base_lo;
+  logic                             sel_ring_base_hi;
+  logic                             sel_ring_entries;
+  logic                             sel_ring_rd_idx;
+  logic                             sel_enc_ctrl;
+  logic                             sel_counter;
+  logic          [   CNT_IDX_W-1:0] counter_idx;
+  logic                             mapped;
+  logic                             read_only;
+  logic          [      APB_AW-1:0] word_addr;
+  logic          [            31:0] wmask;
 
   // register fields
-  logic                        enable_r;
-  logic                        loopback_r;
-  logic     [       N_IRQ-1:0] irq_status_r;
-  logic     [       N_IRQ-1:0] irq_enable_r;
-  logic                        irq_r;
-  job_cfg_t                    job_r;
-  logic     [MARKER_SUM_W-1:0] acq_thr_r;
-  logic     [MARKER_SUM_W-1:0] lock_thr_r;
-  logic     [      LOSS_W-1:0] loss_count_r;
-  logic     [            31:0] wdog_cycles_r;
-  logic     [            31:0] bresp_timeout_r;
-  logic     [31:RING_BASE_LSB] ring_base_lo_r;
-  logic     [             7:0] ring_base_hi_r;
-  logic     [  RING_IDX_W-1:0] ring_entries_r;
-  logic     [  RING_IDX_W-1:0] ring_rd_idx_r;
-  logic                        enc_enable_r;
-  mode_e                       enc_mode_r;
-  rate_e                       enc_rate_r;
-  count_t                      enc_pulse_r;
-  logic                        ch_inj_arm_r;
-  logic                        il_inj_arm_r;
-  logic                        inj_double_r;
+  logic                             enable_r;
+  logic                             loopback_r;
+  logic          [       N_IRQ-1:0] irq_status_r;
+  logic          [       N_IRQ-1:0] irq_enable_r;
+  logic                             irq_r;
+  job_cfg_t                         job_r;
+  logic          [MARKER_SUM_W-1:0] acq_thr_r;
+  logic          [MARKER_SUM_W-1:0] lock_thr_r;
+  logic          [      LOSS_W-1:0] loss_count_r;
+  logic          [            31:0] wdog_cycles_r;
+  logic          [            31:0] bresp_timeout_r;
+  logic          [31:RING_BASE_LSB] ring_base_lo_r;
+  logic          [             7:0] ring_base_hi_r;
+  logic          [  RING_IDX_W-1:0] ring_entries_r;
+  logic          [  RING_IDX_W-1:0] ring_rd_idx_r;
+  logic                             enc_enable_r;
+  mode_e                            enc_mode_r;
+  rate_e                            enc_rate_r;
+  count_t                           enc_pulse_r;
+  logic                             ch_inj_arm_r;
+  logic                             il_inj_arm_r;
+  logic                             inj_double_r;
 
   // register images as read
-  logic     [            31:0] img_params;
-  logic     [            31:0] img_ctrl;
-  logic     [            31:0] img_status;
-  logic     [            31:0] img_job_cfg;
-  logic     [            31:0] img_job_llr;
-  logic     [            31:0] img_job_status;
-  logic     [            31:0] img_sync_cfg;
-  logic     [            31:0] img_ring_base_lo;
-  logic     [            31:0] img_enc_ctrl;
+  logic          [            31:0] img_params;
+  logic          [            31:0] img_ctrl;
+  logic          [            31:0] img_status;
+  job_cfg_reg_t                     img_job_cfg;
+  job_llr_reg_t                     img_job_llr;
+  logic          [            31:0] img_job_status;
+  sync_cfg_reg_t                    img_sync_cfg;
+  logic          [            31:0] img_ring_base_lo;
+  enc_ctrl_reg_t                    img_enc_ctrl;
   // reserved bits of the merged write images are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [            31:0] new_ctrl;
-  logic     [            31:0] new_job_cfg;
-  logic     [            31:0] new_job_llr;
-  logic     [            31:0] new_job_count;
-  logic     [            31:0] new_sync_cfg;
-  logic     [            31:0] new_ring_base_lo;
-  logic     [            31:0] new_enc_ctrl;
+  logic          [            31:0] new_ctrl;
+  job_cfg_reg_t                     new_job_cfg;
+  job_llr_reg_t                     new_job_llr;
+  logic          [            31:0] new_job_count;
+  sync_cfg_reg_t                    new_sync_cfg;
+  logic          [            31:0] new_ring_base_lo;
+  enc_ctrl_reg_t                    new_enc_ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     [            31:0] cmd_data;
-  logic     [            31:0] rdata;
-  logic     [            31:0] rdata_r;
+  logic          [            31:0] cmd_data;
+  logic          [            31:0] rdata;
+  logic          [            31:0] rdata_r;
 
   // job commands
-  logic                        push_req;
-  logic                        limit_ok;
-  logic                        push_refused;
+  logic                             push_req;
+  logic                             limit_ok;
+  logic                             push_refused;
 
   // events
-  logic                        cmp_fire;
-  logic     [       N_IRQ-1:0] irq_event;
-  logic     [  N_COUNTERS-1:0] counter_event;
-  logic     [  N_COUNTERS-1:0] counter_clear;
-  logic     [   COUNTER_W-1:0] counter_r        [N_COUNTERS];
+  logic                             cmp_fire;
+  logic          [       N_IRQ-1:0] irq_event;
+  logic          [  N_COUNTERS-1:0] counter_event;
+  logic          [  N_COUNTERS-1:0] counter_clear;
+  logic          [   COUNTER_W-1:0] counter_r        [N_COUNTERS];
 
   if (!PARAMS_OK) begin : g_params_check
     $error("apz_regs: build parameters out of range");
@@ -234,10 +234,15 @@ module apz_regs
     2'b00,
     i_sync_state
   };
-  assign img_job_cfg = {
-    job_r.job, 11'b0, job_r.iter_limit, 2'b00, job_r.early_stop, job_r.rate, 2'b00, job_r.mode
-  };
-  assign img_job_llr = {4'h0, job_r.erase, 8'h00, job_r.scale};
+  assign img_job_cfg = '{
+          job: job_r.job,
+          iter_limit: job_r.iter_limit,
+          early_stop: job_r.early_stop,
+          rate: job_r.rate,
+          mode: job_r.mode,
+          default: '0
+      };
+  assign img_job_llr = '{erase: job_r.erase, scale: job_r.scale, default: '0};
   assign img_job_status = {
     5'b0,
     i_job_status.ended,
@@ -247,11 +252,20 @@ module apz_regs
     6'b0,
     i_job_status.count
   };
-  assign img_sync_cfg = {12'h000, loss_count_r, 2'b00, lock_thr_r, 2'b00, acq_thr_r};
+  assign img_sync_cfg = '{
+          loss_count: loss_count_r,
+          lock_thr: lock_thr_r,
+          acq_thr: acq_thr_r,
+          default: '0
+      };
   assign img_ring_base_lo = {ring_base_lo_r, 11'b0};
-  assign img_enc_ctrl = {
-    16'h0000, enc_pulse_r, 3'b000, enc_rate_r, 2'b00, enc_mode_r, 3'b000, enc_enable_r
-  };
+  assign img_enc_ctrl = '{
+          pulse: enc_pulse_r,
+          rate: enc_rate_r,
+          mode: enc_mode_r,
+          enable: enc_enable_r,
+          default: '0
+      };
 
   assign new_ctrl = (img_ctrl & ~wmask) | cmd_data;
   assign new_job_cfg = (img_job_cfg & ~wmask) | cmd_data;
@@ -313,7 +327,7 @@ module apz_regs
   assign o_job_cfg = job_r;
   assign o_job_flush = wr && sel_job_cmd && cmd_data[JOB_CMD_FLUSH_BIT];
   assign o_job_abort = wr && sel_job_cmd && cmd_data[JOB_CMD_ABORT_BIT];
-  assign o_job_abort_id = cmd_data[15:8];
+  assign o_job_abort_id = cmd_data[JOB_CMD_ABORT_JOB_LSB+:JOB_W];
   assign o_soft_start = wr && sel_ctrl && cmd_data[CTRL_SOFT_RESET_BIT];
 
   assign o_apb_pslverr = access && (!mapped || (i_apb_pwrite && read_only) || push_refused);
@@ -354,23 +368,23 @@ module apz_regs
         irq_enable_r <= (irq_enable_r & ~wmask[N_IRQ-1:0]) | cmd_data[N_IRQ-1:0];
       end
       if (sel_job_cfg) begin
-        job_r.mode       <= mode_e'(new_job_cfg[1:0]);
-        job_r.rate       <= rate_e'(new_job_cfg[4]);
-        job_r.early_stop <= new_job_cfg[5];
-        job_r.iter_limit <= new_job_cfg[12:8];
-        job_r.job        <= new_job_cfg[31:24];
+        job_r.mode       <= new_job_cfg.mode;
+        job_r.rate       <= new_job_cfg.rate;
+        job_r.early_stop <= new_job_cfg.early_stop;
+        job_r.iter_limit <= new_job_cfg.iter_limit;
+        job_r.job        <= new_job_cfg.job;
       end
       if (sel_job_llr) begin
-        job_r.scale <= new_job_llr[7:0];
-        job_r.erase <= new_job_llr[27:16];
+        job_r.scale <= new_job_llr.scale;
+        job_r.erase <= new_job_llr.erase;
       end
       if (sel_job_count) begin
         job_r.count <= new_job_count;
       end
       if (sel_sync_cfg) begin
-        acq_thr_r    <= new_sync_cfg[5:0];
-        lock_thr_r   <= new_sync_cfg[13:8];
-        loss_count_r <= new_sync_cfg[19:16];
+        acq_thr_r    <= new_sync_cfg.acq_thr;
+        lock_thr_r   <= new_sync_cfg.lock_thr;
+        loss_count_r <= new_sync_cfg.loss_count;
       end
       if (sel_wdog) begin
         wdog_cycles_r <= (wdog_cycles_r & ~wmask) | cmd_data;
@@ -391,10 +405,10 @@ module apz_regs
         ring_rd_idx_r <= (ring_rd_idx_r & ~wmask[15:0]) | cmd_data[15:0];
       end
       if (sel_enc_ctrl) begin
-        enc_enable_r <= new_enc_ctrl[0];
-        enc_mode_r   <= mode_e'(new_enc_ctrl[5:4]);
-        enc_rate_r   <= rate_e'(new_enc_ctrl[8]);
-        enc_pulse_r  <= new_enc_ctrl[15:12];
+        enc_enable_r <= new_enc_ctrl.enable;
+        enc_mode_r   <= new_enc_ctrl.mode;
+        enc_rate_r   <= new_enc_ctrl.rate;
+        enc_pulse_r  <= new_enc_ctrl.pulse;
       end
     end
   end

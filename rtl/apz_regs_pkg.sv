@@ -90,6 +90,7 @@ package apz_regs_pkg;
   localparam int unsigned JOB_CMD_PUSH_BIT = 0;
   localparam int unsigned JOB_CMD_FLUSH_BIT = 1;
   localparam int unsigned JOB_CMD_ABORT_BIT = 2;
+  localparam int unsigned JOB_CMD_ABORT_JOB_LSB = 8;
 
   localparam int unsigned INJ_CHSTORE_BIT = 0;
   localparam int unsigned INJ_EXTR_BIT = 1;
@@ -110,6 +111,45 @@ package apz_regs_pkg;
   localparam logic [SCALE_W-1:0] SCALE_RESET = 8'd16;
   localparam logic [ERASE_W-1:0] ERASE_RESET = 12'd40;
   localparam logic [COUNT_W-1:0] PULSE_RESET = 4'd1;
+
+  // settings registers by field
+  typedef struct packed {
+    job_t        job;
+    logic [10:0] rsvd_23_13;
+    iter_t       iter_limit;
+    logic [1:0]  rsvd_7_6;
+    logic        early_stop;
+    rate_e       rate;
+    logic [1:0]  rsvd_3_2;
+    mode_e       mode;
+  } job_cfg_reg_t;
+
+  typedef struct packed {
+    logic [3:0] rsvd_31_28;
+    erase_t     erase;
+    logic [7:0] rsvd_15_8;
+    scale_t     scale;
+  } job_llr_reg_t;
+
+  typedef struct packed {
+    logic [11:0]             rsvd_31_20;
+    logic [LOSS_W-1:0]       loss_count;
+    logic [1:0]              rsvd_15_14;
+    logic [MARKER_SUM_W-1:0] lock_thr;
+    logic [1:0]              rsvd_7_6;
+    logic [MARKER_SUM_W-1:0] acq_thr;
+  } sync_cfg_reg_t;
+
+  typedef struct packed {
+    logic [15:0] rsvd_31_16;
+    count_t      pulse;
+    logic [2:0]  rsvd_11_9;
+    rate_e       rate;
+    logic [1:0]  rsvd_7_6;
+    mode_e       mode;
+    logic [2:0]  rsvd_3_1;
+    logic        enable;
+  } enc_ctrl_reg_t;
 
   // how the last job ended
   typedef enum logic [1:0] {
