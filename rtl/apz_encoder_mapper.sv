@@ -41,6 +41,8 @@ module apz_encoder_mapper
   localparam int unsigned HEAD_W = 7;
   localparam int unsigned SYM_CW = 12;
   localparam int unsigned BEAT_IDX_W = 3;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned MARKER_IDX_W = $clog2(MARKER_SYMS);
 
   typedef enum logic [1:0] {
     SEQ_IDLE   = 2'd0,
@@ -230,7 +232,7 @@ module apz_encoder_mapper
     end
 
     if (frame_start) load_slot = marker_slot(i_rd_mode, 0);
-    else if (marker_load) load_slot = marker_slot(seq_mode_r, int'(seq_count_r[4:0]));
+    else if (marker_load) load_slot = marker_slot(seq_mode_r, int'(seq_count_r[MARKER_IDX_W-1:0]));
     else load_slot = data_slot;
     load_last = data_load && (seq_count_r == data_last);
   end
@@ -298,7 +300,7 @@ module apz_encoder_mapper
     sym_consume = beat_fire && (sym_beat_r == sym_beats_r);
     for (int i = 0; i < LANES; i++) begin
       beat.data[COUNT_W*i+:COUNT_W] =
-          ((sym_beat_r == sym_slot_r[SLOT_W-1:4]) && (sym_slot_r[3:0] == 4'(i))) ?
+          ((sym_beat_r == sym_slot_r[SLOT_W-1:LANE_W]) && (sym_slot_r[LANE_W-1:0] == LANE_W'(i))) ?
           sym_pulse_r : '0;
     end
     beat.last = sym_last_r && (sym_beat_r == sym_beats_r);
