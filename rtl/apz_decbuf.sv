@@ -27,6 +27,7 @@ module apz_decbuf
 );
 
   localparam int unsigned WIN_W = $clog2(WIN_LEN);
+  localparam int unsigned WORD_BIT_W = $clog2(DEC_WORD_W);
   localparam int unsigned L12 = (T_RATE12 + N_OUTER - 1) / N_OUTER;
   localparam int unsigned L23 = (T_RATE23 + N_OUTER - 1) / N_OUTER;
   localparam int unsigned NWIN12 = (L12 + WIN_LEN - 1) / WIN_LEN;
@@ -264,9 +265,9 @@ module apz_decbuf
       wr_len_mask = (wr_rate_r == RATE_2_3) ? WIN_LEN'((64'(1) << LASTLEN23) - 1) :
           WIN_LEN'((64'(1) << LASTLEN12) - 1);
     end
-    wr_wide = (2 * DEC_WORD_W)'(wr_data_r) << wr_start_r[6:0];
-    wr_wide_mask = (2 * DEC_WORD_W)'(wr_len_mask) << wr_start_r[6:0];
-    wr_word = DEC_ADDR_W'(wr_start_r >> 7);
+    wr_wide = (2 * DEC_WORD_W)'(wr_data_r) << wr_start_r[WORD_BIT_W-1:0];
+    wr_wide_mask = (2 * DEC_WORD_W)'(wr_len_mask) << wr_start_r[WORD_BIT_W-1:0];
+    wr_word = DEC_ADDR_W'(wr_start_r >> WORD_BIT_W);
     wr_word_next = wr_word + 1'b1;
     if (!wr_word[0]) begin
       even_row  = ROW_AW'(wr_word >> 1);
