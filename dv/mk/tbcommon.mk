@@ -5,9 +5,10 @@ TESTS += test-tb-common
 
 TBCOMMON_DIR := $(BUILD)/tbcommon
 TBCOMMON_SRCS := dv/tb/common/apz_tb_pkg.sv dv/tb/common/apz_tb_watchdog.sv \
-	dv/tb/common/apz_tb_axis_source.sv dv/tb/common/apz_tb_axis_sink.sv \
+	dv/tb/common/apz_tb_stream_source.sv dv/tb/common/apz_tb_axis_source.sv \
+	dv/tb/common/apz_tb_frame_source.sv dv/tb/common/apz_tb_axis_sink.sv \
 	dv/tb/common/apz_tb_axi_check.sv dv/tb/common/apz_tb_axi_slave.sv \
-	dv/tb/common/apz_tb_apb_driver.sv dv/tb/common/apz_tb_frame_source.sv
+	dv/tb/common/apz_tb_apb_driver.sv
 TBCOMMON_NEGATIVE := wlast_early:wlast.not.on.beat wlast_missing:wlast.not.on.beat \
 	wlast_ahead:wlast.not.on.beat aw_drop:awvalid.dropped w_change:write.payload.changed \
 	cross_4k:crosses.a.4.KiB early_response:response.before.the.last

@@ -10,48 +10,36 @@ module apz_tb_axis_source #(
 );
   import apz_tb_pkg::*;
 
-  int unsigned            gap_percent = 0;
-  slot_beat_t             beats         [$];
-  longint unsigned        beats_sent = 0;
-  logic        [31:0]     rng = SEED;
+  int unsigned     gap_percent = 0;
+  longint unsigned beats_sent;
 
   function automatic void push(input logic [63:0] data, input logic [15:0] user);
     slot_beat_t beat;
     beat.data = data;
     beat.user = user;
-    beats.push_back(beat);
+    u_stream.push(beat);
   endfunction
 
   function automatic void clear();
-    beats.delete();
+    u_stream.clear();
   endfunction
 
   // beats queued and not yet taken, the one on the bus included
   function automatic int unsigned pending();
-    return beats.size();
+    return u_stream.pending();
   endfunction
 
-  always @(posedge i_clk) begin
-    logic taken;
-    logic offer;
-    taken = o_tvalid && i_tready && i_rst_n;
-    if (taken) begin
-      void'(beats.pop_front());
-      beats_sent++;
-    end
-    rng = rng_next(rng);
-    if (!i_rst_n) begin
-      o_tvalid <= 1'b0;
-    end else if (o_tvalid && !taken) begin
-      o_tvalid <= 1'b1;
-    end else begin
-      offer = (beats.size() != 0) && !rng_percent(rng, gap_percent);
-      o_tvalid <= offer;
-      if (offer) begin
-        o_tdata <= beats[0].data;
-        o_tuser <= beats[0].user;
-      end
-    end
-  end
+  apz_tb_stream_source #(
+      .WIDTH($bits(slot_beat_t)),
+      .SEED (SEED)
+  ) u_stream (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_gap_percent(gap_percent),
+      .o_tvalid     (o_tvalid),
+      .i_tready     (i_tready),
+      .o_payload    ({o_tdata, o_tuser}),
+      .o_beats_sent (beats_sent)
+  );
 
 endmodule

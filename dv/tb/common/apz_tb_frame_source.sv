@@ -17,18 +17,16 @@ module apz_tb_frame_source #(
     logic        last;
   } frame_beat_t;
 
-  int unsigned            gap_percent = 0;
-  frame_beat_t            beats         [$];
-  longint unsigned        beats_sent = 0;
-  longint unsigned        frames_sent = 0;
-  logic        [31:0]     rng = SEED;
+  int unsigned     gap_percent = 0;
+  longint unsigned beats_sent;
+  longint unsigned frames_sent = 0;
 
   function automatic void push(input logic [63:0] data, input logic [7:0] keep, input logic last);
     frame_beat_t beat;
     beat.data = data;
     beat.keep = keep;
     beat.last = last;
-    beats.push_back(beat);
+    u_stream.push(beat);
   endfunction
 
   // a whole frame of bytes, eight a beat with byte 0 in the low bits, tkeep contiguous
@@ -47,37 +45,29 @@ module apz_tb_frame_source #(
   endfunction
 
   function automatic void clear();
-    beats.delete();
+    u_stream.clear();
   endfunction
 
   // beats queued and not yet taken, the one on the bus included
   function automatic int unsigned pending();
-    return beats.size();
+    return u_stream.pending();
   endfunction
 
+  apz_tb_stream_source #(
+      .WIDTH($bits(frame_beat_t)),
+      .SEED (SEED)
+  ) u_stream (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_gap_percent(gap_percent),
+      .o_tvalid     (o_tvalid),
+      .i_tready     (i_tready),
+      .o_payload    ({o_tdata, o_tkeep, o_tlast}),
+      .o_beats_sent (beats_sent)
+  );
+
   always @(posedge i_clk) begin
-    logic taken;
-    logic offer;
-    taken = o_tvalid && i_tready && i_rst_n;
-    if (taken) begin
-      if (beats[0].last) frames_sent++;
-      void'(beats.pop_front());
-      beats_sent++;
-    end
-    rng = rng_next(rng);
-    if (!i_rst_n) begin
-      o_tvalid <= 1'b0;
-    end else if (o_tvalid && !taken) begin
-      o_tvalid <= 1'b1;
-    end else begin
-      offer = (beats.size() != 0) && !rng_percent(rng, gap_percent);
-      o_tvalid <= offer;
-      if (offer) begin
-        o_tdata <= beats[0].data;
-        o_tkeep <= beats[0].keep;
-        o_tlast <= beats[0].last;
-      end
-    end
+    if (o_tvalid && i_tready && i_rst_n && o_tlast) frames_sent++;
   end
 
 endmodule
