@@ -40,7 +40,6 @@ module apz_encoder_mapper
   localparam int unsigned PUSH_LIMIT = QUEUE_W - 8;
   localparam int unsigned HEAD_W = 7;
   localparam int unsigned SYM_CW = 12;
-  localparam int unsigned BEAT_IDX_W = 3;
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned MARKER_IDX_W = $clog2(MARKER_SYMS);
 

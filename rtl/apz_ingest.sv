@@ -30,17 +30,17 @@ module apz_ingest
     input logic i_buf_free,
 
     // beats to the compressor (ports owned by the front end)
-    output logic               o_fe_valid,
-    output logic  [BEAT_W-1:0] o_fe_data,
-    output logic  [ LANES-1:0] o_fe_erased,
-    output logic  [       2:0] o_fe_beat,
-    output logic               o_fe_sym_last,
-    output logic               o_fe_cw_first,
-    output logic               o_fe_cw_last,
-    output logic               o_fe_commit,
-    output desc_t              o_fe_desc,
-    output logic               o_fe_discard,
-    output logic               o_fe_lost,
+    output logic                   o_fe_valid,
+    output logic  [    BEAT_W-1:0] o_fe_data,
+    output logic  [     LANES-1:0] o_fe_erased,
+    output logic  [BEAT_IDX_W-1:0] o_fe_beat,
+    output logic                   o_fe_sym_last,
+    output logic                   o_fe_cw_first,
+    output logic                   o_fe_cw_last,
+    output logic                   o_fe_commit,
+    output desc_t                  o_fe_desc,
+    output logic                   o_fe_discard,
+    output logic                   o_fe_lost,
 
     // buffer reservation in the channel store
     output logic o_cw_start,
@@ -84,7 +84,7 @@ module apz_ingest
   // frame geometry of the sync order
   logic        [    FRAME_W-1:0] frame_beats;
   logic        [    FRAME_W-1:0] cw_beats;
-  logic        [            2:0] beat_mask;
+  logic        [ BEAT_IDX_W-1:0] beat_mask;
   logic        [      FRAME_W:0] pos_ahead;
 
   // sync and codeword state
@@ -136,15 +136,15 @@ module apz_ingest
   logic        [      FRAME_W:0] chain_next_pos;
   logic                          chain_restart;
   logic                          settle_r;
-  logic        [            2:0] data_index;
+  logic        [ BEAT_IDX_W-1:0] data_index;
 
   // registered outputs
   logic                          fe_valid_r;
   logic                          fe_valid_nxt;
   logic        [     BEAT_W-1:0] fe_data_r;
   logic        [      LANES-1:0] fe_erased_r;
-  logic        [            2:0] fe_beat_r;
-  logic        [            2:0] fe_beat_nxt;
+  logic        [ BEAT_IDX_W-1:0] fe_beat_r;
+  logic        [ BEAT_IDX_W-1:0] fe_beat_nxt;
   logic                          fe_sym_last_r;
   logic                          fe_sym_last_nxt;
   logic                          fe_cw_first_r;
@@ -173,7 +173,7 @@ module apz_ingest
   always_comb begin
     frame_beats = FRAME_W'(mode_frame_beats(mode_r));
     cw_beats = FRAME_W'(mode_symbols(mode_r) * mode_beats_per_symbol(mode_r));
-    beat_mask = 3'(mode_beats_per_symbol(mode_r) - 1);
+    beat_mask = BEAT_IDX_W'(mode_beats_per_symbol(mode_r) - 1);
   end
 
   // in loopback the encoder is held before the first beat of a codeword until a buffer is free
@@ -251,7 +251,7 @@ module apz_ingest
 
   assign loss_limit = (i_cfg_loss_count == '0) ? LOSS_W'(1) : i_cfg_loss_count;
   assign desc_ok = i_desc_valid && (i_desc.mode == mode_r);
-  assign data_index = pos_r[2:0] - 1'b1;
+  assign data_index = pos_r[BEAT_IDX_W-1:0] - 1'b1;
 
   // order change at the head job
   assign mode_change = i_desc_valid && (i_desc.mode != mode_r) && !change_pending_r;

@@ -52,6 +52,7 @@ package apz_pkg;
   localparam int unsigned MARKER_SYMS = 32;
   localparam int unsigned MARKER_SUM_W = 6;
   localparam int unsigned LOSS_W = 4;
+  localparam int unsigned BEAT_IDX_W = SLOT_W - $clog2(LANES);
 
   // indices
   localparam int unsigned POS_W = 14;

@@ -5,17 +5,17 @@ module apz_pstat
     input logic i_rst_n,
 
     // beats of stored codewords from the ingest
-    input logic               i_fe_valid,
-    input logic  [BEAT_W-1:0] i_fe_data,
-    input logic  [ LANES-1:0] i_fe_erased,
-    input logic  [       2:0] i_fe_beat,
-    input logic               i_fe_sym_last,
-    input logic               i_fe_cw_first,
-    input logic               i_fe_cw_last,
-    input logic               i_fe_commit,
-    input desc_t              i_fe_desc,
-    input logic               i_fe_discard,
-    input logic               i_fe_lost,
+    input logic                   i_fe_valid,
+    input logic  [    BEAT_W-1:0] i_fe_data,
+    input logic  [     LANES-1:0] i_fe_erased,
+    input logic  [BEAT_IDX_W-1:0] i_fe_beat,
+    input logic                   i_fe_sym_last,
+    input logic                   i_fe_cw_first,
+    input logic                   i_fe_cw_last,
+    input logic                   i_fe_commit,
+    input desc_t                  i_fe_desc,
+    input logic                   i_fe_discard,
+    input logic                   i_fe_lost,
 
     // compressed symbols to the channel store, codeword events kept in order
     output logic                  o_sym_valid,
@@ -77,7 +77,7 @@ module apz_pstat
   logic                   erased_any1_r;
   logic  [    LANE_W-1:0] erased_first1_r;
   logic  [    LANE_W-1:0] erased_last1_r;
-  logic  [           2:0] beat1_r;
+  logic  [BEAT_IDX_W-1:0] beat1_r;
   logic                   sym_last1_r;
   logic                   cw_first1_r;
   logic                   cw_last1_r;
@@ -88,7 +88,7 @@ module apz_pstat
   list_t                  pairs2_r;
   logic  [LANE_CNT_W-1:0] fired2_r;
   span_t                  span2_r;
-  logic  [           2:0] beat2_r;
+  logic  [BEAT_IDX_W-1:0] beat2_r;
   logic                   sym_last2_r;
   logic                   cw_first2_r;
   logic                   cw_last2_r;

@@ -120,7 +120,7 @@ module apz_scppm
   logic fe_valid;
   logic [BEAT_W-1:0] fe_data;
   logic [LANES-1:0] fe_erased;
-  logic [2:0] fe_beat;
+  logic [BEAT_IDX_W-1:0] fe_beat;
   logic fe_sym_last;
   logic fe_cw_first;
   logic fe_cw_last;
