@@ -282,6 +282,7 @@ module tb_top;
   `include "dv/tb/top/tb_top_modes.svh"
   `include "dv/tb/top/tb_top_sync.svh"
   `include "dv/tb/top/tb_top_jobs.svh"
+  `include "dv/tb/top/tb_top_corner.svh"
 
   // ports that are constant in every state
   a_bready_high :
@@ -342,6 +343,7 @@ module tb_top;
       "ring-full": test_ring_full();
       "irq": test_irq();
       "loopback-stall": test_loopback_stall();
+      "overflow": test_overflow();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish();

@@ -1,0 +1,225 @@
+  // received slot of codeword symbol k
+  function automatic void corner_set(input top_frame frame, input int k, input int slot,
+                                     input int count, input int erased = 0);
+    apz_m_set_rx(frame.h, frame.slot_beat(k, slot), slot % LANES, count, erased);
+  endfunction
+
+  function automatic int corner_count(input top_frame frame, input int k, input int slot);
+    return apz_m_rx_count(frame.h, frame.slot_beat(k, slot), slot % LANES);
+  endfunction
+
+  function automatic int corner_erased(input top_frame frame, input int k, input int slot);
+    return apz_m_rx_erased(frame.h, frame.slot_beat(k, slot), slot % LANES);
+  endfunction
+
+  function automatic void corner_clear_symbol(input top_frame frame, input int k);
+    for (int slot = 0; slot < ppm_order(frame.mode); slot++) corner_set(frame, k, slot, 0);
+  endfunction
+
+  // symbol patterns over NZ_MAX, the pulse slot among the slots that compete for the pairs
+  localparam int PATTERN_TIES_ABOVE = 0;
+  localparam int PATTERN_TIES_BELOW = 1;
+  localparam int PATTERN_LARGER = 2;
+  localparam int PATTERN_ALL_SLOTS = 3;
+  localparam int PATTERN_SATURATED = 4;
+  localparam int PATTERN_TIES_AT_ONE = 5;
+  localparam int PATTERNS = 6;
+
+  function automatic void overflow_pattern(input top_frame frame, input int k, input int pattern);
+    int order;
+    int pulse;
+    order = ppm_order(frame.mode);
+    pulse = apz_m_sym_slot(frame.h, k);
+    case (pattern)
+      PATTERN_TIES_ABOVE: begin
+        for (int j = 1; j <= NZ_MAX; j++) corner_set(frame, k, (pulse + j) % order, PULSE);
+      end
+      PATTERN_TIES_BELOW: begin
+        for (int j = 1; j <= NZ_MAX; j++) corner_set(frame, k, (pulse + order - j) % order, PULSE);
+      end
+      PATTERN_LARGER: begin
+        for (int j = 1; j <= NZ_MAX; j++) corner_set(frame, k, (pulse + j) % order, PULSE + 1);
+        corner_set(frame, k, (pulse + NZ_MAX + 1) % order, 1);
+      end
+      PATTERN_ALL_SLOTS: begin
+        for (int slot = 0; slot < order; slot++)
+          if (slot != pulse) corner_set(frame, k, slot, 1 + (slot * 7 + k) % 15);
+      end
+      PATTERN_SATURATED: begin
+        corner_set(frame, k, pulse, 15);
+        for (int j = 1; j <= NZ_MAX; j++) corner_set(frame, k, (pulse + 2 * j - 1) % order, 15);
+      end
+      default: begin
+        corner_set(frame, k, pulse, 1);
+        for (int j = 1; j <= NZ_MAX + 1; j++) corner_set(frame, k, (pulse + order - j) % order, 1);
+      end
+    endcase
+  endfunction
+
+  // the stream as a compressor with ties going to the higher slot would leave it: the observed
+  // nonzero slots it would drop are zeroed, so the model keeps the same pairs
+  function automatic void ties_to_higher(input top_frame frame);
+    for (int k = 0; k < apz_m_symbols(frame.h); k++) begin
+      int slots[$];
+      int counts[$];
+      for (int slot = 0; slot < ppm_order(frame.mode); slot++) begin
+        if (corner_erased(frame, k, slot) == 0 && corner_count(frame, k, slot) != 0) begin
+          slots.push_back(slot);
+          counts.push_back(corner_count(frame, k, slot));
+        end
+      end
+      if (slots.size() <= NZ_MAX) continue;
+      for (int keep = 0; keep < slots.size(); keep++) begin
+        int above;
+        above = 0;
+        foreach (slots[i])
+          if (counts[i] > counts[keep] || (counts[i] == counts[keep] && slots[i] > slots[keep]))
+            above++;
+        if (above >= NZ_MAX) corner_set(frame, k, slots[keep], 0);
+      end
+    end
+  endfunction
+
+  function automatic int decisions_differing(input top_frame a, input int pass_a, input top_frame b,
+                                             input int pass_b);
+    int wrong;
+    wrong = 0;
+    for (int t = 0; t < apz_m_info_bits(a.h); t++)
+      if (apz_m_dec_bit(a.h, pass_a, t) != apz_m_dec_bit(b.h, pass_b, t)) wrong++;
+    return wrong;
+  endfunction
+
+  // a decoded record against the model, with the failure flags stated
+  function automatic void corner_check(input top_record rec, input top_frame frame, input job_t job,
+                                       input int unsigned seq, input string what);
+    check_decoded(rec, frame, job, seq, what);
+    $display("%s: ITERS %0d, OVF_COUNT %0d, FLAGS 0x%03h (model %0d iterations, crc %0b, %0d overflowed)",
+             what, rec.iters(), {rec.status[7], rec.status[6]}, rec.flags(), frame.iters, frame.crc,
+             frame.ovf);
+  endfunction
+
+  // symbols over NZ_MAX: single symbols in a clean codeword, every second symbol in patterns
+  // whose decode depends on the pairs kept, and a Poisson background above the NZ_MAX limit
+  task automatic test_overflow();
+    localparam int KB = 200;
+    localparam int KS_BASE = 3000;
+    localparam int LIMIT = 6;
+    localparam int DIRECTED = 0;
+    localparam int PATTERNED = 1;
+    localparam int BACKGROUND = 2;
+    localparam int CLEAN = 3;
+    localparam int FRAMES = 4;
+    int          between[$] = '{3, 4, 5, 6, 7, 8, 0, 11, 12, 13, 14, 15};
+    int          bursts[$] = '{1, 2, 9, 10};
+    int          failing[$] = '{DIRECTED, BACKGROUND};
+    top_frame    frames[$];
+    top_frame    alternative;
+    top_record   list[$];
+    job_t        job;
+    int          ks;
+    int          differing;
+    int          mode;
+    mode = MODE_M16;
+    void'($value$plusargs("mode=%d", mode));
+    u_watchdog.set_limit(64'(FRAMES) * 64'(frame_beats(mode)) * 3 + 300_000);
+    repeat (FRAMES) frames.push_back(null);
+    $display("overflow: M = %0d, NZ_MAX %0d, LLR_W %0d, N_OUTER %0d", ppm_order(mode), NZ_MAX,
+             LLR_W, N_OUTER);
+
+    // a background that overflows symbols at every NZ_MAX, with a signal strong enough to pass
+    for (int t = 0; t < 6; t++) begin
+      ks = KS_BASE * (4 + t) / 4;
+      frames[BACKGROUND] = new_frame(seed * 100 + 2 + 17 * t, ks, KB, mode);
+      clean_marker(frames[BACKGROUND].h);
+      job = make_job(8'hE1, LIMIT, 1, apz_m_nominal_scale(ks, KB), apz_m_nominal_erase(ks), FRAMES,
+                     mode);
+      frames[BACKGROUND].decode(job);
+      if (frames[BACKGROUND].crc && frames[BACKGROUND].ovf != 0) break;
+      if (t < 5) apz_m_free(frames[BACKGROUND].h);
+    end
+    check(frames[BACKGROUND].crc && frames[BACKGROUND].ovf != 0, $sformatf(
+          "input: no background frame with a passing CRC and an overflow up to Ks %0d milli", ks));
+    $display("background %0d milli photons a slot, signal %0d milli, SCALE %0d", KB, ks, job.scale);
+
+    // single symbols: ties, larger counts, every slot, two bursts around observed slots, and
+    // two symbols at exactly NZ_MAX observed slots that must not count
+    frames[DIRECTED] = new_frame(seed * 100, 0, 0, mode);
+    overflow_pattern(frames[DIRECTED], 100, PATTERN_TIES_ABOVE);
+    overflow_pattern(frames[DIRECTED], 200, PATTERN_LARGER);
+    overflow_pattern(frames[DIRECTED], 300, PATTERN_ALL_SLOTS);
+    corner_clear_symbol(frames[DIRECTED], 400);
+    foreach (between[i]) if (i <= NZ_MAX) corner_set(frames[DIRECTED], 400, between[i], 1);
+    foreach (bursts[i]) corner_set(frames[DIRECTED], 400, bursts[i], 5, 1);
+    corner_clear_symbol(frames[DIRECTED], 500);
+    for (int slot = 0; slot < NZ_MAX; slot++) corner_set(frames[DIRECTED], 500, 2 * slot, 1 + slot);
+    for (int slot = 0; slot < 3; slot++) corner_set(frames[DIRECTED], 500, 2 * slot + 1, 9, 1);
+    corner_clear_symbol(frames[DIRECTED], 600);
+    for (int slot = 0; slot < NZ_MAX; slot++) corner_set(frames[DIRECTED], 600, 15 - slot, 3);
+    frames[DIRECTED].decode(job);
+    check(frames[DIRECTED].crc && frames[DIRECTED].ovf == 4, $sformatf(
+          "input: directed frame crc %0b with %0d overflowed symbols, expected a pass and 4",
+          frames[DIRECTED].crc, frames[DIRECTED].ovf));
+
+    // every second symbol over NZ_MAX, decoded differently when ties go to the higher slot
+    frames[PATTERNED] = new_frame(seed * 100 + 1, 0, 0, mode);
+    alternative = new_frame(seed * 100 + 1, 0, 0, mode);
+    for (int k = 0; k < apz_m_symbols(frames[PATTERNED].h); k += 2) begin
+      overflow_pattern(frames[PATTERNED], k, (k / 2) % PATTERNS);
+      overflow_pattern(alternative, k, (k / 2) % PATTERNS);
+    end
+    ties_to_higher(alternative);
+    frames[PATTERNED].decode(job);
+    alternative.decode(job);
+    differing = decisions_differing(frames[PATTERNED], 2 * frames[PATTERNED].iters, alternative,
+                                    2 * alternative.iters);
+    $display("patterned frame: %0d decisions differ when ties go to the higher slot", differing);
+    check(differing != 0 || frames[PATTERNED].iters != alternative.iters,
+          "input: the patterned frame decodes alike whichever tied slot is kept");
+    check_eq(frames[PATTERNED].ovf, (apz_m_symbols(frames[PATTERNED].h) + 1) / 2,
+             "input: overflowed symbols of the patterned frame");
+    apz_m_free(alternative.h);
+
+    frames[CLEAN] = new_frame(seed * 100 + 3, 0, 0, mode);
+    frames[CLEAN].decode(job);
+    check(frames[CLEAN].crc && frames[CLEAN].ovf == 0, "input: clean frame not passing");
+    foreach (frames[i])
+      $display("frame %0d: model iterations %0d, crc %0b, overflowed symbols %0d", i,
+               frames[i].iters, frames[i].crc, frames[i].ovf);
+
+    axi_random(80, 5, 20);
+    u_slot_source.gap_percent = 10;
+    setup_ring(16);
+    set_sync(mode);
+    reg_write(REG_IRQ_STATUS, 32'h1FFF);
+    push_job(job);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    foreach (frames[i]) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+    wait_records(FRAMES, 300_000, "overflow");
+    wait_cycles(50);
+    check_sequence(0, 0, FRAMES, list);
+    if (list.size() != FRAMES) begin
+      free_frames(frames);
+      return;
+    end
+
+    corner_check(list[DIRECTED], frames[DIRECTED], job, DIRECTED, "single symbols");
+    corner_check(list[PATTERNED], frames[PATTERNED], job, PATTERNED, "patterned symbols");
+    corner_check(list[BACKGROUND], frames[BACKGROUND], job, BACKGROUND, "background");
+    corner_check(list[CLEAN], frames[CLEAN], job, CLEAN, "clean codeword after them");
+    foreach (failing[i]) begin
+      int f;
+      f = failing[i];
+      check(list[f].flag(F_CRC_OK) && list[f].flag(F_OVERFLOW) && !list[f].flag(F_GOOD) &&
+            list[f].flag(F_HAS_DATA), $sformatf(
+            "frame %0d: FLAGS 0x%03h, expected CRC_OK and OVERFLOW without GOOD", f, list[f].flags()));
+    end
+    check(list[CLEAN].flag(F_GOOD) && !list[CLEAN].flag(F_OVERFLOW),
+          "clean codeword after the overflows not good");
+    reg_check(REG_CNT_OVF_CW, 32'hFFFF_FFFF, 3, "CNT_OVF_CW");
+    reg_check(REG_CNT_GOOD, 32'hFFFF_FFFF, 1, "CNT_GOOD");
+    reg_check(REG_CNT_FAILED, 32'hFFFF_FFFF, 3, "CNT_FAILED");
+    reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, FRAMES, "CNT_RECORDS");
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
+    free_frames(frames);
+  endtask
