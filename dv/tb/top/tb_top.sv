@@ -344,6 +344,7 @@ module tb_top;
       "irq": test_irq();
       "loopback-stall": test_loopback_stall();
       "overflow": test_overflow();
+      "erasure": test_erasure();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish();

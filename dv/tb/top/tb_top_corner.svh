@@ -223,3 +223,166 @@
     reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
     free_frames(frames);
   endtask
+
+  // erased slots of codeword symbol k, from one slot to another, across symbols
+  function automatic void corner_erase(input top_frame frame, input int first_k, input int first_slot,
+                                       input int last_k, input int last_slot);
+    int order;
+    order = ppm_order(frame.mode);
+    for (int k = first_k; k <= last_k; k++) begin
+      for (int slot = (k == first_k) ? first_slot : 0;
+           slot <= ((k == last_k) ? last_slot : order - 1); slot++)
+        corner_set(frame, k, slot, corner_count(frame, k, slot), 1);
+    end
+  endfunction
+
+  // directed bursts over a noisy codeword: a run of whole symbols, a burst across a symbol
+  // boundary, two bursts in one symbol, and the first and last symbols
+  function automatic top_frame erasure_frame(input int frame_seed, input int ks, input int kb);
+    top_frame frame;
+    int       last;
+    frame = new_frame(frame_seed, ks, kb);
+    clean_marker(frame.h);
+    last = apz_m_symbols(frame.h) - 1;
+    corner_erase(frame, 100, 0, 139, 15);
+    corner_erase(frame, 500, 9, 501, 6);
+    corner_erase(frame, 700, 2, 700, 4);
+    corner_erase(frame, 700, 11, 700, 13);
+    corner_erase(frame, 0, 0, 0, 5);
+    corner_erase(frame, last, 10, last, 15);
+    return frame;
+  endfunction
+
+  // erasure bursts decoded with the job's erasure metric, a second job with another metric on
+  // the same stream, and an all-erased codeword
+  task automatic test_erasure();
+    localparam int KS = 1200;
+    localparam int KB = 10;
+    localparam int LIMIT = 8;
+    localparam int SHORT_LIMIT = 2;
+    localparam int OTHER_ERASE = 30;
+    localparam int RANDOM_BURSTS = 0;
+    localparam int DIRECTED = 1;
+    localparam int ALL_ERASED = 2;
+    localparam int CLEAN = 3;
+    localparam int OTHER_JOB = 4;
+    localparam int FRAMES = 5;
+    top_frame  frames[$];
+    top_frame  probe;
+    top_record list[$];
+    job_t      job;
+    job_t      other;
+    job_t      jobs[$];
+    int        erased;
+    int        seed_used;
+    u_watchdog.set_limit(500_000);
+
+    job = make_job(8'hE2, LIMIT, 1, apz_m_nominal_scale(KS, KB), apz_m_nominal_erase(KS), 4);
+    other = make_job(8'hE3, SHORT_LIMIT, 1, job.scale, OTHER_ERASE, 1);
+    $display("erasure: SCALE %0d, ERASE %0d and %0d", job.scale, job.erase, other.erase);
+
+    // random bursts of 24 slots in 2% of the beats, from the model's channel
+    for (int t = 0; t < 6; t++) begin
+      seed_used = seed * 100 + 17 * t;
+      frames.push_back(new_frame(seed_used, KS, KB));
+      apz_m_channel(frames[0].h, seed_used * 7 + 3, KS, KB, 20_000, 24);
+      clean_marker(frames[0].h);
+      frames[0].decode(job);
+      if (frames[0].crc && frames[0].iters > 1) break;
+      if (t < 5) free_frames(frames);
+    end
+    erased = 0;
+    for (int beat = frames[0].shape.marker_beats; beat < frames[0].shape.frame_beats; beat++)
+      for (int lane = 0; lane < LANES; lane++) erased += apz_m_rx_erased(frames[0].h, beat, lane);
+    $display("random bursts: %0d slots erased", erased);
+    check(frames[RANDOM_BURSTS].crc && frames[RANDOM_BURSTS].iters > 1 && erased > 0,
+          "input: no frame with random bursts that needs iterations and passes");
+
+    frames.push_back(erasure_frame(seed * 100 + 1, KS, KB));
+    frames[DIRECTED].decode(job);
+    check(frames[DIRECTED].crc && frames[DIRECTED].iters > 1,
+          "input: the directed bursts frame does not need iterations and pass");
+
+    frames.push_back(new_frame(seed * 100 + 2, KS, KB));
+    erase_beats(frames[ALL_ERASED].h, frames[ALL_ERASED].shape.marker_beats,
+                frames[ALL_ERASED].shape.frame_beats - 1);
+    frames[ALL_ERASED].decode(job);
+    check(frames[ALL_ERASED].iters == LIMIT && !frames[ALL_ERASED].crc,
+          "input: all-erased codeword does not run to the limit and fail");
+
+    frames.push_back(new_frame(seed * 100 + 3, 0, 0));
+    frames[CLEAN].decode(job);
+
+    // the same directed stream under the other job, whose decisions depend on its metric
+    frames.push_back(erasure_frame(seed * 100 + 1, KS, KB));
+    frames[OTHER_JOB].decode(other);
+    probe = erasure_frame(seed * 100 + 1, KS, KB);
+    begin
+      int alternatives[$];
+      alternatives = '{job.erase, 40};
+      foreach (alternatives[i]) begin
+        job_t changed;
+        int   wrong;
+        changed = other;
+        changed.erase = alternatives[i];
+        probe.decode(changed);
+        wrong = decisions_differing(frames[OTHER_JOB], 2 * frames[OTHER_JOB].iters, probe,
+                                    2 * probe.iters);
+        $display("other job: %0d decisions differ at ERASE %0d", wrong, alternatives[i]);
+        check(wrong != 0, $sformatf("input: the other job decodes alike at ERASE %0d",
+                                    alternatives[i]));
+      end
+    end
+    apz_m_free(probe.h);
+    foreach (frames[i])
+      $display("frame %0d: model iterations %0d, crc %0b, overflowed symbols %0d", i,
+               frames[i].iters, frames[i].crc, frames[i].ovf);
+    repeat (4) jobs.push_back(job);
+    jobs.push_back(other);
+
+    axi_random(80, 5, 20);
+    u_slot_source.gap_percent = 10;
+    setup_ring(16);
+    push_job(job);
+    push_job(other);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+
+    // the all-erased codeword decodes for the whole limit beside the codeword before it, so the
+    // input holds tvalid low until two records are out, to keep a channel buffer free for the
+    // next marker; beats of silence would be taken as codewords in FLYWHEEL
+    for (int i = 0; i <= ALL_ERASED; i++) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+    wait_records(2, 200_000, "erasure, first two codewords");
+    for (int i = ALL_ERASED + 1; i < FRAMES; i++) feed_frame(frames[i].h);
+    wait_records(FRAMES, 400_000, "erasure");
+    wait_cycles(50);
+    check_sequence(0, 0, FRAMES, list);
+    foreach (list[i]) begin
+      if (i < FRAMES)
+        corner_check(list[i], frames[i], jobs[i], i, $sformatf("seq %0d", i));
+    end
+    if (list.size() == FRAMES) begin
+      check(list[RANDOM_BURSTS].flag(F_GOOD) && list[DIRECTED].flag(F_GOOD),
+            "codewords with erasure bursts not good");
+      check(list[ALL_ERASED].iters() == LIMIT && !list[ALL_ERASED].flag(F_GOOD) &&
+            !list[ALL_ERASED].flag(F_CRC_OK), $sformatf(
+            "all-erased codeword: ITERS %0d, FLAGS 0x%03h, expected the limit and a failure",
+            list[ALL_ERASED].iters(), list[ALL_ERASED].flags()));
+      check(list[CLEAN].flag(F_GOOD), "clean codeword after the all-erased one not good");
+    end
+    begin
+      int failed;
+      int overflowed;
+      failed = 0;
+      overflowed = 0;
+      foreach (frames[i]) begin
+        if (!frames[i].crc || frames[i].ovf != 0) failed++;
+        if (frames[i].ovf != 0) overflowed++;
+      end
+      reg_check(REG_CNT_FAILED, 32'hFFFF_FFFF, failed, "CNT_FAILED");
+      reg_check(REG_CNT_OVF_CW, 32'hFFFF_FFFF, overflowed, "CNT_OVF_CW");
+      reg_check(REG_CNT_GOOD, 32'hFFFF_FFFF, FRAMES - failed, "CNT_GOOD");
+    end
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
+    free_frames(frames);
+  endtask
