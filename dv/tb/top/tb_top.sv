@@ -345,6 +345,7 @@ module tb_top;
       "loopback-stall": test_loopback_stall();
       "overflow": test_overflow();
       "erasure": test_erasure();
+      "sync-burst": test_sync_burst();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish();

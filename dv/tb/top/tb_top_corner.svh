@@ -386,3 +386,182 @@
     reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
     free_frames(frames);
   endtask
+
+  // erasure bursts over markers in LOCK at M = 16: two misses held by FLYWHEEL, the third
+  // dropping lock, clean input regaining it, then a burst followed at once by a slip of one
+  // beat late and one beat early
+  task automatic test_sync_burst();
+    localparam int MODE = MODE_M16;
+    localparam int FRAMES = 13;
+    localparam int BURST_FIRST = 4;
+    localparam int BURST_AFTER_MARKER = 12;
+    localparam int LOST_FRAME = 4;
+    int              burst    [FRAMES] = '{0, 0, 1, 1, 1, 0, 0, 1, 0, 0, 1, 0, 0};
+    int              slip     [FRAMES] = '{0, 0, 0, 0, 0, 0, 0, 1, 0, 0, -1, 0, 0};
+    int              state    [FRAMES] = '{1, 2, 3, 3, 0, 1, 2, 3, 1, 2, 3, 1, 2};
+    int              losses   [FRAMES] = '{0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 2, 3, 3};
+    int              locks    [FRAMES] = '{0, 1, 1, 1, 1, 1, 2, 2, 2, 3, 3, 3, 4};
+    int              first_item[FRAMES];
+    int              slip_item[FRAMES];
+    top_frame        frames   [$];
+    top_frame        expected [$];
+    int              kinds    [$];
+    top_record       list     [$];
+    job_t            job;
+    int              period;
+    int              marker;
+    int              cut;
+    int              item;
+    int unsigned     count;
+    longint unsigned regain_from;
+    longint unsigned beats;
+    longint unsigned worst;
+    string           regain_what;
+    period = frame_beats(MODE);
+    marker = marker_beats(MODE);
+    cut = marker + BURST_AFTER_MARKER + 1;
+    u_watchdog.set_limit(64'(FRAMES + 4) * 64'(period) * 2 + 200_000);
+    job = make_job(8'hE4, 3, 1, sync_scale(MODE), 40, 0, MODE);
+
+    for (int f = 0; f < FRAMES; f++) begin
+      frames.push_back(new_frame(seed * 100 + f, 0, 0, MODE));
+      if (burst[f] != 0) begin
+        erase_beats(frames[f].h, BURST_FIRST, marker + BURST_AFTER_MARKER);
+        check(marker_hits(frames[f]) < lock_threshold(MODE), $sformatf(
+              "input: frame %0d marker still hit under the burst", f));
+      end
+    end
+
+    // the slot stream: a slip inserts a silent beat or drops one right after the burst
+    item = 0;
+    for (int f = 0; f < FRAMES; f++) begin
+      first_item[f] = item;
+      slip_item[f] = -1;
+      if (slip[f] == 0) begin
+        feed_frame(frames[f].h);
+        item++;
+      end else begin
+        sync_beat_t stream[$];
+        sync_beat_t beat;
+        sync_feed_part(frames[f].h, 0, cut - 1);
+        item++;
+        slip_item[f] = item;
+        if (slip[f] > 0) begin
+          feed_silence(slip[f]);
+          sync_feed_part(frames[f].h, cut, period - 1);
+          item += 2;
+        end else begin
+          sync_feed_part(frames[f].h, cut - slip[f], period - 1);
+          item++;
+        end
+        for (int b = 0; b < cut; b++) begin
+          beat.h = frames[f].h;
+          beat.beat = b;
+          stream.push_back(beat);
+        end
+        for (int b = 0; b < slip[f]; b++) begin
+          beat.h = -1;
+          beat.beat = 0;
+          stream.push_back(beat);
+        end
+        for (int b = (slip[f] < 0) ? cut - slip[f] : cut; b < period; b++) begin
+          beat.h = frames[f].h;
+          beat.beat = b;
+          stream.push_back(beat);
+        end
+        for (int b = 0; b < period; b++) begin
+          beat.h = frames[f+1].h;
+          beat.beat = b;
+          stream.push_back(beat);
+        end
+        check(sync_hits(stream, period, MODE) < lock_threshold(MODE), $sformatf(
+              "input, frame %0d: the expected position still hits after the slip", f));
+        check(sync_hits(stream, period + slip[f], MODE) >= acq_threshold(MODE), $sformatf(
+              "input, frame %0d: the next marker below the acquisition threshold", f));
+        for (int s = period - marker; s <= period + marker / 2; s++)
+          if (s != period + slip[f] && sync_hits(stream, s, MODE) >= acq_threshold(MODE))
+            fail($sformatf("input, frame %0d: a second acquisition hit at beat %0d", f, s));
+        expected.push_back(sync_seen_frame(seed * 100 + f, MODE, stream));
+        kinds.push_back(SYNC_RECORD_SEEN);
+        continue;
+      end
+      if (f == LOST_FRAME) continue;
+      expected.push_back(frames[f]);
+      kinds.push_back(SYNC_RECORD_SENT);
+    end
+    foreach (expected[i]) begin
+      expected[i].decode(job);
+      if (kinds[i] == SYNC_RECORD_SENT)
+        check(expected[i].crc, $sformatf("input: record %0d not passing in the model", i));
+    end
+
+    axi_random(100, 0, 0);
+    u_slot_source.gap_percent = 0;
+    setup_ring(16);
+    set_sync(MODE);
+    push_job(job);
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_LOCK));
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    sync_poll_start();
+    feed_on = 1'b1;
+
+    // state, counters and interrupts after every marker
+    worst = 0;
+    regain_from = 0;
+    for (int f = 0; f < FRAMES; f++) begin
+      string       what;
+      logic [31:0] irq_status;
+      what = $sformatf("frame %0d", f);
+      sync_wait_item_beat(first_item[f], marker + LOCK_LATENCY + 64, 3 * period, what);
+      reg_check(REG_STATUS, 32'h3, state[f], $sformatf("%s: STATUS.SYNC %s expected", what,
+                                                       sync_state_name(state[f])));
+      reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, losses[f], $sformatf("%s: CNT_LOCK_LOSS", what));
+      reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, locks[f], $sformatf("%s: CNT_LOCK", what));
+      reg_read(REG_IRQ_STATUS, irq_status);
+      check_eq(irq_status[IRQ_LOSS], (f > 0 && losses[f] != losses[f-1]) ? 1 : 0, $sformatf(
+               "%s: IRQ_STATUS.LOSS", what));
+      check_eq(irq_status[IRQ_LOCK], (f > 0 && locks[f] != locks[f-1]) ? 1 : 0,
+               $sformatf("%s: IRQ_STATUS.LOCK", what));
+      reg_write(REG_IRQ_STATUS, 32'h1FFF);
+
+      // lock regained from the end of the last burst, or from the slip
+      if (f == LOST_FRAME) begin
+        regain_from = feed_item_start[first_item[f]] + marker + BURST_AFTER_MARKER + 1;
+        regain_what = "last burst";
+      end
+      if (slip[f] != 0) begin
+        regain_from = feed_item_start[slip_item[f]];
+        regain_what = $sformatf("slip of %0d beat", slip[f]);
+      end
+      if (f > 0 && locks[f] != locks[f-1] && regain_from != 0) begin
+        beats = irq_rise_beats - regain_from;
+        if (beats > worst) worst = beats;
+        $display("MEASURED %s: lock %0d beats, %0.2f frame periods after the %s", what, beats,
+                 real'(beats) / period, regain_what);
+        check(irq_rise_beats > regain_from && beats <= 2 * period + marker + LOCK_LATENCY,
+              $sformatf("%s: lock %0d beats after the burst or slip, more than two frame periods and a marker",
+                        what, beats));
+        regain_from = 0;
+      end
+    end
+    sync_poll_stop();
+    check(sync_state_trace() ==
+          "SEARCH VERIFY LOCK FLYWHEEL SEARCH VERIFY LOCK FLYWHEEL VERIFY LOCK FLYWHEEL VERIFY LOCK",
+          $sformatf("STATUS.SYNC went %s", sync_state_trace()));
+    $display("MEASURED lock regain at M = 16 after erasure bursts and slips: %0.2f frame periods at worst (target 2)",
+             real'(worst) / period);
+
+    feed_wait_empty(2 * period);
+    drain_records(300_000, count);
+    consumer_stop();
+    check_sequence(0, 0, count, list);
+    sync_check_records(list, kinds, expected, frames, job, "bursts and slips");
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
+    reg_check(REG_STATUS, 32'h3, SYNC_STATE_LOCK, "STATUS.SYNC at the end");
+    foreach (expected[i]) if (kinds[i] == SYNC_RECORD_SEEN) apz_m_free(expected[i].h);
+    free_frames(frames);
+  endtask
