@@ -2,7 +2,7 @@
 # over markers with slips, and the encoder; a test that fails on the design stays in TESTS and
 # is listed in KNOWN_FAIL as well
 
-TOP_CORNER_TESTS := overflow overflow-m32 erasure sync-burst
+TOP_CORNER_TESTS := overflow overflow-m32 erasure sync-burst encoder encoder-modes
 TOP_CORNER_KNOWN_FAIL :=
 TOP_CORNER_ARGS_overflow-m32 := +test=overflow +mode=1
 

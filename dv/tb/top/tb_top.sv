@@ -283,6 +283,7 @@ module tb_top;
   `include "dv/tb/top/tb_top_sync.svh"
   `include "dv/tb/top/tb_top_jobs.svh"
   `include "dv/tb/top/tb_top_corner.svh"
+  `include "dv/tb/top/tb_top_encoder.svh"
 
   // ports that are constant in every state
   a_bready_high :
@@ -346,6 +347,8 @@ module tb_top;
       "overflow": test_overflow();
       "erasure": test_erasure();
       "sync-burst": test_sync_burst();
+      "encoder": test_encoder();
+      "encoder-modes": test_encoder_modes();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish();
