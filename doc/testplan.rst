@@ -93,18 +93,18 @@ Tests
      - INJ_CMD single and double flips into the channel store and the extrinsic memory while a codeword is in mid-iteration. A single flip is corrected and counted and the decisions match the model. A double flip cancels the pass, the record carries ECC_DED, and the next codeword, arriving at once, still matches the model. Run at M = 16 and 128.
      - Corner case: double-bit error mid-iteration; review 8
      - partly (a double flip into the extrinsic memory at M = 16 and 128 in test-top-errors, test-top-errors-128 and test-top-cancel)
-   * - ``test-top-overflow``
-     - Symbols with more than NZ_MAX nonzero slots (directed at one symbol, and random at a background above the NZ_MAX limit). The kept pairs follow the tie rule, OVF_COUNT matches the model and the record is failed with OVERFLOW even when the CRC passes. Built at NZ_MAX 2, 4 and 8.
+   * - ``test-top-overflow``, ``-m32``, ``-nz2``, ``-nz8``
+     - One job of four codewords at M = 16 (``-m32`` at M = 32). A clean codeword with four single symbols over NZ_MAX (a tie with the pulse slot, larger counts than the pulse, every slot nonzero, and two bursts with observed slots between them) and two symbols at exactly NZ_MAX observed slots, one of them beside erased slots: OVF_COUNT 4, CRC_OK and OVERFLOW without GOOD. A codeword with every second symbol over NZ_MAX in six patterns (ties above and below the pulse slot, larger counts, every slot, ties at 15 and at 1), which the model decodes differently when ties go to the higher slot, so its decisions show the pairs kept. A codeword through the Poisson channel at a background of 0.2 photons a slot, with the signal raised until the model passes it: failed with CRC_OK, OVERFLOW and the model's OVF_COUNT. A clean codeword after them is good. Every record byte for byte and the decisions against the model, CNT_OVF_CW, CNT_GOOD, CNT_FAILED and no drop. ``-nz2`` and ``-nz8`` run the M = 16 case in the builds with NZ_MAX 2 and 8.
      - Corner case: symbol over NZ_MAX; review 12
-     - partly (test-top-errors, one directed symbol in the default build)
+     - passes
    * - ``test-top-erasure``
-     - Erasure bursts across data symbols decode bit-exactly against the model with the erasure metric. An all-erased codeword runs to the iteration limit and reports failure.
+     - At M = 16 under a job with the nominal SCALE and ERASE for Ks = 1.2, Kb = 0.01 and a limit of 8: a codeword through the model's channel with bursts of 24 slots in 2% of the beats, one with directed bursts (40 whole symbols, a burst across a symbol boundary, two bursts in one symbol, the first and the last symbol), both needing iterations and passing, an all-erased codeword whose erased slots keep their drawn counts (runs to the limit, failed without CRC_OK), and a clean codeword after it. A second job with ERASE 30 and a limit of 2 decodes the directed stream again, and the model's decisions there differ from those at ERASE 10 and 40, so the record shows the job's metric in use. Every record byte for byte (ERASE included) and the decisions against the model, CNT_GOOD, CNT_FAILED, CNT_OVF_CW and no drop.
      - Review 4; all-erased codeword
-     - partly (test-top-errors)
+     - passes
    * - ``test-top-sync-burst``
-     - An erasure burst over a marker in LOCK: FLYWHEEL keeps acceptance, LOSS_COUNT misses drop lock, and clean input regains it. A one-beat slip after a burst is followed within two codewords.
-     - Corner case: marker hit by an erasure burst; review 9
-     - partly (a burst over one marker in test-top-errors and test-top-errors-128-sync, bursts over LOSS_COUNT markers at M = 128 in test-top-sync-loss; the slip after a burst in test-frontend-sync only)
+     - At M = 16 in LOCK, thirteen frames with erasure bursts from marker beat 4 to the 13th codeword beat. Two bursts keep FLYWHEEL and their codewords are accepted and good, the third drops lock to SEARCH with one loss and its codeword is not accepted, and clean input regains LOCK at the second marker. Then a burst followed at once by a slip of one beat late (a silent beat) and, later, one beat early (a beat dropped): FLYWHEEL, VERIFY at the new position with one loss, LOCK at the next marker, no SYNC_LOST record, the codeword across the slip decoded as the model fed the beats taken, and the first codeword after the slip good. STATUS.SYNC, CNT_LOCK, CNT_LOCK_LOSS and IRQ_STATUS after every marker, the whole STATUS.SYNC trace, lock within two frame periods and a marker of the end of the burst or of the slip, records contiguous and against the model, no drop.
+     - Corner case: marker hit by an erasure burst; review 9; lock-regain target
+     - passes, lock 2.00 frame periods after the burst or slip
    * - ``test-top-lock-time``
      - Clean input started at offsets spread over one frame period at each M. LOCK is reached within two frame periods plus one marker, and the provisional codeword is committed.
      - Review 10; lock-regain target
@@ -153,10 +153,10 @@ Tests
      - The hard reset alone and the soft reset alone, each in mid-traffic, and an APB access and a slot beat in the first cycle after each reset ends. No port accepts a transfer while its logic is in reset.
      - Resets
      - partly (test-top-resets)
-   * - ``test-top-encoder``
-     - Encoder frames at every M and both rates against the model, back-pressure on the output, wrong-length frames, and the throughput of one codeword per frame period at M = 16 with no gap.
+   * - ``test-top-encoder``, ``-modes``
+     - Every encoded beat and TLAST against the model's encoder, and every user TLAST taken before the first encoded beat of its frame. At M = 16 and each rate, two frames offered back to back with the output always ready: no cycle without a beat from the first beat to the last TLAST, and TLASTs exactly one frame period (3,812 cycles) apart. Then, with i_tx_tready low 25% of the time and gaps in the user beats, frames of wrong length: 900 and 1,000 bytes at rate 1/2, a 940-byte frame whose last TKEEP is 0xF7 (three bytes taken), one with TKEEP 0x3F on beat 50 (six bytes taken), and 1,200 bytes at rate 2/3, each encoded padded or cut as the interface specification gives, followed by a 1,255-byte frame. CNT_ENC_FRAMES and CNT_ENC_LEN_ERR keep their values halfway through the short frame's output and count it after its TLAST, and at the end CNT_ENC_LEN_ERR is 5 and IRQ_STATUS.ENC_LEN_ERR is set. ``-modes`` encodes one frame at each of M = 32, 64 and 128 and both rates, with ENC_CTRL written for the next frame while the last one is still encoded.
      - Review 3
-     - partly (test-top-loopback, two frames at M = 16 rate 1/2 on the encoded output with back-pressure; every M and rate through the loopback in test-top-modes)
+     - passes, one frame per 3,812 cycles at M = 16 at both rates
    * - ``test-top-loopback``
      - Registers after the hard reset (ID, PARAMS, reset values, read-back, strobes, PSLVERR). Three user frames at M = 16 through the encoder and the loopback while the slot input carries noise that must be ignored: lock, records against the model, counters and interrupts. Then loopback off and two frames on the encoded output under back-pressure, against the model's encoder. ``test-top-loopback-stall`` sends ten frames through the loopback with the write data channel held for 40,000 cycles after the first record: user beats are still waiting at the end of the stall, so the encoder was held, ``CNT_DROP_CW`` and ``CNT_DROP_BEAT`` stay 0 and every frame gets its record once, against the model.
      - Loopback
@@ -185,6 +185,10 @@ The table below lists every top-level target of ``make test`` with its result
 in the last run of ``.ci/run`` on a fresh clone, the number of checks that
 passed (one number for each run of a target with several runs) and the
 simulation time in seconds, without the build.
+``test-top-overflow``, ``-m32``, ``-nz2``, ``-nz8``, ``test-top-erasure``,
+``test-top-sync-burst``, ``test-top-encoder`` and ``test-top-encoder-modes``
+came after that run. They were run on their own, and their results are in
+the table of the corner-case targets below.
 
 .. list-table::
    :header-rows: 1
@@ -358,6 +362,54 @@ simulation time in seconds, without the build.
      - 653
      - 92
 
+Corner-case targets
+===================
+
+These targets were run from ``make build/logs/<target>.result``, seven at a
+time beside other work on the machine. The time is the CPU time of the
+simulation in seconds, without the build, which is close to the time the run
+takes on an idle machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - result
+     - checks
+     - time (s)
+   * - ``test-top-overflow``
+     - passes
+     - 117
+     - 22
+   * - ``test-top-overflow-m32``
+     - passes
+     - 117
+     - 33
+   * - ``test-top-overflow-nz2``
+     - passes
+     - 120
+     - 23
+   * - ``test-top-overflow-nz8``
+     - passes
+     - 117
+     - 50
+   * - ``test-top-erasure``
+     - passes
+     - 143
+     - 30
+   * - ``test-top-sync-burst``
+     - passes
+     - 9,906
+     - 51
+   * - ``test-top-encoder``
+     - passes
+     - 70
+     - 64
+   * - ``test-top-encoder-modes``
+     - passes
+     - 34
+     - 76
+
 Parameter builds
 ****************
 
@@ -365,9 +417,9 @@ The default build runs every test. Two further builds of the top take the ends
 of the parameter ranges, ``test-top-params-low`` with ``NZ_MAX`` 2, ``LLR_W`` 5
 and ``N_OUTER`` 4, and ``test-top-params-high`` with ``NZ_MAX`` 8, ``LLR_W`` 8
 and ``N_OUTER`` 16. Each runs ``test-top-modes`` on the slot input at M = 16,
-both rates, against the model configured alike. They are compiled without C++
-optimization, because each runs one short test. ``test-top-overflow`` is not
-run in them.
+both rates, against the model configured alike, and ``test-top-overflow-nz2``
+and ``test-top-overflow-nz8`` run the overflow test at M = 16 in them. They are
+compiled without C++ optimization, because each runs two short tests.
 
 Testbench components
 ********************
