@@ -98,6 +98,27 @@
              frame.ovf);
   endfunction
 
+  // records and counters shown when a run comes up short
+  task automatic corner_show_state(input string what);
+    logic [31:0] data;
+    foreach (records[i])
+      $display("%s: record %0d entry %0d SEQ %0d ITERS %0d OVF_COUNT %0d FLAGS 0x%03h", what, i,
+               records[i].entry, records[i].seq(), records[i].iters(),
+               {records[i].status[7], records[i].status[6]}, records[i].flags());
+    reg_read(REG_STATUS, data);
+    $display("%s: STATUS 0x%08h", what, data);
+    reg_read(REG_NEXT_SEQ, data);
+    $display("%s: NEXT_SEQ %0d", what, data);
+    reg_read(REG_JOB_STATUS, data);
+    $display("%s: JOB_STATUS 0x%08h", what, data);
+    reg_read(REG_CNT_DROP_CW, data);
+    $display("%s: CNT_DROP_CW %0d", what, data);
+    reg_read(REG_CNT_LOCK, data);
+    $display("%s: CNT_LOCK %0d", what, data);
+    reg_read(REG_CNT_LOCK_LOSS, data);
+    $display("%s: CNT_LOCK_LOSS %0d, slot beats taken %0d", what, data, slot_beats);
+  endtask
+
   // symbols over NZ_MAX: single symbols in a clean codeword, every second symbol in patterns
   // whose decode depends on the pairs kept, and a Poisson background above the NZ_MAX limit
   task automatic test_overflow();
@@ -199,6 +220,7 @@
     wait_cycles(50);
     check_sequence(0, 0, FRAMES, list);
     if (list.size() != FRAMES) begin
+      corner_show_state("overflow");
       free_frames(frames);
       return;
     end
@@ -357,6 +379,7 @@
     wait_records(FRAMES, 400_000, "erasure");
     wait_cycles(50);
     check_sequence(0, 0, FRAMES, list);
+    if (list.size() != FRAMES) corner_show_state("erasure");
     foreach (list[i]) begin
       if (i < FRAMES)
         corner_check(list[i], frames[i], jobs[i], i, $sformatf("seq %0d", i));
