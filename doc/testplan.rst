@@ -94,7 +94,7 @@ Tests
      - Corner case: double-bit error mid-iteration; review 8
      - partly (a double flip into the extrinsic memory at M = 16 and 128 in test-top-errors, test-top-errors-128 and test-top-cancel)
    * - ``test-top-overflow``, ``-m32``, ``-nz2``, ``-nz8``
-     - One job of four codewords at M = 16 (``-m32`` at M = 32). A clean codeword with four single symbols over NZ_MAX (a tie with the pulse slot, larger counts than the pulse, every slot nonzero, and two bursts with observed slots between them) and two symbols at exactly NZ_MAX observed slots, one of them beside erased slots: OVF_COUNT 4, CRC_OK and OVERFLOW without GOOD. A codeword with every second symbol over NZ_MAX in six patterns (ties above and below the pulse slot, larger counts, every slot, ties at 15 and at 1), which the model decodes differently when ties go to the higher slot, so its decisions show the pairs kept. A codeword through the Poisson channel at a background of 0.2 photons a slot, with the signal raised until the model passes it: failed with CRC_OK, OVERFLOW and the model's OVF_COUNT. A clean codeword after them is good. Every record byte for byte and the decisions against the model, CNT_OVF_CW, CNT_GOOD, CNT_FAILED and no drop. ``-nz2`` and ``-nz8`` run the M = 16 case in the builds with NZ_MAX 2 and 8.
+     - One job of four codewords at M = 16 (``-m32`` at M = 32). A clean codeword with four single symbols over NZ_MAX (a tie with the pulse slot, larger counts than the pulse, every slot nonzero, and two bursts with observed slots between them) and two symbols at exactly NZ_MAX observed slots, one of them beside erased slots: OVF_COUNT 4, CRC_OK and OVERFLOW without GOOD. A codeword with every second symbol over NZ_MAX in six patterns (ties above and below the pulse slot, larger counts, every slot, ties at 15 and at 1), which the model decodes differently when ties go to the higher slot, so its decisions show the pairs kept. A codeword through the Poisson channel at a background of 0.2 photons a slot, with the signal raised until the model passes it: failed with CRC_OK, OVERFLOW and the model's OVF_COUNT. A clean codeword after them is good. Every record byte for byte and the decisions against the model, CNT_OVF_CW, CNT_GOOD, CNT_FAILED and no drop. ``-nz2`` and ``-nz8`` run the M = 16 case in the builds with NZ_MAX 2 and 8. The test is not run at M = 128, where the background codeword gives an acquisition hit ahead of the next marker (the thresholds are set for a background of 0.01), and the next codeword is then dropped for want of a buffer, as the sync states prescribe.
      - Corner case: symbol over NZ_MAX; review 12
      - passes
    * - ``test-top-erasure``
