@@ -284,6 +284,8 @@ module tb_top;
   `include "dv/tb/top/tb_top_jobs.svh"
   `include "dv/tb/top/tb_top_resets.svh"
   `include "dv/tb/top/tb_top_stops.svh"
+  `include "dv/tb/top/tb_top_corner.svh"
+  `include "dv/tb/top/tb_top_encoder.svh"
 
   // ports that are constant in every state
   a_bready_high :
@@ -349,6 +351,11 @@ module tb_top;
       "first-cw": test_first_cw();
       "ecc": test_ecc();
       "cancel-late": test_cancel_late();
+      "overflow": test_overflow();
+      "erasure": test_erasure();
+      "sync-burst": test_sync_burst();
+      "encoder": test_encoder();
+      "encoder-modes": test_encoder_modes();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish();
