@@ -277,7 +277,7 @@ chunks that ``FER_POINTS`` names (order, level in dB and number of chunks for
 each point) and then combines them, and it runs several chunks at once under
 ``make -j``. The results below come from::
 
-    make -j3 fer FER_POINTS="16:-0.30:111 16:-0.40:15 64:0.00:65 64:-0.15:9"
+    make -j3 fer FER_POINTS="16:-0.30:111 16:-0.40:15 64:0.00:150 64:-0.15:9"
 
 The levels were chosen from a shorter run of 750 to 1,000 frames at -0.28,
 -0.32, -0.36 and -0.40 dB (M = 16) and at 0.00, -0.05, -0.10 and -0.15 dB
@@ -286,11 +286,9 @@ The levels were chosen from a shorter run of 750 to 1,000 frames at -0.28,
 They are -0.30 and -0.40 dB at M = 16 and 0.00 and -0.15 dB at M = 64, and the
 chunks of the shorter run at those levels count towards the results. Chunks
 were then added at each level until both decoders had at least 100 frame
-errors there, first at M = 16 and then at M = 64, with three processes for
-about two and a half hours.
-The time ran out before the upper level at M = 64 reached 100 errors, so
-0.00 dB ends with 16,250 frames and 71 fixed-point and 50 floating-point errors. Every
-other point passed 100 errors for both decoders.
+errors there, first at M = 16 and then at M = 64, with three processes. The
+upper level at M = 64 needed 37,500 frames for the floating-point decoder to
+pass 100 errors. Every point has at least 100 errors for both decoders.
 
 The level at a frame error rate of 1e-2 is interpolated linearly in the
 logarithm of the error rate between the two levels. Its range takes the 95%
@@ -337,12 +335,12 @@ Results
      - 0
    * - 64
      - 0.00
-     - 16,250
-     - 71 (4.37e-03, 3.41e-03 to 5.51e-03)
-     - 50 (3.08e-03, 2.28e-03 to 4.05e-03)
+     - 37,500
+     - 155 (4.13e-03, 3.51e-03 to 4.84e-03)
+     - 104 (2.77e-03, 2.27e-03 to 3.36e-03)
+     - 63
+     - 12
      - 27
-     - 6
-     - 13
    * - 64
      - -0.15
      - 2,250
@@ -366,9 +364,9 @@ Results
      - +0.015 dB (-0.001 to +0.032)
      - 0.2 dB
    * - 64
-     - -0.047 dB (-0.060 to -0.035)
-     - -0.064 dB (-0.077 to -0.050)
-     - +0.016 dB (-0.009 to +0.042)
+     - -0.050 dB (-0.059 to -0.041)
+     - -0.067 dB (-0.077 to -0.057)
+     - +0.017 dB (-0.002 to +0.036)
      - 0.2 dB
 
 At M = 16 the fixed-point decoder reaches a frame error rate of 1e-2
@@ -379,10 +377,10 @@ at -0.40 dB. The fixed-point error rate is 1.3 to 1.45 times the
 floating-point one at both levels, which on this waterfall (about 0.9 decades
 in 0.1 dB) is near 0.015 dB.
 
-At M = 64 the gap is 0.016 dB with a range of -0.009 to +0.042 dB, also well
-inside the target, although the floating-point decoder reached only 50 errors
-at 0.00 dB, which widens its range at that end. Thirteen frames at 0.00 dB
-(8.0e-4 a codeword, against 9.1e-4 expected) and one at -0.15 dB overflowed
+At M = 64 the gap is 0.017 dB with a range of -0.002 to +0.036 dB, also well
+inside the target, with 63 frames lost by the fixed-point decoder alone
+against 12 by the floating-point one at 0.00 dB. Twenty-seven frames at 0.00 dB
+(7.2e-4 a codeword, against 9.1e-4 expected) and one at -0.15 dB overflowed
 and count as fixed-point errors, so part of the gap at M = 64 is the
 ``NZ_MAX`` limit rather than the arithmetic.
 

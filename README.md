@@ -65,7 +65,7 @@ extrinsic in every half-iteration, at every M and both rates (`test-core`).
 | Lock regained after a slip of 1 or 3 beats either way in LOCK, no erasure, M = 16 and 128 | within 2 codewords | lock at most 1.95 frame periods after the slip, and the first complete codeword of clean input after it decoded | `test-top-slip-m16`, `test-top-slip-m128-early`, `-late`, `test-frontend-slip` |
 | Lock regained after erasure bursts over LOSS_COUNT markers, M = 128 | within 2 codewords | 2.00 frame periods after the last burst | `test-top-sync-loss` |
 | Fixed against floating point at FER 1e-2, M = 16 | within 0.2 dB | +0.015 dB (range -0.001 to +0.032); errors fixed/float 145/100 in 27,750 frames at -0.30 dB, 155/119 in 3,750 at -0.40 dB | `make -j3 fer FER_POINTS="16:-0.30:111 16:-0.40:15"` |
-| Fixed against floating point at FER 1e-2, M = 64 | within 0.2 dB | +0.016 dB (range -0.009 to +0.042); errors fixed/float 71/50 in 16,250 frames at 0.00 dB, 135/112 in 2,250 at -0.15 dB | `make -j3 fer FER_POINTS="64:0.00:65 64:-0.15:9"` |
+| Fixed against floating point at FER 1e-2, M = 64 | within 0.2 dB | +0.017 dB (range -0.002 to +0.036); errors fixed/float 155/104 in 37,500 frames at 0.00 dB, 135/112 in 2,250 at -0.15 dB | `make -j3 fer FER_POINTS="64:0.00:150 64:-0.15:9"` |
 | Background up to which overflow stays below 1e-3 a codeword, NZ_MAX = 4, Ks = 2 | | 3.9e-3 (M = 16), 1.9e-3 (32), 9.5e-4 (64), 4.8e-4 (128) photons a slot | `make analysis` |
 | Encoder frame period | continuous stream | exactly 3,812 / 6,112 / 10,208 / 17,536 beats | `test-encoder` |
 | Inner pass at M = 16 / outer pass at rate 1/2 with 8 engines | | 1,014 / 989 cycles | `test-inner`, `test-outer` |
@@ -182,9 +182,6 @@ job, so software writes the thresholds of the new M when the old job ends
   whole block and the top-level testbench needs classes and DPI, which Icarus
   does not run.
 - The coverage target does not exist yet.
-- The floating-point decoder reached 50 frame errors, not the 100 aimed at, at
-  the upper level of the M = 64 comparison (0.00 dB), so that end of the M =
-  64 gap rests on fewer errors (`make fer`, the analysis document).
 - The formal proofs assume what the neighbouring units and software do: the
   decision-buffer proof cuts out the buffers' contents and assumes that the
   DMA returns only buffers it holds, and the ring proof assumes a constant
