@@ -24,6 +24,13 @@ VSIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 --output-groups 0 \
 	--MAKEFLAGS OPT_FAST=$(VSIM_OPT) --MAKEFLAGS OPT_SLOW=-O0 --MAKEFLAGS OPT_GLOBAL=-O1
 
+# every simulation build counts lines, branch arms and cover points of the design, so that the
+# suite runs once for the tests and the coverage; COVERAGE=0 builds without
+COVERAGE ?= 1
+ifeq ($(COVERAGE),1)
+VSIM_FLAGS += --coverage-line --coverage-user dv/cov/apz_cov.vlt
+endif
+
 # the mutant copies inherit the cache, and its paths are taken relative to the tree
 ifneq ($(shell command -v ccache),)
 export OBJCACHE := ccache
@@ -45,7 +52,7 @@ RESULT = $(addprefix $(BUILD)/logs/,$(addsuffix .result,$(1)))
 include dv/mk/model.mk
 include $(filter-out dv/mk/model.mk,$(sort $(wildcard dv/mk/*.mk)))
 
-.PHONY: all lint test sweep elab mutants clean $(TESTS)
+.PHONY: all lint test sweep elab mutants coverage clean $(TESTS)
 
 all: lint test elab
 
@@ -61,7 +68,7 @@ run_suite = mkdir -p $(BUILD)/logs && rm -f $(call RESULT,$(1)); \
 TIMED = start=$$SECONDS; $(1); status=$$?; echo "$@: $$((SECONDS - start)) s"; exit $$status
 
 $(BUILD)/logs/%.result:
-	@mkdir -p $(@D); start=$$SECONDS; if $(MAKE) --no-print-directory $* >$(BUILD)/logs/$*.log 2>&1; then result=PASS; \
+	@mkdir -p $(@D); rm -f $(COV_DAT_DIR)/$*.dat $(COV_DAT_DIR)/$*.*.dat; start=$$SECONDS; if $(MAKE) --no-print-directory $* >$(BUILD)/logs/$*.log 2>&1; then result=PASS; \
 		else result=FAIL; fi; echo "$$result $$((SECONDS - start))" >$@
 
 test:

@@ -45,11 +45,11 @@ CORE_BUILD = mkdir -p $(CORE_DIR) && flock $(CORE_DIR)/.lock $(MAKE) --no-print-
 
 test-core:
 	@$(CORE_BUILD) $(CORE_DIR)/base/Vtb_core
-	$(CORE_DIR)/base/Vtb_core +test=core +seed=11 $(CORE_RUN)
+	$(CORE_DIR)/base/Vtb_core +test=core +seed=11 $(CORE_RUN) $(call COV_RUN,$@)
 
 measure-core-throughput:
 	@$(CORE_BUILD) $(CORE_DIR)/base/Vtb_core
-	$(CORE_DIR)/base/Vtb_core +test=throughput +seed=23 $(CORE_RUN)
+	$(CORE_DIR)/base/Vtb_core +test=throughput +seed=23 $(CORE_RUN) $(call COV_RUN,$@)
 
 # the same plan from other random initial states of the design
 CORE_INIT_SEEDS := 3 12
@@ -58,9 +58,10 @@ test-core-init:
 	@status=0; for s in $(CORE_INIT_SEEDS); do \
 		echo "initial state seed $$s"; \
 		$(CORE_DIR)/base/Vtb_core +test=core +seed=11 +verilator+seed+$$s +verilator+rand+reset+2 \
+			$(call COV_RUN,$@.$$s) \
 			|| status=1; \
 	done; exit $$status
 
 $(addprefix test-core-,$(CORE_VARIANTS) $(CORE_SWEEP_VARIANTS)): test-core-%:
 	@$(CORE_BUILD) $(CORE_DIR)/$*/Vtb_core
-	$(CORE_DIR)/$*/Vtb_core +test=core +seed=11 $(CORE_RUN)
+	$(CORE_DIR)/$*/Vtb_core +test=core +seed=11 $(CORE_RUN) $(call COV_RUN,$@)

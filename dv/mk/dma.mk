@@ -17,7 +17,7 @@ $(call RESULT,test-dma): $(DMA_DIR)/Vtb_dma
 
 test-dma: $(DMA_DIR)/Vtb_dma
 	@status=0; for t in $(DMA_TESTS); do \
-		$(DMA_DIR)/Vtb_dma +test=$$t +seed=7 +verilator+seed+7 +verilator+rand+reset+2 \
+		$(DMA_DIR)/Vtb_dma +test=$$t +seed=7 +verilator+seed+7 +verilator+rand+reset+2 $(call COV_RUN,$@.$$t) \
 			>$(DMA_DIR)/$$t.log 2>&1 || status=1; \
 		echo "dma $$t: $$(grep -E '^[0-9]+ passed' $(DMA_DIR)/$$t.log || echo 'no summary')"; \
 	done; exit $$status

@@ -17,4 +17,4 @@ $(ENCODER_DIR)/Vtb_encoder: rtl/apz_encoder.f $(shell cat rtl/apz_encoder.f) \
 $(call RESULT,test-encoder): $(ENCODER_DIR)/Vtb_encoder
 
 test-encoder: $(ENCODER_DIR)/Vtb_encoder
-	$(ENCODER_DIR)/Vtb_encoder +verilator+seed+7 +verilator+rand+reset+2
+	$(ENCODER_DIR)/Vtb_encoder +verilator+seed+7 +verilator+rand+reset+2 $(call COV_RUN,$@)

@@ -35,7 +35,7 @@ FRONTEND_BUILD = mkdir -p $(FRONTEND_DIR) && flock $(FRONTEND_DIR).lock $(MAKE) 
 # compressor against the model at the given builds
 FRONTEND_PSTAT = @status=0; for v in $(1); do \
 		echo "front end build $$v"; \
-		$(FRONTEND_DIR)/$$v/Vtb_frontend +test=pstat +seed=3 $(FRONTEND_RUN) || status=1; \
+		$(FRONTEND_DIR)/$$v/Vtb_frontend +test=pstat +seed=3 $(FRONTEND_RUN) $(call COV_RUN,$@.$$v) || status=1; \
 	done; exit $$status
 
 test-frontend-pstat:
@@ -49,33 +49,33 @@ sweep-frontend:
 
 test-frontend-acq:
 	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
-	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=acq +seed=5 $(FRONTEND_RUN)
+	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=acq +seed=5 $(FRONTEND_RUN) $(call COV_RUN,$@)
 
 test-frontend-sync:
 	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
-	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=sync +seed=11 $(FRONTEND_RUN)
+	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=sync +seed=11 $(FRONTEND_RUN) $(call COV_RUN,$@)
 
 test-frontend-drop:
 	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
-	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=drop +seed=13 $(FRONTEND_RUN)
+	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=drop +seed=13 $(FRONTEND_RUN) $(call COV_RUN,$@)
 
 test-frontend-ecc:
 	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
-	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=ecc +seed=17 $(FRONTEND_RUN)
+	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=ecc +seed=17 $(FRONTEND_RUN) $(call COV_RUN,$@)
 
 test-frontend-slip:
 	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
-	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=slip +seed=19 $(FRONTEND_RUN)
+	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=slip +seed=19 $(FRONTEND_RUN) $(call COV_RUN,$@)
 
 test-frontend-order:
 	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
-	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=order +seed=23 $(FRONTEND_RUN)
+	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=order +seed=23 $(FRONTEND_RUN) $(call COV_RUN,$@)
 
 test-frontend-input:
 	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
-	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=input +seed=29 $(FRONTEND_RUN)
+	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=input +seed=29 $(FRONTEND_RUN) $(call COV_RUN,$@)
 
 # every start offset of an M = 16 frame, about 3,800 acquisitions; run by hand, too long for the suite
 test-frontend-acq-every:
 	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
-	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=acq +every_offset +seed=5 $(FRONTEND_RUN)
+	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=acq +every_offset +seed=5 $(FRONTEND_RUN) $(call COV_RUN,$@)

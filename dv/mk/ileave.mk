@@ -25,5 +25,5 @@ $(call RESULT,test-ileave): $(foreach v,$(ILEAVE_VARIANTS),$(ILEAVE_DIR)/$(v)/Vt
 test-ileave: $(foreach v,$(ILEAVE_VARIANTS),$(ILEAVE_DIR)/$(v)/Vtb_ileave)
 	@status=0; for v in $(ILEAVE_VARIANTS); do \
 		echo "interleaver build $$v"; \
-		$(ILEAVE_DIR)/$$v/Vtb_ileave +verilator+seed+1 +verilator+rand+reset+2 || status=1; \
+		$(ILEAVE_DIR)/$$v/Vtb_ileave +verilator+seed+1 +verilator+rand+reset+2 $(call COV_RUN,$@.$$v) || status=1; \
 	done; exit $$status

@@ -36,8 +36,8 @@ $(call RESULT,$(addprefix test-inner-,$(INNER_SWEEP_VARIANTS))): \
 test-inner: $(foreach v,$(INNER_VARIANTS),$(INNER_DIR)/$(v)/Vtb_inner)
 	@status=0; for v in $(INNER_VARIANTS); do \
 		echo "inner siso build $$v"; \
-		$(INNER_DIR)/$$v/Vtb_inner $(INNER_RUN) || status=1; \
+		$(INNER_DIR)/$$v/Vtb_inner $(INNER_RUN) $(call COV_RUN,$@.$$v) || status=1; \
 	done; exit $$status
 
 $(addprefix test-inner-,$(INNER_VARIANTS) $(INNER_SWEEP_VARIANTS)): test-inner-%: $(INNER_DIR)/%/Vtb_inner
-	$< $(INNER_RUN)
+	$< $(INNER_RUN) $(call COV_RUN,$@)

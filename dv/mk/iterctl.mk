@@ -20,5 +20,5 @@ $(call RESULT,test-iterctl): $(foreach v,$(ITERCTL_VARIANTS),$(ITERCTL_DIR)/$(v)
 test-iterctl: $(foreach v,$(ITERCTL_VARIANTS),$(ITERCTL_DIR)/$(v)/Vtb_iterctl)
 	@status=0; for v in $(ITERCTL_VARIANTS); do \
 		echo "iteration controller build $$v"; \
-		$(ITERCTL_DIR)/$$v/Vtb_iterctl +verilator+seed+1 +verilator+rand+reset+2 || status=1; \
+		$(ITERCTL_DIR)/$$v/Vtb_iterctl +verilator+seed+1 +verilator+rand+reset+2 $(call COV_RUN,$@.$$v) || status=1; \
 	done; exit $$status

@@ -25,5 +25,5 @@ $(call RESULT,test-outer): $(foreach v,$(OUTER_VARIANTS),$(OUTER_DIR)/$(v)/Vtb_o
 test-outer: $(foreach v,$(OUTER_VARIANTS),$(OUTER_DIR)/$(v)/Vtb_outer)
 	@status=0; for v in $(OUTER_VARIANTS); do \
 		echo "outer siso build $$v"; \
-		$(OUTER_DIR)/$$v/Vtb_outer +verilator+seed+1 +verilator+rand+reset+2 || status=1; \
+		$(OUTER_DIR)/$$v/Vtb_outer +verilator+seed+1 +verilator+rand+reset+2 $(call COV_RUN,$@.$$v) || status=1; \
 	done; exit $$status

@@ -17,4 +17,4 @@ $(PRIM_DIR)/Vtb_prim: rtl/apz_prim.f $(shell cat rtl/apz_prim.f) dv/tb/prim/tb_p
 $(call RESULT,test-prim): $(PRIM_DIR)/Vtb_prim
 
 test-prim: $(PRIM_DIR)/Vtb_prim
-	$(PRIM_DIR)/Vtb_prim +verilator+seed+1 +verilator+rand+reset+2
+	$(PRIM_DIR)/Vtb_prim +verilator+seed+1 +verilator+rand+reset+2 $(call COV_RUN,$@)

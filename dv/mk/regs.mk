@@ -20,4 +20,4 @@ $(REGS_DIR)/regs_header_test: sw/apz_regs.h dv/tb/regs/regs_header_test.c
 
 test-regs: $(REGS_DIR)/Vtb_regs $(REGS_DIR)/regs_header_test
 	$(REGS_DIR)/regs_header_test
-	$(REGS_DIR)/Vtb_regs +verilator+seed+1 +verilator+rand+reset+2
+	$(REGS_DIR)/Vtb_regs +verilator+seed+1 +verilator+rand+reset+2 $(call COV_RUN,$@)

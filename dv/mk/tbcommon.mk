@@ -23,11 +23,12 @@ $(call RESULT,test-tb-common): $(TBCOMMON_DIR)/Vtb_common_selftest
 # a negative run passes only when the run fails and the named rule is the first one reported
 test-tb-common: $(TBCOMMON_DIR)/Vtb_common_selftest
 	@status=0; \
-	$< +verilator+seed+7 +verilator+rand+reset+2 >$(TBCOMMON_DIR)/positive.log 2>&1 || status=1; \
+	$< +verilator+seed+7 +verilator+rand+reset+2 $(call COV_RUN,$@) >$(TBCOMMON_DIR)/positive.log 2>&1 || status=1; \
 	echo "tb-common positive: $$(grep -E '^[0-9]+ passed' $(TBCOMMON_DIR)/positive.log || echo 'no summary')"; \
 	for n in $(TBCOMMON_NEGATIVE); do \
 		run=$${n%%:*}; rule=$${n#*:}; log=$(TBCOMMON_DIR)/negative_$$run.log; \
-		if $< +negative=$$run +verilator+seed+7 +verilator+rand+reset+2 >$$log 2>&1; then \
+		if $< +negative=$$run +verilator+seed+7 +verilator+rand+reset+2 \
+				$(call COV_RUN,$@.$$run) >$$log 2>&1; then \
 			echo "tb-common negative $$run: FAIL, the run passed"; status=1; \
 		elif grep -m1 "FAIL" $$log | grep -q "FAIL axi: .*$$rule"; then \
 			echo "tb-common negative $$run: checker fired: $$(grep -m1 'FAIL axi' $$log)"; \

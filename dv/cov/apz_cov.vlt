@@ -1,0 +1,4 @@
+`verilator_config
+
+// testbench code is not counted
+coverage_off -file "*dv/tb/*"
