@@ -11,4 +11,5 @@ $(call RESULT,$(addprefix test-top-,$(TOP_JOBS_TESTS))): $(TOP_DIR)/Vtb_top
 .PHONY: $(addprefix test-top-,$(TOP_JOBS_TESTS))
 $(addprefix test-top-,$(TOP_JOBS_TESTS)): test-top-%:
 	$(TOP_BINARY)
-	$(TOP_DIR)/Vtb_top +test=$* +seed=11 +verilator+seed+11 +verilator+rand+reset+2
+	$(TOP_DIR)/Vtb_top +test=$* +seed=11 +verilator+seed+11 +verilator+rand+reset+2 \
+		$(call COV_RUN,$@)

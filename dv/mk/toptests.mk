@@ -39,16 +39,18 @@ TOP_BINARY = @mkdir -p $(BUILD) && flock $(TOP_DIR).lock $(MAKE) --no-print-dire
 .PHONY: $(addprefix test-top-,$(TOP_ALL)) test-top-modes
 test-top-smoke:
 	$(TOP_BINARY)
-	$(TOP_DIR)/Vtb_top +test=smoke +verilator+seed+7 +verilator+rand+reset+2
+	$(TOP_DIR)/Vtb_top +test=smoke +verilator+seed+7 +verilator+rand+reset+2 $(call COV_RUN,$@)
 
 $(addprefix test-top-,$(TOP_TESTS)): test-top-%:
 	$(TOP_BINARY)
-	$(TOP_DIR)/Vtb_top +test=$* +seed=11 +verilator+seed+11 +verilator+rand+reset+2
+	$(TOP_DIR)/Vtb_top +test=$* +seed=11 +verilator+seed+11 +verilator+rand+reset+2 \
+		$(call COV_RUN,$@)
 
 # the watchdog case of the cancel test at M = 128
 test-top-cancel-128:
 	$(TOP_BINARY)
-	$(TOP_DIR)/Vtb_top +test=cancel +mode=3 +seed=11 +verilator+seed+11 +verilator+rand+reset+2
+	$(TOP_DIR)/Vtb_top +test=cancel +mode=3 +seed=11 +verilator+seed+11 +verilator+rand+reset+2 \
+		$(call COV_RUN,$@)
 
 test-top-modes: $(addprefix test-top-modes-,$(TOP_MODES_RUNS))
 
@@ -56,17 +58,19 @@ $(addprefix test-top-modes-,$(TOP_MODES_RUNS)): test-top-modes-%:
 	$(TOP_BINARY)
 	$(TOP_DIR)/Vtb_top +test=modes +path=$(firstword $(subst -, ,$*)) \
 		$(TOP_MODES_ARGS_$(lastword $(subst -, ,$*))) +seed=13 +verilator+seed+13 \
-		+verilator+rand+reset+2
+		+verilator+rand+reset+2 $(call COV_RUN,$@)
 
 test-top-init:
 	$(TOP_BINARY)
 	@for s in $(TOP_INIT_SEEDS); do \
 		echo "smoke from random initial state, seed $$s"; \
-		$(TOP_DIR)/Vtb_top +test=smoke +verilator+seed+$$s +verilator+rand+reset+2 || exit 1; \
+		$(TOP_DIR)/Vtb_top +test=smoke +verilator+seed+$$s +verilator+rand+reset+2 \
+			$(call COV_RUN,$@.$$s) || exit 1; \
 	done
 
 $(foreach b,$(TOP_PARAM_BUILDS),$(BUILD)/top_$(b)/Vtb_top): $(BUILD)/top_%/Vtb_top: $(TOP_TB) \
-		rtl/apz_pkg.sv rtl/apz_scppm.sv $(TOP_RTL) $(MODEL_SRCS) $(wildcard dv/tb/top/tb_top_*.svh)
+		rtl/apz_pkg.sv rtl/apz_scppm.sv $(TOP_RTL) $(MODEL_SRCS) $(wildcard dv/tb/top/tb_top_*.svh) \
+		$(wildcard dv/cov/*.vlt)
 	mkdir -p $(BUILD)/top_$*
 	$(VERILATOR) $(TOP_PARAM_FLAGS) $(TOP_PARAM_DEFINES_$*) --top-module tb_top -Mdir $(BUILD)/top_$* \
 		-o Vtb_top -f rtl/apz_scppm.f $(TOP_TB) $(abspath $(MODEL_SRCS)) \
@@ -76,4 +80,4 @@ $(foreach b,$(TOP_PARAM_BUILDS),$(BUILD)/top_$(b)/Vtb_top): $(BUILD)/top_%/Vtb_t
 $(addprefix test-top-params-,$(TOP_PARAM_BUILDS)): test-top-params-%:
 	@mkdir -p $(BUILD) && flock $(BUILD)/top_$*.lock $(MAKE) --no-print-directory $(BUILD)/top_$*/Vtb_top
 	$(BUILD)/top_$*/Vtb_top +test=modes +path=slot +mode=0 +rate=2 +seed=17 +verilator+seed+17 \
-		+verilator+rand+reset+2
+		+verilator+rand+reset+2 $(call COV_RUN,$@)
