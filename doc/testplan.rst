@@ -369,6 +369,170 @@ both rates, against the model configured alike. They are compiled without C++
 optimization, because each runs one short test. ``test-top-overflow`` is not
 run in them.
 
+Coverage
+********
+
+Every simulation build of the suite is made with Verilator's line and user
+coverage, so the tests run once for their checks and for coverage. Each run of
+a testbench binary writes its own data file, named after its test and run, in
+``build/coverage/dat``. ``make coverage`` merges these files with
+``verilator_coverage`` and counts the points of the design files (``rtl/``)
+only, with the testbench excluded at build time. It fails when a test of the
+suite has left no data file, when a line or branch figure is below 90%, or
+when an exclusion is hit or matches no point. Tests listed as known issues are
+not required to leave data.
+
+The figures are counted as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - figure
+     - counted over
+   * - lines
+     - Every source line that a Verilator line point spans. A line is hit when
+       any point that spans it was hit in any build and run. Verilator's line
+       points are the statement blocks, with one point for every arm of an
+       ``if`` or ``case``.
+   * - branches
+     - Every arm: the ``if``, ``else`` and ``case`` item points among the line
+       points, and Verilator's branch points, which are both arms of every
+       conditional operator and of every ``if`` without an ``else``.
+
+A point in a module that is built with several parameter sets counts once,
+hit when any build hit it. The top-level build counts neither the SISOs nor
+the extrinsic memory (``apz_inner_*``, ``apz_outer_*``, ``apz_ileave*`` and
+``apz_maxstar``). With counters there, ``test-top-errors`` took 1.6 times the
+processor time of an uninstrumented build, because the top level is compiled at
+-O0. Without them it takes no more than 1.2 times, as ``test-core`` does with
+every unit counted at -O1, and these units are counted in their own unit and
+core builds.
+
+Exclusions are listed in ``dv/cov/exclusions.txt``, one range of lines of a
+file a line, each with its reason. Only lines that no legal build can reach
+are excluded, such as the bodies of constant functions that are evaluated
+during elaboration.
+
+Cover points
+============
+
+The corner cases of this plan are cover properties in ``apz_cov_scppm``,
+which is bound into ``apz_scppm`` in the top-level builds. Verilator counts
+each property in its user coverage, once for every cycle in which it holds,
+and ``make coverage`` sums the counts over every top-level run, lists each
+point with its count and names the points that were not hit. A point not hit
+is listed and does not fail the target. A record below is the status record of
+one codeword at the handshake from the iteration controller to the output DMA,
+and a decoded record is one with data that was neither aborted nor stopped by
+the watchdog or by a double-bit error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - cover point
+     - holds in the cycle of
+   * - ``cp_crc_pass_iter1``
+     - a good decoded record with ITERS 1
+   * - ``cp_crc_pass_later``
+     - a good decoded record with ITERS above 1
+   * - ``cp_iter_limit``
+     - a decoded record that failed its CRC at the iteration limit
+   * - ``cp_all_iterations_early_stop_off``
+     - a decoded record with early stopping off, at the limit and CRC_OK
+   * - ``cp_m16_rate12`` to ``cp_m128_rate23``
+     - a good decoded record of that M and rate (eight points)
+   * - ``cp_loopback_decoded``
+     - a good decoded record in loopback
+   * - ``cp_ext_double_mid_iteration``
+     - a double-bit error in the extrinsic memory while a SISO runs
+   * - ``cp_ext_single_corrected``, ``cp_channel_single_corrected``
+     - a corrected single-bit error in the extrinsic memory or the channel
+       store
+   * - ``cp_channel_double``
+     - a double-bit error in the channel store
+   * - ``cp_record_ecc_ded``
+     - a record with ECC_DED
+   * - ``cp_symbol_over_nz_max``
+     - a compressed symbol with more than NZ_MAX firing slots
+   * - ``cp_record_overflow_crc_ok``
+     - a decoded record with OVERFLOW whose CRC passed, reported failed
+   * - ``cp_marker_erased_in_lock``
+     - the step from LOCK to FLYWHEEL at a missed marker
+   * - ``cp_flywheel_back_to_lock``
+     - the step from FLYWHEEL back to LOCK
+   * - ``cp_lock_loss``, ``cp_lock_regain``
+     - a loss of lock, and a lock after a loss
+   * - ``cp_sync_lost_record``
+     - a record with SYNC_LOST
+   * - ``cp_w_stall_codeword_start``
+     - the start of a codeword while the AXI write data channel is stalled
+   * - ``cp_drop_while_w_stalled``
+     - a dropped codeword while the write data channel is stalled
+   * - ``cp_ring_full_record_waiting``
+     - a record waiting at a full ring
+   * - ``cp_axi_error``, ``cp_bresp_timeout``
+     - an error response, and a response timeout
+   * - ``cp_abort``, ``cp_abort_mid_decode``
+     - a record with ABORTED, and one that also carries data
+   * - ``cp_watchdog``
+     - a record with WATCHDOG
+   * - ``cp_flush``
+     - a job flush
+   * - ``cp_mode_change``, ``cp_rate_change``
+     - a job taken with another M or rate than the job before
+   * - ``cp_encoder_length_error``
+     - a user frame of the wrong length
+   * - ``cp_soft_reset_axi_busy``
+     - a soft reset request with an AXI address or data transfer on offer
+   * - ``cp_soft_reset_decoding``
+     - a soft reset request while the decoder is busy
+   * - ``cp_soft_reset_halted``
+     - a soft reset request while the DMA is halted
+   * - ``cp_lost_to_reset``
+     - the lost-to-reset records after a soft reset
+
+Coverage results
+================
+
+In the last run of ``make test`` followed by ``make coverage``, with all 67
+tests passing, 1,702 of 1,744 design lines (97.6%) and 1,275 of 1,344 branch
+arms (94.9%) were hit, with the 11 exclusions applied. 35 of the 41 cover
+points were hit. These were not:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - cover point
+     - reason
+   * - ``cp_abort_mid_decode``
+     - No top-level test aborts a codeword after it has completed an outer
+       pass.
+   * - ``cp_channel_single_corrected``, ``cp_channel_double``
+     - No top-level test injects into the channel store (``test-top-ecc`` is
+       only partly written).
+   * - ``cp_ext_single_corrected``
+     - The top-level tests inject double flips into the extrinsic memory only.
+   * - ``cp_encoder_length_error``
+     - Wrong-length user frames are sent in the encoder's unit test only.
+   * - ``cp_soft_reset_axi_busy``
+     - None of the soft resets of ``test-top-resets`` and ``test-top-axi-err``
+       falls while an address or data transfer is on offer
+       (``test-top-soft-reset`` is only partly written).
+
+Most of the branch arms that were not hit are in two groups. In the first are
+the items of a ``case`` that only returns constants inside a package function
+(``seg_len``, ``last_window``, ``seg_start`` and ``group_seg`` of the inner
+SISO's package, ``mode_symbols``, ``mode_segments``, ``mode_frame_beats`` and
+``marker_slot`` of the design package, and ``kind_of`` of the outer ACS). These
+functions run with every M, and Verilator counts each call of the function, but
+it counts none of these items, so 33 lines and 33 arms read as not hit. They are
+not excluded. The second group is the saturation arms of the inner SISO's
+argument and offset clamps and metric and LLR saturation and of the outer ACS,
+which the test inputs do not reach.
+
 Testbench components
 ********************
 
