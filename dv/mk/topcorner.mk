@@ -19,14 +19,15 @@ $(call RESULT,$(addprefix test-top-,$(TOP_CORNER_TESTS))): $(TOP_DIR)/Vtb_top
 $(addprefix test-top-,$(TOP_CORNER_TESTS)): test-top-%:
 	$(TOP_BINARY)
 	$(TOP_DIR)/Vtb_top $(or $(TOP_CORNER_ARGS_$*),+test=$*) +seed=11 +verilator+seed+11 \
-		+verilator+rand+reset+2
+		+verilator+rand+reset+2 $(call COV_RUN,$@)
 
 define TOP_CORNER_PARAM_RULE
 $(call RESULT,test-top-$(1)): $(BUILD)/top_$(2)/Vtb_top
 .PHONY: test-top-$(1)
 test-top-$(1):
 	@mkdir -p $(BUILD) && flock $(BUILD)/top_$(2).lock $(MAKE) --no-print-directory $(BUILD)/top_$(2)/Vtb_top
-	$(BUILD)/top_$(2)/Vtb_top +test=overflow +seed=11 +verilator+seed+11 +verilator+rand+reset+2
+	$(BUILD)/top_$(2)/Vtb_top +test=overflow +seed=11 +verilator+seed+11 +verilator+rand+reset+2 \
+		$$(call COV_RUN,test-top-$(1))
 endef
 $(foreach t,$(TOP_CORNER_PARAM_TESTS),$(eval $(call TOP_CORNER_PARAM_RULE,$(firstword \
 	$(subst :, ,$(t))),$(lastword $(subst :, ,$(t))))))
