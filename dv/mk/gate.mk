@@ -1,5 +1,7 @@
-# gate-level reset check of the synthesized netlist in Icarus, outside CI; GATE_NETLIST picks
-# another netlist, and GATE_MEMORY caps each Icarus process in bytes
+# gate-level runs of the synthesized netlist, outside CI: make gate starts the netlist from unknown
+# state in Icarus and checks the reset, make gate-decode runs a loopback decode on the RTL and then
+# on the netlist in Verilator. GATE_NETLIST picks another netlist, and GATE_MEMORY caps each
+# simulation process in bytes
 
 GATE_NETLIST ?= $(BUILD)/syn/apz_scppm/results/asap7/apz_scppm/base/1_2_yosys.v
 GATE_DIR := $(BUILD)/gate
@@ -14,14 +16,17 @@ GATE_CELLS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p
 GATE_MACROS := $(wildcard dv/gate/apz_gate_*.v dv/gate/fake*.v)
 GATE_LIMIT := prlimit --as=$(GATE_MEMORY)
 
-.PHONY: gate
+.PHONY: gate gate-decode gate-decode-rtl gate-decode-netlist gate-check
 
-# icarus prints "sorry" for cell timing paths it does not model; the netlist is simulated
-# with zero delay, so these lines are dropped from the shown log
-gate:
+gate-check:
 	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
 	@test -f $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST), run make synth first"; \
 		exit 1; }
+
+# icarus prints "sorry" for cell timing paths it does not model; the netlist is simulated
+# with zero delay, so these lines are dropped from the shown log
+gate: gate-check
+	@command -v $(IVERILOG) >/dev/null || { echo "gate: $(IVERILOG) not found"; exit 1; }
 	@for cell in $(GATE_CELLS); do \
 		test -f $$cell || { echo "gate: no cell model $$cell"; exit 1; }; \
 	done
@@ -37,3 +42,82 @@ gate:
 		|| { echo "gate: simulation failed or timed out"; exit 1; }
 	@grep -q "^gate: PASS" $(GATE_DIR)/run.log || { echo "gate: no pass line in $(GATE_DIR)/run.log"; \
 		exit 1; }
+
+# loopback decode: GATE_FRAMES user frames from model seeds GATE_SEED onwards, and the default
+# build's parameters (NZ_MAX, LLR_W, SM_W, N_OUTER, WIN_LEN), which the testbench checks against
+# PARAMS before it uses the model's iteration counts
+GATE_FRAMES ?= 3
+GATE_SEED ?= 1000
+GATE_BUILD_PARAMS := 4 7 8 8 32
+GATE_DECODE_TIMEOUT ?= 3600
+GATE_JOBS ?= 2
+GATE_VECTORS := $(GATE_DIR)/decode/user.hex $(GATE_DIR)/decode/expect.hex
+GATE_RUN_ARGS = +user=$(GATE_DIR)/decode/user.hex +expect=$(GATE_DIR)/decode/expect.hex \
+	+verilator+seed+7 +verilator+rand+reset+2
+
+# the standard cells become yosys gates through their liberty functions at the corner synthesis
+# used, and the macros stay instances for the testbench's models
+GATE_LIBERTY := $(filter-out %FAKE.lib,$(wildcard \
+	$(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*))
+GATE_MACRO_PORTS := $(wildcard dv/gate/fake*.v)
+GATE_FLAT := $(GATE_DIR)/netlist/apz_scppm_flat.v
+GATE_FLATTEN = $(foreach lib,$(GATE_LIBERTY),read_liberty -ignore_miss_func $(lib);) \
+	read_verilog -lib $(GATE_MACRO_PORTS); read_verilog $(GATE_NETLIST); \
+	hierarchy -check -top apz_scppm; flatten; opt_clean -purge; stat; \
+	write_verilog -noattr $(GATE_FLAT)
+
+# the netlist's c++ is compiled without optimisation, because gcc spends most of the build there
+GATE_VFLAGS := --binary --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
+	--x-initial unique --output-split 20000 --output-split-cfuncs 2000 --build-jobs $(GATE_JOBS) \
+	--MAKEFLAGS OPT_FAST=-O0 --MAKEFLAGS OPT_SLOW=-O0 --MAKEFLAGS OPT_GLOBAL=-O0
+
+$(GATE_DIR)/apz_gate_vectors: $(MODEL_SRCS) $(MODEL_HDRS) dv/gate/apz_gate_vectors.c
+	mkdir -p $(GATE_DIR)
+	$(CC) $(CFLAGS_MODEL) -I$(MODEL_INC) -o $@ $(MODEL_SRCS) dv/gate/apz_gate_vectors.c -lm
+
+$(GATE_VECTORS) &: $(GATE_DIR)/apz_gate_vectors
+	mkdir -p $(GATE_DIR)/decode
+	$< $(GATE_DIR)/decode $(GATE_FRAMES) $(GATE_SEED) 2 16 40 8 1 $(GATE_BUILD_PARAMS)
+
+$(GATE_DIR)/rtl/Vtb_gate_decode: dv/gate/tb_gate_decode.sv $(shell cat rtl/apz_scppm.f 2>/dev/null)
+	@command -v $(VERILATOR) >/dev/null || { echo "gate-decode: $(VERILATOR) not found"; exit 1; }
+	mkdir -p $(GATE_DIR)/rtl
+	$(VERILATOR) $(VSIM_FLAGS) --build-jobs $(GATE_JOBS) --top-module tb_gate_decode \
+		-GFRAMES=$(GATE_FRAMES) -Mdir $(GATE_DIR)/rtl -o Vtb_gate_decode -f rtl/apz_scppm.f \
+		dv/gate/tb_gate_decode.sv >$(GATE_DIR)/rtl.build.log 2>&1 \
+		|| { tail -n 30 $(GATE_DIR)/rtl.build.log; exit 1; }
+
+gate-decode-rtl: $(GATE_DIR)/rtl/Vtb_gate_decode $(GATE_VECTORS)
+	@set -o pipefail; /usr/bin/time -f "gate-decode: rtl run %e s, %M kB" \
+		timeout $(GATE_DECODE_TIMEOUT) $< $(GATE_RUN_ARGS) 2>&1 | tee $(GATE_DIR)/rtl.log \
+		|| { echo "gate-decode: rtl run failed or timed out"; exit 1; }
+	@grep -q "^gate-decode: PASS" $(GATE_DIR)/rtl.log \
+		|| { echo "gate-decode: no pass line in $(GATE_DIR)/rtl.log"; exit 1; }
+
+$(GATE_FLAT): $(GATE_NETLIST) $(GATE_MACRO_PORTS)
+	@command -v $(YOSYS) >/dev/null || { echo "gate-decode: $(YOSYS) not found"; exit 1; }
+	@test -n "$(GATE_LIBERTY)" || { echo "gate-decode: no ASAP7 liberty files"; exit 1; }
+	mkdir -p $(GATE_DIR)/netlist
+	/usr/bin/time -f "gate-decode: flatten %e s, %M kB" $(YOSYS) -q \
+		-l $(GATE_DIR)/netlist/flatten.log -p "$(GATE_FLATTEN)"
+
+$(GATE_DIR)/netlist/Vtb_gate_decode: $(GATE_FLAT) dv/gate/tb_gate_decode.sv $(GATE_MACROS)
+	@command -v $(VERILATOR) >/dev/null || { echo "gate-decode: $(VERILATOR) not found"; exit 1; }
+	/usr/bin/time -f "gate-decode: netlist build %e s, %M kB" $(VERILATOR) $(GATE_VFLAGS) \
+		--top-module tb_gate_decode -GFRAMES=$(GATE_FRAMES) -Mdir $(GATE_DIR)/netlist \
+		-o Vtb_gate_decode dv/gate/tb_gate_decode.sv $(GATE_MACROS) $(GATE_FLAT) \
+		>$(GATE_DIR)/netlist.build.log 2>&1 || { tail -n 30 $(GATE_DIR)/netlist.build.log; exit 1; }
+	@tail -n 1 $(GATE_DIR)/netlist.build.log
+
+gate-decode-netlist: gate-check $(GATE_DIR)/netlist/Vtb_gate_decode $(GATE_VECTORS)
+	@set -o pipefail; /usr/bin/time -f "gate-decode: netlist run %e s, %M kB" \
+		timeout $(GATE_DECODE_TIMEOUT) $(GATE_LIMIT) $(GATE_DIR)/netlist/Vtb_gate_decode \
+		$(GATE_RUN_ARGS) 2>&1 | tee $(GATE_DIR)/netlist.log \
+		|| { echo "gate-decode: netlist run failed or timed out"; exit 1; }
+	@grep -q "^gate-decode: PASS" $(GATE_DIR)/netlist.log \
+		|| { echo "gate-decode: no pass line in $(GATE_DIR)/netlist.log"; exit 1; }
+
+# the rtl run checks the testbench before the netlist is built
+gate-decode: gate-check
+	@$(MAKE) --no-print-directory gate-decode-rtl
+	@$(MAKE) --no-print-directory gate-decode-netlist
