@@ -1,7 +1,8 @@
 # gate-level runs of the synthesized netlist, outside CI: make gate starts the netlist from unknown
 # state in Icarus and checks the reset, make gate-decode runs a loopback decode on the RTL and then
-# on the netlist in Verilator. GATE_NETLIST picks another netlist, and GATE_MEMORY caps each
-# simulation process in bytes
+# on the netlist in Verilator, and make gate-decode-unit GATE_UNIT=<module> runs the decode with
+# one unit's netlist in place of its RTL. GATE_NETLIST picks another netlist, and GATE_MEMORY caps
+# each simulation process in bytes
 
 GATE_NETLIST ?= $(BUILD)/syn/apz_scppm/results/asap7/apz_scppm/base/1_2_yosys.v
 GATE_DIR := $(BUILD)/gate
@@ -16,7 +17,8 @@ GATE_CELLS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p
 GATE_MACROS := $(wildcard dv/gate/apz_gate_*.v dv/gate/fake*.v)
 GATE_LIMIT := prlimit --as=$(GATE_MEMORY)
 
-.PHONY: gate gate-decode gate-decode-rtl gate-decode-netlist gate-check
+.PHONY: gate gate-check gate-decode gate-decode-rtl gate-decode-netlist gate-decode-unit \
+	gate-decode-unit-check
 
 gate-check:
 	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
@@ -61,10 +63,9 @@ GATE_LIBERTY := $(filter-out %FAKE.lib,$(wildcard \
 	$(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*))
 GATE_MACRO_PORTS := $(wildcard dv/gate/fake*.v)
 GATE_FLAT := $(GATE_DIR)/netlist/apz_scppm_flat.v
-GATE_FLATTEN = $(foreach lib,$(GATE_LIBERTY),read_liberty -ignore_miss_func $(lib);) \
-	read_verilog -lib $(GATE_MACRO_PORTS); read_verilog $(GATE_NETLIST); \
-	hierarchy -check -top apz_scppm; flatten; opt_clean -purge; stat; \
-	write_verilog -noattr $(GATE_FLAT)
+gate_flatten = $(foreach lib,$(GATE_LIBERTY),read_liberty -ignore_miss_func $(lib);) \
+	read_verilog -lib $(GATE_MACRO_PORTS); read_verilog $(2); \
+	hierarchy -check -top $(1); flatten; opt_clean -purge; stat; write_verilog -noattr $(3)
 
 # the netlist's c++ is compiled without optimisation, because gcc spends most of the build there
 GATE_VFLAGS := --binary --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
@@ -99,7 +100,7 @@ $(GATE_FLAT): $(GATE_NETLIST) $(GATE_MACRO_PORTS)
 	@test -n "$(GATE_LIBERTY)" || { echo "gate-decode: no ASAP7 liberty files"; exit 1; }
 	mkdir -p $(GATE_DIR)/netlist
 	/usr/bin/time -f "gate-decode: flatten %e s, %M kB" $(YOSYS) -q \
-		-l $(GATE_DIR)/netlist/flatten.log -p "$(GATE_FLATTEN)"
+		-l $(GATE_DIR)/netlist/flatten.log -p "$(call gate_flatten,apz_scppm,$(GATE_NETLIST),$@)"
 
 $(GATE_DIR)/netlist/Vtb_gate_decode: $(GATE_FLAT) dv/gate/tb_gate_decode.sv $(GATE_MACROS)
 	@command -v $(VERILATOR) >/dev/null || { echo "gate-decode: $(VERILATOR) not found"; exit 1; }
@@ -121,3 +122,40 @@ gate-decode-netlist: gate-check $(GATE_DIR)/netlist/Vtb_gate_decode $(GATE_VECTO
 gate-decode: gate-check
 	@$(MAKE) --no-print-directory gate-decode-rtl
 	@$(MAKE) --no-print-directory gate-decode-netlist
+
+# one unit's netlist in place of its rtl, for a unit synthesized alone with make synth UNIT=...
+GATE_UNIT ?=
+GATE_UNIT_DIR := $(GATE_DIR)/unit_$(GATE_UNIT)
+GATE_UNIT_NETLIST ?= $(BUILD)/syn/$(GATE_UNIT)/results/asap7/$(GATE_UNIT)/base/1_2_yosys.v
+GATE_UNIT_RTL = $(filter-out rtl/$(GATE_UNIT).sv,$(shell cat rtl/apz_scppm.f))
+
+$(GATE_UNIT_DIR)/flat.v: $(GATE_UNIT_NETLIST) $(GATE_MACRO_PORTS)
+	@test -n "$(GATE_LIBERTY)" || { echo "gate-decode: no ASAP7 liberty files"; exit 1; }
+	mkdir -p $(GATE_UNIT_DIR)
+	/usr/bin/time -f "gate-decode: flatten %e s, %M kB" $(YOSYS) -q -l $(GATE_UNIT_DIR)/flatten.log \
+		-p "$(call gate_flatten,$(GATE_UNIT),$(GATE_UNIT_NETLIST),$@)"
+
+$(GATE_UNIT_DIR)/Vtb_gate_decode: $(GATE_UNIT_DIR)/flat.v dv/gate/tb_gate_decode.sv $(GATE_MACROS)
+	/usr/bin/time -f "gate-decode: $(GATE_UNIT) build %e s, %M kB" $(VERILATOR) $(GATE_VFLAGS) \
+		--top-module tb_gate_decode -GFRAMES=$(GATE_FRAMES) -Mdir $(GATE_UNIT_DIR) \
+		-o Vtb_gate_decode $(GATE_UNIT_RTL) dv/gate/tb_gate_decode.sv $(GATE_MACROS) $< \
+		>$(GATE_UNIT_DIR).build.log 2>&1 || { tail -n 30 $(GATE_UNIT_DIR).build.log; exit 1; }
+	@tail -n 1 $(GATE_UNIT_DIR).build.log
+
+gate-decode-unit-check:
+	@test -n "$(GATE_UNIT)" || { echo "gate-decode-unit: GATE_UNIT is not set"; exit 1; }
+	@test -f rtl/$(GATE_UNIT).sv || { echo "gate-decode-unit: no rtl/$(GATE_UNIT).sv"; exit 1; }
+	@test -f $(GATE_UNIT_NETLIST) || { echo "gate-decode-unit: no netlist $(GATE_UNIT_NETLIST)"; \
+		exit 1; }
+	@for tool in $(YOSYS) $(VERILATOR); do \
+		command -v $$tool >/dev/null || { echo "gate-decode-unit: $$tool not found"; exit 1; }; \
+	done
+
+gate-decode-unit: gate-decode-unit-check
+	@$(MAKE) --no-print-directory $(GATE_UNIT_DIR)/Vtb_gate_decode $(GATE_VECTORS)
+	@set -o pipefail; /usr/bin/time -f "gate-decode: $(GATE_UNIT) run %e s, %M kB" \
+		timeout $(GATE_DECODE_TIMEOUT) $(GATE_LIMIT) $(GATE_UNIT_DIR)/Vtb_gate_decode \
+		$(GATE_RUN_ARGS) 2>&1 | tee $(GATE_UNIT_DIR).log \
+		|| { echo "gate-decode: $(GATE_UNIT) run failed or timed out"; exit 1; }
+	@grep -q "^gate-decode: PASS" $(GATE_UNIT_DIR).log \
+		|| { echo "gate-decode: no pass line in $(GATE_UNIT_DIR).log"; exit 1; }
