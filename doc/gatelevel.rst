@@ -1,21 +1,33 @@
-Alpheratz-SCPPM gate-level check
-################################
+Alpheratz-SCPPM gate-level checks
+#################################
 
-The gate-level check simulates the synthesized netlist of ``apz_scppm`` in
-Icarus Verilog from unknown initial values. It runs with ``make gate``,
-outside CI, after ``make synth``, and takes the netlist that synthesis writes
-for the default unit. ``GATE_NETLIST`` names another netlist. The target
-fails when the netlist, a cell model or the pass line of the simulation is
-missing.
+Two checks run on the synthesized netlist of ``apz_scppm``, outside CI and
+after ``make synth``. ``make gate`` simulates the netlist in Icarus Verilog
+from unknown initial values and checks that it leaves reset with every control
+output known. ``make gate-decode`` runs a loopback decode of three user frames
+on the RTL and then on the netlist in Verilator. Both take the netlist that
+synthesis writes for the default unit, and ``GATE_NETLIST`` names another one.
+A target fails when the netlist, a tool, a cell model or the pass line of the
+simulation is missing, or when the simulation runs out of time.
 
 Models
 ******
 
-The standard cells use the ASAP7 Verilog models of the PDK with zero delay.
+For Icarus the standard cells use the ASAP7 Verilog models of the PDK with
+zero delay. Verilator was stopped after 21 minutes in its front end on the
+flat netlist with these models, before any C++ was written, so for the decode
+the netlist is first rewritten by Yosys. It reads the Liberty files of the
+corner that synthesis used (RVT, SS), which turns every standard cell into
+Yosys gates from its ``function`` and ``ff`` groups, flattens the cells into
+the top module and writes plain Verilog of AND, OR and NOT assignments and
+positive-edge flip-flops. Logic that drives nothing, such as the unused
+inverted output of a flip-flop, is dropped.
+
 The PDK's Verilog models of the register-file macros do not have the pins of
 their Liberty files, and its RAM models merge a written word with the old one
-by OR. The testbench therefore has its own behavioral model of each macro
-used, with the pins and widths of the macro's Liberty file.
+by OR. The macros therefore stay instances in both routes and are simulated by
+the testbench's own behavioral model of each macro used, with the pins and
+widths of the macro's Liberty file.
 
 .. list-table:: Macro models
    :header-rows: 1
@@ -32,7 +44,8 @@ used, with the pins and widths of the macro's Liberty file.
        the same cycle, ``rdata_out`` is unknown.
 
 A write with an unknown enable or an unknown address makes every word of the
-macro unknown, because it may have written any of them.
+macro unknown, because it may have written any of them. Verilator has no
+unknown value, so there an unknown read word is a random one.
 
 Reset check
 ***********
@@ -88,8 +101,110 @@ Each Icarus process is limited to 6 GB of address space (``GATE_MEMORY``) and
 the simulation to one hour (``GATE_TIMEOUT``). Exceeding either fails the
 target.
 
+Decode check
+************
+
+The decode testbench is plain SystemVerilog without classes or DPI, so the
+same file runs on the RTL and on the netlist. It also compiles in Icarus, but
+a decode of the whole netlist there would take hours at the speed of the
+reset check. Its expected
+values come from the C reference model: a small generator built from the
+model writes the user frames and, for each frame, the iterations used, the CRC
+result and the overflow count of the bit-exact decoder as hex files, which the
+testbench reads with ``$readmemh``. The generator fails when a frame does not
+decode to its own bytes in the model, and the testbench fails when ``PARAMS``
+differs from the build parameters the generator was given (the default build:
+``NZ_MAX`` 4, ``LLR_W`` 7, ``SM_W`` 8, ``N_OUTER`` 8, ``WIN_LEN`` 32).
+
+After a 16-cycle reset the testbench programs the block over APB as the
+interface specification gives:
+
+.. list-table:: Decode settings
+   :header-rows: 1
+   :widths: 30 70
+
+   * - register
+     - value
+   * - ``RING_BASE_LO``, ``RING_BASE_HI``, ``RING_ENTRIES``
+     - 0x0010_0000, 0, 4
+   * - ``IRQ_ENABLE``
+     - ``RECORD``
+   * - ``JOB_CFG``, ``JOB_LLR``, ``JOB_COUNT``
+     - M = 16, rate 1/2, early stopping, limit 8, id 0x5A, scale 16, erasure
+       metric 40, 3 codewords, then ``JOB_CMD.PUSH``
+   * - ``CTRL``
+     - ``ENABLE`` and ``LOOPBACK``
+   * - ``ENC_CTRL``
+     - enabled, M = 16, rate 1/2, pulse count 2
+
+It then offers three 940-byte user frames back to back on the user frame
+input (model seeds 1000 to 1002). The encoder's stream feeds the decoder, the
+ingest locks on the markers, and the DMA writes each frame and its status
+record into an AXI4 memory model in the testbench, which takes a W beat only
+for an accepted address and answers every burst with OKAY.
+
+The testbench fails on any of these:
+
+* a decoded byte that differs from the user byte sent, a frame byte missing,
+  or any write outside the frame bytes and the status record of an entry;
+* a status record that differs in any byte from the one the interface
+  specification gives for the frame: ``SEQ`` 0 to 2, ``JOB`` 0x5A, ``MODE``
+  0x20, ``ITERS`` as the model gives, ``ITER_LIMIT`` 8, ``OVF_COUNT`` 0,
+  ``FLAGS`` 0x203 (``GOOD``, ``CRC_OK``, ``HAS_DATA``), ``LENGTH`` 940,
+  ``ERASE`` 40, ``SCALE`` 16 and the reserved bytes 0;
+* a record missing, or more than three;
+* a burst outside the ring or its entry, an AW field other than the constants
+  of the interface specification, or a misplaced ``WLAST``;
+* ``o_tx_tvalid`` high in loopback, ``o_m_bready`` low or a valid output
+  unknown out of reset;
+* ``STATUS.SYNC`` not in LOCK within four frame periods of the first frame;
+* after the last record, ``RING_WR_IDX``, ``NEXT_SEQ`` and ``OLDEST_SEQ``
+  other than 3, ``JOB_STATUS`` other than the job ended by count,
+  ``CNT_LOCK`` other than 1, ``CNT_LOCK_LOSS``, ``CNT_DROP_CW``,
+  ``CNT_FAILED`` or ``CNT_ENC_LEN_ERR`` other than 0, ``CNT_GOOD``,
+  ``CNT_RECORDS`` or ``CNT_ENC_FRAMES`` other than 3, ``IRQ_STATUS`` other
+  than ``RECORD``, ``JOB_END`` and ``LOCK``, or ``o_irq`` not following it;
+* 150,000 cycles passing (the cycle watchdog).
+
+It prints its pass line only after every check. ``make gate-decode`` first runs
+the testbench on the RTL, so a fault of the testbench shows up before the long
+netlist build, and then on the rewritten netlist. Verilator builds the
+netlist's C++ at ``-O0``, because gcc takes most of the build time at any
+higher level, with ``GATE_JOBS`` (2) compile jobs. Flip-flops and macro
+words start random (``+verilator+rand+reset+2``, seed 7). The netlist run is
+limited to ``GATE_MEMORY`` and to ``GATE_DECODE_TIMEOUT`` (one hour).
+``GATE_FRAMES`` and ``GATE_SEED`` choose other frames.
+
 Results
 *******
+
+The decode was first run on the RTL and on the RTL with the interleaver
+(``apz_ileave``) replaced by its own synthesized netlist, and then on the
+netlist of the whole block. Times are wall-clock times on a shared machine
+with the runs at the lowest priority, so the processor time was between a
+quarter and the whole of them.
+
+.. list-table:: Decode runs
+   :header-rows: 1
+   :widths: 28 72
+
+   * - run
+     - result
+   * - ``make gate-decode-rtl``
+     - pass. Lock in cycle 7,700, last record in cycle 17,418, pass line in
+       cycle 17,664. Every frame decoded in 1 iteration, as the model gives,
+       with ``FLAGS`` 0x203. Build 410 s at 0.8 GB, run 9 s.
+   * - ``make gate-decode-unit GATE_UNIT=apz_ileave``
+     - pass, same cycles and records as the RTL. The netlist of 93,003 cells
+       (64 ``fakeregfile_128x64``) became 252,524 Yosys gates, 7,350 of them
+       flip-flops (75 s, 1.2 GB). Build 430 s at 1.6 GB, run 37 s.
+   * - ``make gate-decode``
+     - RTL run as above, then the netlist of the whole block, 454,631 cells
+       (96 ``fakeram7_256x34``, 67 ``fakeregfile_128x64`` and 44
+       ``fakeregfile_64x64``), became 1,166,711 Yosys gates, 54,966 of them
+       flip-flops, in an 84 MB file (288 s, 5.7 GB). Verilator build 759 s
+       at 6.3 GB (front end 490 s, gcc 204 s). Pass, same cycles and records
+       as the RTL, 17,664 cycles in 96 s (about 180 cycles a second).
 
 .. list-table:: ``make gate`` on the full-size netlist
    :header-rows: 1
@@ -98,27 +213,22 @@ Results
    * - item
      - result
    * - netlist
-     - ``apz_scppm`` at full size, 420,077 cells, 71 MB
+     - ``apz_scppm`` at full size, 454,631 cells, 78 MB
    * - compile (Icarus 13)
-     - 74 s to 116 s with the machine's load, 4.5 GB peak
+     - 89 s, 4.9 GB peak
    * - simulation
-     - 557 cycles in 125 s, 1.6 GB peak
-   * - other control outputs, port levels, register accesses
-     - known in every cycle, levels, values and errors as specified
-   * - ``o_tx_tlast``, ``o_m_wlast``
-     - unknown in every cycle after reset, so the check fails
+     - 557 cycles in 145 s, 1.7 GB peak
+   * - control outputs, port levels, register accesses
+     - pass. Every control output known in all 541 cycles out of reset,
+       levels, values and errors as specified.
 
-``o_tx_tlast`` and ``o_m_wlast`` come from flip-flops without reset that are
-loaded only with a beat (the encoder's output register and the DMA's W
-register), so they stay unknown until the first transfer. The RTL
-simulations do not show this, because Verilator starts every flip-flop at a
-random 0 or 1. With a synchronous reset to 0 added to these two flip-flops in a
-copy of the netlist, ``make gate`` passes.
+Limits
+******
 
-The top-level testbench (test ``smoke``) has not been run on the netlist.
-Verilator 5.052 was given the netlist, the PDK's combinational cell models and
-a plain flip-flop model in place of the PDK's table-based one. Its front end
-was stopped after 9 minutes with module inlining and after 21 minutes without
-it, at 4.3 GB and before any C++ was written, in both cases in one
-single-threaded pass. Such a run needs either a Verilator that handles a flat
-netlist of this size or a netlist kept hierarchical by unit in synthesis.
+Verilator simulates two states, so on the netlist the decode shows the
+function of the gates and not the propagation of unknown values. That is
+checked only from reset, in Icarus. Both routes run with zero delay, and
+timing is left to static timing analysis. The three clean frames pass their
+CRC at the first iteration, so the gate-level decode runs one inner and one
+outer pass per codeword. Later iterations, the error paths, the other PPM
+orders and rate 2/3 are covered on the RTL only.
