@@ -237,23 +237,8 @@ package apz_pkg;
     endcase
   endfunction
 
-  function automatic int unsigned rate_steps(input rate_e rate);
-    return (rate == RATE_2_3) ? T_RATE23 : T_RATE12;
-  endfunction
-
   function automatic int unsigned rate_data_bytes(input rate_e rate);
     return (rate == RATE_2_3) ? DATA_BYTES_RATE23 : DATA_BYTES_RATE12;
-  endfunction
-
-  // anti-gray label of a slot
-  function automatic logic [6:0] slot_label(input mode_e mode, input logic [6:0] slot);
-    logic [6:0] half;
-    logic [6:0] gray;
-    logic [6:0] mask;
-    half = slot >> 1;
-    gray = half ^ (half >> 1);
-    mask = 7'((1 << mode_bits(mode)) - 1);
-    return slot[0] ? (~gray & mask) : gray;
   endfunction
 
   // marker pulse slots, p_0 in the lowest field
