@@ -178,6 +178,11 @@ limited to ``GATE_MEMORY`` and to ``GATE_DECODE_TIMEOUT`` (one hour).
 Results
 *******
 
+The netlist of these runs was synthesized before three later RTL changes: the
+encoder offering no new beat during a soft reset, ``PREADY`` held low in the
+hard reset, and the DMA's test of a passed response deadline. The netlist runs
+do not include them, and they are simulated on the RTL only.
+
 The decode was first run on the RTL and on the RTL with the interleaver
 (``apz_ileave``) replaced by its own synthesized netlist, and then on the
 netlist of the whole block. Times are wall-clock times on a shared machine
