@@ -4,6 +4,7 @@ module apz_encoder
     input logic i_clk,
     input logic i_rst_n,
     input logic i_dp_rst_n,
+    input logic i_soft_busy,
 
     // settings, sampled at the start of every frame
     input logic   i_cfg_enable,
@@ -140,6 +141,7 @@ module apz_encoder
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_dp_rst_n  (dp_rst_n),
+      .i_soft_busy (i_soft_busy),
       .i_rd_full   (rd_full),
       .i_rd_mode   (rd_mode),
       .i_rd_pulse  (rd_pulse),
@@ -172,6 +174,12 @@ module apz_encoder
   ) && $stable(
       o_tx_tlast
   ));
+
+  // a soft reset ends the stream after the beat on offer
+  no_new_beat_in_soft_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_soft_busy && $past(i_soft_busy) && o_tx_tvalid |->
+      $past(o_tx_tvalid && !i_tx_tready) && $stable(o_tx_tdata));
 
   tx_held_across_soft_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

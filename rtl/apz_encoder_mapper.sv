@@ -8,6 +8,7 @@ module apz_encoder_mapper
     input logic i_clk,
     input logic i_rst_n,
     input logic i_dp_rst_n,
+    input logic i_soft_busy,
 
     // interleave buffer, read side
     input  logic                            i_rd_full,
@@ -306,17 +307,17 @@ module apz_encoder_mapper
     beat.len_err = sym_len_err_r;
   end
 
-  // skid, filled only while the output register is stalled
+  // skid, filled only while the output register is stalled; a soft reset loads no new beat
   always_comb begin
     tx_space = !o_tx_tvalid || i_tx_tready;
-    tx_load  = i_dp_rst_n && tx_space && (skid_valid_r || beat_fire);
+    tx_load  = i_dp_rst_n && !i_soft_busy && tx_space && (skid_valid_r || beat_fire);
     tx_next  = skid_valid_r ? skid_r : beat;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_dp_rst_n) begin
       skid_valid_r <= 1'b0;
-    end else if (tx_space) begin
+    end else if (tx_load) begin
       skid_valid_r <= 1'b0;
     end else if (beat_fire) begin
       skid_valid_r <= 1'b1;
@@ -324,7 +325,7 @@ module apz_encoder_mapper
   end
 
   always_ff @(posedge i_clk) begin
-    if (beat_fire && !tx_space) skid_r <= beat;
+    if (beat_fire && !tx_load) skid_r <= beat;
   end
 
   // output register, cleared by a soft reset only after its handshake
@@ -375,7 +376,7 @@ module apz_encoder_mapper
   ));
 
   skid_only_when_stalled :
-  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) skid_valid_r |-> o_tx_tvalid);
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) skid_valid_r |-> o_tx_tvalid || i_soft_busy);
 
   queue_in_range :
   assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) queue_count_r <= QUEUE_CW'(QUEUE_W));

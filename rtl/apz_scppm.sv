@@ -350,6 +350,7 @@ module apz_scppm
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_dp_rst_n   (dp_rst_n),
+      .i_soft_busy  (job_status.soft_busy),
       .i_cfg_enable (enc_enable),
       .i_cfg_mode   (enc_mode),
       .i_cfg_rate   (enc_rate),

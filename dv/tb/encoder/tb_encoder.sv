@@ -40,6 +40,11 @@ module tb_encoder;
   logic                rst_n;
   logic                dp_rst_n;
 
+  // the job manager's soft-reset state, high through the drain ahead of the datapath reset
+  logic                soft_drain = 1'b0;
+  logic                soft_busy;
+  assign soft_busy = soft_drain || (rst_n && !dp_rst_n);
+
   logic                cfg_enable;
   mode_e               cfg_mode;
   rate_e               cfg_rate;
@@ -63,6 +68,7 @@ module tb_encoder;
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_dp_rst_n   (dp_rst_n),
+      .i_soft_busy  (soft_busy),
       .i_cfg_enable (cfg_enable),
       .i_cfg_mode   (cfg_mode),
       .i_cfg_rate   (cfg_rate),
@@ -581,7 +587,14 @@ module tb_encoder;
     taken_frames = frames_done;
     while (mon_frame == null || mon_beat < 2000) @(posedge clk);
     @(negedge clk);
-    dp_rst_n = 1'b0;
+    while (!tx_tvalid) @(negedge clk);
+    soft_drain = 1'b1;
+    repeat (5) begin
+      @(negedge clk);
+      check(!tx_tvalid, "no new beat offered after the soft reset begins");
+    end
+    dp_rst_n   = 1'b0;
+    soft_drain = 1'b0;
     repeat (4) @(negedge clk);
     offer_frame(MODE_M16, RATE_1_2, 1, 605);
     @(negedge clk);
