@@ -178,11 +178,15 @@ module apz_regs
     $error("apz_regs: build parameters out of range");
   end
 
-  // apb phases, no wait states
+  // apb phases, no wait states out of reset; an access phase in the hard reset waits for its end
   assign setup = i_apb_psel && !i_apb_penable;
-  assign access = i_apb_psel && i_apb_penable;
+  assign access = i_apb_psel && i_apb_penable && o_apb_pready;
   assign wr = access && i_apb_pwrite;
-  assign o_apb_pready = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_apb_pready <= 1'b0;
+    else o_apb_pready <= 1'b1;
+  end
 
   // address decode, the two low address bits are ignored
   assign word_addr = {i_apb_paddr[APB_AW-1:2], 2'b00};
@@ -309,10 +313,11 @@ module apz_regs
     endcase
   end
 
+  // a read held over from the hard reset samples the reset values in its last waiting cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rdata_r <= '0;
-    end else if (setup) begin
+    end else if (setup || !o_apb_pready) begin
       rdata_r <= rdata;
     end
   end
@@ -547,7 +552,8 @@ module apz_regs
   a_setup_then_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> access);
   a_access_after_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> setup_q);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    access |-> setup_q || $past(i_apb_psel && i_apb_penable && !o_apb_pready));
   a_stable_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     access |-> (i_apb_paddr == paddr_q) && (i_apb_pwrite == pwrite_q));

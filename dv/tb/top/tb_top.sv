@@ -292,7 +292,7 @@ module tb_top;
   assert property (@(posedge clk) disable iff (!rst_n) bready)
   else fail("top: bready low");
   a_apb_pready_high :
-  assert property (@(posedge clk) disable iff (!rst_n) pready)
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> pready)
   else fail("top: pready low");
   a_tx_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !user_frames_sent || loopback_on |->
