@@ -93,35 +93,49 @@ module apz_dma_resp #(
   assign o_owed = owed_r;
 
   // response deadlines, oldest first
-  logic [31:0] cycle_r;
-  logic [31:0] deadline;
-  logic        deadline_valid;
+  localparam int unsigned TIME_W = 33;
+
+  typedef struct packed {
+    logic              checked;
+    logic [TIME_W-1:0] cycle;
+  } deadline_t;
+
+  logic      [TIME_W-1:0] cycle_r;
+  logic      [TIME_W-1:0] overdue_by;
+  deadline_t              deadline_in;
+  deadline_t              deadline;
+  logic                   deadline_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) cycle_r <= '0;
     else cycle_r <= cycle_r + 1'b1;
   end
 
-  // Each burst's deadline is fixed when its last beat is accepted, so a later change of the limit
-  // applies to later bursts only. A popped head is never followed by a deadline already passed,
-  // because deadlines are pushed in time order, so an equality test is enough.
+  // A burst keeps the limit in force when its last beat is accepted, so a shorter limit written
+  // later can put a passed deadline behind a longer one. The head is therefore tested for having
+  // passed its deadline, with one more time bit than the limit so the sign of the difference
+  // holds over the whole range.
+  assign deadline_in.checked = (i_cfg_bresp_timeout != '0);
+  assign deadline_in.cycle = cycle_r + TIME_W'(i_cfg_bresp_timeout);
+
   apz_fifo #(
-      .WIDTH(32),
+      .WIDTH($bits(deadline_t)),
       .DEPTH(OWED_MAX)
   ) u_deadline (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_wlast_done),
       .o_ready(deadline_ready),
-      .i_data (cycle_r + i_cfg_bresp_timeout),
+      .i_data (deadline_in),
       .o_valid(deadline_valid),
       .i_ready(b_done),
       .o_data (deadline),
       .o_count(deadline_count)
   );
 
-  assign timeout_hit = (i_cfg_bresp_timeout != '0) && deadline_valid && !b_done &&
-      (cycle_r == deadline) && !timed_out_r;
+  assign overdue_by = cycle_r - deadline.cycle;
+  assign timeout_hit = (i_cfg_bresp_timeout != '0) && deadline_valid && deadline.checked &&
+      !b_done && !overdue_by[TIME_W-1] && !timed_out_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -5,7 +5,7 @@ LINT_TOPS += apz_dma:rtl/apz_dma.f
 
 DMA_DIR := $(BUILD)/dma
 DMA_TB := dv/tb/dma/tb_dma_slave.sv dv/tb/dma/tb_dma_axi_check.sv dv/tb/dma/tb_dma.sv
-DMA_TESTS := basic random full stall axi_err soft soft_late timeout
+DMA_TESTS := basic random full stall axi_err soft soft_late timeout timeout_lowered
 
 $(DMA_DIR)/Vtb_dma: rtl/apz_dma.f $(shell cat rtl/apz_dma.f) $(DMA_TB)
 	mkdir -p $(DMA_DIR)

@@ -646,6 +646,7 @@ module tb_dma;
       "soft": run_soft();
       "soft_late": run_soft_late();
       "timeout": run_timeout();
+      "timeout_lowered": run_timeout_lowered();
       default: check(1'b0, {"unknown test ", test_name});
     endcase
     finish_test();
@@ -851,6 +852,38 @@ module tb_dma;
     check(!halted, "hard reset clears the halt");
     record_events = 0;
     traffic(10, 40);
+    wait_all_reported(100000);
+    check(record_events == next_seq, "one record event per record after the hard reset");
+  endtask
+
+  // a limit lowered behind a slow burst: the next burst keeps its own, shorter limit and times out
+  // as soon as it is the oldest, long after its deadline passed
+  task automatic run_timeout_lowered();
+    int late;
+    cfg_timeout = 32'd1000;
+    hard_reset(1'b1);
+    b_min = 300;
+    b_max = 400;
+    traffic(2, 100);
+    while (wlast_count == 0) @(posedge clk);
+    @(negedge clk);
+    cfg_timeout = 32'd50;
+    drop_at = wlast_count;
+    while (timeout_events == 0 && cycle < 150000) @(posedge clk);
+    check(timeout_events == 1, "timeout event raised after the limit was lowered");
+    late = timeout_cycle - wlast_cycle[drop_at];
+    $display("timeout event %0d cycles after the last beat of the burst without response", late);
+    check(late > 50 && late <= b_max + 10,
+          $sformatf("timeout %0d cycles after the last beat, limit 50, older responses within %0d",
+                    late, b_max));
+    wait_cycles(2);
+    check(halted, "halted after the timeout");
+    drop_at = -1;
+    hard_reset(1'b1);
+    record_events = 0;
+    b_min = 0;
+    b_max = 40;
+    traffic(4, 40);
     wait_all_reported(100000);
     check(record_events == next_seq, "one record event per record after the hard reset");
   endtask
