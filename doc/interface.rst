@@ -186,7 +186,7 @@ Ports
    * - ``o_apb_pready``
      - out
      - 1
-     - always high (no wait states)
+     - low in the hard reset and up to the first cycle after it, high otherwise (no wait states)
    * - ``o_apb_prdata``
      - out
      - 32
@@ -220,10 +220,14 @@ during the hard reset and during the soft-reset hold below, so the datapath
 leaves a hard reset in the same cycle as the register block.
 
 No port accepts a transfer while the logic behind it is in reset.
-``o_slot_tready`` and ``o_data_tready`` are low and ``o_tx_tvalid`` is low
-while the datapath reset is asserted, except that a slot-stream beat already
-offered when a soft reset begins is held unchanged until it is accepted. Slot beats offered meanwhile are not
-taken and not counted.
+``o_slot_tready`` and ``o_data_tready`` are low while the datapath reset is
+asserted, and ``PREADY`` is low from the first cycle of the hard reset up to
+the first cycle after ``i_rst_n`` is sampled high. The encoder offers
+no new beat on ``o_tx`` from the cycle after the write to
+``CTRL.SOFT_RESET`` until the soft reset is complete. A beat already offered
+in that cycle is held unchanged until it is accepted, even through the
+datapath reset, and ``o_tx_tvalid`` is otherwise low. Slot beats offered
+while the datapath reset is asserted are not taken and not counted.
 
 Soft-reset sequence
 ===================
@@ -349,7 +353,8 @@ marker symbols, then the codeword. ``o_tx_tlast`` marks the last beat of the
 codeword. A pulse slot carries the count ``ENC_CTRL.PULSE`` and every other
 slot carries 0. ``o_tx_tvalid`` is low between frames when no user frame is
 waiting. A soft reset during the output ends the stream after the beat on
-offer, so the receiver sees a short frame without TLAST. ``i_tx_tready`` may be low in any cycle, and the encoder then holds
+offer in the cycle after the ``CTRL.SOFT_RESET`` write, so the receiver sees a
+short frame without TLAST. ``i_tx_tready`` may be low in any cycle, and the encoder then holds
 its beat. At M = 16 the encoder produces one codeword in 3,780 cycles, so a
 frame (3,812 beats) follows the previous one without a gap when frames are
 offered back to back and ``i_tx_tready`` stays high.
@@ -608,13 +613,20 @@ time, and the timeout is raised in the cycle after. Responses discarded after
 a soft reset are not counted. The DMA
 then halts as above, counts ``CNT_BRESP_TIMEOUT`` and sets
 ``IRQ_STATUS.TIMEOUT``, and only the hard reset clears this halt.
-``BRESP_TIMEOUT`` = 0 disables the check.
+``BRESP_TIMEOUT`` = 0 disables the check. Each burst is held to the value in
+force when its last W beat is accepted, and a burst whose last beat is
+accepted while the value is 0 is never checked. A burst that becomes the
+oldest after its limit has already run out, behind an older burst with a
+longer limit, times out in the cycle after it becomes the oldest.
 
 Registers
 *********
 
 The registers are 32 bits wide on APB4 with a 12-bit byte address. ``PREADY``
-is always high, so every access completes in its first access-phase cycle.
+is high in every cycle out of the hard reset, so every access completes in its
+first access-phase cycle. An access phase that falls in the hard reset waits
+and completes in the first cycle after ``i_rst_n`` is sampled high, with a
+read returning the reset value.
 A read returns the value that the register held in the setup-phase cycle of
 the transfer. Reads have no side effects. A write changes only the bytes whose
 ``PSTRB`` bit is set (counters are the exception, see below), and for
