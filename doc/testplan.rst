@@ -154,9 +154,9 @@ Tests
      - Review 8
      - passes at M = 16 and 128
    * - ``test-top-reset``
-     - The hard reset alone and then the soft reset alone, each in mid-traffic on every port: codewords filling and decoding on the slot input, user frames taken by the encoder and their codewords on the encoded output, and write bursts out under random back-pressure and response delays. While the datapath reset is asserted (``o_slot_tready`` low, for exactly 4 cycles) ``o_data_tready``, AWVALID and WVALID are low and ``o_tx_tvalid`` is high only for the beat that was on offer when the reset began. In the first cycle after each reset a slot beat is taken and an APB transfer is under way (an ID read in its access phase after the hard reset). After the soft reset the records are checked as in ``test-top-soft-reset``, and the encoder drops the rest of the interrupted user frame and encodes the following frames as the model. After the hard reset the registers read their reset values, a write issued during the reset is lost when its access phase falls in the reset, and the frames sent after it are decoded and encoded as the model.
+     - The hard reset alone and then the soft reset alone, each in mid-traffic on every port: codewords filling and decoding on the slot input, user frames taken by the encoder and their codewords on the encoded output, and write bursts out under random back-pressure and response delays. While the datapath reset is asserted (``o_slot_tready`` low, for exactly 4 cycles) ``o_data_tready``, AWVALID and WVALID are low and ``o_tx_tvalid`` is high only for the beat that was on offer when the reset began. In the first cycle after each reset a slot beat is taken and an APB transfer is under way (an ID read in its access phase after the hard reset). After the soft reset the records are checked as in ``test-top-soft-reset``, and the encoder drops the rest of the interrupted user frame and encodes the following frames as the model. After the hard reset the registers read their reset values, a write whose access phase falls in the reset waits for PREADY and acts in the first cycle after it, and the frames sent after it are decoded and encoded as the model, from the first frame whose marker arrives after CTRL.ENABLE is set.
      - Resets
-     - known issue: in the first cycle of the datapath reset of the soft reset the encoder offers a new beat, the previous one having been taken, and the design's assertion ``a_tx_idle_in_reset`` stops the run; the hard-reset half passes
+     - passes
    * - ``test-top-encoder``, ``-modes``
      - Every encoded beat and TLAST against the model's encoder, and every user TLAST taken before the first encoded beat of its frame. At M = 16 and each rate, two frames offered back to back with the output always ready: no cycle without a beat from the first beat to the last TLAST, and TLASTs exactly one frame period (3,812 cycles) apart. Then, with i_tx_tready low 25% of the time and gaps in the user beats, frames of wrong length: 900 and 1,000 bytes at rate 1/2, a 940-byte frame whose last TKEEP is 0xF7 (three bytes taken), one with TKEEP 0x3F on beat 50 (six bytes taken), and 1,200 bytes at rate 2/3, each encoded padded or cut as the interface specification gives, followed by a 1,255-byte frame. CNT_ENC_FRAMES and CNT_ENC_LEN_ERR keep their values halfway through the short frame's output and count it after its TLAST, and at the end CNT_ENC_LEN_ERR is 5 and IRQ_STATUS.ENC_LEN_ERR is set. ``-modes`` encodes one frame at each of M = 32, 64 and 128 and both rates, with ENC_CTRL written for the next frame while the last one is still encoded.
      - Review 3

@@ -86,8 +86,7 @@ $(addprefix test-top-params-,$(TOP_PARAM_BUILDS)): test-top-params-%:
 # seeds, and test-top-ecc and test-top-cancel-late run at M = 16 and 128
 TOP_RESET_TESTS := reset first-cw cancel-late
 TOP_RESET_ALL := $(TOP_RESET_TESTS) soft-reset ecc ecc-128 cancel-late-128
-# test-top-reset: the encoder offers a new beat in the first cycle of the datapath reset
-TOP_RESET_KNOWN_FAIL := reset
+TOP_RESET_KNOWN_FAIL :=
 TOP_SOFT_RESET_SEEDS := 21 22 23
 
 TESTS += $(addprefix test-top-,$(TOP_RESET_ALL))

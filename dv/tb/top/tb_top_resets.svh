@@ -266,6 +266,8 @@
     int unsigned     upto;
     int unsigned     count;
     int              first_after;
+    int              first_decoded;
+    longint unsigned enable_beat;
     int              item_base;
     longint unsigned pushed_base;
     longint unsigned release_cycle;
@@ -365,6 +367,8 @@
     push_job(jobs[0]);
     set_encoder(MODE_M16, RATE_12);
     set_ctrl(1'b1, 1'b0);
+    enable_beat = slot_taken;
+    $display("hard reset: CTRL.ENABLE set at slot beat %0d", enable_beat);
     start_consumer();
     send_user_frames(USER_FRAMES, seed * 100 + 50);
     dp_watch = 1'b1;
@@ -395,7 +399,10 @@
 
     // records of the epoch: the first frame after the hard reset first, then the soft reset
     check_sequence(hard_epoch, 0, count, list);
-    if (list.size() != 0) check_eq(match_frame(list[0], frames, 0), BEFORE, "first frame decoded after the hard reset");
+    // a codeword whose marker passed before CTRL.ENABLE is not accepted (interface specification, Slot input)
+    first_decoded = (enable_beat > frames[BEFORE].shape.marker_beats) ? BEFORE + 1 : BEFORE;
+    if (list.size() != 0)
+      check_eq(match_frame(list[0], frames, 0), first_decoded, "first frame decoded after the hard reset");
     first_after = first_frame_from(dp_release_beats + pushed_base);
     if (first_after >= 0) first_after = first_after - item_base + BEFORE;
     check_soft_window(list, release_cycle, cycle, upto, upto, first_after, frames, "soft reset");
