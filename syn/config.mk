@@ -1,12 +1,12 @@
 # make synth and make pnr set APZ_ROOT, UNIT (the top module), FLIST (its file list), APZ_PARAMS
-# (its top-level parameters) and APZ_SDC (its constraints)
+# (its top-level parameters), APZ_DEFINES (its build defines) and APZ_SDC (its constraints)
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 
 export VERILOG_FILES = $(addprefix $(APZ_ROOT)/,$(shell cat $(APZ_ROOT)/rtl/apz_ram_macros.f \
   $(APZ_ROOT)/$(FLIST)))
-export VERILOG_DEFINES = -D APZ_ASAP7_MACROS
+export VERILOG_DEFINES = -D APZ_ASAP7_MACROS $(addprefix -D ,$(APZ_DEFINES))
 export VERILOG_TOP_PARAMS = $(APZ_PARAMS)
 export SDC_FILE = $(APZ_ROOT)/$(APZ_SDC)
 

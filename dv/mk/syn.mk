@@ -1,15 +1,19 @@
 # synthesis and layout on ASAP7 through the OpenROAD flow, for the whole subsystem, one unit or
 # one sub-module: UNIT is the top module, FLIST its file list, PARAMS its top-level parameters as
-# name-value pairs ("FORWARD 0") and SDC its constraints; pnr runs outside CI
+# name-value pairs ("FORWARD 0"), DEFINES its build defines ("APZ_N_OUTER=4") and SDC its
+# constraints; pnr runs outside CI
 
 UNIT ?= apz_scppm
 FLIST ?= rtl/$(UNIT).f
 PARAMS ?=
+DEFINES ?=
 SDC ?= syn/constraints.sdc
+SYN_CORES ?= 2
 
 syn_empty :=
 syn_space := $(syn_empty) $(syn_empty)
-SYN_NAME := $(UNIT)$(if $(strip $(PARAMS)),_$(subst $(syn_space),_,$(strip $(PARAMS))))
+SYN_NAME := $(UNIT)$(if $(strip $(PARAMS)),_$(subst $(syn_space),_,$(strip $(PARAMS))))$(if \
+	$(strip $(DEFINES)),_$(subst =,,$(subst $(syn_space),_,$(strip $(DEFINES)))))
 SYN_DIR := $(BUILD)/syn/$(SYN_NAME)
 SYN_RESULTS := $(SYN_DIR)/results/asap7/$(UNIT)/base
 SYN_REPORTS := $(SYN_DIR)/reports/asap7/$(UNIT)/base
@@ -20,7 +24,8 @@ SYN_LIBS := $(filter-out %FAKE.lib,$(wildcard $(ASAP7_LIB)/*_RVT_SS_nldm_*)) \
 # abc hangs with a long TMPDIR
 SYN_FLOW := TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYN_DIR) APZ_ROOT=$(CURDIR) \
-	UNIT=$(UNIT) FLIST=$(FLIST) APZ_PARAMS="$(PARAMS)" APZ_SDC=$(SDC) NUM_CORES=2
+	UNIT=$(UNIT) FLIST=$(FLIST) APZ_PARAMS="$(PARAMS)" \
+	APZ_DEFINES="$(DEFINES)" APZ_SDC=$(SDC) NUM_CORES=$(SYN_CORES)
 
 .PHONY: synth pnr syn-check
 
