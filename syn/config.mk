@@ -4,8 +4,10 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 
-export VERILOG_FILES = $(addprefix $(APZ_ROOT)/,$(shell cat $(APZ_ROOT)/rtl/apz_ram_macros.f \
-  $(APZ_ROOT)/$(FLIST)))
+# the macro wrappers import the RAM package, which the file lists of units without RAMs leave out
+APZ_FILES := $(shell cat $(APZ_ROOT)/$(FLIST))
+export VERILOG_FILES = $(addprefix $(APZ_ROOT)/,$(if $(filter rtl/apz_ram_pkg.sv,$(APZ_FILES)),, \
+  rtl/apz_ram_pkg.sv) $(shell cat $(APZ_ROOT)/rtl/apz_ram_macros.f) $(APZ_FILES))
 export VERILOG_DEFINES = -D APZ_ASAP7_MACROS $(addprefix -D ,$(APZ_DEFINES))
 export VERILOG_TOP_PARAMS = $(APZ_PARAMS)
 export SDC_FILE = $(APZ_ROOT)/$(APZ_SDC)
