@@ -57,6 +57,10 @@ synth: syn-check
 				exit 1; }; \
 	done
 
+# the check times both corners on the routed design and fails on any missing or unparsed report
 pnr: syn-check
 	$(SYN_FLOW) >$(SYN_DIR)/pnr.log 2>&1 || (tail -n 30 $(SYN_DIR)/pnr.log; false)
-	@tail -n 40 $(SYN_REPORTS)/6_finish.rpt
+	@rm -f $(SYN_REPORTS)/pnr_check.txt
+	@set -o pipefail; $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl \
+		RUN_LOG_NAME_STEM=7_pnr_check 2>&1 | sed -n 's/^pnr check: //p'
+	@grep -qx "result: pass" $(SYN_REPORTS)/pnr_check.txt

@@ -1,0 +1,210 @@
+# make pnr runs this through the flow's run target once the flow has finished. It prints one
+# line a figure to the log and to pnr_check.txt in the reports, and exits with 1 when a figure
+# fails, a report or one of its sections is missing, or a line in a section read here does not
+# parse. The timing of each corner is taken here, because the finish report gives the worst of
+# both corners together.
+
+set failures 0
+set summary [open $::env(REPORTS_DIR)/pnr_check.txt w]
+
+proc figure {text} {
+  puts "pnr check: $text"
+  puts $::summary $text
+}
+
+proc fail {text} {
+  incr ::failures
+  figure "FAIL $text"
+}
+
+proc read_report {dir name} {
+  set path $::env($dir)/$name
+  if {![file readable $path]} {
+    fail "$name is missing"
+    return ""
+  }
+  set channel [open $path]
+  set text [read $channel]
+  close $channel
+  return $text
+}
+
+# the lines of a report_metrics section, between its heading and the next ruled line
+proc section {text heading} {
+  set lines {}
+  set inside 0
+  foreach line [split $text "\n"] {
+    if {$inside == 0 && $line eq $heading} {
+      set inside 1
+    } elseif {$inside == 1 && [string match "-----*" $line]} {
+      set inside 2
+    } elseif {$inside == 2} {
+      if {[string match "=====*" $line]} break
+      if {[string trim $line] ne ""} { lappend lines $line }
+    }
+  }
+  if {$inside != 2} { fail "6_finish.rpt has no section '$heading'" }
+  return $lines
+}
+
+# every line of the section must match one of the patterns, and every pattern must be found
+proc parse_section {text heading patterns} {
+  set values [dict create]
+  foreach line [section $text $heading] {
+    set matched 0
+    foreach {name pattern} $patterns {
+      if {[regexp -- $pattern $line -> value]} {
+        dict set values $name $value
+        set matched 1
+        break
+      }
+    }
+    if {!$matched} { fail "unparsed line in '$heading': $line" }
+  }
+  foreach {name pattern} $patterns {
+    if {![dict exists $values $name]} {
+      fail "'$heading' has no $name line"
+      dict set values $name ""
+    }
+  }
+  return $values
+}
+
+set number {(-?[0-9]+(?:\.[0-9]+)?(?:e[-+]?[0-9]+)?)}
+
+# design size, from the flow's metrics of the final step
+set metrics [read_report LOG_DIR 6_report.json]
+foreach {key label} {finish__design__instance__count instances
+  finish__design__instance__count__stdcell "standard cells"
+  finish__design__instance__count__macros macros} {
+  if {[regexp "\"$key\": *(\[0-9\]+)" $metrics -> count]} {
+    figure "$label: $count"
+  } else {
+    fail "6_report.json has no $key"
+  }
+}
+
+# global route: the last congestion report of the step has no overflow
+set global_log [read_report LOG_DIR 5_1_grt.log]
+set totals [regexp -all -inline -line \
+  {^Total +[0-9]+ +[0-9]+ +[0-9.]+% +[0-9]+ */ *[0-9]+ */ *([0-9]+)$} $global_log]
+set nets [regexp -all -inline {Routed nets: ([0-9]+)} $global_log]
+if {[llength $totals] == 0 || [llength $nets] == 0} {
+  fail "5_1_grt.log has no congestion total or no routed net count"
+} else {
+  set overflow [lindex $totals end]
+  figure "global route: [lindex $nets end] nets, overflow $overflow"
+  if {$overflow != 0} { fail "global route overflow $overflow" }
+}
+
+# detailed route: the router's count after its last iteration and its DRC report
+set detail_log [read_report LOG_DIR 5_2_route.log]
+set counts [regexp -all -inline {Number of violations = ([0-9]+)} $detail_log]
+if {[llength $counts] == 0} {
+  fail "5_2_route.log has no violation count"
+} else {
+  set violations [lindex $counts end]
+  figure "router DRC violations: $violations"
+  if {$violations != 0} { fail "router DRC violations $violations" }
+}
+if {[file exists $::env(REPORTS_DIR)/5_route_drc.rpt]} {
+  set drc_entries [regexp -all {violation type:} [read_report REPORTS_DIR 5_route_drc.rpt]]
+  figure "router DRC report entries: $drc_entries"
+  if {$drc_entries != 0} { fail "5_route_drc.rpt lists $drc_entries violations" }
+} else {
+  fail "5_route_drc.rpt is missing"
+}
+
+# the routed database, with the parasitics the flow extracted
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+if {![file readable $::env(RESULTS_DIR)/6_final.spef]} {
+  fail "6_final.spef is missing"
+} else {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+}
+set_propagated_clock [all_clocks]
+
+# a signal net with two or more pins needs wires
+set routed 0
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} continue
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} continue
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  } else {
+    incr routed
+  }
+}
+figure "routed nets: $routed"
+figure "unrouted nets: $unrouted"
+if {$unrouted != 0 || $routed == 0} { fail "unrouted nets $unrouted of [expr {$routed + $unrouted}]" }
+
+# worst slack and total negative slack of each check at each corner
+set worst [dict create]
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set paths [find_timing_paths -path_delay $delay -scenes $corner -sort_by_slack \
+      -group_path_count 100000 -endpoint_path_count 1 -unique_paths_to_endpoint]
+    if {[llength $paths] == 0} {
+      fail "$check at $corner: no timed path"
+      continue
+    }
+    set slack [get_property [lindex $paths 0] slack]
+    set tns 0.0
+    set failing 0
+    foreach path $paths {
+      set path_slack [get_property $path slack]
+      if {$path_slack < 0} {
+        set tns [expr {$tns + $path_slack}]
+        incr failing
+      }
+    }
+    dict set worst $corner $check $slack
+    figure [format "%s %s: worst slack %.1f ps, tns %.1f ps, %d failing of %d endpoints, %s" \
+      $corner $check $slack $tns $failing [llength $paths] \
+      [get_full_name [get_property [lindex $paths 0] endpoint]]]
+    if {$slack < 0} { fail "$check slack at $corner is negative" }
+
+    # the path report must name the corner it was timed at
+    set path_report [file join $::env(REPORTS_DIR) pnr_check_${corner}_${check}.rpt]
+    report_checks -path_delay $delay -scenes $corner -format full_clock_expanded > $path_report
+    if {![regexp -line "^Corner: $corner\$" [read_report REPORTS_DIR [file tail $path_report]]]} {
+      fail "the $check path report of $corner does not name its corner"
+    }
+  }
+}
+
+# the finish report's worst slacks must be the worst of the corners timed here
+set finish [read_report REPORTS_DIR 6_finish.rpt]
+set merged [parse_section $finish "finish report_worst_slack" \
+  [list max "^worst slack max $number\$" min "^worst slack min $number\$"]]
+foreach {check delay} {setup max hold min} {
+  set per_corner {}
+  foreach corner [dict keys $worst] {
+    if {[dict exists $worst $corner $check]} { lappend per_corner [dict get $worst $corner $check] }
+  }
+  set reported [dict get $merged $delay]
+  if {$reported eq "" || [llength $per_corner] == 0} continue
+  set lowest [tcl::mathfunc::min {*}$per_corner]
+  figure [format "finish report %s: worst slack %.1f ps over all corners" $check $reported]
+  if {abs($reported - $lowest) > 1.0} {
+    fail [format "finish report %s slack %.1f ps is not the worst corner's %.1f ps" \
+      $check $reported $lowest]
+  }
+}
+set violations [parse_section $finish "finish setup_violation_count" \
+  [list count {^setup violation count ([0-9]+)$}]]
+set hold_violations [parse_section $finish "finish hold_violation_count" \
+  [list count {^hold violation count ([0-9]+)$}]]
+figure "finish report violating endpoints: setup [dict get $violations count],\
+  hold [dict get $hold_violations count]"
+
+if {$failures == 0} {
+  figure "result: pass"
+} else {
+  figure "result: fail ($failures)"
+}
+close $summary
+exit [expr {$failures != 0}]
