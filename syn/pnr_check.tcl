@@ -74,8 +74,7 @@ set number {(-?[0-9]+(?:\.[0-9]+)?(?:e[-+]?[0-9]+)?)}
 
 # design size, from the flow's metrics of the final step
 set metrics [read_report LOG_DIR 6_report.json]
-foreach {key label} {finish__design__instance__count instances
-  finish__design__instance__count__stdcell "standard cells"
+foreach {key label} {finish__design__instance__count__stdcell "standard cells"
   finish__design__instance__count__macros macros} {
   if {[regexp "\"$key\": *(\[0-9\]+)" $metrics -> count]} {
     figure "$label: $count"
@@ -176,30 +175,37 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# the finish report's worst slacks must be the worst of the corners timed here
+# the flow's worst slacks, over both corners, must be the worst of the corners timed here
 set finish [read_report REPORTS_DIR 6_finish.rpt]
-set merged [parse_section $finish "finish report_worst_slack" \
-  [list max "^worst slack max $number\$" min "^worst slack min $number\$"]]
-foreach {check delay} {setup max hold min} {
+set flow_setup [dict get [parse_section $finish "finish report_worst_slack" \
+  [list slack "^worst slack max $number\$"]] slack]
+parse_section $finish "finish report_tns" [list tns "^tns max $number\$"]
+set flow_hold ""
+if {![regexp "\"finish__timing__hold__ws\": *$number" $metrics -> flow_hold]} {
+  fail "6_report.json has no finish__timing__hold__ws"
+}
+foreach {check reported} [list setup $flow_setup hold $flow_hold] {
   set per_corner {}
   foreach corner [dict keys $worst] {
     if {[dict exists $worst $corner $check]} { lappend per_corner [dict get $worst $corner $check] }
   }
-  set reported [dict get $merged $delay]
   if {$reported eq "" || [llength $per_corner] == 0} continue
   set lowest [tcl::mathfunc::min {*}$per_corner]
-  figure [format "finish report %s: worst slack %.1f ps over all corners" $check $reported]
+  figure [format "flow %s: worst slack %.1f ps over both corners" $check $reported]
   if {abs($reported - $lowest) > 1.0} {
-    fail [format "finish report %s slack %.1f ps is not the worst corner's %.1f ps" \
+    fail [format "the flow's %s slack %.1f ps is not the worst corner's %.1f ps" \
       $check $reported $lowest]
   }
 }
-set violations [parse_section $finish "finish setup_violation_count" \
+set setup_count [parse_section $finish "finish setup_violation_count" \
   [list count {^setup violation count ([0-9]+)$}]]
-set hold_violations [parse_section $finish "finish hold_violation_count" \
+set hold_count [parse_section $finish "finish hold_violation_count" \
   [list count {^hold violation count ([0-9]+)$}]]
-figure "finish report violating endpoints: setup [dict get $violations count],\
-  hold [dict get $hold_violations count]"
+figure "flow violating endpoints: setup [dict get $setup_count count],\
+  hold [dict get $hold_count count]"
+if {[dict get $setup_count count] ne "0" || [dict get $hold_count count] ne "0"} {
+  fail "the finish report counts violating endpoints"
+}
 
 if {$failures == 0} {
   figure "result: pass"

@@ -28,7 +28,7 @@ SYN_FLOW := TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefil
 	UNIT=$(UNIT) FLIST=$(FLIST) APZ_PARAMS="$(PARAMS)" \
 	APZ_DEFINES="$(DEFINES)" APZ_SDC=$(SDC) NUM_CORES=$(SYN_CORES)
 
-.PHONY: synth pnr syn-check
+.PHONY: synth pnr pnr-check syn-check
 
 syn-check:
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME is not set"; false)
@@ -57,9 +57,12 @@ synth: syn-check
 				exit 1; }; \
 	done
 
-# the check times both corners on the routed design and fails on any missing or unparsed report
 pnr: syn-check
 	$(SYN_FLOW) >$(SYN_DIR)/pnr.log 2>&1 || (tail -n 30 $(SYN_DIR)/pnr.log; false)
+	@$(MAKE) --no-print-directory pnr-check
+
+# the check times both corners on the routed design and fails on any missing or unparsed report
+pnr-check: syn-check
 	@rm -f $(SYN_REPORTS)/pnr_check.txt
 	@set -o pipefail; $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl \
 		RUN_LOG_NAME_STEM=7_pnr_check 2>&1 | sed -n 's/^pnr check: //p'
