@@ -1,9 +1,4 @@
-# make pnr runs this through the flow's run target once the flow has finished. It prints one
-# line a figure to the log and to pnr_check.txt in the reports, and exits with 1 when a figure
-# fails, a report or one of its sections is missing, or a line in a section read here does not
-# parse. The timing of each corner is taken here, because the finish report gives the worst of
-# both corners together.
-
+# the finish report gives the worst slack over both corners, so each corner is timed again here
 set failures 0
 set summary [open $::env(REPORTS_DIR)/pnr_check.txt w]
 
