@@ -91,28 +91,32 @@ global route overflow and no router violation, and no endpoint failed at
 either corner. The run time is the wall time of the flow on the shared
 8-core machine, with three threads a flow and other work running.
 
-===================  ===========  ===============  ========  =======  =======  ===  =======
-unit                 size as run  cells            setup WC  hold WC  hold BC  DRC  minutes
-===================  ===========  ===============  ========  =======  =======  ===  =======
-``apz_jobmgr``       whole        1,535 / 1,907    +497.0    +4.5     +11.5    0    26
-``apz_pstat``        whole        5,533 / 6,136    +327.0    +11.8    +14.4    0    98
-``apz_inner_rec``    sub-module   725 / 864        +119.7    +9.2     +16.6    0    13
-``apz_ileave_wbuf``  sub-module   1,495 / 1,961    +366.1    +9.4     +3.5     0    32
-===================  ===========  ===============  ========  =======  =======  ===  =======
+=======================  ===========  =============  ========  =======  =======  ===  =======
+unit                     size as run  cells          setup WC  hold WC  hold BC  DRC  minutes
+=======================  ===========  =============  ========  =======  =======  ===  =======
+``apz_jobmgr``           whole        1,535 / 1,907  +497.0    +4.5     +11.5    0    26
+``apz_pstat``            whole        5,533 / 6,136  +327.0    +11.8    +14.4    0    98
+``apz_regs``             whole        5,944 / 6,714  +228.7    +20.4    +14.7    0    41
+``apz_inner_rec``        sub-module   725 / 864      +119.7    +9.2     +16.6    0    13
+``apz_ileave_wbuf``      sub-module   1,495 / 1,961  +366.1    +9.4     +3.5     0    32
+``apz_outer_recursion``  sub-module   1,905 / 2,562  +246.5    +19.8    +20.9    0    13
+=======================  ===========  =============  ========  =======  =======  ===  =======
 
 Each row was measured by the command below, run from the top of the tree.
 The compressor's flow ran before the check was added to ``make pnr``, and its
 check was run on the same flow output with ``make pnr-check`` and the same
 variables.
 
-===================  ====================================================================
-unit                 command
-===================  ====================================================================
-``apz_jobmgr``       ``make pnr UNIT=apz_jobmgr FLIST=rtl/apz_ctrl.f SYN_CORES=3``
-``apz_pstat``        ``make pnr UNIT=apz_pstat FLIST=rtl/apz_frontend.f SYN_CORES=3``
-``apz_inner_rec``    ``make pnr UNIT=apz_inner_rec FLIST=rtl/apz_inner_siso.f SYN_CORES=3``
-``apz_ileave_wbuf``  ``make pnr UNIT=apz_ileave_wbuf FLIST=rtl/apz_ileave.f SYN_CORES=3``
-===================  ====================================================================
+=======================  ============================================================================
+unit                     command
+=======================  ============================================================================
+``apz_jobmgr``           ``make pnr UNIT=apz_jobmgr FLIST=rtl/apz_ctrl.f SYN_CORES=3``
+``apz_pstat``            ``make pnr UNIT=apz_pstat FLIST=rtl/apz_frontend.f SYN_CORES=3``
+``apz_regs``             ``make pnr UNIT=apz_regs FLIST=rtl/apz_ctrl.f SYN_CORES=3``
+``apz_inner_rec``        ``make pnr UNIT=apz_inner_rec FLIST=rtl/apz_inner_siso.f SYN_CORES=3``
+``apz_ileave_wbuf``      ``make pnr UNIT=apz_ileave_wbuf FLIST=rtl/apz_ileave.f SYN_CORES=3``
+``apz_outer_recursion``  ``make pnr UNIT=apz_outer_recursion FLIST=rtl/apz_outer_siso.f SYN_CORES=3``
+=======================  ============================================================================
 
 Layouts not finished
 ********************
@@ -122,9 +126,8 @@ hour and a half on the shared machine, so they did not fit in the time given
 to the flows.
 
 - ``apz_iterctl`` (whole) was stopped in global routing after 77 minutes.
-- ``apz_regs`` (whole) was stopped in detailed routing.
-- ``apz_outer_recursion`` was stopped before routing.
-- ``apz_ingest``, ``apz_encoder``, ``apz_dma`` and ``apz_chstore`` (whole),
+- ``apz_ingest`` (whole) was stopped in synthesis.
+- ``apz_encoder``, ``apz_dma`` and ``apz_chstore`` (whole),
   the outer SISO at four engines, ``apz_inner_sgtree`` and
   ``apz_inner_exttree`` were not started.
 
