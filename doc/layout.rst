@@ -56,10 +56,11 @@ Units past 40,000 cells
 
 Three units are too large to lay out whole in the time and memory the flow
 needs (about 18 GB at 60,000 cells). Each is taken through at a smaller size
-or by the sub-modules that hold its critical logic.
+or by the sub-modules that hold its critical logic, as listed below. The
+results give the parts that have been run.
 
 ================  =========  ======================================================
-unit              cells      taken through as
+unit              cells      split as
 ================  =========  ======================================================
 Outer SISO        64,302     the whole unit at four engines
                              (``DEFINES=APZ_N_OUTER=4``, inside the supported
