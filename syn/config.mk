@@ -1,12 +1,14 @@
 # make synth and make pnr set APZ_ROOT, UNIT (the top module), FLIST (its file list), APZ_PARAMS
-# (its top-level parameters) and APZ_SDC (its constraints)
+# (its top-level parameters), APZ_DEFINES (its build defines) and APZ_SDC (its constraints)
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 
-export VERILOG_FILES = $(addprefix $(APZ_ROOT)/,$(shell cat $(APZ_ROOT)/rtl/apz_ram_macros.f \
-  $(APZ_ROOT)/$(FLIST)))
-export VERILOG_DEFINES = -D APZ_ASAP7_MACROS
+# the macro wrappers import the RAM package, which the file lists of units without RAMs leave out
+APZ_FILES := $(shell cat $(APZ_ROOT)/$(FLIST))
+export VERILOG_FILES = $(addprefix $(APZ_ROOT)/,$(if $(filter rtl/apz_ram_pkg.sv,$(APZ_FILES)),, \
+  rtl/apz_ram_pkg.sv) $(shell cat $(APZ_ROOT)/rtl/apz_ram_macros.f) $(APZ_FILES))
+export VERILOG_DEFINES = -D APZ_ASAP7_MACROS $(addprefix -D ,$(APZ_DEFINES))
 export VERILOG_TOP_PARAMS = $(APZ_PARAMS)
 export SDC_FILE = $(APZ_ROOT)/$(APZ_SDC)
 

@@ -1,15 +1,19 @@
 # synthesis and layout on ASAP7 through the OpenROAD flow, for the whole subsystem, one unit or
 # one sub-module: UNIT is the top module, FLIST its file list, PARAMS its top-level parameters as
-# name-value pairs ("FORWARD 0") and SDC its constraints; pnr runs outside CI
+# name-value pairs ("FORWARD 0"), DEFINES its build defines ("APZ_N_OUTER=4") and SDC its
+# constraints; pnr runs outside CI
 
 UNIT ?= apz_scppm
 FLIST ?= rtl/$(UNIT).f
 PARAMS ?=
+DEFINES ?=
 SDC ?= syn/constraints.sdc
+SYN_CORES ?= 2
 
 syn_empty :=
 syn_space := $(syn_empty) $(syn_empty)
-SYN_NAME := $(UNIT)$(if $(strip $(PARAMS)),_$(subst $(syn_space),_,$(strip $(PARAMS))))
+SYN_NAME := $(UNIT)$(if $(strip $(PARAMS)),_$(subst $(syn_space),_,$(strip $(PARAMS))))$(if \
+	$(strip $(DEFINES)),_$(subst =,,$(subst $(syn_space),_,$(strip $(DEFINES)))))
 SYN_DIR := $(BUILD)/syn/$(SYN_NAME)
 SYN_RESULTS := $(SYN_DIR)/results/asap7/$(UNIT)/base
 SYN_REPORTS := $(SYN_DIR)/reports/asap7/$(UNIT)/base
@@ -17,12 +21,14 @@ ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_LIBS := $(filter-out %FAKE.lib,$(wildcard $(ASAP7_LIB)/*_RVT_SS_nldm_*)) \
 	$(wildcard $(ASAP7_LIB)/fakeram7_*.lib $(ASAP7_LIB)/fakeregfile_*.lib)
 
-# abc hangs with a long TMPDIR
-SYN_FLOW := TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# abc hangs with a long TMPDIR, and the flow's own makefile must run its steps one at a time
+# because its floorplan targets race under -j
+SYN_FLOW := TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYN_DIR) APZ_ROOT=$(CURDIR) \
-	UNIT=$(UNIT) FLIST=$(FLIST) APZ_PARAMS="$(PARAMS)" APZ_SDC=$(SDC) NUM_CORES=2
+	UNIT=$(UNIT) FLIST=$(FLIST) APZ_PARAMS="$(PARAMS)" \
+	APZ_DEFINES="$(DEFINES)" APZ_SDC=$(SDC) NUM_CORES=$(SYN_CORES)
 
-.PHONY: synth pnr syn-check
+.PHONY: synth pnr pnr-check syn-check
 
 syn-check:
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME is not set"; false)
@@ -53,4 +59,11 @@ synth: syn-check
 
 pnr: syn-check
 	$(SYN_FLOW) >$(SYN_DIR)/pnr.log 2>&1 || (tail -n 30 $(SYN_DIR)/pnr.log; false)
-	@tail -n 40 $(SYN_REPORTS)/6_finish.rpt
+	@$(MAKE) --no-print-directory pnr-check
+
+# the check times both corners on the routed design and fails on any missing or unparsed report
+pnr-check: syn-check
+	@rm -f $(SYN_REPORTS)/pnr_check.txt
+	@set -o pipefail; $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl \
+		RUN_LOG_NAME_STEM=7_pnr_check 2>&1 | sed -n 's/^pnr check: //p'
+	@grep -qx "result: pass" $(SYN_REPORTS)/pnr_check.txt
