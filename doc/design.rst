@@ -681,6 +681,8 @@ decoder specification in four stages.
    32 marker symbols come from the marker table. A symbol register spans
    ``M / 16`` beats, and a skid register and an output register in the hard
    domain keep the AXI4-Stream rules across back-pressure and soft reset.
+   While the job manager's soft reset is in progress no new beat is loaded
+   into the output register, so the stream ends after the beat on offer.
 
 A half is released as soon as its last row has been read, so the coder fills
 one half while the mapper empties the other. The coder needs 3,780 cycles a
@@ -719,8 +721,12 @@ beats loaded while draining go out with ``WSTRB`` cleared.
 outstanding and due responses. Responses owed when the datapath is reset are
 counted off as stale and never reach the sequencer. Each burst's response
 deadline is fixed when its last beat is accepted, and the deadlines wait in
-order in a FIFO, so the timeout compares only the oldest one with a cycle
-counter. An error response or a timeout halts the DMA.
+order in a FIFO with a flag saying whether the check was enabled. The timeout
+tests whether the oldest deadline has passed, not whether it equals the cycle
+counter, because a limit lowered in flight can leave a passed deadline behind
+a later one. The counter and the deadlines are 33 bits wide, so the sign of
+their difference holds for any 32-bit limit. An error response or a timeout
+halts the DMA.
 
 After a soft reset the sequencer first writes a lost-to-reset record for every
 sequence number from the oldest unreported one up to ``LOST_UPTO - 1``, and it

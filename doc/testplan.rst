@@ -189,190 +189,6 @@ The table below lists every top-level target of ``make test`` with its result
 in the last run of ``.ci/run`` on a fresh clone, the number of checks that
 passed (one number for each run of a target with several runs) and the
 simulation time in seconds, without the build.
-``test-top-overflow``, ``-m32``, ``-nz2``, ``-nz8``, ``test-top-erasure``,
-``test-top-sync-burst``, ``test-top-encoder`` and ``test-top-encoder-modes``
-came after that run. They were run on their own, and their results are in
-the table of the corner-case targets below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - target
-     - result
-     - checks
-     - time (s)
-   * - ``test-top-errors-128``
-     - passes
-     - 117
-     - 72
-   * - ``test-top-errors-128-sync``
-     - passes
-     - 132
-     - 88
-   * - ``test-top-errors-128-stall``
-     - passes
-     - 1,249
-     - 152
-   * - ``test-top-jobs``
-     - passes
-     - 378
-     - 46
-   * - ``test-top-jobs-64``
-     - passes
-     - 840
-     - 53
-   * - ``test-top-jobs-abort``
-     - passes
-     - 363
-     - 49
-   * - ``test-top-jobs-flush``
-     - passes
-     - 844
-     - 56
-   * - ``test-top-slip-m16``
-     - passes
-     - 6,684
-     - 44
-   * - ``test-top-slip-m128-early``
-     - passes
-     - 14,916
-     - 122
-   * - ``test-top-slip-m128-late``
-     - passes
-     - 14,928
-     - 122
-   * - ``test-top-loopback-switch``
-     - passes
-     - 1,858
-     - 61
-   * - ``test-top-lock-time-m32``
-     - passes
-     - 899
-     - 89
-   * - ``test-top-lock-time-m64``
-     - passes
-     - 1,235
-     - 144
-   * - ``test-top-lock-time-m128``
-     - passes
-     - 1,450
-     - 208
-   * - ``test-top-sync-loss``
-     - passes
-     - 29,244
-     - 159
-   * - ``test-top-smoke``
-     - passes
-     - 86
-     - 12
-   * - ``test-top-decode``
-     - passes
-     - 390
-     - 44
-   * - ``test-top-axi-stall``
-     - passes
-     - 1,272
-     - 131
-   * - ``test-top-resets``
-     - passes
-     - 1,143
-     - 90
-   * - ``test-top-errors``
-     - passes
-     - 191
-     - 34
-   * - ``test-top-lock-time``
-     - passes
-     - 1,059
-     - 100
-   * - ``test-top-throughput``
-     - passes
-     - 783
-     - 80
-   * - ``test-top-loopback``
-     - passes
-     - 491
-     - 31
-   * - ``test-top-cancel``
-     - passes
-     - 545
-     - 49
-   * - ``test-top-axi-err``
-     - passes
-     - 533
-     - 48
-   * - ``test-top-bresp-timeout``
-     - passes
-     - 367
-     - 45
-   * - ``test-top-ring-full``
-     - passes
-     - 289
-     - 54
-   * - ``test-top-irq``
-     - passes
-     - 313
-     - 28
-   * - ``test-top-loopback-stall``
-     - passes
-     - 602
-     - 62
-   * - ``test-top-cancel-128``
-     - passes
-     - 392
-     - 54
-   * - ``test-top-modes-slot-16``
-     - passes
-     - 499
-     - 30
-   * - ``test-top-modes-slot-32``
-     - passes
-     - 911
-     - 67
-   * - ``test-top-modes-slot-64``
-     - passes
-     - 1,379
-     - 106
-   * - ``test-top-modes-slot-128``
-     - passes
-     - 2,214
-     - 165
-   * - ``test-top-modes-loopback-16``
-     - passes
-     - 563
-     - 22
-   * - ``test-top-modes-loopback-32``
-     - passes
-     - 941
-     - 57
-   * - ``test-top-modes-loopback-64``
-     - passes
-     - 1,274
-     - 83
-   * - ``test-top-modes-loopback-128``
-     - passes
-     - 1,877
-     - 136
-   * - ``test-top-init``
-     - passes
-     - 86 + 86 + 86 + 86 + 86 + 86
-     - 75
-   * - ``test-top-params-low``
-     - passes
-     - 750
-     - 44
-   * - ``test-top-params-high``
-     - passes
-     - 653
-     - 92
-
-Corner-case targets
-===================
-
-These targets were run from ``make build/logs/<target>.result``, seven at a
-time beside other work on the machine. The time is the CPU time of the
-simulation in seconds, without the build, which is close to the time the run
-takes on an idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -384,35 +200,227 @@ takes on an idle machine.
    * - ``test-top-overflow``
      - passes
      - 117
-     - 22
+     - 29
    * - ``test-top-overflow-m32``
      - passes
      - 117
-     - 33
-   * - ``test-top-overflow-nz2``
-     - passes
-     - 120
-     - 23
-   * - ``test-top-overflow-nz8``
-     - passes
-     - 117
-     - 50
+     - 39
    * - ``test-top-erasure``
      - passes
      - 143
-     - 30
+     - 44
    * - ``test-top-sync-burst``
      - passes
      - 9,906
-     - 51
+     - 54
    * - ``test-top-encoder``
      - passes
      - 70
-     - 64
+     - 62
    * - ``test-top-encoder-modes``
      - passes
      - 34
-     - 76
+     - 75
+   * - ``test-top-overflow-nz2``
+     - passes
+     - 120
+     - 35
+   * - ``test-top-overflow-nz8``
+     - passes
+     - 117
+     - 83
+   * - ``test-top-errors-128``
+     - passes
+     - 117
+     - 88
+   * - ``test-top-errors-128-sync``
+     - passes
+     - 132
+     - 112
+   * - ``test-top-errors-128-stall``
+     - passes
+     - 1,249
+     - 167
+   * - ``test-top-jobs``
+     - passes
+     - 378
+     - 54
+   * - ``test-top-jobs-64``
+     - passes
+     - 840
+     - 65
+   * - ``test-top-jobs-abort``
+     - passes
+     - 363
+     - 56
+   * - ``test-top-jobs-flush``
+     - passes
+     - 844
+     - 60
+   * - ``test-top-slip-m16``
+     - passes
+     - 6,684
+     - 46
+   * - ``test-top-slip-m128-early``
+     - passes
+     - 14,916
+     - 122
+   * - ``test-top-slip-m128-late``
+     - passes
+     - 14,928
+     - 112
+   * - ``test-top-loopback-switch``
+     - passes
+     - 1,858
+     - 61
+   * - ``test-top-lock-time-m32``
+     - passes
+     - 899
+     - 92
+   * - ``test-top-lock-time-m64``
+     - passes
+     - 1,235
+     - 136
+   * - ``test-top-lock-time-m128``
+     - passes
+     - 1,450
+     - 181
+   * - ``test-top-sync-loss``
+     - passes
+     - 29,244
+     - 140
+   * - ``test-top-smoke``
+     - passes
+     - 86
+     - 12
+   * - ``test-top-decode``
+     - passes
+     - 390
+     - 40
+   * - ``test-top-axi-stall``
+     - passes
+     - 1,272
+     - 115
+   * - ``test-top-resets``
+     - passes
+     - 1,143
+     - 74
+   * - ``test-top-errors``
+     - passes
+     - 191
+     - 30
+   * - ``test-top-lock-time``
+     - passes
+     - 1,059
+     - 90
+   * - ``test-top-throughput``
+     - passes
+     - 783
+     - 72
+   * - ``test-top-loopback``
+     - passes
+     - 491
+     - 31
+   * - ``test-top-cancel``
+     - passes
+     - 545
+     - 43
+   * - ``test-top-axi-err``
+     - passes
+     - 533
+     - 42
+   * - ``test-top-bresp-timeout``
+     - passes
+     - 367
+     - 38
+   * - ``test-top-ring-full``
+     - passes
+     - 289
+     - 47
+   * - ``test-top-irq``
+     - passes
+     - 313
+     - 26
+   * - ``test-top-loopback-stall``
+     - passes
+     - 602
+     - 49
+   * - ``test-top-cancel-128``
+     - passes
+     - 392
+     - 45
+   * - ``test-top-modes-slot-16``
+     - passes
+     - 499
+     - 26
+   * - ``test-top-modes-slot-32``
+     - passes
+     - 911
+     - 52
+   * - ``test-top-modes-slot-64``
+     - passes
+     - 1,379
+     - 84
+   * - ``test-top-modes-slot-128``
+     - passes
+     - 2,214
+     - 144
+   * - ``test-top-modes-loopback-16``
+     - passes
+     - 563
+     - 16
+   * - ``test-top-modes-loopback-32``
+     - passes
+     - 941
+     - 46
+   * - ``test-top-modes-loopback-64``
+     - passes
+     - 1,274
+     - 74
+   * - ``test-top-modes-loopback-128``
+     - passes
+     - 1,877
+     - 113
+   * - ``test-top-init``
+     - passes
+     - 86 + 86 + 86 + 86 + 86 + 86
+     - 69
+   * - ``test-top-params-low``
+     - passes
+     - 750
+     - 62
+   * - ``test-top-params-high``
+     - passes
+     - 653
+     - 124
+   * - ``test-top-reset``
+     - passes
+     - 840
+     - 58
+   * - ``test-top-first-cw``
+     - passes
+     - 1,427
+     - 96
+   * - ``test-top-cancel-late``
+     - passes
+     - 993
+     - 42
+   * - ``test-top-soft-reset``
+     - passes
+     - 2,711 + 2,758 + 2,757
+     - 222
+   * - ``test-top-ecc``
+     - passes
+     - 479
+     - 39
+   * - ``test-top-ecc-128``
+     - passes
+     - 1,260
+     - 178
+   * - ``test-top-cancel-late-128``
+     - passes
+     - 3,582
+     - 266
 
 Parameter builds
 ****************
@@ -552,31 +560,10 @@ the watchdog or by a double-bit error.
 Coverage results
 ================
 
-In the last run of ``make test`` followed by ``make coverage``, with all 67
-tests passing, 1,702 of 1,744 design lines (97.6%) and 1,275 of 1,344 branch
-arms (94.9%) were hit, with the 11 exclusions applied. 35 of the 41 cover
-points were hit. These were not:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 36 64
-
-   * - cover point
-     - reason
-   * - ``cp_abort_mid_decode``
-     - No top-level test aborts a codeword after it has completed an outer
-       pass.
-   * - ``cp_channel_single_corrected``, ``cp_channel_double``
-     - No top-level test injects into the channel store (``test-top-ecc`` is
-       only partly written).
-   * - ``cp_ext_single_corrected``
-     - The top-level tests inject double flips into the extrinsic memory only.
-   * - ``cp_encoder_length_error``
-     - Wrong-length user frames are sent in the encoder's unit test only.
-   * - ``cp_soft_reset_axi_busy``
-     - None of the soft resets of ``test-top-resets`` and ``test-top-axi-err``
-       falls while an address or data transfer is on offer
-       (``test-top-soft-reset`` is only partly written).
+In the last run of ``.ci/run`` (``make test`` followed by ``make coverage``),
+with all 82 tests passing, 1,727 of 1,766 design lines (97.8%) and 1,315 of
+1,385 branch arms (94.9%) were hit, with the 9 exclusions applied, and all 41
+cover points were hit.
 
 Most of the branch arms that were not hit are in two groups. In the first are
 the items of a ``case`` that only returns constants inside a package function
