@@ -53,7 +53,8 @@ extrinsic in every half-iteration, at every M and both rates (`test-core`).
 | `doc/analysis.rst` | marker thresholds, overflow against background, fixed against floating point |
 | `doc/testplan.rst` | top-level test plan and the results of its last run |
 | `doc/formal.rst` | the formal proofs, their depths and assumptions |
-| `doc/gatelevel.rst` | the gate-level check of the synthesized netlist |
+| `doc/gatelevel.rst` | the gate-level checks of the synthesized netlist |
+| `doc/layout.rst` | place and route of the units, constraints and the report check |
 | `doc/design_review.rst` | design review findings and the tests that cover them |
 
 ## Measured results
@@ -69,6 +70,18 @@ extrinsic in every half-iteration, at every M and both rates (`test-core`).
 | Background up to which overflow stays below 1e-3 a codeword, NZ_MAX = 4, Ks = 2 | | 3.9e-3 (M = 16), 1.9e-3 (32), 9.5e-4 (64), 4.8e-4 (128) photons a slot | `make analysis` |
 | Encoder frame period | continuous stream | exactly 3,812 / 6,112 / 10,208 / 17,536 beats | `test-encoder` |
 | Inner pass at M = 16 / outer pass at rate 1/2 with 8 engines | | 1,014 / 989 cycles | `test-inner`, `test-outer` |
+| State-metric recursion in one cycle at 1,876 ps | no negative slack | inner `apz_inner_rec` +638.2 ps synthesized alone and +119.7 ps after layout; outer `apz_outer_recursion` +595.6 ps and +246.5 ps | `make synth` and `make pnr` with `UNIT=apz_inner_rec FLIST=rtl/apz_inner_siso.f` and `UNIT=apz_outer_recursion FLIST=rtl/apz_outer_siso.f` |
+| Extrinsics per half-iteration and decisions against the C model | bit for bit on every test codeword | no mismatch at every M and rate, both SISOs alone, the core and the top level | `test-inner`, `test-outer`, `test-core`, `test-top-modes-*` |
+| Encoder against the C encoder | bit for bit | no mismatch at every M and rate, with back-pressure and wrong-length frames | `test-encoder`, `test-top-encoder`, `test-top-encoder-modes` |
+| Interleaver | a bijection without bank conflicts | exhaustive at every M and rate, and the conflict assertions of the extrinsic memory never fire | `test-ilv-check`, `test-ileave`, `test-core` |
+| Alpha and beta metrics | never wrap | the range assertions of both recursions never fire | every simulation test |
+| Build ranges | NZ_MAX 2 to 8, LLR_W 5 to 8, 4, 8 and 16 engines | every value passes | `make test`, `make sweep` |
+| One status record for every accepted codeword, in acceptance order | always | proved by k-induction at small size and asserted in every simulation | `make formal` |
+| Line and branch coverage of the RTL | 90% each | 97.8% of lines (1,727 of 1,766) and 94.9% of branch arms (1,315 of 1,385), 9 exclusions; all 41 cover points of the test plan hit | `make coverage` |
+| Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
+| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by every unit and sub-module run (table below); not run for six units | `make pnr` |
+| Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist | `make gate-decode`, `make gate` |
+| CI time | about 30 minutes | 2,138 s (36 minutes), with two layout runs at the lowest priority beside it | `.ci/run` |
 
 Synthesis of the whole block (`make synth`), flat, with every RAM wrapper
 mapped to the ASAP7 macros and timed at the slow corner (RVT, SS, 0.63 V,
@@ -110,11 +123,33 @@ FLIST=rtl/apz_inner_siso.f SDC=syn/internal.sdc`: +638.2 ps, and
 `make gate` runs the synthesized netlist of the whole block in Icarus from
 unknown state: after a 16-cycle reset every control output is known in all
 541 cycles checked, and the register reset values and access rules match the
-interface specification (`doc/gatelevel.rst`).
+interface specification. `make gate-decode` rewrites the netlist into Yosys
+gates (1,166,711 of them) for Verilator and runs a loopback decode of three
+user frames at M = 16 on the RTL and on the netlist: frames, status records,
+AXI fields, counters and interrupts as the specification and the C model give,
+in the same 17,664 cycles on both (`doc/gatelevel.rst`). The netlist of these
+runs was synthesized before the last three RTL changes (the encoder's stop at
+a soft reset, PREADY in the hard reset and the DMA's passed-deadline test).
 
-`make pnr UNIT=apz_dma` takes the DMA through the OpenROAD flow with every net
-routed, no DRC violation, +234 ps setup slack at the slow corner and +22 ps
-hold slack at the fast corner.
+`make pnr` takes one unit through the OpenROAD flow from `syn/config.mk` and
+`syn/constraints.sdc` (separate minimum and maximum delays on every port), and
+`syn/pnr_check.tcl` fails it on an unrouted net, a router violation, a negative
+slack at WC or BC, or a missing or unparsed report line (`doc/layout.rst`).
+Units under 40,000 cells go through whole. The inner SISO (239,633 cells) and
+the extrinsic memory (93,003) go through by the sub-modules that hold their
+critical logic, and the outer SISO (64,302) by its recursion and at four
+engines, because the flow needs about 18 GB at 60,000 cells.
+
+| unit | run as | cells after routing | setup WC (ps) | hold WC / BC (ps) |
+| --- | --- | --- | --- | --- |
+| apz_jobmgr | whole | 1,907 | +497.0 | +4.5 / +11.5 |
+| apz_pstat | whole | 6,136 | +327.0 | +11.8 / +14.4 |
+| apz_regs | whole | 6,714 | +228.7 | +20.4 / +14.7 |
+| apz_inner_rec | inner SISO recursion | 864 | +119.7 | +9.2 / +16.6 |
+| apz_ileave_wbuf | one of 32 extrinsic-memory banks, 2 macros | 1,961 | +366.1 | +9.4 / +3.5 |
+| apz_outer_recursion | outer SISO recursion | 2,562 | +246.5 | +19.8 / +20.9 |
+Every run has every net routed, no global-route overflow and no router
+violation.
 
 ## Using it
 
@@ -123,7 +158,7 @@ Bitwuzla, eqy, gcc, flock, ccache and Python 3. `make synth` and `make pnr`
 also need the OpenROAD flow with its ASAP7 platform (`FLOW_HOME`), and `make
 gate` needs Icarus Verilog. The test command, which CI runs, is
 
-    make lint test elab formal mutants
+    make lint test elab formal mutants coverage
 
 `make lint` runs Verilator -Wall and slang on every unit and on the top level,
 `make test` runs every unit, core and top-level test and the C checks, `make
@@ -133,9 +168,15 @@ mutants` runs the faults of `dv/mutants/mutants.tsv` against their tests.
 These are deliberate test bugs, each applied to a copy of the tree, never to
 the product; a survivor must be proved equivalent by eqy
 (`dv/mutants/equivalent.tsv`) or, at most twice, waived with its reason
-(`dv/mutants/waivers.tsv`). `make analysis`, `make fer`, `make sweep`,
-`measure-core-throughput`, `make synth`, `make gate` and `make pnr` run
-outside CI.
+(`dv/mutants/waivers.tsv`). Every simulation build carries Verilator's line
+and user coverage (`COVERAGE=0` turns it off), each run writes its own data
+file, and `make coverage` merges them over the files of `rtl/`, applies the
+exclusions of `dv/cov/exclusions.txt` (each with its reason) and fails below
+90% of lines or of branches, or when a test left no data. It also lists the
+cover points of the test plan (`dv/cov/apz_cov_scppm.sv`) with their counts
+(test plan, Coverage). `make analysis`, `make fer`, `make sweep`,
+`measure-core-throughput`, `make synth`, `make gate`, `make gate-decode` and
+`make pnr` run outside CI.
 
 A plain `make` runs `JOBS` jobs at once (one a core unless set), and the
 Verilator builds and the mutant copies share these job slots. Each testbench
@@ -146,13 +187,11 @@ and six times faster than at -O0. When ccache is installed it keeps the
 objects in `build/ccache` for the mutant copies, which differ from the tree in
 one line. `.ci/run` installs the distribution packages it needs and runs the
 test command with one job a core, or fewer where there is less than 2.5 GB of
-memory a job. On this 8-core machine with no other load, `.ci/run` from a
-fresh clone with an empty HOME took 1,255 s (21 minutes), the steps running
-side by side: lint 49 s, elab 60 s, formal 34 s, test 964 s (67 passed, 0
-failed) and mutants 291 s. In that run two mutant rows of the extrinsic memory
-did not find their lines, which an edit above them had moved by one line. Their
-line numbers are updated in the table, and both were run again on their own
-(`make mutants MUTANT_UNITS=ileave`).
+memory a job. On this 8-core machine `.ci/run` from a fresh clone with an
+empty HOME took 2,138 s (36 minutes), with two layout runs at the lowest
+priority beside it. The steps run side by side: lint 95 s, elab 105 s, formal
+223 s, test 1,706 s (82 passed, 0 failed), coverage 7 s and mutants 432 s (27
+killed, 1 proved equivalent, 2 waived).
 
 Build parameters are set with `+define+APZ_NZ_MAX=`, `APZ_LLR_W`, `APZ_SM_W`
 and `APZ_N_OUTER` (defaults 4, 7, 8 and 8). One build ships, with the
@@ -173,27 +212,35 @@ job, so software writes the thresholds of the new M when the old job ends
 
 ## Known issues
 
-- Layout (`make pnr`) has been run for the DMA only. The block and its
-  other units have not been placed and routed, so there are no post-layout
-  timing figures and no hold check beyond the DMA's.
-- The gate-level check (`make gate`) covers the reset from unknown state and
-  register accesses only. A decode at gate level has not been run, because
-  Verilator does not get through the front end of the flat netlist of the
-  whole block and the top-level testbench needs classes and DPI, which Icarus
-  does not run.
-- The coverage target does not exist yet.
-- The formal proofs assume what the neighbouring units and software do: the
-  decision-buffer proof cuts out the buffers' contents and assumes that the
-  DMA returns only buffers it holds, and the ring proof assumes a constant
+- Layout (`make pnr`) has not been run to the end for the iteration
+  controller, the ingest, the encoder, the DMA, the channel store, the outer
+  SISO at four engines or the inner SISO's super-gamma and extrinsic trees, so
+  their post-layout timing and hold are not known. The encoder and the DMA
+  were stopped in detailed routing and the iteration controller in global
+  routing for lack of time, not for a failure. The DMA's earlier layout
+  (+234 ps setup at WC, +22 ps hold at BC) predates its last changes.
+- The figures of the whole-block synthesis and of the units synthesized
+  alone, and the netlist that `make gate` and `make gate-decode` ran, come
+  from the RTL before the last three changes (the encoder's stop at a soft
+  reset, PREADY in the hard reset and the DMA's passed-deadline test), which
+  are checked on the RTL only.
+- The gate-level decode runs clean frames at M = 16, rate 1/2, which pass
+  their CRC at the first iteration, in a two-state simulator. Later
+  iterations, the error paths and the other orders and rates are simulated on
+  the RTL only, and unknown values are checked from reset only.
+- The formal proofs assume what the neighbouring units and software do
+  (`doc/formal.rst`): the iteration controller assumes the SISO handshake of
+  the interface specification and an answer to a cancel within 7 cycles; the
+  record proof replaces the front end by an in-order queue of at most three
+  codewords, assumes at most 16 unreported codewords and takes the DMA's read
+  of held decision buffers from simulation; the soft-reset bound is proved for
+  a slave that answers within two cycles; the ring proof assumes a constant
   `RING_ENTRIES` and a read index that software moves by the rules of the
-  interface specification (`doc/formal.rst`).
-- An abort that arrives after a codeword has completed an outer pass is not
-  exercised at the top level (`test-top-cancel` aborts in the first pass).
-- CI takes longer than the ten minutes aimed at: 21 minutes on an 8-core
+  interface specification. That every accepted codeword is eventually
+  reported is not proved.
+- CI takes longer than the half hour aimed at: 36 minutes on an 8-core
   machine (above). Most of it is the test step, in which the top-level
-  testbench is built (about 8 minutes beside the other builds) and then runs
-  its 41 targets, the longest at M = 128 taking up to 152 s at -O0. The
-  testbench module compiles to one C++ file of about 18 MB, which gcc had not
-  finished after 47 minutes at -O1, so the top is built without optimization.
-  This is the second attempt at the ten-minute aim, and the miss stands with
-  this figure.
+  testbench is built (514 s beside the other builds) and then runs
+  its 56 targets, the longest taking up to 266 s at -O0. The testbench module
+  compiles to one C++ file of about 18 MB, which gcc had not finished after 47
+  minutes at -O1, so the top is built without optimization.
