@@ -128,10 +128,12 @@ to the flows.
 
 - ``apz_iterctl`` (whole) was stopped in global routing after 77 minutes.
 - ``apz_ingest`` (whole) was stopped in synthesis.
-- ``apz_encoder``, ``apz_dma`` and ``apz_chstore`` (whole),
-  the outer SISO at four engines, ``apz_inner_sgtree`` and
-  ``apz_inner_exttree`` were not started.
+- ``apz_encoder`` and ``apz_dma`` (whole) were stopped in the first pass of
+  detailed routing after about an hour, with 1,637 and 926 violations left to
+  the router's later passes.
+- ``apz_chstore`` (whole), the outer SISO at four engines,
+  ``apz_inner_sgtree`` and ``apz_inner_exttree`` were not started.
 
-The DMA was laid out whole before its two latest RTL changes, with every net
+The DMA was laid out whole before its latest RTL changes, with every net
 routed, no router violation, +234 ps setup slack at WC and +22 ps hold slack
 at BC. It has not been laid out since.
