@@ -146,7 +146,7 @@ Ports
    * - ``o_m_bready``
      - out
      - 1
-     - write response ready, always high
+     - write response ready, high in every cycle out of the hard reset
    * - ``i_m_bresp``
      - in
      - 2
@@ -186,7 +186,8 @@ Ports
    * - ``o_apb_pready``
      - out
      - 1
-     - low in the hard reset and up to the first cycle after it, high otherwise (no wait states)
+     - low from the first clock edge that samples ``i_rst_n`` low up to the
+       first edge that samples it high, high otherwise (no wait states)
    * - ``o_apb_prdata``
      - out
      - 32
@@ -206,7 +207,7 @@ Resets
 The hard reset (``i_rst_n`` low) resets every flip-flop of the block, so every
 register takes the reset value given in the register map, the job queue is
 empty, the next sequence number and the oldest unreported sequence number are
-0 and the ring write index is 0. The register block accepts an APB access
+0 and the ring write index is 0. The register block completes an APB access
 in the first cycle after ``i_rst_n`` is sampled high.
 
 The soft reset is requested by software through ``CTRL.SOFT_RESET``. It resets
@@ -221,8 +222,9 @@ leaves a hard reset in the same cycle as the register block.
 
 No port accepts a transfer while the logic behind it is in reset.
 ``o_slot_tready`` and ``o_data_tready`` are low while the datapath reset is
-asserted, and ``PREADY`` is low from the first cycle of the hard reset up to
-the first cycle after ``i_rst_n`` is sampled high. The encoder offers
+asserted. ``PREADY`` is low from the first clock edge that samples
+``i_rst_n`` low until the first edge that samples it high, so it is high
+again in the first cycle after the reset. The encoder offers
 no new beat on ``o_tx`` from the cycle after the write to
 ``CTRL.SOFT_RESET`` until the soft reset is complete. A beat already offered
 in that cycle is held unchanged until it is accepted, even through the
@@ -447,7 +449,9 @@ ring stalls the DMA before it writes anything into entry ``RING_WR_IDX``.
 The stall backs up the decoder: the decision buffers fill, the decoder takes
 no new codeword and the ingest drops codewords at their markers. No accepted
 codeword is lost. Software advances ``RING_RD_IDX`` after reading entries and
-never moves it past ``RING_WR_IDX``. ``RING_ENTRIES`` is 2 to 65,535.
+never moves it past ``RING_WR_IDX``. ``RING_ENTRIES`` is 2 to 65,535. A
+``RING_ENTRIES`` below 2, or a ``RING_RD_IDX`` at or above ``RING_ENTRIES``,
+is a programming error, and the DMA's behaviour then is not specified.
 ``RING_BASE`` and ``RING_ENTRIES`` may only change while the ring is empty
 (``RING_RD_IDX`` = ``RING_WR_IDX``) and no record is pending, and the new
 values apply from the next record. The write index keeps its value, so a new
@@ -481,7 +485,11 @@ because every burst stays within its 2 KiB entry. Bytes of the entry not
 listed here are never written.
 
 ``RING_WR_IDX`` advances, ``IRQ_STATUS.RECORD`` sets and ``CNT_RECORDS``
-counts when the write response of the status record returns OKAY.
+counts when the write response of the status record returns OKAY. With that
+response accepted in cycle ``b``, ``RING_WR_IDX`` holds the new index from
+cycle ``b + 3``, and ``IRQ_STATUS.RECORD`` and ``CNT_RECORDS`` show the record
+from cycle ``b + 4``. Software that takes the interrupt therefore always reads
+the advanced index.
 
 Status record
 =============
@@ -604,20 +612,21 @@ strobes cleared (a beat already offered is held unchanged), counts
 ``IRQ_STATUS.AXI_ERR`` and ``STATUS.HALTED``, and writes no further record.
 The decoder then backs up as for a full ring. A soft reset clears the halt
 and writes the lost-to-reset records, which include the frame whose write
-failed.
+failed. A response that is discarded after a soft reset (see `Resets`_)
+neither halts the DMA nor counts, whatever its code.
 
 A response is overdue when ``BRESP_TIMEOUT`` cycles pass after the last W beat
 of the oldest outstanding burst was accepted without its response. With that
 beat accepted in cycle ``c``, a response in cycle ``c + BRESP_TIMEOUT`` is in
-time, and the timeout is raised in the cycle after. Responses discarded after
-a soft reset are not counted. The DMA
-then halts as above, counts ``CNT_BRESP_TIMEOUT`` and sets
-``IRQ_STATUS.TIMEOUT``, and only the hard reset clears this halt.
-``BRESP_TIMEOUT`` = 0 disables the check. Each burst is held to the value in
-force when its last W beat is accepted, and a burst whose last beat is
-accepted while the value is 0 is never checked. A burst that becomes the
-oldest after its limit has already run out, behind an older burst with a
-longer limit, times out in the cycle after it becomes the oldest.
+time, and the timeout is raised in the cycle after. The DMA then halts as
+above, counts ``CNT_BRESP_TIMEOUT`` and sets ``IRQ_STATUS.TIMEOUT``, and only
+the hard reset clears this halt. Each burst is held to the value in force when
+its last W beat is accepted, and a burst whose last beat is accepted while the
+value is 0 is never checked. While ``BRESP_TIMEOUT`` is 0 no burst times out.
+A burst that becomes the oldest after its limit has already run out, behind an
+older burst with a longer limit, times out in the cycle after it becomes the
+oldest. Bursts sent before a soft reset are checked as well, so a response
+that is still owed after the reset and never arrives raises the timeout.
 
 Registers
 *********
@@ -640,8 +649,8 @@ the transfer. Reads have no side effects. A write changes only the bytes whose
 
 Reserved bits read as 0 and ignore writes. The access types are RW
 (read-write), RO (read-only), W1C (write 1 to clear), WO (write-only, reads
-0 without error), W1S (write 1 to start) and RC (read-only, any write clears
-the whole counter).
+0 without error), W1S (write 1 to start) and WC (counter, read as a value,
+and any write clears the whole counter).
 
 .. list-table:: Register map
    :header-rows: 1
@@ -657,7 +666,7 @@ the whole counter).
    * - 0x004
      - ``PARAMS``
      - RO
-     - the build's parameters
+     - the build's parameters, 0x2008_0874 in the shipped build
    * - 0x008
      - ``CTRL``
      - RW, W1S
@@ -748,7 +757,7 @@ the whole counter).
      - 0x0000_1000
    * - 0x100 .. 0x140
      - error counters
-     - RC
+     - WC
      - 0x0000_0000
 
 Every other address in 0x000 .. 0xFFF is unmapped.
@@ -907,15 +916,18 @@ Fields
    * - ``SYNC_CFG``
      - ``ACQ_THR``
      - 5..0
-     - acquisition threshold, 0 to 32 (reset 16)
+     - acquisition threshold, 0 to 32 (reset 16). A value above 32 never
+       hits, and 0 hits at every beat.
    * -
      - ``LOCK_THR``
      - 13..8
-     - threshold at the expected marker position, 0 to 32 (reset 13)
+     - threshold at the expected marker position, 0 to 32 (reset 13), with
+       the same rule for values above 32 and for 0
    * -
      - ``LOSS_COUNT``
      - 19..16
-     - consecutive misses that drop lock, 1 to 15 (reset 3)
+     - consecutive misses that drop lock, 1 to 15 (reset 3). A value of 0
+       acts as 1.
    * - ``WDOG_CYCLES``
      - ``CYCLES``
      - 31..0
