@@ -858,23 +858,23 @@ and tested ranges are given in the code and decoder specification, section
 "Parameters". ``PARAMS_OK`` in ``apz_pkg`` rejects a build outside them, and
 the outer SISO adds ``GEOMETRY_OK``.
 
-===========  =======  ==============================  ========================================
-parameter    default  make targets and values         what it sizes
-===========  =======  ==============================  ========================================
-``NZ_MAX``   4        ``test-frontend-pstat`` and     pairs per symbol, so the symbol width
-                      ``test-inner`` at 2, 4, 8,      (60 bits), the channel store row and
-                      ``make sweep`` at 3, 5, 6, 7    the inner window store entry
-``LLR_W``    7        ``test-inner``, ``test-outer``  extrinsic width, its SECDED code (12
-                      and ``test-core`` at 5, 7, 8,   bits) and the outer window store entry
+===========  =======  ==================================  ========================================
+parameter    default  make targets and values             what it sizes
+===========  =======  ==================================  ========================================
+``NZ_MAX``   4        ``test-frontend-pstat`` and         pairs per symbol, so the symbol width
+                      ``test-inner`` at 2, 4, 8,          (60 bits), the channel store row and
+                      ``make sweep`` at 3, 5, 6, 7        the inner window store entry
+``LLR_W``    7        ``test-inner``, ``test-outer``      extrinsic width, its SECDED code (12
+                      and ``test-core`` at 5, 7, 8,       bits) and the outer window store entry
                       ``make sweep`` at 6
-``SM_W``     8        ``test-inner`` at 5, 8, 10,     alpha and beta width, the loop adders
-                      ``test-outer`` at 5, 8          and the boundary stores
-``N_OUTER``  8        ``test-outer``, ``test-ileave``,  outer engines, ``L``, the outer boundary
-                      ``test-iterctl`` and            row, the CRC join and the bank count
-                      ``test-core`` at 4, 8, 16       (48 banks at 16 engines)
-``WIN_LEN``  32       every target at 32              window length of both SISOs, their
-                                                      window stores and the decision windows
-===========  =======  ==============================  ========================================
+``SM_W``     8        ``test-inner`` at 5, 8, 10,         alpha and beta width, the loop adders
+                      ``test-outer`` at 5, 8              and the boundary stores
+``N_OUTER``  8        ``test-outer``, ``test-ileave``,    outer engines, ``L``, the outer boundary
+                      ``test-iterctl`` and                row, the CRC join and the bank count
+                      ``test-core`` at 4, 8, 16           (48 banks at 16 engines)
+``WIN_LEN``  32       every target at 32                  window length of both SISOs, their
+                                                          window stores and the decision windows
+===========  =======  ==================================  ========================================
 
 The whole top is also built at both ends of the ranges together
 (``test-top-params-low`` and ``test-top-params-high``).
