@@ -641,7 +641,7 @@ Parameters
    * - ``SM_W``
      - 8
      - 5 to 10
-     - 5 to 8
+     - 5, 8 and 10
    * - ``N_OUTER``
      - 8
      - 4, 8, 16
