@@ -105,9 +105,10 @@ unit          state under the hard reset only     state under the datapath reset
 Encoder       open-frame flag of the input,       frame assembly, coder, interleave
               output beat register, events        buffer, mapper sequence and skid
 Output DMA    ring write index, oldest            record sequencer, burst engine, data
-              unreported number, pending          queues and the halt
-              lost-to-reset flag, ``BREADY``
-              and the response counts
+              unreported number, pending          queues and the halt on an error
+              lost-to-reset flag, ``BREADY``,     response
+              the response counts, the
+              deadlines and the timeout halt
 ============  ==================================  ========================================
 
 A unit in reset takes no transfer, so every ready output is gated by the
