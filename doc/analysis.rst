@@ -1,15 +1,14 @@
 Alpheratz-SCPPM performance analysis
 ####################################
 
-This document gives the figures behind three choices of the code and decoder
-specification: the marker thresholds, the background range of the default
-``NZ_MAX`` and the loss of the fixed-point decoder against floating point. The
-marker and overflow figures are produced by ``make analysis``, which runs the
-programs ``dv/checks/sync_analysis.c`` and ``dv/checks/overflow_analysis.c``.
-The frame-error comparison is produced by ``make fer``
-(``dv/checks/fer_compare.c``). Neither target is part of CI. The marker
-Monte Carlo runs and the frame-error run use the C reference model's encoder,
-Poisson channel and decoders.
+The marker thresholds, the background range of the default ``NZ_MAX`` and the
+word widths of the fixed-point decoder in the code and decoder specification
+rest on the figures below. ``make analysis`` computes the marker and overflow
+figures (programs ``dv/checks/sync_analysis.c`` and
+``dv/checks/overflow_analysis.c``), and ``make fer`` compares the fixed-point
+decoder with the floating-point one (``dv/checks/fer_compare.c``). Neither
+target is part of CI. The marker Monte Carlo runs and the frame-error run use
+the C reference model's encoder, Poisson channel and decoders.
 
 Marker correlation
 ******************
