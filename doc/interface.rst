@@ -265,15 +265,15 @@ the soft reset in step 3 for good, which also needs the hard reset.
 The job at the head of the queue ends at the soft reset (``JOB_STATUS``
 records the reason), and a queued second job stays and starts when the soft
 reset is complete. The encoder discards the rest of a user frame that the
-soft reset interrupted: after the reset it takes and drops beats up to and
-including the next TLAST, then encodes the frame after it. Sync returns to
+soft reset interrupted. After the reset it takes and drops beats up to and
+including the next TLAST, and then encodes the frame after it. Sync returns to
 SEARCH.
 
 Slot input
 **********
 
 The slot input carries 16 slots a beat in the format of the code and decoder
-specification. It is never back-pressured: ``o_slot_tready`` is high in every
+specification. It is never back-pressured, so ``o_slot_tready`` is high in every
 cycle in which the datapath is out of reset. A beat is taken in every cycle
 with ``i_slot_tvalid`` high. A cycle with
 ``i_slot_tvalid`` low carries no slots and advances no slot timing. Lane
@@ -312,13 +312,13 @@ leaves the rest of that codeword for the write.
 In loopback (``CTRL.LOOPBACK`` = 1) the ingest takes the encoder's stream
 instead, and the encoder is back-pressured between codewords when no channel
 buffer is free, so no codeword is dropped. The external slot input is then
-ignored: ``o_slot_tready`` stays high, and its beats are discarded without
+ignored. ``o_slot_tready`` stays high, and its beats are discarded without
 being counted. ``o_tx_tvalid`` stays low. ``CTRL.LOOPBACK`` may only change
 while the encoder is idle.
 
 A change of ``CTRL.LOOPBACK`` restarts sync in SEARCH on the newly selected
 input, and the correlation starts with the first beat taken from it. A
-codeword filling at the switch ends as at a re-acquisition: an accepted one is
+codeword filling at the switch ends as at a re-acquisition. An accepted one is
 reported failed with ``SYNC_LOST`` and without a decode, and a provisional one
 is discarded without a record. A provisional codeword that has already passed
 VERIFY is accepted. The switch is not counted as a loss of lock.
@@ -350,8 +350,8 @@ not counted.
 frame. With ``ENC_CTRL.ENABLE`` at 0 the encoder takes no new frame, and a
 frame already started finishes.
 
-The encoded output sends one frame period of beats per user frame: the 32
-marker symbols, then the codeword. ``o_tx_tlast`` marks the last beat of the
+The encoded output sends one frame period of beats per user frame, first the
+32 marker symbols and then the codeword. ``o_tx_tlast`` marks the last beat of the
 codeword. A pulse slot carries the count ``ENC_CTRL.PULSE`` and every other
 slot carries 0. ``o_tx_tvalid`` is low between frames when no user frame is
 waiting. A soft reset during the output ends the stream after the beat on
@@ -368,7 +368,7 @@ Decoder work is organised in jobs. A job gives the PPM order M, the code rate,
 the iteration limit (1 to 16), early stopping, the LLR scale, the erasure
 metric, a codeword count and an 8-bit job id. Software writes them into
 ``JOB_CFG``, ``JOB_LLR`` and ``JOB_COUNT`` and pushes them with
-``JOB_CMD.PUSH``. The queue holds two jobs: the head job, which accepts
+``JOB_CMD.PUSH``. The queue holds two jobs, the head job, which accepts
 codewords, and one waiting job. ``JOB_STATUS.COUNT`` gives the number of jobs
 held (0, 1 or 2).
 
@@ -408,7 +408,7 @@ job is the first committed after that.
 
 An abort acts on a job id. ``JOB_CMD.ABORT`` stops every codeword with job id
 ``ABORT_JOB`` accepted before the abort, whether it is waiting, filling,
-decoding or waiting for the DMA: a decode pass in progress is cancelled, and
+decoding or waiting for the DMA. A decode pass in progress is cancelled, and
 a codeword not yet started is reported without a decode. Such codewords are
 reported failed with the ``ABORTED`` flag. An abort of an id that is not the
 head job's still stops the codewords in flight with that id. Codewords of a
@@ -446,7 +446,7 @@ records for software.
 The ring is full when ``(RING_WR_IDX + 1) mod RING_ENTRIES`` equals
 ``RING_RD_IDX``, so at most ``RING_ENTRIES - 1`` entries are unread. A full
 ring stalls the DMA before it writes anything into entry ``RING_WR_IDX``.
-The stall backs up the decoder: the decision buffers fill, the decoder takes
+The stall backs up the decoder. The decision buffers fill, the decoder takes
 no new codeword and the ingest drops codewords at their markers. No accepted
 codeword is lost. Software advances ``RING_RD_IDX`` after reading entries and
 never moves it past ``RING_WR_IDX``. ``RING_ENTRIES`` is 2 to 65,535. A
@@ -606,7 +606,7 @@ accepted. Up to 8 bursts may be outstanding (address issued, response not yet
 received). All bursts use id 0, so responses return in order.
 
 ``BREADY`` is high in every cycle out of the hard reset. A response other than
-OKAY halts the DMA: it starts no new burst, sends the W beats it owes with
+OKAY halts the DMA. It then starts no new burst, sends the W beats it owes with
 strobes cleared (a beat already offered is held unchanged), counts
 ``CNT_AXI_ERR`` for every such response, sets
 ``IRQ_STATUS.AXI_ERR`` and ``STATUS.HALTED``, and writes no further record.
@@ -997,9 +997,9 @@ job that ends in the cycle of a push does not make room for that push.
 Pushing into an empty queue makes the job the head at once, and it starts
 accepting in the next cycle when ``CTRL.ENABLE`` is 1.
 
-``FLUSH`` and ``ABORT`` in one write both act: the head job ends (as an abort
-when ``ABORT_JOB`` is its id, else as a flush), and the codewords with id
-``ABORT_JOB`` are stopped. ``FLUSH`` on an empty queue has no effect. A job
+When ``FLUSH`` and ``ABORT`` are set in one write, both act. The head job
+ends (as an abort when ``ABORT_JOB`` is its id, else as a flush), and the
+codewords with id ``ABORT_JOB`` are stopped. ``FLUSH`` on an empty queue has no effect. A job
 that reaches its count in the cycle of an abort or flush write ends by count,
 with every codeword it accepted, and the abort still stops those codewords.
 An abort during a soft reset reaches no codeword, because the datapath is
