@@ -123,8 +123,9 @@ Layouts not finished
 ********************
 
 The units below have no layout figures. A flow at 6,000 cells took up to an
-hour and a half on the shared machine, so they did not fit in the time given
-to the flows.
+hour and a half on the shared machine, and these flows were stopped before
+the end or not started. None of them stopped on a failure of the flow or of
+the check.
 
 - ``apz_iterctl`` (whole) was stopped in global routing after 77 minutes.
 - ``apz_ingest`` (whole) was stopped in synthesis.
