@@ -75,7 +75,7 @@ Tests
      - passes
    * - ``test-top-resets``
      - Three soft resets at random points of continuous traffic with write responses held back, under the protocol checker. The next frame's first beat waits on the slot input through the datapath reset and is taken in its first cycle, APB reads run back to back across the reset, and LOST_UPTO is read as NEXT_SEQ. The records are contiguous in sequence number with each once, the lost-to-reset records come first and lie below LOST_UPTO, and the first frame after each reset is decoded. Then a hard reset in mid-traffic, an ID read whose access phase and a slot beat fall in the first cycle after it, the reset values, lock at the second marker and the records of the next frames.
-     - Review 6 and 7; resets
+     - Design review 6 and 7; resets
      - passes
    * - ``test-top-modes``
      - At M = 32, 64 and 128, each at both rates, and at M = 16 rate 2/3, with one job a rate. On the slot input with random valid gaps (``test-top-modes-slot-*``): a clean codeword that passes at iteration 1, one through the Poisson channel that passes after more iterations and one that fails at the limit of 6, with the nominal SCALE and ERASE and clean markers. Lock from clean input at the second marker (STATUS.SYNC, IRQ_STATUS.LOCK and o_irq). Through the encoder and the loopback (``test-top-modes-loopback-*``): clean frames with early stopping, which pass at iteration 1, and one with early stopping off, which runs to the limit of 3, at a SCALE of 6.0. Every status record byte for byte and the frame bytes bit for bit against the model, and the counters.
@@ -83,7 +83,7 @@ Tests
      - passes (see Results)
    * - ``test-top-first-cw``
      - Ten M = 16 codewords back to back from the first cycle after the hard reset: noisy ones (Ks = 1.2, Kb = 0.01, four or five iterations) with two clean ones between them that stop at their first CRC, and a weak one at the end that runs to the limit of 8. The second clean codeword of a pair has no slow codeword ahead of it, and its record must come before the last beat of the noisy codeword behind it at least once in a run, so that its channel buffer is freed while that codeword fills. Every record, the first included, matches the model byte for byte, nothing is dropped, and the run is repeated after a hard reset in mid-traffic. That no row is read from a filling buffer is an assertion inside the design and is not checked here.
-     - Review 1
+     - Design review 1
      - passes
    * - ``test-top-crc-iter1``
      - A clean, strong codeword that passes its CRC after the first outer pass with early stopping on: ITERS is 1 and the record is good. With early stopping off it runs to the limit.
@@ -91,35 +91,35 @@ Tests
      - covered by test-top-modes at every M and rate, and by test-top-errors
    * - ``test-top-ecc``
      - One job with a limit of 4, at M = 16 (``test-top-ecc``) and M = 128 (``test-top-ecc-128``). A single flip and then a double flip are armed into the channel store while a noisy codeword fills, and a single and a double flip into the extrinsic memory in the second iteration of an all-erased codeword that decodes alone, with the next codeword arriving at once behind each. A single flip leaves the record as the model with ECC_SEC added (GOOD is unaffected), and CNT_CH_SEC counts at least once per inner pass. The double flip in the channel store stops the codeword in its first inner pass (ITERS 0, ECC_DED, no data). The double flip in the extrinsic memory stops the codeword after at least one completed iteration, with the decisions of its last completed pass when it has data. Every other record matches the model, IRQ_STATUS.ECC_SEC and ECC_DED are set, the SEC and DED counters of both memories are nonzero and nothing is dropped.
-     - Corner case: double-bit error mid-iteration; review 8
+     - Corner case: double-bit error mid-iteration; design review 8
      - passes at M = 16 and 128
    * - ``test-top-overflow``, ``-m32``, ``-nz2``, ``-nz8``
      - One job of four codewords at M = 16 (``-m32`` at M = 32). A clean codeword with four single symbols over NZ_MAX (a tie with the pulse slot, larger counts than the pulse, every slot nonzero, and two bursts with observed slots between them) and two symbols at exactly NZ_MAX observed slots, one of them beside erased slots: OVF_COUNT 4, CRC_OK and OVERFLOW without GOOD. A codeword with every second symbol over NZ_MAX in six patterns (ties above and below the pulse slot, larger counts, every slot, ties at 15 and at 1), which the model decodes differently when ties go to the higher slot, so its decisions show the pairs kept. A codeword through the Poisson channel at a background of 0.2 photons a slot, with the signal raised until the model passes it: failed with CRC_OK, OVERFLOW and the model's OVF_COUNT. A clean codeword after them is good. Every record byte for byte and the decisions against the model, CNT_OVF_CW, CNT_GOOD, CNT_FAILED and no drop. ``-nz2`` and ``-nz8`` run the M = 16 case in the builds with NZ_MAX 2 and 8. The test is not run at M = 128, where the background codeword gives an acquisition hit ahead of the next marker (the thresholds are set for a background of 0.01), and the next codeword is then dropped for want of a buffer, as the sync states prescribe.
-     - Corner case: symbol over NZ_MAX; review 12
+     - Corner case: symbol over NZ_MAX; design review 12
      - passes
    * - ``test-top-erasure``
      - At M = 16 under a job with the nominal SCALE and ERASE for Ks = 1.2, Kb = 0.01 and a limit of 8: a codeword through the model's channel with bursts of 24 slots in 2% of the beats, one with directed bursts (40 whole symbols, a burst across a symbol boundary, two bursts in one symbol, the first and the last symbol), both needing iterations and passing, an all-erased codeword whose erased slots keep their drawn counts (runs to the limit, failed without CRC_OK), and a clean codeword after it. A second job with ERASE 30 and a limit of 2 decodes the directed stream again, and the model's decisions there differ from those at ERASE 10 and 40, so the record shows the job's metric in use. Every record byte for byte (ERASE included) and the decisions against the model, CNT_GOOD, CNT_FAILED, CNT_OVF_CW and no drop.
-     - Review 4; all-erased codeword
+     - Design review 4; all-erased codeword
      - passes
    * - ``test-top-sync-burst``
      - At M = 16 in LOCK, thirteen frames with erasure bursts from marker beat 4 to the 13th codeword beat. Two bursts keep FLYWHEEL and their codewords are accepted and good, the third drops lock to SEARCH with one loss and its codeword is not accepted, and clean input regains LOCK at the second marker. Then a burst followed at once by a slip of one beat late (a silent beat) and, later, one beat early (a beat dropped): FLYWHEEL, VERIFY at the new position with one loss, LOCK at the next marker, no SYNC_LOST record, the codeword across the slip decoded as the model fed the beats taken, and the first codeword after the slip good. STATUS.SYNC, CNT_LOCK, CNT_LOCK_LOSS and IRQ_STATUS after every marker, the whole STATUS.SYNC trace, lock within two frame periods and a marker of the end of the burst or of the slip, records contiguous and against the model, no drop.
-     - Corner case: marker hit by an erasure burst; review 9; lock-regain target
+     - Corner case: marker hit by an erasure burst; design review 9; lock-regain target
      - passes, lock 2.00 frame periods after the burst or slip
    * - ``test-top-lock-time``
      - Clean input started at offsets spread over one frame period at each M. LOCK is reached within two frame periods plus one marker, and the provisional codeword is committed.
-     - Review 10; lock-regain target
+     - Design review 10; lock-regain target
      - passes at M = 16, offsets 0, 1, 31 and 1,906 beats; from offset 0 at every M in test-top-modes
    * - ``test-top-lock-time-m32``, ``-m64``, ``-m128``
      - As ``test-top-lock-time`` at M = 32 (offsets 0, 1, 63 and 3,057 beats), 64 (0, 1, 127 and 5,105) and 128 (1, 255 and 8,769). Lock is dropped in half a frame period of silence with LOSS_COUNT at 1, which keeps the runs short, and restored to 3 before the clean input. The first complete codeword is decoded and good, and CNT_LOCK and CNT_LOCK_LOSS count every lock and loss.
-     - Review 10; lock-regain target
+     - Design review 10; lock-regain target
      - passes, 2.00 frame periods at worst at each M
    * - ``test-top-slip-m16``
      - In LOCK on clean M = 16 input, the slot timing slips inside a codeword by -3, -1, +1 and +3 beats (beats dropped, or silent beats inserted), with no erasure. The codeword across the slip is compared with the model fed the beats that the ingest takes, a late slip of more than one beat leaves a SYNC_LOST record without data for the codeword started in FLYWHEEL, and the next frame is decoded and good. Every good record carries a frame that was sent and CRC_OK, the records are contiguous and in order, STATUS.SYNC goes from LOCK through VERIFY (after FLYWHEEL for a late slip) back to LOCK and never to SEARCH, and CNT_LOCK, CNT_LOCK_LOSS and IRQ_STATUS count one lock and one loss. Lock must come within two frame periods and a marker of the slip.
-     - Slips; review 9; lock-regain target
+     - Slips; design review 9; lock-regain target
      - passes, lock at most 1.95 frame periods after the slip
    * - ``test-top-slip-m128-early``, ``-late``
      - As ``test-top-slip-m16`` at M = 128, with slips of -3 and -1 beats in one run and +1 and +3 beats in the other.
-     - Slips; review 9; lock-regain target
+     - Slips; design review 9; lock-regain target
      - passes, lock at most 1.94 frame periods after the slip
    * - ``test-top-sync-loss``
      - At M = 128, an erasure burst over one marker (FLYWHEEL, then LOCK at the next marker), then bursts over LOSS_COUNT consecutive markers: FLYWHEEL after the first and second miss with no loss counted, SEARCH and one loss at the third, whose codeword is not accepted. Clean input then gives VERIFY and LOCK within two frame periods and a marker of the end of the burst. STATUS.SYNC is sampled throughout, and the codewords behind erased markers are decoded against the model.
@@ -130,28 +130,28 @@ Tests
      - Corner case: stalled AXI write channel
      - passes
    * - ``test-top-ring-full``
-     - A ring of two entries that software frees one entry at a time, 6,000 cycles after each record, while clean M = 16 codewords keep arriving. While the ring is full no burst is issued and ``RING_WR_IDX`` stays, the first burst after each ``RING_RD_IDX`` write goes into entry ``RING_WR_IDX``, and the records come in order, contiguous, each once and against the model, with the records and ``CNT_DROP_CW`` adding up to the codewords sent. The one-cycle delay of an advance in the cycle of the full check is not aimed at; the cycles from the advance to the first address are reported.
+     - A ring of two entries that software frees one entry at a time, 6,000 cycles after each record, while clean M = 16 codewords keep arriving. While the ring is full no burst is issued and ``RING_WR_IDX`` stays, the first burst after each ``RING_RD_IDX`` write goes into entry ``RING_WR_IDX``, and the records come in order, contiguous, each once and against the model, with the records and ``CNT_DROP_CW`` adding up to the codewords sent. The one-cycle delay of an advance in the cycle of the full check is not aimed at, and the cycles from the advance to the first address are only reported.
      - Flow control
      - passes
    * - ``test-top-axi-err``
      - An error response on the second frame burst of a record in clean M = 16 traffic: ``STATUS.HALTED``, ``IRQ_STATUS.AXI_ERR``, ``CNT_AXI_ERR`` at 1, and no record in the next 20,000 cycles. A soft reset then clears the halt and writes a lost-to-reset record for every sequence number from the first unreported one up to ``LOST_UPTO``, the failed frame's included. The records before the error and those of the frames sent after the reset match the model, and all records are contiguous, each once.
-     - Review 7
+     - Design review 7
      - passes
    * - ``test-top-soft-reset``
      - Three soft resets in each run, on seeds 21, 22 and 23, in clean M = 16 traffic with every codeword decoded to its limit of 3. Before each reset the slave holds AWREADY low for 400 cycles with AWVALID raised, or WREADY low for 300 cycles with a write beat offered, and holds every response for 2,500 cycles, so that responses owed at the reset return after it. During the drain no new burst starts and every write beat first offered from the fourth cycle after the soft-reset write has its strobes cleared, and the protocol checker runs throughout. The records are contiguous, each once. After each reset the lost-to-reset records come first and lie below LOST_UPTO (NEXT_SEQ read during the reset), and with the records before the reset they cover every sequence number below it. The first record after them has SEQ equal to LOST_UPTO and carries the first frame taken after the reset, unless the codewords accepted after the reset are lost to the next one. Every record with data is issued after the responses of its own frame bursts, and every decoded record matches the model under its own job. At least one response must return after the reset of its burst.
-     - Review 5, 6 and 7; reset under traffic
+     - Design review 5, 6 and 7; reset under traffic
      - passes on seeds 21, 22 and 23
    * - ``test-top-bresp-timeout``
      - With ``BRESP_TIMEOUT`` at 300 every response of two records returns in the last cycle that is in time, and no timeout is raised. Then one frame burst's response is withheld. Reads of ``CNT_BRESP_TIMEOUT`` and ``IRQ_STATUS`` on either side of the timeout must show 0 up to the cycle of the timeout and 1 from the cycle after, in their setup phase, ``o_irq`` rises two cycles after the timeout, ``STATUS.HALTED`` sets, the counter stays at 1 and no record follows. A soft reset keeps the halt. The hard reset clears it, and the next codewords are reported against the model.
-     - Review 5
+     - Design review 5
      - passes
    * - ``test-top-cancel``
      - At M = 16 one run of 12 codewords with weak codewords (Ks = 0.5, limit 16) stopped by the watchdog (``WDOG_CYCLES`` 10,000), by an abort of the head job 1,500 cycles after the last beat of the codeword, and by a double flip armed into the extrinsic memory 1,500 cycles after its last beat, with clean codewords arriving behind each without a gap. The stopped codeword carries ``WATCHDOG``, ``ABORTED`` or ``ECC_DED``, is not good and matches the model's decisions of its last completed pass. The codeword filling at the abort is reported aborted without a decode, the waiting job takes the next codeword, and every clean codeword matches the model. ``CNT_WDOG``, ``CNT_EXT_DED``, ``CNT_DROP_CW`` and ``JOB_STATUS`` are checked. ``test-top-cancel-128`` runs the watchdog case at M = 128 (``WDOG_CYCLES`` 40,000, an all-erased codeword). That a cancelled codeword's resources wait for the SISO's acknowledgement is not observable at the ports and is not checked.
-     - Review 8
+     - Design review 8
      - passes
    * - ``test-top-cancel-late``
      - At M = 16, three codewords of single-codeword jobs with early stopping off and a limit of 8 are stopped after at least one completed outer pass: two by an abort of their job id, 3,000 to 4,500 and 4,000 to 6,000 cycles after their last beat and after the job has ended by its count, and one by the watchdog at 5,500 cycles. The next codeword, of another job, arrives without a gap behind each. A stopped record carries ABORTED or WATCHDOG, is not good, has ITERS of at least 1 and the CRC_OK of its last completed pass, and carries the model's decisions of that pass when it has data. Every other codeword, noisy ones included, matches the model, CNT_WDOG is 1 and nothing is dropped. ``test-top-cancel-late-128`` runs the same at M = 128, with the abort delays and the watchdog limit three times as long.
-     - Review 8
+     - Design review 8
      - passes at M = 16 and 128
    * - ``test-top-reset``
      - The hard reset alone and then the soft reset alone, each in mid-traffic on every port: codewords filling and decoding on the slot input, user frames taken by the encoder and their codewords on the encoded output, and write bursts out under random back-pressure and response delays. While the datapath reset is asserted (``o_slot_tready`` low, for exactly 4 cycles) ``o_data_tready``, AWVALID and WVALID are low and ``o_tx_tvalid`` is high only for the beat that was on offer when the reset began. In the first cycle after each reset a slot beat is taken and an APB transfer is under way (an ID read in its access phase after the hard reset). After the soft reset the records are checked as in ``test-top-soft-reset``, and the encoder drops the rest of the interrupted user frame and encodes the following frames as the model. After the hard reset the registers read their reset values, a write whose access phase falls in the reset waits for PREADY and acts in the first cycle after it, and the frames sent after it are decoded and encoded as the model, from the first frame whose marker arrives after CTRL.ENABLE is set.
@@ -159,7 +159,7 @@ Tests
      - passes
    * - ``test-top-encoder``, ``-modes``
      - Every encoded beat and TLAST against the model's encoder, and every user TLAST taken before the first encoded beat of its frame. At M = 16 and each rate, two frames offered back to back with the output always ready: no cycle without a beat from the first beat to the last TLAST, and TLASTs exactly one frame period (3,812 cycles) apart. Then, with i_tx_tready low 25% of the time and gaps in the user beats, frames of wrong length: 900 and 1,000 bytes at rate 1/2, a 940-byte frame whose last TKEEP is 0xF7 (three bytes taken), one with TKEEP 0x3F on beat 50 (six bytes taken), and 1,200 bytes at rate 2/3, each encoded padded or cut as the interface specification gives, followed by a 1,255-byte frame. CNT_ENC_FRAMES and CNT_ENC_LEN_ERR keep their values halfway through the short frame's output and count it after its TLAST, and at the end CNT_ENC_LEN_ERR is 5 and IRQ_STATUS.ENC_LEN_ERR is set. ``-modes`` encodes one frame at each of M = 32, 64 and 128 and both rates, with ENC_CTRL written for the next frame while the last one is still encoded.
-     - Review 3
+     - Design review 3
      - passes, one frame per 3,812 cycles at M = 16 at both rates
    * - ``test-top-loopback``
      - Registers after the hard reset (ID, PARAMS, reset values, read-back, strobes, PSLVERR). Three user frames at M = 16 through the encoder and the loopback while the slot input carries noise that must be ignored: lock, records against the model, counters and interrupts. Then loopback off and two frames on the encoded output under back-pressure, against the model's encoder. ``test-top-loopback-stall`` sends ten frames through the loopback with the write data channel held for 40,000 cycles after the first record: user beats are still waiting at the end of the stall, so the encoder was held, ``CNT_DROP_CW`` and ``CNT_DROP_BEAT`` stay 0 and every frame gets its record once, against the model.
