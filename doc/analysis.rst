@@ -28,7 +28,7 @@ worst case is a bright signal (``Ks`` towards infinity), which gives
 marker ``H`` is binomial with 32 trials and probability ``q``.
 
 Every beat of a frame period except the marker's own is a candidate. A
-candidate that overlaps the real marker sees the marker's own pulses: a
+candidate that overlaps the real marker sees the marker's own pulses. A
 candidate pulse slot that meets a marker pulse is a sure hit, one that meets
 another marker slot is a background slot, and the rest are data slots. The
 figures per frame are exact sums over these positions (each a sum of

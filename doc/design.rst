@@ -696,9 +696,9 @@ length-error events pulse when the codeword's ``TLAST`` beat is accepted.
 Output DMA
 **********
 
-``apz_dma`` writes one ring entry per completion: the frame beats when the
-result has data, then the status record once every frame response has
-returned. The ring, the record layout and the bus rules are given in the
+``apz_dma`` writes one ring entry per completion. It writes the frame beats
+when the result has data, and then the status record once every frame
+response has returned. The ring, the record layout and the bus rules are given in the
 interface specification, sections "Ring", "Status record" and "AXI4 write
 master".
 

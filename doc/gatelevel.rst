@@ -108,7 +108,7 @@ The decode testbench is plain SystemVerilog without classes or DPI, so the
 same file runs on the RTL and on the netlist. It also compiles in Icarus, but
 a decode of the whole netlist there would take hours at the speed of the
 reset check. Its expected
-values come from the C reference model: a small generator built from the
+values come from the C reference model. A small generator built from the
 model writes the user frames and, for each frame, the iterations used, the CRC
 result and the overflow count of the bit-exact decoder as hex files, which the
 testbench reads with ``$readmemh``. The generator fails when a frame does not
