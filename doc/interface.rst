@@ -407,10 +407,13 @@ off for at least one cycle between two jobs, and the first codeword of a new
 job is the first committed after that.
 
 An abort acts on a job id. ``JOB_CMD.ABORT`` stops every codeword with job id
-``ABORT_JOB`` accepted before the abort, whether it is waiting, filling,
-decoding or waiting for the DMA. A decode pass in progress is cancelled, and
-a codeword not yet started is reported without a decode. Such codewords are
-reported failed with the ``ABORTED`` flag. An abort of an id that is not the
+``ABORT_JOB`` accepted before the abort whose decode has not ended, whether it
+is waiting in the channel store, filling or decoding. A decode pass in
+progress is cancelled, and a codeword not yet started is reported without a
+decode. Such codewords are reported failed with the ``ABORTED`` flag. A
+codeword whose decode ended before the abort keeps its result and is reported
+without ``ABORTED``, even when its record is still waiting for the DMA,
+because that record may already be offered to the DMA or be in writing. An abort of an id that is not the
 head job's still stops the codewords in flight with that id. Codewords of a
 later job that reuses the id may also be stopped, so software gives
 consecutive jobs distinct ids.
@@ -1204,8 +1207,9 @@ The top-level behaviour above relies on these rules between units.
   ``i_desc_valid`` falls while a provisional codeword waits for VERIFY, that
   codeword is discarded without a record.
 * The iteration controller stops every codeword with job id ``i_abort_job``
-  accepted before the ``i_abort`` pulse, including codewords still in the
-  channel store or waiting for the DMA. It measures the watchdog from the
+  accepted before the ``i_abort`` pulse whose decode has not ended, including
+  codewords still in the channel store. A codeword whose decode has ended
+  keeps its result while its record waits for the DMA. It measures the watchdog from the
   binding of a codeword to a slot, treats ``i_wdog_cycles`` = 0 as
   disabled, and raises ``o_wdog_stuck`` as described in `Jobs`_.
 * The DMA reports drained only when no AWVALID is raised and no W beat is
