@@ -82,6 +82,7 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--line-target", type=float, required=True)
     parser.add_argument("--branch-target", type=float, required=True)
+    parser.add_argument("--points", required=True)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -176,6 +177,16 @@ def main():
     report.append(f"cover points hit: {len(cover_points) - len(unhit)} of {len(cover_points)}")
     if unhit:
         report.append(f"cover points not hit: {' '.join(unhit)}")
+        problems.append(f"cover points not hit: {' '.join(unhit)}")
+
+    # every cover property of the plan must appear in the data
+    with open(args.points) as handle:
+        declared = set(re.findall(r"^\s*(cp_\w+)\s*:", handle.read(), re.M))
+    if not declared:
+        problems.append(f"{args.points}: no cover properties found")
+    absent = sorted(declared - set(cover_points))
+    if absent:
+        problems.append(f"cover points with no data: {' '.join(absent)}")
     report.append("")
     report.append("uncovered lines:")
     for (file_name, number) in sorted(k for k, c in line_hits.items() if not c):

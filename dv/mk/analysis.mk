@@ -34,7 +34,7 @@ analysis: $(ANALYSIS_DIR)/sync_analysis $(ANALYSIS_DIR)/overflow_analysis
 
 # a point is order:level_db:chunks, and chunk k of a point decodes frames k*FER_CHUNK onward
 FER_CHUNK ?= 250
-FER_POINTS ?= 16:-0.30:111 16:-0.40:15 64:0.00:65 64:-0.15:9
+FER_POINTS ?= 16:-0.30:111 16:-0.40:15 64:0.00:150 64:-0.15:9
 FER_DIR := $(ANALYSIS_DIR)/fer
 
 fer_field = $(word $(1),$(subst :, ,$(2)))

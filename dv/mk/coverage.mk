@@ -30,4 +30,5 @@ coverage:
 	@test "$(COVERAGE)" = 1 || { echo "coverage: the builds were made with COVERAGE=$(COVERAGE)"; exit 1; }
 	@$(call TIMED,mkdir -p $(COV_DIR) && python3 dv/cov/report.py --data $(COV_DAT_DIR) \
 		--tests "$(filter-out $(COV_NO_SIM) $(KNOWN_FAIL),$(TESTS))" --exclusions $(COV_EXCLUSIONS) \
-		--line-target $(COV_LINE_TARGET) --branch-target $(COV_BRANCH_TARGET) --out $(COV_DIR))
+		--line-target $(COV_LINE_TARGET) --branch-target $(COV_BRANCH_TARGET) \
+		--points dv/cov/apz_cov_scppm.sv --out $(COV_DIR))
