@@ -118,56 +118,43 @@ module apz_dma_formal
 
   always_ff @(posedge i_clk) started_r <= 1'b1;
 
-  // previous-cycle inputs
-  logic [15:0] entries_q;
-  logic [15:0] rd_idx_q;
-  logic [15:0] wr_idx_q;
-  logic        dp_q;
-  logic        drained_q;
+  // ring, slave and write responses owed
+  logic [OUT_W-1:0] aw_open;
+  logic [OUT_W-1:0] w_open;
+
+  apz_dma_env #(
+      .OUT_W(OUT_W)
+  ) u_env (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_started         (started_r),
+      .i_cfg_ring_entries(i_cfg_ring_entries),
+      .i_cfg_ring_rd_idx (i_cfg_ring_rd_idx),
+      .i_ring_wr_idx     (ring_wr_idx),
+      .i_m_awvalid       (awvalid),
+      .i_m_awready       (i_m_awready),
+      .i_m_wvalid        (wvalid),
+      .i_m_wready        (i_m_wready),
+      .i_m_wlast         (wlast),
+      .i_m_bvalid        (i_m_bvalid),
+      .i_m_bready        (bready),
+      .o_aw_open         (aw_open),
+      .o_w_open          (w_open)
+  );
+
+  // previous-cycle datapath reset and drain
+  logic dp_q;
+  logic drained_q;
 
   always_ff @(posedge i_clk) begin
-    entries_q <= i_cfg_ring_entries;
-    rd_idx_q  <= i_cfg_ring_rd_idx;
-    wr_idx_q  <= ring_wr_idx;
     dp_q      <= i_dp_rst_n;
     drained_q <= drained;
   end
 
-  // write responses the slave still owes, after the address and after the last beat
-  logic [OUT_W-1:0] aw_open_r;
-  logic [OUT_W-1:0] w_open_r;
-  logic             aw_hs;
-  logic             w_hs;
-  logic             b_hs;
-
-  assign aw_hs = awvalid && i_m_awready;
-  assign w_hs  = wvalid && i_m_wready && wlast;
-  assign b_hs  = i_m_bvalid && bready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_open_r <= '0;
-      w_open_r  <= '0;
-    end else begin
-      aw_open_r <= aw_open_r + OUT_W'(aw_hs) - OUT_W'(b_hs);
-      w_open_r  <= w_open_r + OUT_W'(w_hs) - OUT_W'(b_hs);
-    end
-  end
-
-  // environment
+  // completions and datapath reset
   always_comb begin
     if (!started_r) assume (!i_rst_n);
-    assume (i_cfg_ring_entries >= 16'd2);
-    assume (i_cfg_ring_rd_idx < i_cfg_ring_entries);
-    if (!i_rst_n) assume (i_cfg_ring_rd_idx == '0);
-    if (started_r) assume (i_cfg_ring_entries == entries_q);
-    // software reads an entry only once it is complete
-    if (started_r && i_rst_n && (i_cfg_ring_rd_idx != rd_idx_q)) begin
-      assume (rd_idx_q != wr_idx_q);
-      assume (i_cfg_ring_rd_idx == ((rd_idx_q + 16'd1 >= i_cfg_ring_entries) ? 16'd0 : rd_idx_q + 16'd1));
-    end
     if (i_cmp_valid) assume (i_cmp.desc.seq == oldest);
-    if (i_m_bvalid) assume ((aw_open_r != '0) && (w_open_r != '0));
     assume (i_dp_rst_n || i_soft_req);
     if (started_r && i_rst_n && dp_q && !i_dp_rst_n) assume (drained_q);
   end
@@ -184,7 +171,7 @@ module apz_dma_formal
 
   always_comb begin
     if (started_r && i_rst_n) begin
-      f_slave_owed : assert (aw_open_r == u_dma.u_resp.owed_r && w_open_r == u_dma.u_resp.due_r);
+      f_slave_owed : assert (aw_open == u_dma.u_resp.owed_r && w_open == u_dma.u_resp.due_r);
       f_owed_room : assert (u_dma.u_resp.owed_r + OUT_W'(u_dma.u_wr.awvalid_r) <= OUT_W'(OWED_MAX));
       f_wq_room : assert (u_dma.u_wr.wq_count + 3'(u_dma.u_wr.awvalid_r) <= 3'(W_AHEAD));
       f_due :

@@ -299,20 +299,17 @@ module apz_records_formal
   end
 
   // previous-cycle values
-  logic          rdy_stall_r;
-  desc_t         rdy_desc_q;
-  chbuf_t        rdy_buf_q;
-  logic          rdy_sync_lost_q;
-  logic   [15:0] entries_q;
-  logic   [15:0] rd_idx_q;
-  logic   [15:0] wr_idx_q;
-  logic          in_busy_q;
-  logic          out_busy_q;
-  logic          in_start_q;
-  logic          out_start_q;
-  logic          commit_q;
-  seq_t          oldest_q;
-  logic          hard_q;
+  logic   rdy_stall_r;
+  desc_t  rdy_desc_q;
+  chbuf_t rdy_buf_q;
+  logic   rdy_sync_lost_q;
+  logic   in_busy_q;
+  logic   out_busy_q;
+  logic   in_start_q;
+  logic   out_start_q;
+  logic   commit_q;
+  seq_t   oldest_q;
+  logic   hard_q;
 
   always_ff @(posedge i_clk) begin
     if (!dp_rst_n) begin
@@ -334,32 +331,32 @@ module apz_records_formal
     rdy_desc_q      <= i_rdy_desc;
     rdy_buf_q       <= i_rdy_buf;
     rdy_sync_lost_q <= i_rdy_sync_lost;
-    entries_q       <= i_cfg_ring_entries;
-    rd_idx_q        <= i_cfg_ring_rd_idx;
-    wr_idx_q        <= ring_wr_idx;
     oldest_q        <= oldest;
   end
 
-  // write responses the slave still owes, after the address and after the last beat
-  logic [OUT_W-1:0] aw_open_r;
-  logic [OUT_W-1:0] w_open_r;
-  logic             aw_hs;
-  logic             w_hs;
-  logic             b_hs;
+  // ring, slave and write responses owed
+  logic [OUT_W-1:0] aw_open;
+  logic [OUT_W-1:0] w_open;
 
-  assign aw_hs = awvalid && i_m_awready;
-  assign w_hs  = wvalid && i_m_wready && wlast;
-  assign b_hs  = i_m_bvalid && bready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_open_r <= '0;
-      w_open_r  <= '0;
-    end else begin
-      aw_open_r <= aw_open_r + OUT_W'(aw_hs) - OUT_W'(b_hs);
-      w_open_r  <= w_open_r + OUT_W'(w_hs) - OUT_W'(b_hs);
-    end
-  end
+  apz_dma_env #(
+      .OUT_W(OUT_W)
+  ) u_env (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_started         (started_r),
+      .i_cfg_ring_entries(i_cfg_ring_entries),
+      .i_cfg_ring_rd_idx (i_cfg_ring_rd_idx),
+      .i_ring_wr_idx     (ring_wr_idx),
+      .i_m_awvalid       (awvalid),
+      .i_m_awready       (i_m_awready),
+      .i_m_wvalid        (wvalid),
+      .i_m_wready        (i_m_wready),
+      .i_m_wlast         (wlast),
+      .i_m_bvalid        (i_m_bvalid),
+      .i_m_bready        (bready),
+      .o_aw_open         (aw_open),
+      .o_w_open          (w_open)
+  );
 
   // lost-to-reset records of a finished soft reset still to be written
   logic lost_live_r;
@@ -384,14 +381,6 @@ module apz_records_formal
     if (i_push)
       assume (push_ready && i_push_job.iter_limit != '0 &&
                         i_push_job.iter_limit <= ITER_W'(ITER_LIMIT_MAX));
-    assume (i_cfg_ring_entries >= 16'd2);
-    assume (i_cfg_ring_rd_idx < i_cfg_ring_entries);
-    if (!i_rst_n) assume (i_cfg_ring_rd_idx == '0);
-    if (started_r) assume (i_cfg_ring_entries == entries_q);
-    if (started_r && i_rst_n && (i_cfg_ring_rd_idx != rd_idx_q)) begin
-      assume (rd_idx_q != wr_idx_q);
-      assume (i_cfg_ring_rd_idx == ((rd_idx_q + 16'd1 >= i_cfg_ring_entries) ? 16'd0 : rd_idx_q + 16'd1));
-    end
 
     // front end: holds at most N_CHBUF codewords and offers them in order
     if (i_desc_take) assume (desc_valid && front_count < seq_t'(FRONT_MAX));
@@ -414,9 +403,6 @@ module apz_records_formal
       if (i_dec_valid) assume (u_ctl.outer_active_r && i_dec_buf == out_dec);
     end
     if (!dp_rst_n) assume (!i_in_busy && !i_out_busy && !i_dec_valid);
-
-    // axi slave answers only bursts it has accepted
-    if (i_m_bvalid) assume ((aw_open_r != '0) && (w_open_r != '0));
   end
 
   // invariants for the induction step
@@ -441,7 +427,7 @@ module apz_records_formal
   always_comb begin
     if (started_r && i_rst_n) begin
       // axi write path, as in the dma proof
-      f_slave_owed : assert (aw_open_r == u_dma.u_resp.owed_r && w_open_r == u_dma.u_resp.due_r);
+      f_slave_owed : assert (aw_open == u_dma.u_resp.owed_r && w_open == u_dma.u_resp.due_r);
       f_owed_room : assert (u_dma.u_resp.owed_r + OUT_W'(u_dma.u_wr.awvalid_r) <= OUT_W'(OWED_MAX));
       f_wq_room : assert (u_dma.u_wr.wq_count + 3'(u_dma.u_wr.awvalid_r) <= 3'(W_AHEAD));
       f_due :
