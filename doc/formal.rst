@@ -19,8 +19,9 @@ where both units are visible, and is built from the assertions of the two
 units. Each proof has a wrapper in ``dv/formal`` that instantiates the units,
 assumes a reset in the first cycle, constrains the inputs to what the
 neighbouring units and the specification allow, and adds the invariants that
-the induction step needs (``f_`` names). The wrappers read internal state
-through the hierarchy and never drive it.
+the induction step needs (``f_`` names). An environment that several proofs
+share is a module of its own in the same folder. The wrappers read internal
+state through the hierarchy and never drive it.
 
 Method
 ******
@@ -191,6 +192,18 @@ a burst whose address and last beat it has accepted. The datapath reset is
 applied only while a soft reset is requested and after the write channels
 have drained.
 
+The software ring and the AXI slave are modelled by the environment module
+``apz_dma_env``, which the soft-reset and status-record proofs instantiate as
+well. It holds the ring assumptions and counts the write responses that the
+slave still owes, once from the accepted address and once from the accepted
+last beat, and the slave may respond only while both counts are nonzero. The
+counts are outputs of the module, because the induction step needs them to
+equal the owed and due counts of the response tracker (``f_slave_owed``).
+The completion order is assumed in the wrappers of the ring and soft-reset
+proofs, and the datapath reset rules in the ring wrapper only, because in the
+other proofs the controller sends the completions or the job manager drives
+that reset.
+
 =========================  =================================================
 assertion                  meaning
 =========================  =================================================
@@ -239,7 +252,7 @@ in-order queue of at most ``N_CHBUF`` codewords that the datapath reset
 empties. Its order is proved in the channel-buffer proof. The SISOs follow
 the pass-control handshake and answer in any number of cycles, the decision
 buffer unit is cut as above, and the AXI slave and the software ring reads
-follow the rules of the DMA proof.
+follow the rules of the DMA proof, through the same environment module.
 
 Codewords may end in any way the controller allows: decoded good or failed,
 stopped by an abort, an ECC error or the watchdog, dropped after a sync loss,
@@ -301,9 +314,9 @@ costs at most ``S + 1`` cycles, so the soft reset ends within ``73 + 66 S``
 cycles. The second task of the proof assumes such a slave with ``S`` = 2 and
 proves the bound of 205 cycles. Other values of ``S`` follow by the same
 count but were not run. The proof joins the job manager with the DMA of the
-ring proof, under the same slave and software assumptions. Write responses are
-not waited for, because the response tracker keeps its count across the
-datapath reset.
+ring proof, under the same slave and software environment module. Write
+responses are not waited for, because the response tracker keeps its count
+across the datapath reset.
 
 =========================  =================================================
 assertion                  meaning
