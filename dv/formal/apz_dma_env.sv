@@ -64,7 +64,7 @@ module apz_dma_env
   assign o_aw_open = aw_open_r;
   assign o_w_open  = w_open_r;
 
-  // software ring: a constant size of at least two, reads from 0 after reset, one entry at a time
+  // software ring
   always_comb begin
     assume (i_cfg_ring_entries >= RING_IDX_W'(2));
     assume (i_cfg_ring_rd_idx < i_cfg_ring_entries);

@@ -135,36 +135,27 @@ module apz_iterctl_formal
     else rdy_stall_r <= i_rdy_valid && !rdy_ready;
   end
 
-  // siso pass control: busy from the cycle after the start, done in the first cycle with busy low
+  // siso pass control
   logic in_busy_q;
   logic out_busy_q;
   logic in_start_q;
   logic out_start_q;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_busy_q   <= 1'b0;
-      out_busy_q  <= 1'b0;
-      in_start_q  <= 1'b0;
-      out_start_q <= 1'b0;
-    end else begin
-      in_busy_q   <= i_in_busy;
-      out_busy_q  <= i_out_busy;
-      in_start_q  <= in_start;
-      out_start_q <= out_start;
-    end
-  end
-
-  always_comb begin
-    if (i_rst_n && started_r) begin
-      assume (i_in_done == (in_busy_q && !i_in_busy));
-      assume (i_out_done == (out_busy_q && !i_out_busy));
-      if (in_start_q) assume (i_in_busy);
-      if (out_start_q) assume (i_out_busy);
-      if (i_in_busy && !in_busy_q) assume (in_start_q);
-      if (i_out_busy && !out_busy_q) assume (out_start_q);
-    end
-  end
+  apz_siso_env u_siso_env (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_started    (started_r),
+      .i_in_start   (in_start),
+      .i_in_busy    (i_in_busy),
+      .i_in_done    (i_in_done),
+      .i_out_start  (out_start),
+      .i_out_busy   (i_out_busy),
+      .i_out_done   (i_out_done),
+      .o_in_busy_q  (in_busy_q),
+      .o_out_busy_q (out_busy_q),
+      .o_in_start_q (in_start_q),
+      .o_out_start_q(out_start_q)
+  );
 
   // sisos, channel store and dma keep their own handshakes; the decision buffer unit is cut
   always_comb begin

@@ -303,10 +303,6 @@ module apz_records_formal
   desc_t  rdy_desc_q;
   chbuf_t rdy_buf_q;
   logic   rdy_sync_lost_q;
-  logic   in_busy_q;
-  logic   out_busy_q;
-  logic   in_start_q;
-  logic   out_start_q;
   logic   commit_q;
   seq_t   oldest_q;
   logic   hard_q;
@@ -314,16 +310,8 @@ module apz_records_formal
   always_ff @(posedge i_clk) begin
     if (!dp_rst_n) begin
       rdy_stall_r <= 1'b0;
-      in_busy_q   <= 1'b0;
-      out_busy_q  <= 1'b0;
-      in_start_q  <= 1'b0;
-      out_start_q <= 1'b0;
     end else begin
       rdy_stall_r <= i_rdy_valid && !rdy_ready;
-      in_busy_q   <= i_in_busy;
-      out_busy_q  <= i_out_busy;
-      in_start_q  <= in_start;
-      out_start_q <= out_start;
     end
     hard_q <= i_rst_n;
     if (!i_rst_n) commit_q <= 1'b0;
@@ -333,6 +321,28 @@ module apz_records_formal
     rdy_sync_lost_q <= i_rdy_sync_lost;
     oldest_q        <= oldest;
   end
+
+  // siso pass control
+  logic in_busy_q;
+  logic out_busy_q;
+  logic in_start_q;
+  logic out_start_q;
+
+  apz_siso_env u_siso_env (
+      .i_clk        (i_clk),
+      .i_rst_n      (dp_rst_n),
+      .i_started    (started_r),
+      .i_in_start   (in_start),
+      .i_in_busy    (i_in_busy),
+      .i_in_done    (i_in_done),
+      .i_out_start  (out_start),
+      .i_out_busy   (i_out_busy),
+      .i_out_done   (i_out_done),
+      .o_in_busy_q  (in_busy_q),
+      .o_out_busy_q (out_busy_q),
+      .o_in_start_q (in_start_q),
+      .o_out_start_q(out_start_q)
+  );
 
   // ring, slave and write responses owed
   logic [OUT_W-1:0] aw_open;
@@ -392,14 +402,8 @@ module apz_records_formal
       assume (i_rdy_sync_lost == rdy_sync_lost_q);
     end
 
-    // sisos follow the pass-control handshake; decisions only during an outer pass
+    // decisions only during an outer pass
     if (dp_rst_n && started_r) begin
-      assume (i_in_done == (in_busy_q && !i_in_busy));
-      assume (i_out_done == (out_busy_q && !i_out_busy));
-      if (in_start_q) assume (i_in_busy);
-      if (out_start_q) assume (i_out_busy);
-      if (i_in_busy && !in_busy_q) assume (in_start_q);
-      if (i_out_busy && !out_busy_q) assume (out_start_q);
       if (i_dec_valid) assume (u_ctl.outer_active_r && i_dec_buf == out_dec);
     end
     if (!dp_rst_n) assume (!i_in_busy && !i_out_busy && !i_dec_valid);
