@@ -96,7 +96,10 @@ holds, that decisions arrive only during an outer pass and for its buffer,
 that a ready codeword is held until it is taken, and that the channel store
 offers only a buffer the controller does not hold, with consecutive sequence
 numbers. The last two are proved in the channel-buffer proof below. ECC
-events, aborts and the watchdog limit are free.
+events, aborts and the watchdog limit are free. The handshake of the SISOs is
+assumed in the environment module ``apz_siso_env``, which the channel-buffer
+and status-record proofs use as well. It also gives the wrappers the
+previous-cycle start and busy flags that their invariants need.
 
 =========================  =================================================
 assertion                  meaning
