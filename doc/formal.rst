@@ -298,7 +298,7 @@ decode time and on software reading the ring. The controller's cancel
 assertions and ``a_read_owned`` are removed from this proof, because they are
 proved in the controller proof or assumed there. ``make formal-cover`` shows
 that both a decoded and a lost-to-reset record are reached, at 17 and 22
-cycles from reset. It took 687 s on the loaded machine, most of it spent
+cycles from reset. It took 525 s on the loaded machine, most of it spent
 writing the traces, and is not part of CI.
 
 Soft reset (``apz_jobmgr`` with ``apz_dma``)
@@ -369,7 +369,7 @@ including the Yosys front end.
      - none
      - k-induction
      - 8
-     - 4 s, both depths
+     - 3 s, both depths
      - pass
    * - ``iterctl``
      - decision buffer, slot and channel buffer ownership, record order,
@@ -379,7 +379,7 @@ including the Yosys front end.
        offers
      - k-induction
      - 6
-     - 21 s
+     - 29 s
      - pass
    * - ``chbuf``
      - channel buffer ownership, offer order
@@ -387,7 +387,7 @@ including the Yosys front end.
      - front-end rules, SISO handshake, DMA as above
      - k-induction
      - 6
-     - 28 s
+     - 31 s
      - pass
    * - ``dma``
      - ring index, response counts, record order
@@ -396,7 +396,7 @@ including the Yosys front end.
        order
      - k-induction
      - 12
-     - 27 s
+     - 39 s
      - pass
    * - ``records``
      - one record a codeword, in acceptance order, lost-to-reset range
@@ -405,7 +405,7 @@ including the Yosys front end.
        handshake, slave and ring reads as above
      - k-induction
      - 5
-     - 52 s
+     - 66 s
      - pass
    * - ``drain_unstalled``
      - drain and soft-reset bounds in unstalled cycles
@@ -413,7 +413,7 @@ including the Yosys front end.
      - slave and ring reads as above, completions in order
      - k-induction
      - 6
-     - 16 s, both tasks
+     - 17 s, both tasks
      - pass
    * - ``drain_fair``
      - soft-reset bound of 205 cycles
@@ -422,8 +422,8 @@ including the Yosys front end.
        transfer
      - k-induction
      - 6
-     - 16 s, both tasks
+     - 17 s, both tasks
      - pass
 
-The whole target took 148 s with a load average of about 22 on the eight
-cores.
+The whole target took 185 s with a load average of about 17 on the eight
+cores, while ``make formal-cover`` ran beside it.
