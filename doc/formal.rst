@@ -19,8 +19,9 @@ where both units are visible, and is built from the assertions of the two
 units. Each proof has a wrapper in ``dv/formal`` that instantiates the units,
 assumes a reset in the first cycle, constrains the inputs to what the
 neighbouring units and the specification allow, and adds the invariants that
-the induction step needs (``f_`` names). The wrappers read internal state
-through the hierarchy and never drive it.
+the induction step needs (``f_`` names). An environment that several proofs
+share is a module of its own in the same folder. The wrappers read internal
+state through the hierarchy and never drive it.
 
 Method
 ******
@@ -95,7 +96,10 @@ holds, that decisions arrive only during an outer pass and for its buffer,
 that a ready codeword is held until it is taken, and that the channel store
 offers only a buffer the controller does not hold, with consecutive sequence
 numbers. The last two are proved in the channel-buffer proof below. ECC
-events, aborts and the watchdog limit are free.
+events, aborts and the watchdog limit are free. The handshake of the SISOs is
+assumed in the environment module ``apz_siso_env``, which the channel-buffer
+and status-record proofs use as well. It also gives the wrappers the
+previous-cycle start and busy flags that their invariants need.
 
 =========================  =================================================
 assertion                  meaning
@@ -191,6 +195,18 @@ a burst whose address and last beat it has accepted. The datapath reset is
 applied only while a soft reset is requested and after the write channels
 have drained.
 
+The software ring and the AXI slave are modelled by the environment module
+``apz_dma_env``, which the soft-reset and status-record proofs instantiate as
+well. It holds the ring assumptions and counts the write responses that the
+slave still owes, once from the accepted address and once from the accepted
+last beat, and the slave may respond only while both counts are nonzero. The
+counts are outputs of the module, because the induction step needs them to
+equal the owed and due counts of the response tracker (``f_slave_owed``).
+The completion order is assumed in the wrappers of the ring and soft-reset
+proofs, and the datapath reset rules in the ring wrapper only, because in the
+other proofs the controller sends the completions or the job manager drives
+that reset.
+
 =========================  =================================================
 assertion                  meaning
 =========================  =================================================
@@ -239,7 +255,7 @@ in-order queue of at most ``N_CHBUF`` codewords that the datapath reset
 empties. Its order is proved in the channel-buffer proof. The SISOs follow
 the pass-control handshake and answer in any number of cycles, the decision
 buffer unit is cut as above, and the AXI slave and the software ring reads
-follow the rules of the DMA proof.
+follow the rules of the DMA proof, through the same environment module.
 
 Codewords may end in any way the controller allows: decoded good or failed,
 stopped by an abort, an ECC error or the watchdog, dropped after a sync loss,
@@ -282,7 +298,7 @@ decode time and on software reading the ring. The controller's cancel
 assertions and ``a_read_owned`` are removed from this proof, because they are
 proved in the controller proof or assumed there. ``make formal-cover`` shows
 that both a decoded and a lost-to-reset record are reached, at 17 and 22
-cycles from reset. It took 687 s on the loaded machine, most of it spent
+cycles from reset. It took 525 s on the loaded machine, most of it spent
 writing the traces, and is not part of CI.
 
 Soft reset (``apz_jobmgr`` with ``apz_dma``)
@@ -301,9 +317,9 @@ costs at most ``S + 1`` cycles, so the soft reset ends within ``73 + 66 S``
 cycles. The second task of the proof assumes such a slave with ``S`` = 2 and
 proves the bound of 205 cycles. Other values of ``S`` follow by the same
 count but were not run. The proof joins the job manager with the DMA of the
-ring proof, under the same slave and software assumptions. Write responses are
-not waited for, because the response tracker keeps its count across the
-datapath reset.
+ring proof, under the same slave and software environment module. Write
+responses are not waited for, because the response tracker keeps its count
+across the datapath reset.
 
 =========================  =================================================
 assertion                  meaning
@@ -353,7 +369,7 @@ including the Yosys front end.
      - none
      - k-induction
      - 8
-     - 4 s, both depths
+     - 3 s, both depths
      - pass
    * - ``iterctl``
      - decision buffer, slot and channel buffer ownership, record order,
@@ -363,7 +379,7 @@ including the Yosys front end.
        offers
      - k-induction
      - 6
-     - 21 s
+     - 29 s
      - pass
    * - ``chbuf``
      - channel buffer ownership, offer order
@@ -371,7 +387,7 @@ including the Yosys front end.
      - front-end rules, SISO handshake, DMA as above
      - k-induction
      - 6
-     - 28 s
+     - 31 s
      - pass
    * - ``dma``
      - ring index, response counts, record order
@@ -380,7 +396,7 @@ including the Yosys front end.
        order
      - k-induction
      - 12
-     - 27 s
+     - 39 s
      - pass
    * - ``records``
      - one record a codeword, in acceptance order, lost-to-reset range
@@ -389,7 +405,7 @@ including the Yosys front end.
        handshake, slave and ring reads as above
      - k-induction
      - 5
-     - 52 s
+     - 66 s
      - pass
    * - ``drain_unstalled``
      - drain and soft-reset bounds in unstalled cycles
@@ -397,7 +413,7 @@ including the Yosys front end.
      - slave and ring reads as above, completions in order
      - k-induction
      - 6
-     - 16 s, both tasks
+     - 17 s, both tasks
      - pass
    * - ``drain_fair``
      - soft-reset bound of 205 cycles
@@ -406,8 +422,8 @@ including the Yosys front end.
        transfer
      - k-induction
      - 6
-     - 16 s, both tasks
+     - 17 s, both tasks
      - pass
 
-The whole target took 148 s with a load average of about 22 on the eight
-cores.
+The whole target took 185 s with a load average of about 17 on the eight
+cores, while ``make formal-cover`` ran beside it.
