@@ -45,17 +45,17 @@ extrinsic in every half-iteration, at every M and both rates (`test-core`).
 
 ## Documents
 
-| document | content |
-| --- | --- |
-| `doc/spec.rst` | code and decoder specification, bit-exact |
-| `doc/interface.rst` | ports, registers, ring and status record, resets |
-| `doc/design.rst` | units, their contracts and memories |
-| `doc/analysis.rst` | marker thresholds, overflow against background, fixed against floating point |
-| `doc/testplan.rst` | top-level test plan and the results of its last run |
-| `doc/formal.rst` | the formal proofs, their depths and assumptions |
-| `doc/gatelevel.rst` | the gate-level checks of the synthesized netlist |
-| `doc/layout.rst` | place and route of the units, constraints and the report check |
-| `doc/design_review.rst` | design review findings and the tests that cover them |
+| title | file | content |
+| --- | --- | --- |
+| Code and decoder specification | `doc/spec.rst` | the code and the decoder, bit-exact |
+| Interface specification | `doc/interface.rst` | ports, registers, ring and status record, resets |
+| Design description | `doc/design.rst` | units, their contracts and memories |
+| Performance analysis | `doc/analysis.rst` | marker thresholds, overflow against background, fixed against floating point |
+| Top-level test plan | `doc/testplan.rst` | the tests and the results of the last run |
+| Formal proofs | `doc/formal.rst` | the proofs, their depths and assumptions |
+| Gate-level checks | `doc/gatelevel.rst` | the checks of the synthesized netlist |
+| Layout | `doc/layout.rst` | place and route of the units, constraints and the report check |
+| Design review | `doc/design_review.rst` | review findings and the tests that cover them |
 
 ## Measured results
 
@@ -71,12 +71,12 @@ extrinsic in every half-iteration, at every M and both rates (`test-core`).
 | Encoder frame period | continuous stream | exactly 3,812 / 6,112 / 10,208 / 17,536 beats | `test-encoder` |
 | Inner pass at M = 16 / outer pass at rate 1/2 with 8 engines | | 1,014 / 989 cycles | `test-inner`, `test-outer` |
 | State-metric recursion in one cycle at 1,876 ps | no negative slack | inner `apz_inner_rec` +638.2 ps synthesized alone and +119.7 ps after layout; outer `apz_outer_recursion` +595.6 ps and +246.5 ps | `make synth` and `make pnr` with `UNIT=apz_inner_rec FLIST=rtl/apz_inner_siso.f` and `UNIT=apz_outer_recursion FLIST=rtl/apz_outer_siso.f` |
-| Extrinsics per half-iteration and decisions against the C model | bit for bit on every test codeword | no mismatch at every M and rate, both SISOs alone, the core and the top level | `test-inner`, `test-outer`, `test-core`, `test-top-modes-*` |
+| Extrinsics per half-iteration and decisions against the C model | bit for bit on every test codeword | no mismatch at every M and rate, in the extrinsics of every half-iteration of both SISOs alone and of the decoder core, and in the decisions and status records at the top level, where extrinsics are not compared | `test-inner`, `test-outer`, `test-core`, `test-top-modes-*` |
 | Encoder against the C encoder | bit for bit | no mismatch at every M and rate, with back-pressure and wrong-length frames | `test-encoder`, `test-top-encoder`, `test-top-encoder-modes` |
 | Interleaver | a bijection without bank conflicts | exhaustive at every M and rate, and the conflict assertions of the extrinsic memory never fire | `test-ilv-check`, `test-ileave`, `test-core` |
 | Alpha and beta metrics | never wrap | the range assertions of both recursions never fire | every simulation test |
 | Build ranges | NZ_MAX 2 to 8, LLR_W 5 to 8, 4, 8 and 16 engines | every value passes | `make test`, `make sweep` |
-| One status record for every accepted codeword, in acceptance order | always | proved by k-induction at small size and asserted in every simulation | `make formal` |
+| One status record for every accepted codeword, in acceptance order | always | order and numbering proved by k-induction at small size and asserted in every simulation; that every codeword is eventually reported is not proved | `make formal` |
 | Line and branch coverage of the RTL | 90% each | 97.8% of lines (1,727 of 1,766) and 94.9% of branch arms (1,315 of 1,385), 9 exclusions; all 41 cover points of the test plan hit | `make coverage` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 | Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by every unit and sub-module run (table below); not run for six units | `make pnr` |
@@ -127,14 +127,14 @@ interface specification. `make gate-decode` rewrites the netlist into Yosys
 gates (1,166,711 of them) for Verilator and runs a loopback decode of three
 user frames at M = 16 on the RTL and on the netlist: frames, status records,
 AXI fields, counters and interrupts as the specification and the C model give,
-in the same 17,664 cycles on both (`doc/gatelevel.rst`). The netlist of these
+in the same 17,664 cycles on both (Gate-level checks, Results). The netlist of these
 runs was synthesized before the last three RTL changes (the encoder's stop at
 a soft reset, PREADY in the hard reset and the DMA's passed-deadline test).
 
 `make pnr` takes one unit through the OpenROAD flow from `syn/config.mk` and
 `syn/constraints.sdc` (separate minimum and maximum delays on every port), and
 `syn/pnr_check.tcl` fails it on an unrouted net, a router violation, a negative
-slack at WC or BC, or a missing or unparsed report line (`doc/layout.rst`).
+slack at WC or BC, or a missing or unparsed report line (Layout, Flow and constraints).
 Units under 40,000 cells go through whole. The inner SISO (239,633 cells) and
 the extrinsic memory (93,003) go through by the sub-modules that hold their
 critical logic, and the outer SISO (64,302) by its recursion and at four
@@ -163,7 +163,7 @@ gate` needs Icarus Verilog. The test command, which CI runs, is
 `make lint` runs Verilator -Wall and slang on every unit and on the top level,
 `make test` runs every unit, core and top-level test and the C checks, `make
 elab` has Yosys look for latches, loops and undriven or multiply driven nets,
-`make formal` runs the SymbiYosys proofs of `doc/formal.rst`, and `make
+`make formal` runs the SymbiYosys proofs of the Formal proofs document, and `make
 mutants` runs the faults of `dv/mutants/mutants.tsv` against their tests.
 These are deliberate test bugs, each applied to a copy of the tree, never to
 the product; a survivor must be proved equivalent by eqy
@@ -229,7 +229,7 @@ job, so software writes the thresholds of the new M when the old job ends
   iterations, the error paths and the other orders and rates are simulated on
   the RTL only, and unknown values are checked from reset only.
 - The formal proofs assume what the neighbouring units and software do
-  (`doc/formal.rst`): the iteration controller assumes the SISO handshake of
+  (Formal proofs, Method). The iteration controller assumes the SISO handshake of
   the interface specification and an answer to a cancel within 7 cycles; the
   record proof replaces the front end by an in-order queue of at most three
   codewords, assumes at most 16 unreported codewords and takes the DMA's read
