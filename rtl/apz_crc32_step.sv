@@ -1,9 +1,9 @@
 module apz_crc32_step #(
-  parameter int unsigned BITS = 8
+    parameter int unsigned BITS = 8
 ) (
-  input  logic [31:0]     i_crc,
-  input  logic [BITS-1:0] i_data,
-  output logic [31:0]     o_crc
+    input  logic [    31:0] i_crc,
+    input  logic [BITS-1:0] i_data,
+    output logic [    31:0] o_crc
 );
 
   // bit-serial definition unrolled; synthesis flattens it to an xor network

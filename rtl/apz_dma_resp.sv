@@ -116,7 +116,7 @@ module apz_dma_resp #(
   // passed its deadline, with one more time bit than the limit so the sign of the difference
   // holds over the whole range.
   assign deadline_in.checked = (i_cfg_bresp_timeout != '0);
-  assign deadline_in.cycle = cycle_r + TIME_W'(i_cfg_bresp_timeout);
+  assign deadline_in.cycle   = cycle_r + TIME_W'(i_cfg_bresp_timeout);
 
   apz_fifo #(
       .WIDTH($bits(deadline_t)),

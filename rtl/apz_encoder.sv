@@ -177,9 +177,13 @@ module apz_encoder
 
   // a soft reset ends the stream after the beat on offer
   no_new_beat_in_soft_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_soft_busy && $past(i_soft_busy) && o_tx_tvalid |->
-      $past(o_tx_tvalid && !i_tx_tready) && $stable(o_tx_tdata));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_soft_busy && $past(
+      i_soft_busy
+  ) && o_tx_tvalid |-> $past(
+      o_tx_tvalid && !i_tx_tready
+  ) && $stable(
+      o_tx_tdata
+  ));
 
   tx_held_across_soft_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

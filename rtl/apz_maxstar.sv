@@ -1,15 +1,15 @@
 module apz_maxstar #(
-  parameter int unsigned W = 16
+    parameter int unsigned W = 16
 ) (
-  input  logic signed [W-1:0] i_a,
-  input  logic signed [W-1:0] i_b,
-  output logic signed [W-1:0] o_y
+    input  logic signed [W-1:0] i_a,
+    input  logic signed [W-1:0] i_b,
+    output logic signed [W-1:0] o_y
 );
 
-  logic signed [W:0] diff;
-  logic        [W:0] distance;
+  logic signed [  W:0] diff;
+  logic        [  W:0] distance;
   logic signed [W-1:0] larger;
-  logic        [2:0] correction;
+  logic        [  2:0] correction;
 
   // callers size W so that the correction never overflows
   always_comb begin

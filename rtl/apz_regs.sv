@@ -552,8 +552,9 @@ module apz_regs
   a_setup_then_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> access);
   a_access_after_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    access |-> setup_q || $past(i_apb_psel && i_apb_penable && !o_apb_pready));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> setup_q || $past(
+      i_apb_psel && i_apb_penable && !o_apb_pready
+  ));
   a_stable_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     access |-> (i_apb_paddr == paddr_q) && (i_apb_pwrite == pwrite_q));

@@ -669,8 +669,11 @@ module apz_scppm
 
   // a beat on offer when a soft reset begins is held until it is taken
   a_tx_idle_in_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !dp_rst_n && o_tx_tvalid |->
-                   $past(o_tx_tvalid && !i_tx_tready) && $stable(o_tx_tdata))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !dp_rst_n && o_tx_tvalid |-> $past(
+      o_tx_tvalid && !i_tx_tready
+  ) && $stable(
+      o_tx_tdata
+  ))
   else $error("apz_scppm: tx stream active in datapath reset");
 
   a_inputs_refused_in_reset :

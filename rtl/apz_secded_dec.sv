@@ -1,11 +1,11 @@
 module apz_secded_dec #(
-  parameter int unsigned DATA_W = 8,
-  parameter int unsigned CODE_W = DATA_W + apz_pkg::secded_check_w(DATA_W)
+    parameter int unsigned DATA_W = 8,
+    parameter int unsigned CODE_W = DATA_W + apz_pkg::secded_check_w(DATA_W)
 ) (
-  input  logic [CODE_W-1:0] i_code,
-  output logic [DATA_W-1:0] o_data,
-  output logic              o_sec,
-  output logic              o_ded
+    input  logic [CODE_W-1:0] i_code,
+    output logic [DATA_W-1:0] o_data,
+    output logic              o_sec,
+    output logic              o_ded
 );
 
   localparam int unsigned HAM_W = CODE_W - 1;
@@ -13,7 +13,7 @@ module apz_secded_dec #(
 
   logic [SYN_W-1:0] syndrome;
   logic             parity_err;
-  logic [HAM_W:0]   fixed;
+  logic [  HAM_W:0] fixed;
 
   always_comb begin
     int unsigned data_idx;
@@ -39,7 +39,7 @@ module apz_secded_dec #(
       o_ded = 1'b1;
     end
 
-    o_data = '0;
+    o_data   = '0;
     data_idx = 0;
     for (int unsigned pos = 1; pos <= HAM_W; pos++) begin
       if ((pos & (pos - 1)) != 0) begin

@@ -1,9 +1,9 @@
 module apz_secded_enc #(
-  parameter int unsigned DATA_W = 8,
-  parameter int unsigned CODE_W = DATA_W + apz_pkg::secded_check_w(DATA_W)
+    parameter int unsigned DATA_W = 8,
+    parameter int unsigned CODE_W = DATA_W + apz_pkg::secded_check_w(DATA_W)
 ) (
-  input  logic [DATA_W-1:0] i_data,
-  output logic [CODE_W-1:0] o_code
+    input  logic [DATA_W-1:0] i_data,
+    output logic [CODE_W-1:0] o_code
 );
 
   localparam int unsigned HAM_W = CODE_W - 1;
