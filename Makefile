@@ -14,8 +14,13 @@ endif
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
 CC := gcc
 CFLAGS_MODEL := -O2 -Wall -Wextra -Werror -std=c11
+
+# layout of the rtl, checked by make lint and applied by make format
+VERIBLE_FLAGS := --column_limit=100 --indentation_spaces=2 --wrap_spaces=4
+RTL_SOURCES = $(sort $(filter-out -% +%,$(shell cat rtl/*.f)))
 
 # simulation builds: assertions always on, warnings shown but only lint fails on them; the c++ is
 # split into one unit per generated file so that the builds spread over the job slots
@@ -52,7 +57,7 @@ RESULT = $(addprefix $(BUILD)/logs/,$(addsuffix .result,$(1)))
 include dv/mk/model.mk
 include $(filter-out dv/mk/model.mk,$(sort $(wildcard dv/mk/*.mk)))
 
-.PHONY: all lint test sweep elab mutants coverage clean $(TESTS)
+.PHONY: all lint format test sweep elab mutants coverage clean $(TESTS)
 
 all: lint test elab
 
@@ -81,7 +86,11 @@ sweep:
 	@$(call TIMED,$(call run_suite,$(SWEEP_TESTS) $(SWEEP_FRONTEND)))
 
 lint:
-	@$(call TIMED,scripts/lint.sh "$(LINT_TOPS)")
+	@$(call TIMED,scripts/lint.sh "$(LINT_TOPS)" "$(RTL_SOURCES)" "$(VERIBLE_FORMAT) $(VERIBLE_FLAGS)")
+
+# a file the formatter cannot parse stops the run, where the tool would otherwise leave it as it is
+format:
+	@for file in $(RTL_SOURCES); do $(VERIBLE_FORMAT) $(VERIBLE_FLAGS) --failsafe_success=false --inplace $$file || exit 1; done
 
 elab:
 	@$(call TIMED,scripts/elab.sh "$(LINT_TOPS)")
