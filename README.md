@@ -153,14 +153,18 @@ violation.
 
 ## Using it
 
-The tools are Verilator 5, slang, Yosys with read_slang, SymbiYosys with
-Bitwuzla, eqy, gcc, flock, ccache and Python 3. `make synth` and `make pnr`
+The tools are Verilator 5, slang, Verible, Yosys with read_slang, SymbiYosys
+with Bitwuzla, eqy, gcc, flock, ccache and Python 3. `make synth` and `make pnr`
 also need the OpenROAD flow with its ASAP7 platform (`FLOW_HOME`), and `make
 gate` needs Icarus Verilog. The test command, which CI runs, is
 
     make lint test elab formal mutants coverage
 
-`make lint` runs Verilator -Wall and slang on every unit and on the top level,
+`make lint` runs Verilator -Wall and slang on every unit and on the top level
+and compares every file of the `rtl/` lists with the output of
+`verible-verilog-format` under the options of `VERIBLE_FLAGS` in the Makefile
+(`make format` rewrites them). The files of `dv/` (testbenches, proof wrappers
+and the coverage module) are not checked.
 `make test` runs every unit, core and top-level test and the C checks, `make
 elab` has Yosys look for latches, loops and undriven or multiply driven nets,
 `make formal` runs the SymbiYosys proofs of `doc/formal.rst`, and `make
