@@ -88,9 +88,15 @@ $(GATE_DIR)/rtl/Vtb_gate_decode: dv/gate/tb_gate_decode.sv $(shell cat rtl/apz_s
 		dv/gate/tb_gate_decode.sv >$(GATE_DIR)/rtl.build.log 2>&1 \
 		|| { tail -n 30 $(GATE_DIR)/rtl.build.log; exit 1; }
 
+# the rtl build has the suite's coverage, so its data file goes to the gate folder rather than
+# the working directory or the suite's data
+GATE_RTL_COVERAGE := $(if $(filter 1,$(COVERAGE)), \
+	+verilator+coverage+file+$(GATE_DIR)/rtl.coverage.dat)
+
 gate-decode-rtl: $(GATE_DIR)/rtl/Vtb_gate_decode $(GATE_VECTORS)
 	@set -o pipefail; /usr/bin/time -f "gate-decode: rtl run %e s, %M kB" \
-		timeout $(GATE_DECODE_TIMEOUT) $< $(GATE_RUN_ARGS) 2>&1 | tee $(GATE_DIR)/rtl.log \
+		timeout $(GATE_DECODE_TIMEOUT) $< $(GATE_RUN_ARGS) $(GATE_RTL_COVERAGE) 2>&1 \
+		| tee $(GATE_DIR)/rtl.log \
 		|| { echo "gate-decode: rtl run failed or timed out"; exit 1; }
 	@grep -q "^gate-decode: PASS" $(GATE_DIR)/rtl.log \
 		|| { echo "gate-decode: no pass line in $(GATE_DIR)/rtl.log"; exit 1; }
