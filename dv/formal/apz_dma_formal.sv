@@ -38,6 +38,18 @@ module apz_dma_formal
   localparam logic [2:0] ST_STATUS = 3'd4;
   localparam logic [2:0] ST_STATUS_RESP = 3'd5;
 
+  // the enum of apz_dma is local to it, so its codes are read through a bound instance
+  bind apz_dma apz_formal_codes #(
+      .WIDTH(3),
+      .COUNT(6),
+      .CODES({ST_IDLE, ST_SPACE, ST_DATA, ST_DATA_RESP, ST_STATUS, ST_STATUS_RESP})
+  ) u_state_codes ();
+
+  always_comb
+    f_state_codes :
+    assert ({ST_IDLE, ST_SPACE, ST_DATA, ST_DATA_RESP, ST_STATUS, ST_STATUS_RESP} ==
+        u_dma.u_state_codes.CODES);
+
   logic    [          15:0] ring_wr_idx;
   logic                     cmp_ready;
   logic                     dec_rd_valid;

@@ -78,6 +78,38 @@ module apz_records_formal
   localparam logic [2:0] ST_STATUS = 3'd4;
   localparam logic [2:0] ST_STATUS_RESP = 3'd5;
 
+  // the enum of apz_jobmgr is local to it, so its codes are read through a bound instance
+  bind apz_jobmgr apz_formal_codes #(
+      .WIDTH(3),
+      .COUNT(5),
+      .CODES({SOFT_IDLE, SOFT_STOP, SOFT_DRAIN, SOFT_HOLD, SOFT_LOST})
+  ) u_soft_codes ();
+
+  always_comb
+    f_soft_codes :
+    assert ({SOFT_IDLE, SOFT_STOP, SOFT_DRAIN, SOFT_HOLD, SOFT_LOST} == u_job.u_soft_codes.CODES);
+
+  // the enum of apz_iterctl is local to it, so its codes are read through a bound instance
+  bind apz_iterctl apz_formal_codes #(
+      .WIDTH(3),
+      .COUNT(3),
+      .CODES({CTX_INNER, CTX_OUTER, CTX_DONE})
+  ) u_ctx_codes ();
+
+  always_comb f_ctx_codes : assert ({CTX_INNER, CTX_OUTER, CTX_DONE} == u_ctl.u_ctx_codes.CODES);
+
+  // the enum of apz_dma is local to it, so its codes are read through a bound instance
+  bind apz_dma apz_formal_codes #(
+      .WIDTH(3),
+      .COUNT(6),
+      .CODES({ST_IDLE, ST_SPACE, ST_DATA, ST_DATA_RESP, ST_STATUS, ST_STATUS_RESP})
+  ) u_state_codes ();
+
+  always_comb
+    f_state_codes :
+    assert ({ST_IDLE, ST_SPACE, ST_DATA, ST_DATA_RESP, ST_STATUS, ST_STATUS_RESP} ==
+        u_dma.u_state_codes.CODES);
+
   // job manager
   logic        push_ready;
   job_status_t status;
