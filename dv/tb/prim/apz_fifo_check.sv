@@ -27,7 +27,7 @@ module apz_fifo_check #(
   logic              room;
 
   assign push = i_valid && o_ready;
-  assign pop = o_valid && i_ready;
+  assign pop  = o_valid && i_ready;
   assign room = (size_r != SIZE_W'(SLOTS));
 
   function automatic logic [SLOT_W-1:0] next_slot(input logic [SLOT_W-1:0] slot);
