@@ -52,6 +52,8 @@ module apz_tb_axi_slave #(
   bit              aw_stall = 1'b0;
   bit              w_stall = 1'b0;
   bit              b_stall = 1'b0;
+  // an offered address or beat waits at most this many cycles, over every other knob (0: no bound)
+  int unsigned     ready_wait_max = 0;
   int unsigned     resp_delay = 0;
   int unsigned     resp_jitter = 0;
   int unsigned     error_bursts[$];
@@ -74,6 +76,8 @@ module apz_tb_axi_slave #(
   longint unsigned aw_stall_until = 0;
   longint unsigned w_stall_until = 0;
   longint unsigned b_stall_until = 0;
+  int unsigned     aw_waited = 0;
+  int unsigned     w_waited = 0;
 
   // memory access
   function automatic bit written(input longint unsigned addr);
@@ -158,6 +162,8 @@ module apz_tb_axi_slave #(
       w_pending.delete();
       resp_order.delete();
       resp_due.delete();
+      aw_waited = 0;
+      w_waited = 0;
       o_awready <= 1'b0;
       o_wready  <= 1'b0;
       o_bvalid  <= 1'b0;
@@ -212,10 +218,14 @@ module apz_tb_axi_slave #(
         end
       end
 
+      aw_waited = (i_awvalid && !o_awready) ? aw_waited + 1 : 0;
+      w_waited = (i_wvalid && !o_wready) ? w_waited + 1 : 0;
       rng = rng_next(rng);
-      o_awready <= !aw_stall && cycle >= aw_stall_until && rng_percent(rng, aw_ready_percent);
+      o_awready <= (!aw_stall && cycle >= aw_stall_until && rng_percent(rng, aw_ready_percent)) ||
+          (ready_wait_max != 0 && aw_waited >= ready_wait_max);
       rng = rng_next(rng);
-      o_wready <= !w_stall && cycle >= w_stall_until && rng_percent(rng, w_ready_percent);
+      o_wready <= (!w_stall && cycle >= w_stall_until && rng_percent(rng, w_ready_percent)) ||
+          (ready_wait_max != 0 && w_waited >= ready_wait_max);
     end
   end
 
