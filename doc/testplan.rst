@@ -74,7 +74,7 @@ Tests
      - Flush in mid-job with a change of M
      - passes
    * - ``test-top-resets``
-     - Three soft resets at random points of continuous traffic with write responses held back, under the protocol checker. The next frame's first beat waits on the slot input through the datapath reset and is taken in its first cycle, APB reads run back to back across the reset, and LOST_UPTO is read as NEXT_SEQ. The records are contiguous in sequence number with each once, the lost-to-reset records come first and lie below LOST_UPTO, and the first frame after each reset is decoded. Then a hard reset in mid-traffic, an ID read whose access phase and a slot beat fall in the first cycle after it, the reset values, lock at the second marker and the records of the next frames.
+     - Three soft resets at random points of continuous traffic with write responses held back, under the protocol checker, the last with a slave that answers every address and beat within 2 cycles. The next frame's first beat waits on the slot input through the datapath reset and is taken in its first cycle, APB reads run back to back across the reset, and LOST_UPTO is read as NEXT_SEQ. The records are contiguous in sequence number with each once, the lost-to-reset records come first and lie below LOST_UPTO, and the first frame after each reset is decoded. Then a hard reset in mid-traffic, an ID read whose access phase and a slot beat fall in the first cycle after it, the reset values, lock at the second marker and the records of the next frames.
      - Design review 6 and 7; resets
      - passes
    * - ``test-top-modes``
@@ -138,7 +138,7 @@ Tests
      - Design review 7
      - passes
    * - ``test-top-soft-reset``
-     - Three soft resets in each run, on seeds 21, 22 and 23, in clean M = 16 traffic with every codeword decoded to its limit of 3. Before each reset the slave holds AWREADY low for 400 cycles with AWVALID raised, or WREADY low for 300 cycles with a write beat offered, and holds every response for 2,500 cycles, so that responses owed at the reset return after it. During the drain no new burst starts and every write beat first offered from the fourth cycle after the soft-reset write has its strobes cleared, and the protocol checker runs throughout. The records are contiguous, each once. After each reset the lost-to-reset records come first and lie below LOST_UPTO (NEXT_SEQ read during the reset), and with the records before the reset they cover every sequence number below it. The first record after them has SEQ equal to LOST_UPTO and carries the first frame taken after the reset, unless the codewords accepted after the reset are lost to the next one. Every record with data is issued after the responses of its own frame bursts, and every decoded record matches the model under its own job. At least one response must return after the reset of its burst.
+     - Four soft resets in each run, on seeds 21, 22 and 23, in clean M = 16 traffic with every codeword decoded to its limit of 3. Before each of the first three resets the slave holds AWREADY low for 400 cycles with AWVALID raised, or WREADY low for 300 cycles with a write beat offered. The fourth is requested while an address or beat is on offer to a slave that answers every address and beat within 2 cycles. The slave holds every response for 2,500 cycles, so that responses owed at the reset return after it. During the drain no new burst starts and every write beat first offered from the fourth cycle after the soft-reset write has its strobes cleared, and the protocol checker runs throughout. The records are contiguous, each once. After each reset the lost-to-reset records come first and lie below LOST_UPTO (NEXT_SEQ read during the reset), and with the records before the reset they cover every sequence number below it. The first record after them has SEQ equal to LOST_UPTO and carries the first frame taken after the reset, unless the codewords accepted after the reset are lost to the next one. Every record with data is issued after the responses of its own frame bursts, and every decoded record matches the model under its own job. At least one response must return after the reset of its burst.
      - Design review 5, 6 and 7; reset under traffic
      - passes on seeds 21, 22 and 23
    * - ``test-top-bresp-timeout``
@@ -407,8 +407,8 @@ simulation time in seconds, without the build.
      - 42
    * - ``test-top-soft-reset``
      - passes
-     - 2,711 + 2,758 + 2,757
-     - 222
+     - 2,990 + 3,022 + 3,024
+     - 243
    * - ``test-top-ecc``
      - passes
      - 479

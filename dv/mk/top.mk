@@ -3,7 +3,8 @@
 LINT_TOPS += apz_scppm:rtl/apz_scppm.f
 
 TOP_DIR := $(BUILD)/top
-TOP_TB := dv/tb/apz_model_pkg.sv $(TBCOMMON_SRCS) dv/tb/top/tb_top.sv $(COV_BIND)
+TOP_TB := dv/tb/apz_model_pkg.sv $(TBCOMMON_SRCS) dv/tb/top/tb_top.sv dv/tb/top/apz_soft_check.sv \
+	dv/tb/top/apz_record_check.sv $(COV_BIND)
 TOP_RTL := $(shell cat rtl/apz_scppm.f 2>/dev/null)
 
 # the testbench module compiles to one C++ file of about 18 MB, which gcc had not finished after 47

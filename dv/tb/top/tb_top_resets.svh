@@ -412,9 +412,10 @@
   endtask
 
   // soft resets with an address raised and held, or write beats owed, and responses held
-  // back so that they return after the reset
+  // back so that they return after the reset; the last one meets a slave that answers within
+  // two cycles
   task automatic test_soft_reset();
-    localparam int unsigned RESETS = 3;
+    localparam int unsigned RESETS = 4;
     localparam int unsigned SEGMENT = 4;
     localparam int unsigned AW_HOLD = 400;
     localparam int unsigned W_HOLD = 300;
@@ -453,7 +454,13 @@
       wait_cycles(10_000 + rng % 14_000);
       consumer_stop();
       push_job(jobs[r+1]);
-      if (r % 2 == 0) begin
+      if (r == RESETS - 1) begin
+        // writes in flight to a slave that answers every address and beat within two cycles
+        u_memory.ready_wait_max = 2;
+        start = cycle;
+        while (!(awvalid || wvalid) && cycle - start < 100_000) @(posedge clk);
+        check(awvalid || wvalid, "soft reset: no write in flight");
+      end else if (r % 2 == 0) begin
         // an address raised and held by the interconnect
         u_memory.aw_stall = 1'b1;
         start = cycle;
@@ -482,6 +489,7 @@
       $display("%0d: soft reset %0d with AWVALID %0b AWREADY %0b WVALID %0b WREADY %0b", cycle, r,
                awvalid, awready, wvalid, wready);
       soft_reset_now(upto);
+      u_memory.ready_wait_max = 0;
       lost_upto.push_back(upto);
       release_cycle[r] = dp_release_cycle;
       start_cycle[r] = dp_start_cycle;

@@ -315,8 +315,11 @@
       $display("%0d: soft reset %0d", cycle, r);
       next_job = make_job(8'(8'h51 + r), 4, 1, 16, 40, 0);
       segment_first[r+1] = next_frame;
+      // the last one meets a slave that answers within two cycles, for the bound of 205 cycles
+      if (r == SOFT_RESETS - 1) u_memory.ready_wait_max = 2;
       soft_reset(next_job, jobs[r].id, frames, next_frame, SEGMENT, (r == 1) ? RESPONSE_HOLD : 0,
                  release_cycle[r], lost_upto[r]);
+      u_memory.ready_wait_max = 0;
       jobs.push_back(next_job);
       next_frame += SEGMENT;
     end
