@@ -14,14 +14,15 @@ its module, under ``ifndef SYNTHESIS``, so the Verilator tests check it as
 well. Yosys accepts a clocked ``assert property`` of one expression only, so
 an implication is written as ``!a || b``, and a previous-cycle value or a run
 length is kept in a register of the assertion section that is cleared by the
-reset. A property that spans two units is stated in the proof wrapper only,
-where both units are visible, and is built from the assertions of the two
-units. Each proof has a wrapper in ``dv/formal`` that instantiates the units,
-assumes a reset in the first cycle, constrains the inputs to what the
-neighbouring units and the specification allow, and adds the invariants that
-the induction step needs (``f_`` names). An environment that several proofs
-share is a module of its own in the same folder. The wrappers read internal
-state through the hierarchy and never drive it.
+reset. A property that spans two units, or that holds only under a condition
+on a neighbour, is stated in the proof wrapper, where both units are visible,
+and again in a checker module that the testbench binds to the units (see
+Properties in simulation). Each proof has a wrapper in ``dv/formal`` that
+instantiates the units, assumes a reset in the first cycle, constrains the
+inputs to what the neighbouring units and the specification allow, and adds
+the invariants that the induction step needs (``f_`` names). An environment
+that several proofs share is a module of its own in the same folder. The
+wrappers read internal state through the hierarchy and never drive it.
 
 Method
 ******
@@ -52,9 +53,9 @@ It counts the entries ahead of each one as they are popped and checks that
 each tagged entry reaches the head with the data it was pushed with, leaves
 exactly once, and leaves after every entry pushed before it. Because the
 choice is free, a lost, duplicated or reordered entry anywhere in the stream
-fails one of these checks. The tagged-entry checks (``f_``) live in the
-wrapper only. In simulation the same order is checked by the primitive
-testbench, which compares the FIFO with a queue under random push and pop.
+fails one of these checks. The tagged-entry checks (``f_``) rely on the free
+choice of the solver, so simulation checks the same order with a scoreboard
+instead (see Properties in simulation).
 
 =========================  =================================================
 assertion                  meaning
@@ -345,6 +346,152 @@ exceeds 66. For the bound in all cycles, the work is weighted by ``S + 1``
 less the cycles already waited on each channel, and the drain cycles plus this
 weighted work never exceed 198.
 
+Properties in simulation
+************************
+
+The properties below are stated in a proof wrapper and run in Verilator as
+concurrent assertions of a checker module, which the named testbench binds to
+the units. A checker keeps its own counts from the ports and from the
+handshakes between units, and takes no value from the proof wrapper. Where the
+proof assumes something of a neighbour, the checker tracks that condition
+itself and its assertion is active only while the condition held.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof property
+     - simulation assertion
+     - checker, bound to
+     - test
+   * - ``f_a_head``, ``f_b_head``, ``f_order``, ``f_order_done``
+     - ``a_order_head``
+     - ``apz_fifo_check``, ``apz_fifo``
+     - ``make test-prim``
+   * - ``f_a_once``, ``f_b_once``
+     - ``a_order_count``
+     - ``apz_fifo_check``, ``apz_fifo``
+     - ``make test-prim``
+   * - ``f_oldest_step``, ``f_oldest_hold``
+     - ``a_record_step``
+     - ``apz_record_check``, ``apz_scppm``
+     - every top-level test
+   * - ``f_record_accepted``
+     - ``a_record_accepted``
+     - ``apz_record_check``, ``apz_scppm``
+     - every top-level test
+   * - ``f_soft_bound``
+     - ``a_soft_bound``
+     - ``apz_soft_check``, ``apz_scppm``
+     - every top-level test
+   * - ``f_soft_fair``
+     - ``a_soft_fair``
+     - ``apz_soft_check``, ``apz_scppm``
+     - ``make test-top-soft-reset``, ``make test-top-resets``
+
+The FIFO scoreboard keeps every pushed entry in push order. At every cycle a
+valid head must be the oldest entry not yet popped, with the data it was
+pushed with (``a_order_head``), and the count must equal the entries held
+(``a_order_count``). The primitive testbench also compares the FIFO with a
+queue in its own test sequence.
+
+The record checker counts the accepted codewords itself and takes a move of
+the ring write index as a record. The oldest unreported number must move by
+one with every record and stay otherwise (``a_record_step``), and a record
+must report a number below the count of accepted codewords
+(``a_record_accepted``). The step check is off in a cycle after the ring
+was set to fewer than two entries, because a record does not move the index
+of a one-entry ring. The sequence numbers written in the records are checked
+against the accepted codewords by the top-level tests.
+
+The soft-reset checker counts the cycles of every soft reset, from the job
+manager leaving its idle state to its return, and among them the cycles in
+which the slave stalls neither the address nor the data channel.
+``a_soft_bound`` bounds the second count by 73 in every soft reset.
+``a_soft_fair`` bounds the whole soft reset by 205 cycles, but only while no
+address or beat has waited more than 2 cycles in it, counting a wait that
+began before the soft reset. At the end of a run the checker prints how many
+soft resets it saw, how many met that condition and the longest of each. The
+first three soft resets of ``make test-top-soft-reset`` hold the slave for
+hundreds of cycles on purpose, so only ``a_soft_bound`` applies to them. The
+fourth is requested while writes are in flight to a slave that answers every
+address and beat within 2 cycles, as is the last soft reset of ``make
+test-top-resets``, so that ``a_soft_fair`` is exercised.
+
+Proof aids
+**********
+
+The remaining ``f_`` assertions of the wrappers strengthen the induction
+step. They name relations between internal registers and the wrapper's own
+bookkeeping that follow from the behaviour already checked, and a proof needs
+them only because k-induction may start from any state that satisfies the
+assertions. They are not run in simulation, because they state no behaviour
+at the ports and the unit assertions and checkers above cover what they
+support.
+
+.. list-table::
+   :header-rows: 1
+
+   * - wrapper
+     - proof aids
+     - what they tie together
+   * - FIFO
+     - ``f_a_held``, ``f_b_held``
+     - a tagged entry and its storage slot
+   * - iteration controller, channel buffers
+     - ``f_in_active``, ``f_out_active``, ``f_inner_live``, ``f_seq_known``,
+       ``f_seq_next``, ``f_offer_next``, ``f_commit_seq``, ``f_row``,
+       ``f_rel_range``, the cancel counters (``f_in_cancel``, ``f_in_count``,
+       ``f_in_age`` and their ``f_out_`` pairs) and the unnamed context
+       checks
+     - the pass flags, contexts, sequence registers and cancel counters of
+       the controller and the buffer states of the channel store
+   * - DMA ring, soft reset, status records
+     - ``f_slave_owed``, ``f_owed_room``, ``f_wq_room``, ``f_due``,
+       ``f_data_room``, ``f_wr_range``, ``f_pending``, ``f_pending_idle``,
+       ``f_cmp_seq``, ``f_status_seq``, ``f_lost_live``
+     - the response tracker, the write engine queues and the record in
+       progress
+   * - soft reset
+     - ``f_soft_stop``, ``f_soft_drain``, ``f_soft_hold``, ``f_soft_lost``,
+       ``f_soft_idle``, ``f_soft_state``, ``f_hold_run``, ``f_upto``,
+       ``f_no_take``, ``f_beat_idle``, ``f_beat_range``, ``f_phi_max``,
+       ``f_drain_phi``, ``f_drain_idle``, ``f_drain_work``, ``f_hold_work``,
+       ``f_lost_work``, ``f_aw_wait``, ``f_w_wait``, ``f_drain_psi``,
+       ``f_drain_total_idle``, ``f_stop_total``, ``f_drain_total``,
+       ``f_hold_total``, ``f_lost_total``
+     - the job manager's sequence and its assertion counters, and the work
+       left in a drain against the cycles counted
+   * - status records
+     - ``f_front``, ``f_outstanding``, ``f_base``, ``f_offer``,
+       ``f_hold_base``, ``f_base_upto``, ``f_base_lost``, ``f_base_dma``,
+       ``f_lost_flags``, ``f_lost_range``, ``f_lost_pend``, ``f_live_pend``,
+       ``f_no_lost``, ``f_offer_count``, ``f_rec_next``, ``f_acc_next``,
+       ``f_dec_dma``, ``f_cmp_buf``, ``f_free_buf``, ``f_ctx_count``
+     - the wrapper's in-order front end, the lost-to-reset range and the
+       controller and DMA state that hold each unreported number
+
+The order and completeness that ``f_base_*`` and the lost-range invariants
+support are checked in simulation by ``a_record_step`` and
+``a_record_accepted``, by the unit assertions ``a_record_order``,
+``a_lost_range``, ``a_lost_upto_seq`` and ``a_lost_first``, and by the
+record checks of the top-level tests.
+
+State encodings
+***************
+
+The wrappers compare internal state registers with copies of the state
+encodings of ``apz_jobmgr`` (``SOFT_*``), ``apz_dma`` (``ST_*``),
+``apz_iterctl`` (``CTX_*``) and ``apz_chstore`` (``BUF_*``), whose enum types
+are local to those modules. The Yosys front end cannot read an enum item of
+another module through the hierarchy, so each wrapper binds a parameter-only
+module (``apz_formal_codes``) into the unit, whose parameter is the list of
+the unit's own enum items, and asserts that its copies equal that parameter
+(``f_soft_codes``, ``f_state_codes``, ``f_ctx_codes``, ``f_buf_codes``).
+A renumbered state therefore fails the proof in its first cycle, and a
+renamed or removed state fails elaboration. Swapping two codes of the job
+manager in a copy of the design made both soft-reset tasks fail on
+``f_soft_codes``.
+
 Results
 *******
 
@@ -369,7 +516,7 @@ including the Yosys front end.
      - none
      - k-induction
      - 8
-     - 3 s, both depths
+     - 2 s, both depths
      - pass
    * - ``iterctl``
      - decision buffer, slot and channel buffer ownership, record order,
@@ -379,7 +526,7 @@ including the Yosys front end.
        offers
      - k-induction
      - 6
-     - 29 s
+     - 14 s
      - pass
    * - ``chbuf``
      - channel buffer ownership, offer order
@@ -387,7 +534,7 @@ including the Yosys front end.
      - front-end rules, SISO handshake, DMA as above
      - k-induction
      - 6
-     - 31 s
+     - 20 s
      - pass
    * - ``dma``
      - ring index, response counts, record order
@@ -396,7 +543,7 @@ including the Yosys front end.
        order
      - k-induction
      - 12
-     - 39 s
+     - 23 s
      - pass
    * - ``records``
      - one record a codeword, in acceptance order, lost-to-reset range
@@ -405,7 +552,7 @@ including the Yosys front end.
        handshake, slave and ring reads as above
      - k-induction
      - 5
-     - 66 s
+     - 42 s
      - pass
    * - ``drain_unstalled``
      - drain and soft-reset bounds in unstalled cycles
@@ -413,7 +560,7 @@ including the Yosys front end.
      - slave and ring reads as above, completions in order
      - k-induction
      - 6
-     - 17 s, both tasks
+     - 7 s, both tasks
      - pass
    * - ``drain_fair``
      - soft-reset bound of 205 cycles
@@ -422,8 +569,8 @@ including the Yosys front end.
        transfer
      - k-induction
      - 6
-     - 17 s, both tasks
+     - 7 s, both tasks
      - pass
 
-The whole target took 185 s with a load average of about 17 on the eight
-cores, while ``make formal-cover`` ran beside it.
+The whole target took 108 s with a load average of about 20 on the eight
+cores.
