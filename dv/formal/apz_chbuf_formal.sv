@@ -75,7 +75,11 @@ module apz_chbuf_formal
       .CODES({BUF_FREE, BUF_FILL, BUF_HELD, BUF_BOUND})
   ) u_buf_codes ();
 
-  always_comb f_buf_codes : assert ({BUF_FREE, BUF_FILL, BUF_HELD, BUF_BOUND} == u_ch.u_buf_codes.CODES);
+  always_comb
+    f_buf_codes : assert ({BUF_FREE, BUF_FILL, BUF_HELD, BUF_BOUND} == u_ch.u_buf_codes.CODES);
+
+  // sizes copied from the controller
+  always_comb f_sizes : assert (N_CTX == u_ctl.N_CTX);
 
   // channel store
   logic                        buf_free;

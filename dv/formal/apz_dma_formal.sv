@@ -50,6 +50,9 @@ module apz_dma_formal
     assert ({ST_IDLE, ST_SPACE, ST_DATA, ST_DATA_RESP, ST_STATUS, ST_STATUS_RESP} ==
         u_dma.u_state_codes.CODES);
 
+  // sizes copied from the dma
+  always_comb f_sizes : assert (OWED_MAX == u_dma.OWED_MAX && W_AHEAD == u_dma.W_AHEAD);
+
   logic    [          15:0] ring_wr_idx;
   logic                     cmp_ready;
   logic                     dec_rd_valid;

@@ -75,6 +75,12 @@ module apz_drain_formal
     assert ({ST_IDLE, ST_SPACE, ST_DATA, ST_DATA_RESP, ST_STATUS, ST_STATUS_RESP} ==
         u_dma.u_state_codes.CODES);
 
+  // sizes copied from the dma, and the datapath reset length that the job manager steps assume
+  always_comb
+    f_sizes :
+    assert (OWED_MAX == u_dma.OWED_MAX && W_AHEAD == u_dma.W_AHEAD && MAX_BURST == u_dma.MAX_BURST &&
+        u_job.DP_RST_CYCLES == 4);
+
   logic        [          15:0] ring_wr_idx;
   logic                         cmp_ready;
   logic                         dec_rd_valid;

@@ -53,9 +53,13 @@ module apz_iterctl_formal
   ) u_ctx_codes ();
 
   always_comb f_ctx_codes : assert ({CTX_INNER, CTX_OUTER, CTX_DONE} == u_ctl.u_ctx_codes.CODES);
+
   localparam int unsigned N_CTX = 4;
   localparam int unsigned CANCEL_W = 11;
   localparam int unsigned CANCEL_ACK = ILV_RD_LAT + 4;
+
+  // sizes copied from the controller
+  always_comb f_sizes : assert (N_CTX == u_ctl.N_CTX);
 
   logic                        rdy_ready;
   logic                        rel_valid;

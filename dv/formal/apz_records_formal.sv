@@ -110,6 +110,12 @@ module apz_records_formal
     assert ({ST_IDLE, ST_SPACE, ST_DATA, ST_DATA_RESP, ST_STATUS, ST_STATUS_RESP} ==
         u_dma.u_state_codes.CODES);
 
+  // sizes copied from the units, and the datapath reset length that the job manager steps assume
+  always_comb
+    f_sizes :
+    assert (OWED_MAX == u_dma.OWED_MAX && W_AHEAD == u_dma.W_AHEAD && N_CTX == u_ctl.N_CTX &&
+        u_job.DP_RST_CYCLES == 4);
+
   // job manager
   logic        push_ready;
   job_status_t status;
