@@ -409,7 +409,9 @@ which the slave stalls neither the address nor the data channel.
 ``a_soft_bound`` bounds the second count by 73 in every soft reset.
 ``a_soft_fair`` bounds the whole soft reset by 205 cycles, but only while no
 address or beat has waited more than 2 cycles in it, counting a wait that
-began before the soft reset. At the end of a run the checker prints how many
+began before the soft reset. Both bounds are computed from ``W_AHEAD`` and
+``MAX_BURST`` of the DMA and ``DP_RST_CYCLES`` of the job manager, which the
+bind reads from the units. At the end of a run the checker prints how many
 soft resets it saw, how many met that condition and the longest of each. The
 first three soft resets of ``make test-top-soft-reset`` hold the slave for
 hundreds of cycles on purpose, so only ``a_soft_bound`` applies to them. The
@@ -492,6 +494,14 @@ renamed or removed state fails elaboration. Swapping two codes of the job
 manager in a copy of the design made both soft-reset tasks fail on
 ``f_soft_codes``.
 
+Sizes are checked the same way, except that a local parameter of another
+module can be read through the hierarchy directly. ``f_sizes`` asserts that
+the wrapper's ``OWED_MAX``, ``W_AHEAD`` and ``MAX_BURST`` equal those of
+``apz_dma`` and its ``N_CTX`` that of ``apz_iterctl``, and that the datapath
+reset of ``apz_jobmgr`` lasts the 4 cycles that the job-manager invariants
+count. These checks compare the wrappers with the design and have no
+simulation form.
+
 Results
 *******
 
@@ -526,7 +536,7 @@ including the Yosys front end.
        offers
      - k-induction
      - 6
-     - 14 s
+     - 13 s
      - pass
    * - ``chbuf``
      - channel buffer ownership, offer order
@@ -543,7 +553,7 @@ including the Yosys front end.
        order
      - k-induction
      - 12
-     - 23 s
+     - 20 s
      - pass
    * - ``records``
      - one record a codeword, in acceptance order, lost-to-reset range
@@ -552,7 +562,7 @@ including the Yosys front end.
        handshake, slave and ring reads as above
      - k-induction
      - 5
-     - 42 s
+     - 43 s
      - pass
    * - ``drain_unstalled``
      - drain and soft-reset bounds in unstalled cycles
@@ -560,7 +570,7 @@ including the Yosys front end.
      - slave and ring reads as above, completions in order
      - k-induction
      - 6
-     - 7 s, both tasks
+     - 8 s, both tasks
      - pass
    * - ``drain_fair``
      - soft-reset bound of 205 cycles
@@ -569,8 +579,8 @@ including the Yosys front end.
        transfer
      - k-induction
      - 6
-     - 7 s, both tasks
+     - 8 s, both tasks
      - pass
 
-The whole target took 108 s with a load average of about 20 on the eight
+The whole target took 106 s with a load average of about 20 on the eight
 cores.

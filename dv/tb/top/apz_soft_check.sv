@@ -1,10 +1,14 @@
 module apz_soft_check #(
-    parameter int unsigned W_AHEAD    = 4,
-    parameter int unsigned MAX_BURST  = 16,
     parameter int unsigned SLAVE_WAIT = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
+
+    // sizes of the dma and the job manager, from their own parameters
+    input int unsigned i_w_ahead,
+    input int unsigned i_max_burst,
+    input int unsigned i_dp_rst_cycles,
+
     input logic i_soft_busy,
     input logic i_awvalid,
     input logic i_awready,
@@ -12,11 +16,16 @@ module apz_soft_check #(
     input logic i_wready
 );
 
-  // drain, then DP_RST_CYCLES + 2 fixed cycles and the return of acceptance
-  localparam int unsigned DRAIN_LIMIT = W_AHEAD * MAX_BURST + 2;
-  localparam int unsigned SOFT_LIMIT = DRAIN_LIMIT + 7;
-  localparam int unsigned SOFT_FAIR = (SLAVE_WAIT + 1) * DRAIN_LIMIT + 7;
   localparam int unsigned COUNT_W = 12;
+
+  // drain, then DP_RST_CYCLES + 2 fixed cycles and the return of acceptance
+  int unsigned drain_limit;
+  int unsigned soft_limit;
+  int unsigned soft_fair;
+
+  assign drain_limit = i_w_ahead * i_max_burst + 2;
+  assign soft_limit  = drain_limit + i_dp_rst_cycles + 3;
+  assign soft_fair   = (SLAVE_WAIT + 1) * drain_limit + i_dp_rst_cycles + 3;
 
   logic               stall;
   logic               late;
@@ -59,13 +68,13 @@ module apz_soft_check #(
   end
 
   a_soft_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) work_r <= COUNT_W'(SOFT_LIMIT))
-  else $error("apz_soft_check: soft reset past %0d unstalled cycles", SOFT_LIMIT);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(work_r) <= soft_limit)
+  else $error("apz_soft_check: soft reset past %0d unstalled cycles", soft_limit);
 
   // checked only while the slave has answered within SLAVE_WAIT cycles
   a_soft_fair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fair_r || (total_r <= COUNT_W'(SOFT_FAIR)))
-  else $error("apz_soft_check: soft reset past %0d cycles with a fair slave", SOFT_FAIR);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fair_r || (int'(total_r) <= soft_fair))
+  else $error("apz_soft_check: soft reset past %0d cycles with a fair slave", soft_fair);
 
   // soft resets seen, so that a run shows whether the fair bound was exercised
   int unsigned ended;
@@ -94,20 +103,23 @@ module apz_soft_check #(
   final begin
     if (ended != 0) begin
       $display("soft resets: %0d, longest %0d unstalled cycles (bound %0d)", ended, longest_work,
-               SOFT_LIMIT);
+               soft_limit);
       $display("soft resets with the slave within %0d cycles: %0d, longest %0d cycles (bound %0d)",
-               SLAVE_WAIT, ended_fair, longest_fair, SOFT_FAIR);
+               SLAVE_WAIT, ended_fair, longest_fair, soft_fair);
     end
   end
 
 endmodule
 
 bind apz_scppm apz_soft_check u_soft_check (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_soft_busy(job_status.soft_busy),
-    .i_awvalid  (o_m_awvalid),
-    .i_awready  (i_m_awready),
-    .i_wvalid   (o_m_wvalid),
-    .i_wready   (i_m_wready)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_w_ahead      (u_dma.W_AHEAD),
+    .i_max_burst    (u_dma.MAX_BURST),
+    .i_dp_rst_cycles(u_jobmgr.DP_RST_CYCLES),
+    .i_soft_busy    (job_status.soft_busy),
+    .i_awvalid      (o_m_awvalid),
+    .i_awready      (i_m_awready),
+    .i_wvalid       (o_m_wvalid),
+    .i_wready       (i_m_wready)
 );
