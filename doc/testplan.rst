@@ -69,6 +69,10 @@ Tests
      - As ``test-top-jobs`` at M = 16 then M = 128, with ``JOB_CMD.ABORT`` of the old job's id once both codewords of the new job are taken and the old job's last codeword still decodes. That codeword is reported failed with ABORTED and the decisions of its last completed pass, the new job's codewords match the model and the new job stays at the head.
      - Abort of a job that is no longer at the head
      - passes
+   * - ``test-top-abort-decoded``
+     - At M = 16, a job of clean codewords with a weak one third (model: the limit of 16, CRC failing) and a second job queued behind it. The DMA is held from the start, on its write responses (``+hold=bresp``) or by a ring of two entries that software leaves full (``+hold=ring``). ``JOB_CMD.ABORT`` of the first job's id is written 3,000 cycles after the weak codeword's last beat, while it decodes and the next codeword fills, and the DMA is released 2,000 cycles later. The two codewords whose decode ended before the abort, the second one's record still waiting for the DMA, carry the model's ITERS, CRC_OK and decisions, GOOD and no ABORTED. The weak codeword is reported ABORTED and not good with the decisions of its last completed pass, the filling one ABORTED without data, and the second job's codewords match the model. No codeword is dropped, and the counters and ``JOB_STATUS`` follow. Both holds run on seeds 31 and 32.
+     - Abort while a decoded record waits for the DMA
+     - passes
    * - ``test-top-jobs-flush``
      - As ``test-top-jobs-64``, with the old job's count at 0 and ``JOB_CMD.FLUSH`` while its second codeword fills. The job ends by flush, the filling codeword is decoded normally and the new M is found directly behind it.
      - Flush in mid-job with a change of M
@@ -257,6 +261,10 @@ simulation time in seconds, without the build.
      - passes
      - 844
      - 60
+   * - ``test-top-abort-decoded``
+     - passes in ``make test-top-abort-decoded`` on a busy machine, not yet run by ``.ci/run``
+     - 371, 388, 290, 299
+     - 243
    * - ``test-top-slip-m16``
      - passes
      - 6,684

@@ -13,3 +13,21 @@ $(addprefix test-top-,$(TOP_JOBS_TESTS)): test-top-%:
 	$(TOP_BINARY)
 	$(TOP_DIR)/Vtb_top +test=$* +seed=11 +verilator+seed+11 +verilator+rand+reset+2 \
 		$(call COV_RUN,$@)
+
+# an abort meeting a codeword whose decode has ended while its record waits for the DMA, held on
+# its write responses and by a full ring, each on two seeds
+TOP_ABORT_DECODED_RUNS := bresp:31 bresp:32 ring:31 ring:32
+TOP_ABORT_DECODED_KNOWN_FAIL :=
+
+TESTS += test-top-abort-decoded
+KNOWN_FAIL += $(TOP_ABORT_DECODED_KNOWN_FAIL)
+$(call RESULT,test-top-abort-decoded): $(TOP_DIR)/Vtb_top
+
+.PHONY: test-top-abort-decoded
+test-top-abort-decoded:
+	$(TOP_BINARY)
+	@status=0; for r in $(TOP_ABORT_DECODED_RUNS); do \
+		h=$${r%%:*}; s=$${r##*:}; echo "abort-decoded, hold $$h, seed $$s"; \
+		$(TOP_DIR)/Vtb_top +test=abort-decoded +hold=$$h +seed=$$s +verilator+seed+$$s \
+			+verilator+rand+reset+2 $(call COV_RUN,$@.$$h.$$s) || status=1; \
+	done; exit $$status

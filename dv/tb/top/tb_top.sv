@@ -340,6 +340,7 @@ module tb_top;
       "jobs-64": test_job_change(MODE_M64, RATE_12, MODE_M32, RATE_23, 700, 10, CHANGE_COUNT);
       "jobs-abort": test_job_change(MODE_M16, RATE_12, MODE_M128, RATE_23, 950, 16, CHANGE_ABORT);
       "jobs-flush": test_job_change(MODE_M64, RATE_12, MODE_M32, RATE_23, 700, 10, CHANGE_FLUSH);
+      "abort-decoded": test_abort_decoded();
       "cancel": test_cancel();
       "axi-err": test_axi_err();
       "bresp-timeout": test_bresp_timeout();

@@ -401,3 +401,141 @@
       reg_check(REG_JOB_STATUS, 32'h07FF_FF03, {5'd0, 1'b1, 2'd0, new_job.id, 16'd0},
                 "JOB_STATUS after the new job's count");
   endtask
+
+  // abort of a job while one of its codewords has ended its decode and waits for the DMA, held
+  // on its write responses (+hold=bresp) or by a full ring of two entries (+hold=ring), and a
+  // later one still decodes
+  task automatic test_abort_decoded();
+    localparam int KS = 1200;
+    localparam int KB = 10;
+    localparam int KS_WEAK = 500;
+    localparam int LIMIT = 16;
+    // the clean codeword before the weak one passes at iteration 1, about 2,000 cycles after
+    // its last beat, so it has ended one frame period and STOP_AFTER before the abort
+    localparam int STOP_AFTER = 3_000;
+    localparam int RELEASE_AFTER = 2_000;
+    // frame roles: the first record in writing or in the ring, the codeword waiting for the DMA,
+    // the weak one decoding and the next one filling at the abort, then the next job
+    localparam int IN_DMA = 0;
+    localparam int DECODED = 1;
+    localparam int DECODING = 2;
+    localparam int FILLING = 3;
+    localparam int FIRST_OF_NEXT_JOB = 4;
+    localparam int FRAMES = 7;
+    top_frame        frames[$];
+    top_record       list  [$];
+    job_t            job;
+    job_t            next_job;
+    string           hold;
+    int              period;
+    int unsigned     count;
+    int unsigned     good;
+    int unsigned     bursts_held;
+    logic     [31:0] handed_good;
+    logic     [31:0] handed_failed;
+    logic     [31:0] data;
+    logic     [ 7:0] status[STATUS_BYTES];
+    hold = "bresp";
+    void'($value$plusargs("hold=%s", hold));
+    check(hold == "bresp" || hold == "ring", $sformatf("testbench: unknown +hold=%s", hold));
+    period = frame_beats(MODE_M16);
+    u_watchdog.set_limit(64'(FRAMES + 4) * 64'(period) * 2 + 200_000);
+
+    job = make_job(8'hD1, LIMIT, 1, apz_m_nominal_scale(KS, KB), apz_m_nominal_erase(KS), 0);
+    next_job = make_job(8'hD2, LIMIT, 1, job.scale, job.erase, 0);
+    for (int i = 0; i < FRAMES; i++) begin
+      if (i == DECODING) begin
+        frames.push_back(new_frame(seed * 100 + i, KS_WEAK, KB));
+        clean_marker(frames[i].h);
+      end else begin
+        frames.push_back(new_frame(seed * 100 + i, 0, 0));
+      end
+      frames[i].decode((i < FIRST_OF_NEXT_JOB) ? job : next_job);
+      $display("frame %0d: model iterations %0d, crc %0b", i, frames[i].iters, frames[i].crc);
+      if (i == DECODING)
+        check(frames[i].iters == LIMIT && !frames[i].crc, $sformatf(
+              "input: weak frame %0d passes before the limit", i));
+      else
+        check(frames[i].iters == 1 && frames[i].crc, $sformatf(
+              "input: clean frame %0d not passing at iteration 1", i));
+    end
+
+    axi_random(100, 0, 0);
+    u_slot_source.gap_percent = 0;
+    setup_ring((hold == "ring") ? 2 : 16);
+    set_sync(MODE_M16);
+    push_job(job);
+    push_job(next_job);
+    reg_write(REG_IRQ_STATUS, 32'h1FFF);
+    if (hold == "bresp") u_memory.b_stall = 1'b1;
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    if (hold == "bresp") start_consumer();
+    foreach (frames[i]) feed_frame(frames[i].h);
+    feed_on = 1'b1;
+
+    // abort while the weak codeword decodes and the next one fills
+    while (feed_items_done < DECODING + 1) @(posedge clk);
+    wait_cycles(STOP_AFTER);
+    check(feed_items_done == FILLING, "testbench: the codeword after the weak one has been received");
+    reg_check(REG_NEXT_SEQ, 32'hFFFF, FILLING + 1, "NEXT_SEQ at the abort");
+    if (hold == "ring") begin
+      check_eq(records_valid(), 1, "records at the abort with a ring of two entries");
+      reg_check(REG_RING_WR_IDX, 32'hFFFF, 1, "RING_WR_IDX at the abort, the ring full");
+    end else begin
+      check_eq(records_valid(), 0, "records at the abort with the write responses held");
+    end
+    reg_read(REG_CNT_GOOD, handed_good);
+    reg_read(REG_CNT_FAILED, handed_failed);
+    bursts_held = u_memory.bursts.size();
+    $display("%0d: abort of job 0x%02h, %0d results handed to the DMA, %0d bursts issued",
+             cycle, job.id, handed_good + handed_failed, bursts_held);
+    check(handed_failed == 0, "a codeword reported failed before the abort");
+    reg_write(REG_JOB_CMD, JOB_CMD_ABORT | 32'(job.id) << 8);
+
+    // the DMA released once the abort has taken effect
+    wait_cycles(RELEASE_AFTER);
+    $display("%0d: DMA released", cycle);
+    if (hold == "bresp") u_memory.b_stall = 1'b0;
+    else start_consumer();
+
+    feed_wait_empty(4 * period);
+    drain_records(300_000, count);
+    consumer_stop();
+    check_sequence(0, 0, FRAMES, list);
+    if (list.size() != FRAMES) return;
+
+    // decoded before the abort: the model's decisions and CRC, without ABORTED
+    foreach (list[i]) $display("seq %0d: ITERS %0d, FLAGS 0x%03h", i, list[i].iters(),
+                               list[i].flags());
+    for (int i = IN_DMA; i <= DECODED; i++) begin
+      check_decoded(list[i], frames[i], job, i, $sformatf("seq %0d, decoded before the abort", i));
+      check(!list[i].flag(FLAG_ABORTED) && list[i].flag(F_GOOD) && list[i].flag(F_CRC_OK),
+            $sformatf("seq %0d, decoded before the abort: FLAGS 0x%03h with ABORTED or without GOOD",
+                      i, list[i].flags()));
+    end
+
+    // stopped by the abort
+    check_stopped_job(list[DECODING], frames[DECODING], job, DECODING, FLAG_ABORTED,
+                      "aborted in mid-decode");
+    expected_status(job, FILLING, 0, 1'b0, 0, 32'(1 << FLAG_ABORTED), 1'b0, status);
+    compare_status(list[FILLING], status, "aborted while filling");
+
+    // the next job as the model
+    for (int i = FIRST_OF_NEXT_JOB; i < FRAMES; i++) begin
+      check_decoded(list[i], frames[i], next_job, i, $sformatf("seq %0d, next job", i));
+      check(list[i].flag(F_GOOD), $sformatf("seq %0d, next job: clean codeword not good", i));
+    end
+
+    good = 0;
+    foreach (list[i]) if (list[i].flag(F_GOOD)) good++;
+    reg_check(REG_CNT_GOOD, 32'hFFFF_FFFF, good, "CNT_GOOD");
+    reg_check(REG_CNT_FAILED, 32'hFFFF_FFFF, FRAMES - good, "CNT_FAILED");
+    reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, FRAMES, "CNT_RECORDS");
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
+    reg_check(REG_JOB_STATUS, 32'h07FF_FF03, {5'd0, 1'b1, 2'd2, job.id, next_job.id, 8'd1},
+              "JOB_STATUS after the abort");
+    free_frames(frames);
+  endtask
