@@ -151,16 +151,36 @@ is the conservative one. Detection at the acquisition threshold was measured on
 Lock time
 =========
 
-With clean input that starts at a uniformly drawn beat, the first complete
-marker arrives after half a frame period on average, and lock is declared at
-the end of the next marker. The expected time from the start of the input to
-LOCK is therefore 1.5 frame periods plus one marker, that is 1.508 (M = 16),
-1.510 (32), 1.513 (64) and 1.515 (128) frame periods. The worst case starts one
-beat into a marker and takes two frame periods plus the marker less one beat
-(2.008 at M = 16). With a marker hit probability ``pa`` at ``ACQ_THR`` and
-``pl`` at ``LOCK_THR`` the expected number of markers from the first complete
-one to lock is ``(1 + pa (1 - pl)) / (pa pl)``, which gives 1.555 frame periods
-at M = 16 and ``Ks = 1`` and at most 1.517 at the other orders.
+The lock-regain target (lock within two codewords of clean input) counts
+clean input in frames, a marker and its codeword, from the first frame of
+clean input whose marker arrives whole. The time is measured in slot beats
+from the first beat of that marker to the beat at which lock is declared,
+which is the rise of ``o_irq`` for an enabled ``IRQ_STATUS.LOCK``. Lock must be
+declared no later than the last beat of the second complete frame, so the
+bound is exactly two frame periods from the first beat of the first complete
+marker, with the delay of the interrupt counted in it. Beats of clean input
+before that marker (part of a frame) are not counted, because no complete
+marker lies in them. After a slip the clean input starts at the slip, and
+after an erasure burst it starts with the first beat after the burst.
+
+Sync enters VERIFY at the end of the first complete marker and LOCK at the end
+of the next one, so lock is declared one frame period and one marker after the
+first beat of the first complete marker: 1.008 (M = 16), 1.010 (32), 1.013 (64)
+and 1.015 (128) frame periods, plus the few beats of the correlator and the
+interrupt. A partial marker at the start of the clean input that still reaches
+``ACQ_THR`` enters VERIFY earlier, and lock is then declared at the end of the
+first complete marker.
+
+Counted from the first beat of clean input that starts at a uniformly drawn
+beat, the first complete marker arrives after half a frame period on average,
+and the expected time to LOCK is 1.5 frame periods plus one marker, that is
+1.508 (M = 16), 1.510 (32), 1.513 (64) and 1.515 (128) frame periods. The
+worst case from the first clean beat starts one beat into a marker and takes
+two frame periods plus the marker less one beat (2.008 at M = 16). With a
+marker hit probability ``pa`` at ``ACQ_THR`` and ``pl`` at ``LOCK_THR`` the
+expected number of markers from the first complete one to lock is
+``(1 + pa (1 - pl)) / (pa pl)``, which gives 1.555 frame periods at M = 16 and
+``Ks = 1`` and at most 1.517 at the other orders.
 
 Partial-statistics overflow
 ***************************

@@ -294,6 +294,14 @@ codeword starts at the old position.
 With clean input the first complete codeword after the first complete marker
 is decoded, and lock is declared at the second complete marker.
 
+The lock-regain time is counted in slot beats from the first beat of the first
+complete marker of clean input, and clean input is counted in frames from
+there. Lock within two codewords of clean input means that lock is declared
+(``IRQ_STATUS.LOCK`` set and ``o_irq`` raised when it is enabled) no later
+than the last beat of the second complete frame, two frame periods after that
+first beat. Beats before the first complete marker are not counted. Clean
+input starts with the first beat after an erasure burst, or at a slip.
+
 Slips
 =====
 

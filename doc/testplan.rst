@@ -106,29 +106,29 @@ Tests
      - Design review 4; all-erased codeword
      - passes
    * - ``test-top-sync-burst``
-     - At M = 16 in LOCK, thirteen frames with erasure bursts from marker beat 4 to the 13th codeword beat. Two bursts keep FLYWHEEL and their codewords are accepted and good, the third drops lock to SEARCH with one loss and its codeword is not accepted, and clean input regains LOCK at the second marker. Then a burst followed at once by a slip of one beat late (a silent beat) and, later, one beat early (a beat dropped): FLYWHEEL, VERIFY at the new position with one loss, LOCK at the next marker, no SYNC_LOST record, the codeword across the slip decoded as the model fed the beats taken, and the first codeword after the slip good. STATUS.SYNC, CNT_LOCK, CNT_LOCK_LOSS and IRQ_STATUS after every marker, the whole STATUS.SYNC trace, lock within two frame periods and a marker of the end of the burst or of the slip, records contiguous and against the model, no drop.
+     - At M = 16 in LOCK, thirteen frames with erasure bursts from marker beat 4 to the 13th codeword beat. Two bursts keep FLYWHEEL and their codewords are accepted and good, the third drops lock to SEARCH with one loss and its codeword is not accepted, and clean input regains LOCK at the second marker. Then a burst followed at once by a slip of one beat late (a silent beat) and, later, one beat early (a beat dropped): FLYWHEEL, VERIFY at the new position with one loss, LOCK at the next marker, no SYNC_LOST record, the codeword across the slip decoded as the model fed the beats taken, and the first codeword after the slip good. STATUS.SYNC, CNT_LOCK, CNT_LOCK_LOSS and IRQ_STATUS after every marker, the whole STATUS.SYNC trace, lock no later than the last beat of the second complete frame after the burst or the slip (performance analysis, Lock time), records contiguous and against the model, no drop.
      - Corner case: marker hit by an erasure burst; design review 9; lock-regain target
-     - passes, lock 2.00 frame periods after the burst or slip
+     - passes, lock 1.010 frame periods from the first whole marker after the burst or slip, 1.998 from its end
    * - ``test-top-lock-time``
-     - Clean input started at offsets spread over one frame period at each M. LOCK is reached within two frame periods plus one marker, and the provisional codeword is committed.
+     - Clean input started at offsets spread over one frame period at each M. The lock interrupt rises no later than the last beat of the second complete frame of clean input, counted from the first beat of its first whole marker (performance analysis, Lock time), and the provisional codeword is committed. The lock time from the first clean beat is reported as well.
      - Design review 10; lock-regain target
-     - passes at M = 16, offsets 0, 1, 31 and 1,906 beats; from offset 0 at every M in test-top-modes
+     - passes at M = 16, offsets 0, 1, 31 and 1,906 beats, at worst 1.010 frame periods from the first whole marker and 2.002 from the first clean beat; from offset 0 at every M in test-top-modes
    * - ``test-top-lock-time-m32``, ``-m64``, ``-m128``
      - As ``test-top-lock-time`` at M = 32 (offsets 0, 1, 63 and 3,057 beats), 64 (0, 1, 127 and 5,105) and 128 (1, 255 and 8,769). Lock is dropped in half a frame period of silence with LOSS_COUNT at 1, which keeps the runs short, and restored to 3 before the clean input. The first complete codeword is decoded and good, and CNT_LOCK and CNT_LOCK_LOSS count every lock and loss.
      - Design review 10; lock-regain target
-     - passes, 2.00 frame periods at worst at each M
+     - passes, at worst 1.011, 1.013 and 1.015 frame periods from the first whole marker, 2.001, 2.001 and 2.000 from the first clean beat
    * - ``test-top-slip-m16``
-     - In LOCK on clean M = 16 input, the slot timing slips inside a codeword by -3, -1, +1 and +3 beats (beats dropped, or silent beats inserted), with no erasure. The codeword across the slip is compared with the model fed the beats that the ingest takes, a late slip of more than one beat leaves a SYNC_LOST record without data for the codeword started in FLYWHEEL, and the next frame is decoded and good. Every good record carries a frame that was sent and CRC_OK, the records are contiguous and in order, STATUS.SYNC goes from LOCK through VERIFY (after FLYWHEEL for a late slip) back to LOCK and never to SEARCH, and CNT_LOCK, CNT_LOCK_LOSS and IRQ_STATUS count one lock and one loss. Lock must come within two frame periods and a marker of the slip.
+     - In LOCK on clean M = 16 input, the slot timing slips inside a codeword by -3, -1, +1 and +3 beats (beats dropped, or silent beats inserted), with no erasure. The codeword across the slip is compared with the model fed the beats that the ingest takes, a late slip of more than one beat leaves a SYNC_LOST record without data for the codeword started in FLYWHEEL, and the next frame is decoded and good. Every good record carries a frame that was sent and CRC_OK, the records are contiguous and in order, STATUS.SYNC goes from LOCK through VERIFY (after FLYWHEEL for a late slip) back to LOCK and never to SEARCH, and CNT_LOCK, CNT_LOCK_LOSS and IRQ_STATUS count one lock and one loss. Lock must come no later than the last beat of the second complete frame after the slip.
      - Slips; design review 9; lock-regain target
-     - passes, lock at most 1.95 frame periods after the slip
+     - passes, lock at most 1.010 frame periods from the first whole marker after the slip, 1.948 from the slip
    * - ``test-top-slip-m128-early``, ``-late``
      - As ``test-top-slip-m16`` at M = 128, with slips of -3 and -1 beats in one run and +1 and +3 beats in the other.
      - Slips; design review 9; lock-regain target
-     - passes, lock at most 1.94 frame periods after the slip
+     - passes, lock at most 1.015 frame periods from the first whole marker after the slip, 1.943 from the slip
    * - ``test-top-sync-loss``
-     - At M = 128, an erasure burst over one marker (FLYWHEEL, then LOCK at the next marker), then bursts over LOSS_COUNT consecutive markers: FLYWHEEL after the first and second miss with no loss counted, SEARCH and one loss at the third, whose codeword is not accepted. Clean input then gives VERIFY and LOCK within two frame periods and a marker of the end of the burst. STATUS.SYNC is sampled throughout, and the codewords behind erased markers are decoded against the model.
+     - At M = 128, an erasure burst over one marker (FLYWHEEL, then LOCK at the next marker), then bursts over LOSS_COUNT consecutive markers: FLYWHEEL after the first and second miss with no loss counted, SEARCH and one loss at the third, whose codeword is not accepted. Clean input then gives VERIFY, and LOCK no later than the last beat of the second complete frame after the burst. STATUS.SYNC is sampled throughout, and the codewords behind erased markers are decoded against the model.
      - Corner case: marker hit by an erasure burst; loss and reacquisition with hysteresis
-     - passes, lock 2.00 frame periods after the end of the last burst
+     - passes, lock 1.015 frame periods from the first whole marker after the last burst, 1.998 from its end
    * - ``test-top-axi-stall``
      - The AXI write channel (AW, W and B in turn) stalled while the next codewords arrive: the decision buffers fill, acceptance stops, codewords are dropped and counted, nothing accepted is lost, and traffic resumes in order when the stall ends. The slave-side protocol checker runs throughout.
      - Corner case: stalled AXI write channel

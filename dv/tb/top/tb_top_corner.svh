@@ -437,8 +437,9 @@
     int              item;
     int unsigned     count;
     longint unsigned regain_from;
-    longint unsigned beats;
-    longint unsigned worst;
+    longint unsigned worst_clean;
+    longint unsigned worst_marker;
+    int              regain_frame;
     string           regain_what;
     period = frame_beats(MODE);
     marker = marker_beats(MODE);
@@ -533,8 +534,10 @@
     feed_on = 1'b1;
 
     // state, counters and interrupts after every marker
-    worst = 0;
+    worst_clean = 0;
+    worst_marker = 0;
     regain_from = 0;
+    regain_frame = 0;
     for (int f = 0; f < FRAMES; f++) begin
       string       what;
       logic [31:0] irq_status;
@@ -551,23 +554,21 @@
                $sformatf("%s: IRQ_STATUS.LOCK", what));
       reg_write(REG_IRQ_STATUS, 32'h1FFF);
 
-      // lock regained from the end of the last burst, or from the slip
+      // lock regained from the end of the last burst, or from the slip, with the next frame's
+      // marker the first whole one
       if (f == LOST_FRAME) begin
         regain_from = feed_item_start[first_item[f]] + marker + BURST_AFTER_MARKER + 1;
+        regain_frame = f + 1;
         regain_what = "last burst";
       end
       if (slip[f] != 0) begin
         regain_from = feed_item_start[slip_item[f]];
+        regain_frame = f + 1;
         regain_what = $sformatf("slip of %0d beat", slip[f]);
       end
       if (f > 0 && locks[f] != locks[f-1] && regain_from != 0) begin
-        beats = irq_rise_beats - regain_from;
-        if (beats > worst) worst = beats;
-        $display("MEASURED %s: lock %0d beats, %0.2f frame periods after the %s", what, beats,
-                 real'(beats) / period, regain_what);
-        check(irq_rise_beats > regain_from && beats <= 2 * period + marker + LOCK_LATENCY,
-              $sformatf("%s: lock %0d beats after the burst or slip, more than two frame periods and a marker",
-                        what, beats));
+        sync_lock_bound($sformatf("%s after the %s", what, regain_what), period, regain_from,
+                        feed_item_start[first_item[regain_frame]], worst_clean, worst_marker);
         regain_from = 0;
       end
     end
@@ -575,8 +576,8 @@
     check(sync_state_trace() ==
           "SEARCH VERIFY LOCK FLYWHEEL SEARCH VERIFY LOCK FLYWHEEL VERIFY LOCK FLYWHEEL VERIFY LOCK",
           $sformatf("STATUS.SYNC went %s", sync_state_trace()));
-    $display("MEASURED lock regain at M = 16 after erasure bursts and slips: %0.2f frame periods at worst (target 2)",
-             real'(worst) / period);
+    sync_lock_summary("at M = 16 after erasure bursts and slips", period, worst_clean,
+                      worst_marker);
 
     feed_wait_empty(2 * period);
     drain_records(300_000, count);

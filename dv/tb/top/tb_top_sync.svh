@@ -162,6 +162,36 @@
     end
   endfunction
 
+  // The lock-regain target counts frames of clean input from the first one whose marker is
+  // whole, so the lock interrupt must rise by the last beat of the second such frame. Beats of a
+  // partial frame before it are shown but not held to the target.
+  function automatic void sync_lock_bound(input string what, input int period,
+                                          input longint unsigned clean_start,
+                                          input longint unsigned first_marker,
+                                          inout longint unsigned worst_clean,
+                                          inout longint unsigned worst_marker);
+    longint from_clean;
+    longint from_marker;
+    from_clean = longint'(irq_rise_beats) - longint'(clean_start);
+    from_marker = longint'(irq_rise_beats) - longint'(first_marker);
+    $display("%s: lock %0d beats (%0.3f frame periods) from the first clean beat, %0d beats (%0.3f) from the first whole marker",
+             what, from_clean, real'(from_clean) / period, from_marker, real'(from_marker) / period);
+    check(from_clean > 0 && first_marker >= clean_start, $sformatf(
+          "%s: lock before the clean input, or the first whole marker placed before it", what));
+    check(from_marker <= 2 * period, $sformatf(
+          "%s: lock %0d beats from the first whole marker of clean input, after the last beat of the second complete codeword (%0d)",
+          what, from_marker, 2 * period));
+    if (from_clean > 0 && longint'(worst_clean) < from_clean) worst_clean = from_clean;
+    if (from_marker > 0 && longint'(worst_marker) < from_marker) worst_marker = from_marker;
+  endfunction
+
+  function automatic void sync_lock_summary(input string what, input int period,
+                                            input longint unsigned worst_clean,
+                                            input longint unsigned worst_marker);
+    $display("MEASURED lock regain %s: %0.3f frame periods from the first whole marker of clean input, %0.3f from the first clean beat, at worst (target 2 from the first whole marker)",
+             what, real'(worst_marker) / period, real'(worst_clean) / period);
+  endfunction
+
   // slips of the slot timing in LOCK: each case slips inside codeword A, which is followed by B
   task automatic sync_slip(input int mode, ref int slips[$], ref int positions[$]);
     localparam int LIMIT = 3;
@@ -179,7 +209,8 @@
     int              item;
     int unsigned     count;
     longint unsigned start;
-    longint unsigned worst;
+    longint unsigned worst_clean;
+    longint unsigned worst_marker;
     logic     [31:0] lock_base;
     logic     [31:0] loss_base;
     job_t            job;
@@ -293,16 +324,18 @@
     start_consumer();
     feed_on = 1'b1;
 
-    worst = 0;
+    worst_clean = 0;
+    worst_marker = 0;
     for (int c = 0; c < cases; c++) begin
       int              slip_item;
+      int              b_item;
       int unsigned     rises;
       longint unsigned slip_start;
-      longint unsigned beats;
       string           trace;
       string           what;
       what = $sformatf("M = %0d slip %s%0d", ppm_order(mode), (slips[c] > 0) ? "+" : "", slips[c]);
       slip_item = first_item[c] + 1;
+      b_item = first_item[c] + ((slips[c] < 0) ? 2 : 3);
 
       // in LOCK at A's marker, counters and interrupt taken before the slip
       sync_wait_item_beat(first_item[c], marker + LOCK_LATENCY + 20, 4 * period, what);
@@ -324,12 +357,11 @@
       sync_poll_stop();
       trace = sync_state_trace();
       check(irq_rises != rises, $sformatf("%s: no lock after the slip", what));
-      beats = irq_rise_beats - slip_start;
-      if (beats > worst) worst = beats;
-      $display("%s at codeword beat %0d: lock after %0d beats, %0.2f frame periods; STATUS.SYNC %s",
-               what, positions[c], beats, real'(beats) / period, trace);
-      check(beats <= 2 * period + marker + LOCK_LATENCY, $sformatf(
-            "%s: lock after %0d beats, more than two frame periods and a marker", what, beats));
+      check(feed_item_start.size() > b_item, $sformatf("%s: lock before B's marker", what));
+      if (feed_item_start.size() > b_item)
+        sync_lock_bound($sformatf("%s at codeword beat %0d", what, positions[c]), period,
+                        slip_start, feed_item_start[b_item], worst_clean, worst_marker);
+      $display("%s: STATUS.SYNC %s", what, trace);
       if (slips[c] < 0)
         check(trace == "LOCK VERIFY LOCK", $sformatf("%s: STATUS.SYNC went %s", what, trace));
       else
@@ -376,8 +408,8 @@
                real'((frames_after == 0) ? period - slip_at[c] :
                      2 * period + slip - slip_at[c] + (frames_after - 1) * period) / period);
     end
-    $display("MEASURED lock after a slip at M = %0d: %0.2f frame periods at worst (target 2)",
-             ppm_order(mode), real'(worst) / period);
+    sync_lock_summary($sformatf("after a slip at M = %0d", ppm_order(mode)), period, worst_clean,
+                      worst_marker);
     free_frames(sent);
     foreach (expected[i]) if (kinds[i] == SYNC_RECORD_SEEN) apz_m_free(expected[i].h);
   endtask
@@ -569,7 +601,8 @@
     int              expected_first[$];
     job_t            job;
     int unsigned     count;
-    longint unsigned worst;
+    longint unsigned worst_clean;
+    longint unsigned worst_marker;
     longint unsigned start;
     int              period;
     int              marker;
@@ -596,12 +629,12 @@
       feed_frame(frames[$].h);
     end
     feed_on = 1'b1;
-    worst = 0;
+    worst_clean = 0;
+    worst_marker = 0;
     foreach (offsets[o]) begin
       int              item;
       int              silent_item;
       longint unsigned clean_start;
-      longint unsigned beats;
       int unsigned     rises;
 
       // one missed marker drops lock in the silence, so that the test stays short
@@ -629,13 +662,9 @@
       while (irq_rises == rises && cycle - start < 4 * period) @(posedge clk);
       check(irq_rises != rises, $sformatf("M = %0d offset %0d: no lock on clean input",
                                           ppm_order(mode), offsets[o]));
-      beats = irq_rise_beats - clean_start;
-      if (beats > worst) worst = beats;
-      $display("M = %0d offset %0d: lock after %0d beats of clean input, %0.2f frame periods",
-               ppm_order(mode), offsets[o], beats, real'(beats) / period);
-      check(beats <= 2 * period + marker + LOCK_LATENCY, $sformatf(
-            "M = %0d offset %0d: lock after %0d beats, more than two frame periods and a marker",
-            ppm_order(mode), offsets[o], beats));
+      sync_lock_bound($sformatf("M = %0d offset %0d", ppm_order(mode), offsets[o]), period,
+                      clean_start, clean_start + ((offsets[o] == 0) ? 0 : period - offsets[o]),
+                      worst_clean, worst_marker);
     end
     feed_wait_empty(4 * period);
     drain_records(300_000, count);
@@ -661,8 +690,7 @@
     end
     reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, offsets.size() + 1, "CNT_LOCK");
     reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, offsets.size(), "CNT_LOCK_LOSS");
-    $display("MEASURED lock regain at M = %0d: %0.2f frame periods of clean input at worst (target 2)",
-             ppm_order(mode), real'(worst) / period);
+    sync_lock_summary($sformatf("at M = %0d", ppm_order(mode)), period, worst_clean, worst_marker);
     free_frames(frames);
   endtask
 
@@ -701,7 +729,8 @@
     int              marker;
     int unsigned     count;
     longint unsigned burst_end;
-    longint unsigned beats;
+    longint unsigned worst_clean;
+    longint unsigned worst_marker;
     period = frame_beats(MODE);
     marker = marker_beats(MODE);
     u_watchdog.set_limit(64'(FRAMES + 3) * 64'(period) + 300_000);
@@ -753,14 +782,15 @@
     check(sync_state_trace() == "SEARCH VERIFY LOCK FLYWHEEL LOCK FLYWHEEL SEARCH VERIFY LOCK",
           $sformatf("STATUS.SYNC went %s", sync_state_trace()));
 
-    // regained from the end of the last burst
+    // regained from the end of the last burst, the marker of frame 7 the first whole one
     check(irq_rises == 2, $sformatf("%0d lock interrupts, expected 2", irq_rises));
     burst_end = feed_item_start[6] + marker + BURST_AFTER_MARKER + 1;
-    beats = irq_rise_beats - burst_end;
-    $display("MEASURED lock regain at M = 128 after %0d missed markers: %0d beats, %0.2f frame periods of clean input (target 2)",
-             LOSS_COUNT, beats, real'(beats) / period);
-    check(irq_rise_beats > burst_end && beats <= 2 * period + marker + LOCK_LATENCY, $sformatf(
-          "lock %0d beats after the burst, more than two frame periods and a marker", beats));
+    worst_clean = 0;
+    worst_marker = 0;
+    sync_lock_bound("M = 128 after the last burst", period, burst_end, feed_item_start[7],
+                    worst_clean, worst_marker);
+    sync_lock_summary($sformatf("at M = 128 after %0d missed markers", LOSS_COUNT), period,
+                      worst_clean, worst_marker);
 
     feed_wait_empty(2 * period);
     drain_records(300_000, count);

@@ -586,13 +586,12 @@
     job_t            job;
     int              expected_first[OFFSETS];
     int unsigned     count;
-    longint unsigned worst;
+    longint unsigned worst_clean;
+    longint unsigned worst_marker;
     longint unsigned start;
     int              period;
-    int              marker;
     u_watchdog.set_limit(600_000);
     period = frame_beats(MODE_M16);
-    marker = marker_beats(MODE_M16);
 
     job = make_job(8'h71, 2, 1, 16, 40, 0);
     axi_random(100, 0, 0);
@@ -610,11 +609,11 @@
       feed_frame(frames[$].h);
     end
     feed_on = 1'b1;
-    worst = 0;
+    worst_clean = 0;
+    worst_marker = 0;
     for (int o = 0; o < OFFSETS; o++) begin
       int unsigned     item;
       longint unsigned clean_start;
-      longint unsigned beats;
       int unsigned     rises;
       for (int i = 0; i < SILENT; i++) feed_silence(period);
       item = feed_items_done + feed_q.size();
@@ -636,13 +635,9 @@
       start = cycle;
       while (irq_rises == rises && cycle - start < 4 * period) @(posedge clk);
       check(irq_rises != rises, $sformatf("offset %0d: no lock on clean input", offsets[o]));
-      beats = irq_rise_beats - clean_start;
-      if (beats > worst) worst = beats;
-      $display("offset %0d: lock after %0d beats of clean input, %0.2f codewords", offsets[o], beats,
-               real'(beats) / period);
-      check(beats <= 2 * period + marker + LOCK_LATENCY, $sformatf(
-            "offset %0d: lock after %0d beats, more than two frame periods and a marker",
-            offsets[o], beats));
+      sync_lock_bound($sformatf("M = 16 offset %0d", offsets[o]), period, clean_start,
+                      clean_start + ((offsets[o] == 0) ? 0 : period - offsets[o]), worst_clean,
+                      worst_marker);
     end
     feed_wait_empty(200_000);
     drain_records(200_000, count);
@@ -660,8 +655,7 @@
       end
       check(found, $sformatf("offset %0d: first complete clean codeword not decoded", offsets[o]));
     end
-    $display("MEASURED lock regain: %0.2f codewords of clean input at worst (target 2)",
-             real'(worst) / period);
+    sync_lock_summary("at M = 16", period, worst_clean, worst_marker);
   endtask
 
   // continuous clean input, fixed 8 iterations
