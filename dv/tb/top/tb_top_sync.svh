@@ -162,9 +162,9 @@
     end
   endfunction
 
-  // The lock-regain target counts frames of clean input from the first one whose marker is
-  // whole, so the lock interrupt must rise by the last beat of the second such frame. Beats of a
-  // partial frame before it are shown but not held to the target.
+  // frames of clean input count from the first one whose marker is whole, so the lock interrupt
+  // must rise by the last beat of the second such frame, and a partial frame ahead of it is only
+  // reported
   function automatic void sync_lock_bound(input string what, input int period,
                                           input longint unsigned clean_start,
                                           input longint unsigned first_marker,
