@@ -70,7 +70,7 @@ Tests
      - Abort of a job that is no longer at the head
      - passes
    * - ``test-top-abort-decoded``
-     - At M = 16, a job of clean codewords with a weak one third (model: the limit of 16, CRC failing) and a second job queued behind it. The DMA is held from the start, on its write responses (``+hold=bresp``) or by a ring of two entries that software leaves full (``+hold=ring``). ``JOB_CMD.ABORT`` of the first job's id is written 3,000 cycles after the weak codeword's last beat, while it decodes and the next codeword fills, and the DMA is released 2,000 cycles later. The two codewords whose decode ended before the abort, the second one's record still waiting for the DMA, carry the model's ITERS, CRC_OK and decisions, GOOD and no ABORTED. The weak codeword is reported ABORTED and not good with the decisions of its last completed pass, the filling one ABORTED without data, and the second job's codewords match the model. No codeword is dropped, and the counters and ``JOB_STATUS`` follow. Both holds run on seeds 31 and 32.
+     - At M = 16, a job of clean codewords with a weak one third (model: the limit of 16, CRC failing) and a second job queued behind it. The DMA is held from the start, on its write responses (``+hold=bresp``) or by a ring of two entries that software leaves full (``+hold=ring``). ``JOB_CMD.ABORT`` of the first job's id is written 3,000 cycles after the weak codeword's last beat, while it decodes and the next codeword fills, and the DMA is released 2,000 cycles later. The two codewords whose decode ended before the abort, the second one's record still waiting for the DMA, carry the model's ITERS, CRC_OK and decisions, GOOD and no ABORTED. The weak codeword is reported ABORTED and not good with the decisions of its last completed pass, the filling one ABORTED without data, and the second job's codewords match the model. No codeword is dropped, and the counters and ``JOB_STATUS`` follow. The held responses run on seed 31 and the full ring on seed 32.
      - Abort while a decoded record waits for the DMA
      - passes
    * - ``test-top-jobs-flush``

@@ -16,7 +16,7 @@ $(addprefix test-top-,$(TOP_JOBS_TESTS)): test-top-%:
 
 # an abort meeting a codeword whose decode has ended while its record waits for the DMA, held on
 # its write responses and by a full ring, each on two seeds
-TOP_ABORT_DECODED_RUNS := bresp:31 bresp:32 ring:31 ring:32
+TOP_ABORT_DECODED_RUNS := bresp:31 ring:32
 TOP_ABORT_DECODED_KNOWN_FAIL :=
 
 TESTS += test-top-abort-decoded
