@@ -6,9 +6,14 @@ TOP_DIR := $(BUILD)/top
 TOP_TB := dv/tb/apz_model_pkg.sv $(TBCOMMON_SRCS) dv/tb/top/tb_top.sv $(COV_BIND)
 TOP_RTL := $(shell cat rtl/apz_scppm.f 2>/dev/null)
 
-# the testbench module compiles to one C++ file of about 18 MB, which gcc had not finished after 47
-# minutes at -O1, while the whole top builds in about 3 minutes at -O0
-TOP_FLAGS := $(subst OPT_FAST=$(VSIM_OPT),OPT_FAST=-O0,$(VSIM_FLAGS))
+# the initial block of the testbench, with every test task inlined into it, becomes one coroutine of
+# about 340,000 lines at the head of the first testbench file, which gcc had not finished after 47
+# minutes at -O1. That file alone is compiled at -O0, and it includes the plain header because gcc
+# rejects the precompiled one, which is made at -O1.
+TOP_TB_OBJECT := Vtb_top_tb_top__0.o
+TOP_FLAGS := $(VSIM_FLAGS) \
+	--MAKEFLAGS "'--eval=$(TOP_TB_OBJECT): private override OPT_FAST := -O0'" \
+	--MAKEFLAGS "'--eval=$(TOP_TB_OBJECT): private VK_PCH_I_FAST := -include Vtb_top__pch.h'"
 ifeq ($(COVERAGE),1)
 TOP_FLAGS += dv/cov/apz_cov_top.vlt
 endif
