@@ -57,10 +57,16 @@ include $(filter-out dv/mk/model.mk,$(sort $(wildcard dv/mk/*.mk)))
 all: lint test elab
 
 # each test runs in a sub-make of its own with its log in build/logs, once the testbenches that
-# its fragment names as prerequisites of its result are built; the largest testbenches start first
+# its fragment names as prerequisites of its result are built; the longest top-level runs start
+# first, longest first, so that the suite does not end on one of them, then the largest testbenches
 LARGE = test-top-% test-core% test-inner% test-outer%
+LONG = test-top-soft-reset test-top-params-high test-top-cancel-late-128 test-top-overflow-nz8 \
+	test-top-ecc-128 test-top-lock-time-m128 test-top-params-low test-top-errors-128-stall \
+	test-top-modes-slot-128 test-top-sync-loss test-top-lock-time-m64 test-top-slip-m128-early \
+	test-top-axi-stall test-top-modes-loopback-128 test-top-errors-128-sync test-top-slip-m128-late
 run_suite = mkdir -p $(BUILD)/logs && rm -f $(call RESULT,$(1)); \
-	$(MAKE) --no-print-directory -k $(call RESULT,$(filter $(LARGE),$(1)) $(filter-out $(LARGE),$(1))) \
+	$(MAKE) --no-print-directory -k $(call RESULT,$(filter $(1),$(LONG)) \
+		$(filter-out $(LONG),$(filter $(LARGE),$(1))) $(filter-out $(LARGE),$(1))) \
 		>$(BUILD)/logs/$@-builds.log 2>&1; \
 	BUILD=$(BUILD) scripts/run_tests.sh "$(1)" "$(KNOWN_FAIL)"
 
