@@ -468,10 +468,10 @@ A point in a module that is built with several parameter sets counts once,
 hit when any build hit it. The top-level build counts neither the SISOs nor
 the extrinsic memory (``apz_inner_*``, ``apz_outer_*``, ``apz_ileave*`` and
 ``apz_maxstar``). With counters there, ``test-top-errors`` took 1.6 times the
-processor time of an uninstrumented build, because the top level is compiled at
--O0. Without them it takes no more than 1.2 times, as ``test-core`` does with
-every unit counted at -O1, and these units are counted in their own unit and
-core builds.
+processor time of an uninstrumented build, measured when the top level was
+compiled at -O0. Without them it takes no more than 1.2 times, as ``test-core``
+does with every unit counted at -O1, and these units are counted in their own
+unit and core builds.
 
 Exclusions are listed in ``dv/cov/exclusions.txt``, one range of lines of a
 file a line, each with its reason. Only lines that no legal build can reach
