@@ -18,8 +18,7 @@ TOP_INIT_SEEDS := 1 2 3 4 5 6
 
 # builds at the ends of the parameter ranges, each running the modes test at M = 16, both rates
 TOP_PARAM_BUILDS := low high
-# these builds run two short tests each, so they are compiled without optimization to save build time
-TOP_PARAM_FLAGS := $(subst OPT_FAST=$(VSIM_OPT),OPT_FAST=-O0,$(TOP_FLAGS))
+TOP_PARAM_FLAGS := $(TOP_FLAGS)
 TOP_PARAM_DEFINES_low := +define+APZ_NZ_MAX=2 +define+APZ_LLR_W=5 +define+APZ_N_OUTER=4
 TOP_PARAM_DEFINES_high := +define+APZ_NZ_MAX=8 +define+APZ_LLR_W=8 +define+APZ_N_OUTER=16
 
