@@ -183,9 +183,12 @@ Verilator builds and the mutant copies share these job slots. Each testbench
 is built once for each parameter set, as a prerequisite of the tests that run
 it, and every test leaves its log in `build/logs`. The generated C++ is
 compiled one file a unit at -O1, at which `test-core` runs as fast as at -O2
-and six times faster than at -O0. When ccache is installed it keeps the
-objects in `build/ccache` for the mutant copies, which differ from the tree in
-one line. `.ci/run` installs the distribution packages it needs and runs the
+and six times faster than at -O0. The top-level builds are compiled at -O1 too,
+except the file that holds the initial block of their testbench. With every
+test task inlined, that block is one coroutine of about 340,000 lines, which
+gcc compiles in reasonable time only at -O0. When ccache is installed it keeps
+the objects in `build/ccache` for the mutant copies, which differ from the tree
+in one line. `.ci/run` installs the distribution packages it needs and runs the
 test command with one job a core, or fewer where there is less than 2.5 GB of
 memory a job. On this 8-core machine `.ci/run` from a fresh clone with an
 empty HOME took 2,138 s (36 minutes), with two layout runs at the lowest
