@@ -286,6 +286,7 @@ module tb_top;
   `include "dv/tb/top/tb_top_stops.svh"
   `include "dv/tb/top/tb_top_corner.svh"
   `include "dv/tb/top/tb_top_encoder.svh"
+  `include "dv/tb/top/tb_top_mix.svh"
 
   // ports that are constant in every state
   a_bready_high :
@@ -356,6 +357,7 @@ module tb_top;
       "sync-burst": test_sync_burst();
       "encoder": test_encoder();
       "encoder-modes": test_encoder_modes();
+      "mix": test_mix();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish();

@@ -1,0 +1,677 @@
+  // random job sequences over every PPM order and rate, fed through the loopback or the slot
+  // input, with AXI stalls and response delays, interrupt-driven software, ring wrap and soft
+  // resets at random points
+  localparam logic [11:0] REG_JOB_ACCEPTED = 12'h034;
+  localparam logic [31:0] IRQ_DEFINED = 32'h1FFF;
+  localparam int unsigned STATUS_HALTED = 5;
+  localparam int unsigned STATUS_SOFT_BUSY = 6;
+  localparam int unsigned MIX_COMBINATIONS = 8;
+
+  typedef struct {
+    job_t job;
+    int   pulse;
+  } mix_job_t;
+
+  mix_job_t        mix_plan[$];
+  top_frame        mix_sent[$];
+  int              mix_sent_job[$];
+  int unsigned     mix_marks[$];
+  longint unsigned mix_release[$];
+  int unsigned     mix_lost_upto[$];
+  int unsigned     mix_pushed = 0;
+  int unsigned     mix_fed = 0;
+  int unsigned     mix_mode_starts = 0;
+  int              mix_last_fed_mode = -1;
+  int              mix_sync_mode = -1;
+  bit              mix_loopback = 1'b1;
+  bit              mix_feed_on = 1'b0;
+  bit              mix_feeder_busy = 1'b0;
+  bit              mix_push_on = 1'b0;
+  bit              mix_sw_on = 1'b0;
+  bit              mix_sw_busy = 1'b0;
+  bit              mix_chaos_on = 1'b0;
+  bit              mix_resetting = 1'b0;
+  bit              mix_watch = 1'b0;
+  int unsigned     mix_chaos_scale = 1;
+  logic     [31:0] mix_irq_enable = '0;
+  logic     [31:0] mix_irq_seen = '0;
+  int unsigned     mix_irq_reads = 0;
+  int unsigned     mix_irq_high = 0;
+  int unsigned     mix_status_reads = 0;
+  int unsigned     mix_ring_rd = 0;
+  int unsigned     mix_consumed = 0;
+  int unsigned     mix_ring_reads = 0;
+  logic     [31:0] mix_job_status = '0;
+  logic     [31:0] mix_rng = 32'h1;
+  logic     [31:0] mix_chaos_rng = 32'h1;
+
+  // o_irq against every IRQ_STATUS read: the read returns the setup-phase value, and o_irq in
+  // the access phase follows IRQ_STATUS & IRQ_ENABLE of the setup phase
+  always @(posedge clk) begin
+    if (mix_watch && rst_n && psel && penable && pready) begin
+      if (pwrite && paddr == REG_IRQ_ENABLE) begin
+        mix_irq_enable = pwdata & IRQ_DEFINED;
+      end else if (!pwrite && paddr == REG_IRQ_STATUS) begin
+        mix_irq_reads++;
+        if (irq) mix_irq_high++;
+        check((prdata & ~IRQ_DEFINED) == 0, $sformatf("IRQ_STATUS reserved bits 0x%08h", prdata));
+        check(irq == ((prdata & mix_irq_enable) != 0), $sformatf(
+              "%0d: o_irq %0b with IRQ_STATUS 0x%04h and IRQ_ENABLE 0x%04h", cycle, irq, prdata,
+              mix_irq_enable));
+      end else if (!pwrite && paddr == REG_STATUS) begin
+        mix_status_reads++;
+        check((prdata & 32'hFFFF_FF0C) == 0, $sformatf("STATUS reserved bits 0x%08h", prdata));
+        check(!prdata[STATUS_HALTED], "STATUS.HALTED without an error response");
+        if (!mix_resetting)
+          check(!prdata[STATUS_SOFT_BUSY], $sformatf("%0d: STATUS.SOFT_BUSY outside a soft reset",
+                                                     cycle));
+      end
+    end
+  end
+
+  // progress, so that a run that stops moving shows where
+  always @(posedge clk) begin
+    if (mix_watch && cycle % 25_000 == 0)
+      $display("%0d: progress: %0d records, %0d frames sent, jobs fed %0d pushed %0d, JOB_STATUS 0x%08h, user beats queued %0d, slot items queued %0d, AWVALID %0b WVALID %0b BVALID %0b",
+               cycle, records_valid(), mix_sent.size(), mix_fed, mix_pushed, mix_job_status,
+               u_data_source.pending(), feed_q.size(), awvalid, wvalid, bvalid);
+  end
+
+  function automatic int mix_index_of(input logic [7:0] id);
+    foreach (mix_plan[j]) if (mix_plan[j].job.id == id) return j;
+    return -1;
+  endfunction
+
+  // a job of every order and rate: the orders in random order, each with its two rates one
+  // after the other in random order. The first codeword after a sync restart is committed only at
+  // the marker after it, so the first job of an order takes two codewords.
+  function automatic void mix_make_plan();
+    int modes[4];
+    foreach (modes[m]) modes[m] = m;
+    for (int m = 3; m > 0; m--) begin
+      int k;
+      int t;
+      mix_rng = rng_next(mix_rng);
+      k = int'(mix_rng % (m + 1));
+      t = modes[m];
+      modes[m] = modes[k];
+      modes[k] = t;
+    end
+    foreach (modes[m]) begin
+      int first_rate;
+      mix_rng = rng_next(mix_rng);
+      first_rate = int'(mix_rng % 2);
+      for (int r = 0; r < 2; r++) begin
+        mix_job_t entry;
+        int mode;
+        int rate;
+        int limit;
+        int early;
+        int scale;
+        int erase;
+        int count;
+        int j;
+        j = mix_plan.size();
+        mode = modes[m];
+        rate = (r == 0) ? first_rate : 1 - first_rate;
+        mix_rng = rng_next(mix_rng);
+        limit = mix_loopback ? 1 + int'(mix_rng % 4) : 3 + int'(mix_rng % ((mode >= MODE_M64) ? 3 : 2));
+        mix_rng = rng_next(mix_rng);
+        early = (mix_rng % 4 != 0) ? 1 : 0;
+        mix_rng = rng_next(mix_rng);
+        if (r == 0) count = 2;
+        else count = (mode >= MODE_M64) ? 1 : 1 + int'(mix_rng % 2);
+        mix_rng = rng_next(mix_rng);
+        if (mix_loopback) begin
+          int scales[$] = '{8, 12, 16, 20, 24, 32, 48};
+          scale = scales[mix_rng%scales.size()];
+          mix_rng = rng_next(mix_rng);
+          erase = 8 + int'(mix_rng % 60);
+          mix_rng = rng_next(mix_rng);
+          entry.pulse = 1 + int'(mix_rng % 4);
+        end else begin
+          scale = apz_m_nominal_scale(ks_working(rate), kb_of(mode));
+          erase = apz_m_nominal_erase(ks_working(rate));
+          entry.pulse = PULSE;
+        end
+        entry.job = make_job(8'(8'h20 + j), limit, early, scale, erase, count, mode, rate);
+        mix_plan.push_back(entry);
+        $display("job %0d (id 0x%02h): %s, limit %0d, early stop %0d, scale %0d, erase %0d, pulse %0d, %0d codewords",
+                 j, entry.job.id, mode_name(mode, rate), limit, early, scale, erase, entry.pulse,
+                 count);
+      end
+    end
+  endfunction
+
+  // a frame of a job: clean at the job's pulse count through the loopback, and on the slot
+  // input clean, noisy but decodable, or failing at the limit
+  function automatic top_frame mix_new_frame(input int j, input int frame_seed);
+    top_frame frame;
+    job_t job;
+    job = mix_plan[j].job;
+    if (mix_loopback) begin
+      int h;
+      h = apz_m_new(job.mode + 4, job.rate, NZ_MAX, LLR_W, SM_W, N_OUTER, WIN_LEN);
+      check(h >= 0, "model: no context for the build's parameters");
+      apz_m_data_random(h, frame_seed);
+      apz_m_encode(h);
+      apz_m_channel_clean(h, mix_plan[j].pulse);
+      frame = new(h, job.mode, job.rate, layout(job.mode, job.rate));
+      frame.decode(job);
+    end else begin
+      int kind;
+      mix_rng = rng_next(mix_rng);
+      kind = int'(mix_rng % 4);
+      if (kind == 0 || (kind == 1 && job.limit < 4)) begin
+        frame = new_frame(frame_seed, 0, 0, job.mode, job.rate);
+        frame.decode(job);
+      end else begin
+        frame = pick_frame(job, frame_seed, kind == 3, (kind == 3) ? "failing" : "noisy");
+      end
+    end
+    return frame;
+  endfunction
+
+  // the input can take the next frame once the last one is wholly queued or taken
+  task automatic mix_wait_room();
+    if (mix_loopback) while (mix_feed_on && u_data_source.pending() != 0) @(posedge clk);
+    else while (mix_feed_on && feed_q.size() != 0) @(posedge clk);
+  endtask
+
+  // each job's frames go out once it is pushed; ENC_CTRL is written after the last frame of the
+  // job before has been taken, so it applies from the first frame of this one
+  task automatic mix_feeder();
+    forever begin
+      int j;
+      mix_feeder_busy = 1'b0;
+      @(posedge clk);
+      if (!mix_feed_on || mix_fed >= mix_pushed) continue;
+      mix_feeder_busy = 1'b1;
+      j = int'(mix_fed);
+      mix_wait_room();
+      if (!mix_feed_on) continue;
+      if (mix_plan[j].job.mode != mix_last_fed_mode) mix_mode_starts++;
+      mix_last_fed_mode = mix_plan[j].job.mode;
+      if (mix_loopback)
+        reg_write(REG_ENC_CTRL, 32'((mix_plan[j].pulse << 12) | (mix_plan[j].job.rate << 8) |
+                                    (mix_plan[j].job.mode << 4) | 1));
+      for (int i = 0; i < mix_plan[j].job.count; i++) begin
+        top_frame frame;
+        mix_wait_room();
+        if (!mix_feed_on) break;
+        frame = mix_new_frame(j, seed * 1000 + mix_sent.size() * 3 + 1);
+        $display("%0d: frame %0d of job %0d sent: model iterations %0d, crc %0b, overflowed symbols %0d",
+                 cycle, mix_sent.size(), j, frame.iters, frame.crc, frame.ovf);
+        mix_sent.push_back(frame);
+        mix_sent_job.push_back(j);
+        if (mix_loopback) begin
+          send_user_frame(frame);
+        end else begin
+          // valid gaps so that the decoder keeps pace: an inner pass takes longer against the
+          // frame period at the low orders
+          u_slot_source.gap_percent = 45 - 10 * mix_plan[j].job.mode;
+          feed_frame(frame.h);
+        end
+      end
+      if (mix_feed_on) mix_fed = j + 1;
+    end
+  endtask
+
+  // one pass of the software: acknowledge interrupts, load the sync thresholds of the head
+  // job, keep the queue full, read the ring, now and then change the mask or read STATUS
+  task automatic mix_service(input bit read_ring);
+    logic [31:0] status;
+    logic [31:0] data;
+    reg_read(REG_IRQ_STATUS, status);
+    mix_irq_seen |= status;
+    if (status != 0) reg_write(REG_IRQ_STATUS, status);
+
+    if (mix_push_on) begin
+      reg_read(REG_JOB_STATUS, data);
+      while (mix_push_on && data[1:0] < 2 && mix_pushed < mix_plan.size()) begin
+        push_job(mix_plan[mix_pushed].job);
+        mix_pushed++;
+        data[1:0] = data[1:0] + 1;
+      end
+      reg_read(REG_JOB_STATUS, data);
+      mix_job_status = data;
+      if (data[1:0] != 0) begin
+        int j;
+        j = mix_index_of(data[15:8]);
+        check(j >= 0, $sformatf("JOB_STATUS.HEAD_JOB 0x%02h not a job pushed", data[15:8]));
+        if (j >= 0 && mix_plan[j].job.mode != mix_sync_mode) begin
+          set_sync(mix_plan[j].job.mode);
+          mix_sync_mode = mix_plan[j].job.mode;
+        end
+      end
+    end
+
+    mix_rng = rng_next(mix_rng);
+    if (read_ring || status[IRQ_RECORD] || mix_rng % 3 == 0) begin
+      reg_read(REG_RING_WR_IDX, data);
+      mix_ring_reads++;
+      check(data[31:16] == 0 && data[15:0] < ring_entries, $sformatf(
+            "RING_WR_IDX 0x%08h outside the ring", data));
+      if (data[15:0] != 16'(mix_ring_rd)) begin
+        int unsigned fresh;
+        fresh = (data[15:0] + ring_entries - mix_ring_rd) % ring_entries;
+        check(records.size() >= mix_consumed + fresh, $sformatf(
+              "RING_WR_IDX %0d: %0d entries to read, %0d status writes answered", data[15:0],
+              mix_consumed + fresh, records.size()));
+        reg_write(REG_RING_RD_IDX, data);
+        mix_consumed += fresh;
+        mix_ring_rd = data[15:0];
+      end
+    end
+
+    mix_rng = rng_next(mix_rng);
+    if (mix_rng % 6 == 0) begin
+      mix_rng = rng_next(mix_rng);
+      reg_write(REG_IRQ_ENABLE, mix_rng & IRQ_DEFINED);
+    end
+    mix_rng = rng_next(mix_rng);
+    if (mix_rng % 4 == 0) reg_read(REG_STATUS, data);
+  endtask
+
+  // woken by o_irq, or after a random interval when the interrupts of interest are masked
+  task automatic mix_software();
+    forever begin
+      longint unsigned start;
+      int unsigned     interval;
+      mix_rng = rng_next(mix_rng);
+      interval = 100 + mix_rng % (mix_loopback ? 1_500 : 600);
+      start = cycle;
+      @(posedge clk);
+      while (!irq && cycle - start < interval) @(posedge clk);
+      if (!mix_sw_on) continue;
+      mix_sw_busy = 1'b1;
+      mix_service(1'b0);
+      mix_sw_busy = 1'b0;
+    end
+  endtask
+
+  // write-channel stalls, response stalls and delays and address stalls at random times
+  task automatic mix_chaos();
+    forever begin
+      logic [31:0] r;
+      mix_chaos_rng = rng_next(mix_chaos_rng);
+      wait_cycles(2_000 + mix_chaos_rng % 12_000);
+      if (!mix_chaos_on) continue;
+      mix_chaos_rng = rng_next(mix_chaos_rng);
+      r = mix_chaos_rng;
+      case (r % 4)
+        0: u_memory.stall_w((1_000 + (r >> 8) % 7_000) / mix_chaos_scale);
+        1: u_memory.stall_b((500 + (r >> 8) % 4_000) / mix_chaos_scale);
+        2: u_memory.stall_aw((300 + (r >> 8) % 3_000) / mix_chaos_scale);
+        default: axi_random(50 + (r >> 8) % 51, ((r >> 16) % 120) / mix_chaos_scale,
+                            ((r >> 24) % 200) / mix_chaos_scale);
+      endcase
+    end
+  endtask
+
+  // a soft reset once the input is idle, after a random delay: the codewords in flight are lost
+  // and the job waiting at the reset, if any, takes frames again from its first one
+  task automatic mix_soft_reset();
+    longint unsigned start;
+    logic     [31:0] data;
+    logic     [31:0] seen;
+    int unsigned     upto;
+    int              j;
+    mix_push_on = 1'b0;
+    mix_feed_on = 1'b0;
+    while (mix_sw_busy || mix_feeder_busy) @(posedge clk);
+    if (mix_loopback) begin
+      start = cycle;
+      while (u_data_source.pending() != 0 && cycle - start < 400_000) @(posedge clk);
+      check(u_data_source.pending() == 0, "soft reset: user frames not taken");
+    end else begin
+      feed_stop();
+    end
+    mix_rng = rng_next(mix_rng);
+    wait_cycles(mix_rng % 6_000);
+    mix_marks.push_back(mix_sent.size());
+    mix_irq_seen = 0;
+    mix_resetting = 1'b1;
+    $display("%0d: soft reset after %0d frames sent, %0d records, AWVALID %0b WVALID %0b", cycle,
+             mix_sent.size(), records_valid(), awvalid, wvalid);
+    reg_write(REG_CTRL, CTRL_ENABLE | (mix_loopback ? CTRL_LOOPBACK : 32'h0) | CTRL_SOFT_RESET);
+    start = cycle;
+    while (slot_tready && cycle - start < 100_000) @(posedge clk);
+    check(!slot_tready, "soft reset: datapath reset not seen at the slot input");
+    while (!slot_tready && cycle - start < 100_000) @(posedge clk);
+    mix_release.push_back(cycle);
+    reg_wait(REG_CTRL, CTRL_SOFT_RESET, 0, 20_000, "CTRL.SOFT_RESET cleared");
+    reg_check(REG_CTRL, 32'hFFFF_FFFF, CTRL_ENABLE | (mix_loopback ? CTRL_LOOPBACK : 32'h0),
+              "CTRL after the soft reset");
+    reg_read(REG_NEXT_SEQ, data);
+    upto = data[15:0];
+    mix_lost_upto.push_back(upto);
+    mix_resetting = 1'b0;
+    reg_read(REG_IRQ_STATUS, seen);
+    check(((seen | mix_irq_seen) & 32'(1 << IRQ_SOFT_DONE)) != 0,
+          "IRQ_STATUS.SOFT_DONE after the soft reset");
+
+    // the job that waited at the reset is the head now, and has accepted nothing
+    reg_read(REG_JOB_STATUS, data);
+    check(data[1:0] <= 1, $sformatf("JOB_STATUS.COUNT %0d after the soft reset", data[1:0]));
+    check(data[26], "JOB_STATUS.ENDED after the soft reset");
+    if (data[1:0] != 0) begin
+      j = mix_index_of(data[15:8]);
+      check_eq(j, int'(mix_pushed) - 1, "head job after the soft reset against the last one pushed");
+      reg_check(REG_JOB_ACCEPTED, 32'hFFFF_FFFF, 0, "JOB_ACCEPTED of the head job after the soft reset");
+      if (j < 0) j = int'(mix_pushed);
+    end else begin
+      j = int'(mix_pushed);
+    end
+
+    // a job of one codeword cannot be the first after the restart, so it is flushed before it
+    // takes a codeword, or skipped when not yet pushed
+    if (j < mix_plan.size() && mix_plan[j].job.count < 2) begin
+      if (data[1:0] != 0) begin
+        reg_write(REG_JOB_CMD, JOB_CMD_FLUSH);
+        reg_check(REG_JOB_STATUS, 32'h07FF_FF03, {5'd0, 1'b1, 2'(END_BY_FLUSH),
+                                                  mix_plan[j].job.id, 16'd0},
+                  "JOB_STATUS after the flush of a job without codewords");
+        $display("%0d: job %0d flushed before its first codeword", cycle, j);
+      end else begin
+        mix_pushed++;
+        $display("%0d: job %0d skipped", cycle, j);
+      end
+      j++;
+    end
+
+    // the jobs whose frames went unreported, and those skipped, run again at the end, the first
+    // of them with two codewords
+    begin
+      int first_frame;
+      int first_job;
+      int copies;
+      first_frame = mix_first_unreported();
+      first_job = (first_frame < mix_sent.size()) ? mix_sent_job[first_frame] : j;
+      copies = 0;
+      for (int k = first_job; k < j; k++) begin
+        mix_job_t entry;
+        entry = mix_plan[k];
+        entry.job.id = 8'(8'h20 + mix_plan.size());
+        if (copies == 0 || entry.job.mode != mix_plan[$].job.mode) entry.job.count = 2;
+        mix_plan.push_back(entry);
+        copies++;
+        $display("job %0d (id 0x%02h): job %0d again, %0d codewords", mix_plan.size() - 1,
+                 entry.job.id, k, entry.job.count);
+      end
+      if (copies == 0 && j == mix_plan.size()) begin
+        mix_job_t entry;
+        entry = mix_plan[$];
+        entry.job.id = 8'(8'h20 + mix_plan.size());
+        entry.job.count = 2;
+        mix_plan.push_back(entry);
+        $display("job %0d (id 0x%02h): the last job again, 2 codewords", j, entry.job.id);
+      end
+    end
+    $display("%0d: soft reset released at %0d, LOST_UPTO %0d, JOB_STATUS 0x%08h, frames again from job %0d",
+             cycle, mix_release[$], upto, data, j);
+    mix_fed = j;
+    mix_last_fed_mode = -1;
+    mix_sync_mode = -1;
+    mix_push_on = 1'b1;
+    mix_feed_on = 1'b1;
+    if (!mix_loopback) feed_on = 1'b1;
+  endtask
+
+  // the first frame sent without a record with data so far, frames being reported in order
+  function automatic int mix_first_unreported();
+    int first;
+    first = 0;
+    foreach (records[i]) begin
+      if (records[i].superseded || !records[i].flag(F_HAS_DATA)) continue;
+      for (int f = first; f < mix_sent.size(); f++) begin
+        if (bytes_differing(records[i].data, mix_sent[f].decided) == 0) begin
+          first = f + 1;
+          break;
+        end
+      end
+    end
+    return first;
+  endfunction
+
+  function automatic int unsigned mix_records_with_data();
+    int unsigned n;
+    n = 0;
+    foreach (records[i]) if (!records[i].superseded && records[i].flag(F_HAS_DATA)) n++;
+    return n;
+  endfunction
+
+  // number of soft resets released before a cycle
+  function automatic int mix_resets_before(input longint unsigned at);
+    int n;
+    n = 0;
+    foreach (mix_release[r]) if (mix_release[r] < at) n++;
+    return n;
+  endfunction
+
+  function automatic bit mix_is_mark(input int g);
+    foreach (mix_marks[r]) if (mix_marks[r] == g) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // every record against the frames sent: lost-to-reset records only for codewords accepted
+  // before a reset and unreported at its release, every other record the next frame sent (past
+  // the frames lost to a reset) decoded under its own job
+  function automatic void mix_check_records(ref top_record list[$], output int unsigned good,
+                                            output int unsigned failed, output int unsigned lost,
+                                            output int unsigned min_locks);
+    int next;
+    int last_mode;
+    int last_resets;
+    good = 0;
+    failed = 0;
+    lost = 0;
+    min_locks = 0;
+    next = 0;
+    last_mode = -1;
+    last_resets = 0;
+    foreach (list[i]) begin
+      int    window;
+      int    resets;
+      int    g;
+      string what;
+      what = $sformatf("seq %0d (entry %0d)", list[i].seq(), list[i].entry);
+      window = -1;
+      foreach (mix_lost_upto[r]) begin
+        if (list[i].seq() < mix_lost_upto[r]) begin
+          window = r;
+          break;
+        end
+      end
+      resets = mix_resets_before(list[i].cycle);
+      if (list[i].flag(F_LOST_RESET)) begin
+        lost++;
+        check(window >= 0 && list[i].cycle > mix_release[window], $sformatf(
+              "%s: lost to reset, but not below LOST_UPTO of a reset released before it", what));
+        continue;
+      end
+      if (window >= 0)
+        check(list[i].cycle <= mix_release[window], $sformatf(
+              "%s: below LOST_UPTO %0d and reported normally after that reset", what,
+              mix_lost_upto[window]));
+      if (list[i].flag(F_GOOD)) good++;
+      else failed++;
+
+      g = -1;
+      for (int f = next; f < mix_sent.size(); f++) begin
+        if (bytes_differing(list[i].data, mix_sent[f].decided) == 0 &&
+            mix_plan[mix_sent_job[f]].job.id == list[i].status[2]) begin
+          g = f;
+          break;
+        end
+      end
+      check(g >= 0, $sformatf("%s: frame bytes match the model's decisions of no later frame sent",
+                              what));
+      if (g < 0) continue;
+      if (g != next)
+        check(mix_is_mark(g), $sformatf(
+              "%s: frames %0d to %0d have no record, and no soft reset came after them", what,
+              next, g - 1));
+      foreach (mix_marks[r]) begin
+        if (g >= mix_marks[r])
+          check(list[i].cycle > mix_release[r], $sformatf(
+                "%s: frame %0d sent after soft reset %0d reported before its release", what, g, r));
+        else
+          check(list[i].cycle <= mix_release[r], $sformatf(
+                "%s: frame %0d sent before soft reset %0d reported after its release", what, g, r));
+      end
+      check_decoded(list[i], mix_sent[g], mix_plan[mix_sent_job[g]].job, list[i].seq(), $sformatf(
+                    "%s, frame %0d of job %0d, %s", what, g, mix_sent_job[g], mode_name(
+                    mix_sent[g].mode, mix_sent[g].rate)));
+      // each new order, and the first decode after a reset, needs a lock of its own
+      if (mix_sent[g].mode != last_mode || resets != last_resets) min_locks++;
+      last_mode = mix_sent[g].mode;
+      last_resets = resets;
+      next = g + 1;
+    end
+    check_eq(next, mix_sent.size(), "frames decoded, up to the last one sent");
+  endfunction
+
+  task automatic test_mix();
+    string           path;
+    int              resets;
+    int unsigned     reset_after[$];
+    int unsigned     count;
+    int unsigned     good;
+    int unsigned     failed;
+    int unsigned     lost;
+    int unsigned     min_locks;
+    int unsigned     crc_fail;
+    int unsigned     iter_hist[17];
+    longint unsigned start;
+    top_record       list[$];
+    logic     [31:0] data;
+    logic     [31:0] counted;
+
+    path = "loopback";
+    void'($value$plusargs("path=%s", path));
+    check(path == "loopback" || path == "slot", $sformatf("unknown path %s", path));
+    mix_loopback = path == "loopback";
+    mix_rng = rng_next(32'(seed) * 32'h2C1B_3C6D + 32'h1F);
+    mix_chaos_rng = rng_next(mix_rng ^ 32'h5A5A_0F0F);
+    u_watchdog.set_limit(600_000);
+
+    // the run's plan: jobs, ring size, resets, interface timing
+    mix_make_plan();
+    mix_rng = rng_next(mix_rng);
+    setup_ring(2 + mix_rng % 3);
+    mix_rng = rng_next(mix_rng);
+    resets = 1;
+    for (int r = 0; r < resets; r++) begin
+      mix_rng = rng_next(mix_rng);
+      reset_after.push_back(((r == 0) ? 3 : reset_after[r-1] + 3) + mix_rng % 4);
+    end
+    mix_chaos_scale = mix_loopback ? 1 : 4;
+    mix_rng = rng_next(mix_rng);
+    axi_random(60 + mix_rng % 41, (mix_rng >> 8) % 60, (mix_rng >> 16) % 100);
+    mix_rng = rng_next(mix_rng);
+    u_data_source.gap_percent = mix_rng % 30;
+    u_slot_source.gap_percent = 0;
+    $display("mix: %s input, %0d jobs, ring of %0d entries, soft resets after %p records", path,
+             mix_plan.size(), ring_entries, reset_after);
+
+    mix_watch = 1'b1;
+    mix_rng = rng_next(mix_rng);
+    reg_write(REG_IRQ_ENABLE, mix_rng & IRQ_DEFINED);
+    reg_write(REG_IRQ_STATUS, IRQ_DEFINED);
+    set_ctrl(1'b1, mix_loopback);
+    fork
+      mix_software();
+      mix_feeder();
+      mix_chaos();
+    join_none
+    mix_push_on = 1'b1;
+    mix_sw_on = 1'b1;
+    mix_chaos_on = 1'b1;
+    mix_feed_on = 1'b1;
+    if (!mix_loopback) feed_on = 1'b1;
+
+    foreach (reset_after[r]) begin
+      start = cycle;
+      while (mix_records_with_data() < reset_after[r] && mix_fed < mix_plan.size() &&
+             cycle - start < 2_000_000)
+        @(posedge clk);
+      mix_soft_reset();
+    end
+
+    // every job fed, every frame taken and every record written
+    start = cycle;
+    while (mix_fed < mix_plan.size() && cycle - start < 3_000_000) @(posedge clk);
+    check_eq(mix_fed, mix_plan.size(), "jobs fed");
+    if (mix_loopback) begin
+      while (u_data_source.pending() != 0 && cycle - start < 3_000_000) @(posedge clk);
+    end else begin
+      feed_wait_empty(400_000);
+    end
+    reg_wait(REG_JOB_STATUS, 32'h07FF_0003, {5'd0, 1'b1, 2'(END_BY_COUNT), mix_plan[$].job.id, 16'd0},
+             1_000_000, "end of the last job by its count");
+    drain_records(600_000, count);
+    mix_chaos_on = 1'b0;
+    u_memory.stall_w(0);
+    u_memory.stall_b(0);
+    u_memory.stall_aw(0);
+    mix_sw_on = 1'b0;
+    while (mix_sw_busy) @(posedge clk);
+    mix_push_on = 1'b0;
+    mix_service(1'b1);
+    apb_idle();
+
+    check_sequence(0, 0, count, list);
+    mix_check_records(list, good, failed, lost, min_locks);
+    crc_fail = 0;
+    foreach (iter_hist[k]) iter_hist[k] = 0;
+    foreach (mix_sent[f]) begin
+      if (!mix_sent[f].crc) crc_fail++;
+      iter_hist[mix_sent[f].iters]++;
+    end
+    $display("mix: %0d frames sent, %0d records (%0d good, %0d failed, %0d lost to reset), %0d frames failing their CRC in the model",
+             mix_sent.size(), count, good, failed, lost, crc_fail);
+    $display("mix: model iterations per frame %p", iter_hist);
+    $display("mix: %0d IRQ_STATUS reads (o_irq high in %0d), %0d STATUS reads, %0d ring reads, %0d entries read",
+             mix_irq_reads, mix_irq_high, mix_status_reads, mix_ring_reads, mix_consumed);
+    check(mix_irq_reads > 20 && mix_status_reads > 5, "too few IRQ_STATUS or STATUS reads");
+
+    // the ring went round, and software read every entry once
+    check(count > ring_entries, "the ring did not wrap");
+    check_eq(mix_consumed, count, "ring entries read against the records");
+    reg_check(REG_RING_WR_IDX, 32'hFFFF_FFFF, count % ring_entries, "RING_WR_IDX at the end");
+
+    // counters and state at the end
+    reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, count, "CNT_RECORDS");
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
+    reg_check(REG_CNT_DROP_BEAT, 32'hFFFF_FFFF, 0, "CNT_DROP_BEAT");
+    reg_check(REG_CNT_ENC_LEN_ERR, 32'hFFFF_FFFF, 0, "CNT_ENC_LEN_ERR");
+    reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, 0, "CNT_LOCK_LOSS");
+    reg_read(REG_CNT_GOOD, counted);
+    check(counted >= good && counted <= good + lost, $sformatf(
+          "CNT_GOOD %0d with %0d good records and %0d lost to reset", counted, good, lost));
+    reg_read(REG_CNT_FAILED, data);
+    check(data >= failed && counted + data <= good + failed + lost, $sformatf(
+          "CNT_FAILED %0d with %0d failed records, %0d lost to reset and CNT_GOOD %0d", data,
+          failed, lost, counted));
+    reg_read(REG_CNT_LOCK, data);
+    $display("mix: CNT_LOCK %0d, at least %0d from the records, at most %0d from the jobs fed", data,
+             min_locks, mix_mode_starts);
+    check(data >= min_locks && data <= mix_mode_starts, $sformatf(
+          "CNT_LOCK %0d outside %0d to %0d", data, min_locks, mix_mode_starts));
+    if (mix_loopback) begin
+      reg_read(REG_CNT_ENC_FRAMES, data);
+      check(data >= good + failed && data <= mix_sent.size(), $sformatf(
+            "CNT_ENC_FRAMES %0d with %0d records decoded and %0d frames sent", data,
+            good + failed, mix_sent.size()));
+      check_eq(tx_beats_seen, 0, "tx beats offered in loopback");
+    end
+    reg_check(REG_NEXT_SEQ, 32'hFFFF_FFFF, count, "NEXT_SEQ");
+    reg_check(REG_OLDEST_SEQ, 32'hFFFF_FFFF, count, "OLDEST_SEQ");
+    reg_check(REG_JOB_STATUS, 32'hFFFF_FFFF, {5'd0, 1'b1, 2'(END_BY_COUNT), mix_plan[$].job.id,
+                                              16'd0}, "JOB_STATUS after the last job");
+    reg_check(REG_JOB_ACCEPTED, 32'hFFFF_FFFF, 0, "JOB_ACCEPTED with the queue empty");
+    reg_check(REG_STATUS, 32'hFFFF_FFFF, SYNC_LOCK, "STATUS at the end");
+    reg_read(REG_IRQ_STATUS, data);
+    free_frames(mix_sent);
+  endtask
