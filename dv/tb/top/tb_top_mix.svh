@@ -1,6 +1,4 @@
-  // random job sequences over every PPM order and rate, fed through the loopback or the slot
-  // input, with AXI stalls and response delays, interrupt-driven software, ring wrap and soft
-  // resets at random points
+  // registers and bits not named elsewhere
   localparam logic [11:0] REG_JOB_ACCEPTED = 12'h034;
   localparam logic [31:0] IRQ_DEFINED = 32'h1FFF;
   localparam int unsigned STATUS_HALTED = 5;
