@@ -179,8 +179,9 @@ module apz_encoder_mapper
   end
 
   // inner bit queue
+  assign width = 3'(mode_bits(seq_mode_r));
+
   always_comb begin
-    width = 3'(mode_bits(seq_mode_r));
     pop = data_load ? QUEUE_CW'(width) : '0;
     queue_shift = queue_r << pop;
     queue_mid = queue_count_r - pop;
