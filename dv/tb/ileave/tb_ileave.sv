@@ -9,6 +9,7 @@ module tb_ileave;
   localparam int unsigned LAT = ILV_RD_LAT;
   localparam int unsigned MAX_STEPS = 2560;
   localparam int unsigned N_PHASES = 5;
+  localparam int unsigned WINDOW = 32;
 
   int passed;
   int failed;
@@ -165,6 +166,20 @@ module tb_ileave;
     end
   endfunction
 
+  // both sides read forward and write each window backward once its reads have returned
+  function automatic int window_end(input int w, input int steps);
+    return ((w + 1) * int'(WINDOW) < steps) ? (w + 1) * int'(WINDOW) : steps;
+  endfunction
+
+  function automatic void write_step(inout int w, inout int k, input int steps);
+    if (k == w * int'(WINDOW)) begin
+      w++;
+      k = window_end(w, steps) - 1;
+    end else begin
+      k--;
+    end
+  endfunction
+
   // inner side pass
   bit    in_active;
   bit    in_first;
@@ -210,7 +225,7 @@ module tb_ileave;
     in_seg_syms = mode_syms(mode) / in_segs;
     in_k_rd     = first ? in_seg_syms : 0;
     in_w        = 0;
-    in_k_wr     = ((in_seg_syms < 32) ? in_seg_syms : 32) - 1;
+    in_k_wr     = window_end(0, in_seg_syms) - 1;
     // a first pass runs its forward recursion without reads, one symbol a cycle
     for (int k = 0; k < MAX_STEPS; k++) in_rd_cyc[k] = first ? cyc + k : 1 << 30;
   endtask
@@ -254,12 +269,11 @@ module tb_ileave;
     end
 
     // writes in beta order, once the window's reads have returned
-    if (in_w * 32 < in_seg_syms) begin
+    if (in_w * int'(WINDOW) < in_seg_syms) begin
       int wend;
       bit due;
-      wend = (in_w + 1) * 32;
-      if (wend > in_seg_syms) wend = in_seg_syms;
-      due = !in_hold_wr && in_k_rd >= wend && cyc > in_rd_cyc[wend-1] + int'(LAT);
+      wend = window_end(in_w, in_seg_syms);
+      due  = !in_hold_wr && in_k_rd >= wend && cyc > in_rd_cyc[wend-1] + int'(LAT);
       if (due && $urandom_range(0, 9) != 0) begin
         for (int t = 0; t < in_segs; t++) in_wr_sym[t] = sym_idx_t'(t * in_seg_syms + in_k_wr);
         for (int n = 0; n < IL_LANES; n++) begin
@@ -274,14 +288,7 @@ module tb_ileave;
           end
         end
         in_wr_valid = 1'b1;
-        if (in_k_wr == in_w * 32) begin
-          in_w++;
-          wend = (in_w + 1) * 32;
-          if (wend > in_seg_syms) wend = in_seg_syms;
-          in_k_wr = wend - 1;
-        end else begin
-          in_k_wr--;
-        end
+        write_step(in_w, in_k_wr, in_seg_syms);
       end
     end else begin
       in_active = 1'b0;
@@ -321,7 +328,7 @@ module tb_ileave;
     ol_l      = (ol_t + N_OUTER - 1) / N_OUTER;
     ol_j_rd   = 0;
     ol_w      = 0;
-    ol_j_wr   = 31;
+    ol_j_wr   = window_end(0, ol_l) - 1;
     for (int k = 0; k < MAX_STEPS; k++) ol_rd_cyc[k] = 1 << 30;
   endtask
 
@@ -366,10 +373,9 @@ module tb_ileave;
     end
 
     // writes in beta order, to the positions the reads returned
-    if (ol_w * 32 < ol_l) begin
+    if (ol_w * int'(WINDOW) < ol_l) begin
       int wend;
-      wend = (ol_w + 1) * 32;
-      if (wend > ol_l) wend = ol_l;
+      wend = window_end(ol_w, ol_l);
       if (ol_j_rd >= wend && cyc > ol_rd_cyc[wend-1] + int'(LAT) && $urandom_range(0, 9) != 0) begin
         for (int n = 0; n < OL_LANES; n++) begin
           ol_wr_pos[n/2][n%2]  = pos_t'(ol_kept_pos[ol_j_wr][n]);
@@ -381,14 +387,7 @@ module tb_ileave;
           end
         end
         ol_wr_valid = 1'b1;
-        if (ol_j_wr == ol_w * 32) begin
-          ol_w++;
-          wend = (ol_w + 1) * 32;
-          if (wend > ol_l) wend = ol_l;
-          ol_j_wr = wend - 1;
-        end else begin
-          ol_j_wr--;
-        end
+        write_step(ol_w, ol_j_wr, ol_l);
       end
     end else begin
       ol_active = 1'b0;
