@@ -80,7 +80,9 @@ The top level ``apz_scppm`` instantiates the units and connects them by name.
 It also holds the loopback select, which sends the encoder's stream either to
 the tx port or to the ingest and never to both. The shared types (``desc_t``,
 ``sym_t``, ``cw_result_t``, the mode and rate enumerations), the geometry
-constants, the marker tables and the maxstar table live in ``apz_pkg``.
+constants, the marker tables, the maxstar table and the extrinsic lane map
+(``lane_used``, ``lane_seg``, ``lane_offset``), which the inner SISO and the
+extrinsic memory share, live in ``apz_pkg``.
 
 Clock and resets
 ****************

@@ -7,23 +7,7 @@ module apz_ileave_lanes
     output logic     [IL_LANES-1:0] o_used
 );
 
-  // segment and bit of a lane for one mode
-  function automatic int unsigned lane_seg(input int unsigned m, input int unsigned lane);
-    return (m >= 6) ? 0 : lane / m;
-  endfunction
-
-  function automatic int unsigned lane_bit(input int unsigned m, input int unsigned lane);
-    return (m >= 6) ? lane : lane % m;
-  endfunction
-
-  function automatic bit lane_used(input int unsigned m, input int unsigned lane);
-    case (m)
-      4: return lane < 16;
-      5: return lane < 10;
-      6: return lane < 6;
-      default: return lane < 7;
-    endcase
-  endfunction
+  localparam int unsigned MODE_COUNT = 4;
 
   // first inner position of each segment's symbol
   pos_t [MAX_SEGS-1:0] seg_base;
@@ -43,38 +27,22 @@ module apz_ileave_lanes
     end
   end
 
-  // lane positions
+  // lane positions, the lane map of every mode fixed at elaboration
   for (genvar n = 0; n < IL_LANES; n++) begin : g_lane
-    localparam int unsigned SEG16 = lane_seg(4, n);
-    localparam int unsigned SEG32 = lane_seg(5, n);
-    localparam pos_t BIT16 = pos_t'(lane_bit(4, n));
-    localparam pos_t BIT32 = pos_t'(lane_bit(5, n));
-    localparam pos_t BIT64 = pos_t'(lane_bit(6, n));
-    localparam bit USED16 = lane_used(4, n);
-    localparam bit USED32 = lane_used(5, n);
-    localparam bit USED64 = lane_used(6, n);
-    localparam bit USED128 = lane_used(7, n);
+    pos_t [MODE_COUNT-1:0] mode_pos;
+    logic [MODE_COUNT-1:0] mode_used;
 
-    always_comb begin
-      case (i_mode)
-        MODE_M16: begin
-          o_pos[n]  = seg_base[SEG16%MAX_SEGS] + BIT16;
-          o_used[n] = USED16;
-        end
-        MODE_M32: begin
-          o_pos[n]  = seg_base[SEG32%MAX_SEGS] + BIT32;
-          o_used[n] = USED32;
-        end
-        MODE_M64: begin
-          o_pos[n]  = seg_base[0] + BIT64;
-          o_used[n] = USED64;
-        end
-        default: begin
-          o_pos[n]  = seg_base[0] + BIT64;
-          o_used[n] = USED128;
-        end
-      endcase
+    for (genvar mode = 0; mode < MODE_COUNT; mode++) begin : g_mode
+      localparam mode_e MODE = mode_e'(mode);
+      localparam int unsigned SEG = lane_seg(MODE, n) % MAX_SEGS;
+      localparam pos_t OFFSET = pos_t'(lane_offset(MODE, n));
+
+      assign mode_pos[mode]  = seg_base[SEG] + OFFSET;
+      assign mode_used[mode] = lane_used(MODE, n);
     end
+
+    assign o_pos[n]  = mode_pos[i_mode];
+    assign o_used[n] = mode_used[i_mode];
   end
 
 endmodule

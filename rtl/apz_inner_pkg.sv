@@ -181,17 +181,9 @@ package apz_inner_pkg;
     return seg_prior(mode, prior, group_seg(mode, group), b);
   endfunction
 
-  // extrinsic lane map: lane n holds bit i of segment t
-  function automatic logic lane_used(input mode_e mode, input int unsigned lane);
-    return lane < mode_segments(mode) * mode_bits(mode);
-  endfunction
-
-  function automatic int unsigned lane_seg(input mode_e mode, input int unsigned lane);
-    return lane / mode_bits(mode);
-  endfunction
-
+  // input word bit of an extrinsic lane, kept in range on the unused lanes of one segment
   function automatic int unsigned lane_word_bit(input mode_e mode, input int unsigned lane);
-    return mode_bits(mode) - 1 - (lane % mode_bits(mode));
+    return mode_bits(mode) - 1 - lane_offset(mode, lane) % mode_bits(mode);
   endfunction
 
   // maxstar(0, x) for -20 <= x <= 20, indexed by the low six bits of x

@@ -224,6 +224,20 @@ package apz_pkg;
     endcase
   endfunction
 
+  // extrinsic lane map: lane n carries bit lane_offset of the symbol of segment lane_seg, and
+  // with one segment every lane counts in segment 0, the unused ones included
+  function automatic logic lane_used(input mode_e mode, input int unsigned lane);
+    return lane < mode_segments(mode) * mode_bits(mode);
+  endfunction
+
+  function automatic int unsigned lane_seg(input mode_e mode, input int unsigned lane);
+    return (mode_segments(mode) > 1) ? lane / mode_bits(mode) : 0;
+  endfunction
+
+  function automatic int unsigned lane_offset(input mode_e mode, input int unsigned lane);
+    return lane - lane_seg(mode, lane) * mode_bits(mode);
+  endfunction
+
   function automatic int unsigned mode_beats_per_symbol(input mode_e mode);
     return 1 << int'(mode);
   endfunction
