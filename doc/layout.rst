@@ -56,31 +56,70 @@ Units past 40,000 cells
 
 Three units are too large to lay out whole in the time and memory the flow
 needs (about 18 GB at 60,000 cells). Each is taken through at a smaller size
-or by the sub-modules that hold its critical logic, as listed below. The
-results give the parts that have been run.
+or by its sub-modules, as listed below. Two sub-modules of the inner SISO are
+past 40,000 cells themselves, so they are timed by synthesis alone until a
+reduced build of them exists.
 
 ================  =========  ======================================================
 unit              cells      split as
 ================  =========  ======================================================
 Outer SISO        64,302     the whole unit at four engines
-                             (``DEFINES=APZ_N_OUTER=4``, inside the supported
-                             range), which keeps the engine datapath and all of
-                             the control, and the state-metric recursion
-                             ``apz_outer_recursion`` alone
-Inner SISO        239,633    the state-metric recursion ``apz_inner_rec``, which
-                             is the unit's loop of one step a cycle, and the
-                             super-gamma and extrinsic trees ``apz_inner_sgtree``
-                             and ``apz_inner_exttree``
+                             (``DEFINES=APZ_N_OUTER=4``, 32,696 cells, inside the
+                             supported range), which keeps the engine datapath
+                             and all of the control, and the state-metric
+                             recursion ``apz_outer_recursion`` alone
+Inner SISO        239,633    every distinct sub-module alone: the recursion
+                             ``apz_inner_rec``, the LLR front ``apz_inner_prep``,
+                             the control ``apz_inner_ctrl``, the channel fetch
+                             ``apz_inner_fetch`` and the lane datapath
+                             ``apz_inner_lanes``; the super-gamma tree
+                             ``apz_inner_sgtree`` (43,601 cells) and the
+                             extrinsic tree ``apz_inner_exttree`` (106,156) by
+                             synthesis alone
 Extrinsic memory  93,003     one bank ``apz_ileave_wbuf`` with its two
                              register-file macros and the write buffer in front
-                             of them, of which the unit has 32
+                             of them, of which the unit has 32, the address
+                             generator ``apz_ileave_qpp`` and the crossbar
+                             ``apz_ileave_xbar``
 ================  =========  ======================================================
 
 Every sub-module is timed with the unit constraints (``syn/constraints.sdc``),
 which give its ports the same budget as a unit boundary. Inside the enclosing
 unit its ports face registers or short logic, so these figures are
 conservative. ``syn/internal.sdc`` holds the budget of a port that faces a
-register directly and was not needed.
+register of the enclosing unit directly.
+
+Synthesis of the units
+**********************
+
+Each unit was also synthesized alone with ``make synth UNIT=<module>
+FLIST=rtl/<list>.f``, at the slow corner and 1,876 ps with the unit
+constraints, before placement. The rows other than ``apz_ileave`` and
+``apz_iterctl`` were measured before the last functional changes to their
+units (the ingest's slip and restart logic, the RAM wrappers' register-file
+packing, a reset on two last-beat flags, the encoder's stop at a soft reset,
+PREADY in the hard reset and the DMA's passed-deadline test). The cell counts
+that the layout runs report for the same units are those of the current RTL.
+The recursions were timed alone with the constraints of an internal block
+(``make synth UNIT=apz_inner_rec FLIST=rtl/apz_inner_siso.f
+SDC=syn/internal.sdc``: +638.2 ps, and ``UNIT=apz_outer_recursion
+FLIST=rtl/apz_outer_siso.f``: +595.6 ps).
+
+==================  =======  =================
+unit                cells    worst slack (ps)
+==================  =======  =================
+``apz_dma``         9,052    +486
+``apz_encoder``     8,750    +388
+``apz_regs``        5,944    +391
+``apz_jobmgr``      1,535    +646
+``apz_ingest``      7,695    +496
+``apz_pstat``       5,533    +459
+``apz_chstore``     15,025   +106
+``apz_ileave``      93,003   +249
+``apz_iterctl``     17,283   +248
+``apz_outer_siso``  64,302   +487
+``apz_inner_siso``  239,633  +317
+==================  =======  =================
 
 Results
 *******
@@ -90,51 +129,78 @@ synthesis and of the routed design, which adds buffers, tap cells and the
 hold repair. Slacks are in ps. Every unit listed had every net routed, no
 global route overflow and no router violation, and no endpoint failed at
 either corner. The run time is the wall time of the flow on the shared
-8-core machine, with three threads a flow and other work running.
+8-core machine, with two or three threads a flow and other work running.
 
-=======================  ===========  =============  ========  =======  =======  ===  =======
-unit                     size as run  cells          setup WC  hold WC  hold BC  DRC  minutes
-=======================  ===========  =============  ========  =======  =======  ===  =======
-``apz_jobmgr``           whole        1,535 / 1,907  +497.0    +4.5     +11.5    0    26
-``apz_pstat``            whole        5,533 / 6,136  +327.0    +11.8    +14.4    0    98
-``apz_regs``             whole        5,944 / 6,714  +228.7    +20.4    +14.7    0    41
-``apz_inner_rec``        sub-module   725 / 864      +119.7    +9.2     +16.6    0    13
-``apz_ileave_wbuf``      sub-module   1,495 / 1,961  +366.1    +9.4     +3.5     0    32
-``apz_outer_recursion``  sub-module   1,905 / 2,562  +246.5    +19.8    +20.9    0    13
-=======================  ===========  =============  ========  =======  =======  ===  =======
+=======================  ===========  ==============  ========  =======  =======  ===  =======
+unit                     size as run  cells           setup WC  hold WC  hold BC  DRC  minutes
+=======================  ===========  ==============  ========  =======  =======  ===  =======
+``apz_jobmgr``           whole        1,535 / 1,907   +497.0    +4.5     +11.5    0    26
+``apz_pstat``            whole        5,533 / 6,136   +327.0    +11.8    +14.4    0    98
+``apz_regs``             whole        5,944 / 6,714   +228.7    +20.4    +14.7    0    41
+``apz_ingest``           whole        8,076 / 9,584   +289.1    +38.7    +22.4    0    99
+``apz_dma``              whole        9,257 / 11,614  +331.2    +35.4    +18.3    0    114
+``apz_encoder``          whole        8,788 / 9,974   +384.3    +68.0    +1.5     0    136
+``apz_inner_rec``        sub-module   725 / 864       +119.7    +9.2     +16.6    0    13
+``apz_inner_prep``       sub-module   5,419 / 7,191   +526.0    +33.4    +17.8    0    36
+``apz_inner_ctrl``       sub-module   795 / 1,165     +496.0    +5.4     +18.2    0    10
+``apz_ileave_wbuf``      sub-module   1,495 / 1,961   +366.1    +9.4     +3.5     0    32
+QPP_ROW
+``apz_outer_recursion``  sub-module   1,905 / 2,562   +246.5    +19.8    +20.9    0    13
+=======================  ===========  ==============  ========  =======  =======  ===  =======
 
-Each row was measured by the command below, run from the top of the tree.
-The compressor's flow ran before the check was added to ``make pnr``, and its
-check was run on the same flow output with ``make pnr-check`` and the same
+Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
+of the tree, with ``SYN_CORES=3`` for the first three rows, the recursions
+and the bank, and ``SYN_CORES=2`` for the rest. The file list is
+``rtl/apz_ctrl.f`` for the job manager and the register block,
+``rtl/apz_frontend.f`` for the partial statistics, the ingest and the
+channel store, and the unit's own list (``rtl/apz_dma.f``,
+``rtl/apz_encoder.f``, ``rtl/apz_iterctl.f``, ``rtl/apz_inner_siso.f``,
+``rtl/apz_ileave.f``, ``rtl/apz_outer_siso.f``) for the others. The flow of
+``apz_pstat`` ran before the check was added to ``make pnr``, and its check
+was run on the same flow output with ``make pnr-check`` and the same
 variables.
 
-=======================  ============================================================================
-unit                     command
-=======================  ============================================================================
-``apz_jobmgr``           ``make pnr UNIT=apz_jobmgr FLIST=rtl/apz_ctrl.f SYN_CORES=3``
-``apz_pstat``            ``make pnr UNIT=apz_pstat FLIST=rtl/apz_frontend.f SYN_CORES=3``
-``apz_regs``             ``make pnr UNIT=apz_regs FLIST=rtl/apz_ctrl.f SYN_CORES=3``
-``apz_inner_rec``        ``make pnr UNIT=apz_inner_rec FLIST=rtl/apz_inner_siso.f SYN_CORES=3``
-``apz_ileave_wbuf``      ``make pnr UNIT=apz_ileave_wbuf FLIST=rtl/apz_ileave.f SYN_CORES=3``
-``apz_outer_recursion``  ``make pnr UNIT=apz_outer_recursion FLIST=rtl/apz_outer_siso.f SYN_CORES=3``
-=======================  ============================================================================
+The two trees of the inner SISO were synthesized alone with ``make synth
+UNIT=<tree> FLIST=rtl/apz_inner_siso.f``. The super-gamma tree has +314.9 ps
+at WC with the unit constraints (an input to its first register stage) and
++790.4 ps between registers. The extrinsic tree has +571.9 ps between
+registers, but with the unit constraints its path from ``i_mode`` to
+``o_valid`` through the whole module misses by 385.6 ps. With
+``SDC=syn/internal.sdc``, which gives its ports the budget they have inside
+the SISO, that path has +34.4 ps. In the whole-block synthesis every path of
+both trees has positive slack.
 
-Layouts not finished
-********************
+Layouts that did not close
+**************************
 
-The units below have no layout figures. A flow at 6,000 cells took up to an
-hour and a half on the shared machine, and these flows were stopped before
-the end or not started. None of them stopped on a failure of the flow or of
-the check.
+Two units failed in clock-tree synthesis on their first run, and the
+second run of each was not finished. Four more flows were stopped before the
+end, none of them on a failure of the flow or of the check.
 
-- ``apz_iterctl`` (whole) was stopped in global routing after 77 minutes.
-- ``apz_ingest`` (whole) was stopped in synthesis.
-- ``apz_encoder`` and ``apz_dma`` (whole) were stopped in the first pass of
-  detailed routing after about an hour, with 1,637 and 926 violations left to
-  the router's later passes.
-- ``apz_chstore`` (whole), the outer SISO at four engines,
-  ``apz_inner_sgtree`` and ``apz_inner_exttree`` were not started.
-
-The DMA was laid out whole before its latest RTL changes, with every net
-routed, no router violation, +234 ps setup slack at WC and +22 ps hold slack
-at BC. It has not been laid out since.
+- The outer SISO at four engines (``make pnr UNIT=apz_outer_siso
+  FLIST=rtl/apz_outer_siso.f DEFINES=APZ_N_OUTER=4``) failed in clock-tree
+  synthesis after 24 minutes. The hold repair inserted 3,260 buffers for 491
+  endpoints, most of them on input ports, and detailed placement could not
+  place four of them at the left edge of the core, where the macro placer
+  had stacked the boundary and window stores against the input pins
+  (DPL-0036). A second run with the macro placer's boundary weight at 0
+  (``RTLMP_BOUNDARY_WT = 0`` added to the flow configuration) passed
+  clock-tree synthesis and was stopped in global routing for time. That
+  setting is not in ``syn/config.mk``, because it has not yet closed a unit.
+- The channel store (``make pnr UNIT=apz_chstore FLIST=rtl/apz_frontend.f``,
+  14,965 cells and 96 ``fakeram7_256x34`` macros) failed in clock-tree
+  synthesis after 59 minutes. The clock reaches the macros over wires of
+  about 520 um on average, and the hold repair left the macro data inputs at
+  -537 ps at BC (RSZ-0066). Detailed placement then failed on 21 of the hold
+  buffers it did insert. The setup repair before it left -110 ps at WC on
+  ``o_rdy_valid``. A second run with the same macro-placer setting was stopped
+  in macro placement for time.
+- The iteration controller (whole, 17,124 cells) was stopped by the
+  machine's out-of-memory killer in the first pass of detailed routing after
+  170 minutes, with 1,027 violations left to the router's later passes.
+- ``apz_inner_fetch`` (14,716 cells) was stopped the same way in the first
+  pass of detailed routing after 59 minutes, with 2,458 violations.
+- ``apz_inner_lanes`` (25,246 cells) was stopped for time at the start of
+  detailed routing, and ``apz_ileave_xbar`` (2,389 cells) after the first
+  pass of detailed routing, with 2,704 violations left.
+QPP_TEXT

@@ -79,8 +79,8 @@ extrinsic in every half-iteration, at every M and both rates (`test-core`).
 | One status record for every accepted codeword, in acceptance order | always | order and numbering proved by k-induction at small size and asserted in every simulation; that every codeword is eventually reported is not proved | `make formal` |
 | Line and branch coverage of the RTL | 90% each | 97.8% of lines (1,727 of 1,766) and 94.9% of branch arms (1,315 of 1,385), 9 exclusions; all 41 cover points of the test plan hit | `make coverage` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
-| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by every unit and sub-module run (table below); not run for six units | `make pnr` |
-| Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist | `make gate-decode`, `make gate` |
+| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by the job manager, partial statistics, register block, ingest, DMA and encoder whole and by five sub-modules of the large units (Layout, Results); not closed for the channel store, the outer SISO at four engines, the iteration controller and five inner SISO and extrinsic-memory sub-modules (known issues) | `make pnr` |
+| Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist, synthesized before the last three functional RTL changes | `make gate-decode`, `make gate` |
 | CI time | about 30 minutes | 2,138 s (36 minutes), with two layout runs at the lowest priority beside it | `.ci/run` |
 
 Synthesis of the whole block (`make synth`), flat, with every RAM wrapper
@@ -97,28 +97,8 @@ placement:
 | worst path between two units | +485.4 ps, 74% of the period (outer SISO read step into the extrinsic memory's address register). No path between units takes more than 80% of the period, so none needed a register stage. |
 | run time and memory | 61 minutes, 9.2 GB |
 
-Each unit alone (`make synth UNIT=<module> FLIST=rtl/<list>.f`, same corner and
-clock). The rows other than `apz_ileave` and `apz_iterctl` were measured
-before the last changes to their units (the ingest's slip and restart logic,
-the RAM wrappers' register-file packing, a reset on two last-beat flags), and
-the whole-block run includes those changes. A sub-module is timed alone with its parameters and
-the constraints of an internal block (`make synth UNIT=apz_inner_rec
-FLIST=rtl/apz_inner_siso.f SDC=syn/internal.sdc`: +638.2 ps, and
-`UNIT=apz_outer_recursion FLIST=rtl/apz_outer_siso.f`: +595.6 ps).
-
-| unit | cells | worst slack (ps) |
-| --- | --- | --- |
-| apz_dma | 9,052 | +486 |
-| apz_encoder | 8,750 | +388 |
-| apz_regs | 5,944 | +391 |
-| apz_jobmgr | 1,535 | +646 |
-| apz_ingest | 7,695 | +496 |
-| apz_pstat | 5,533 | +459 |
-| apz_chstore | 15,025 | +106 |
-| apz_ileave | 93,003 | +249 |
-| apz_iterctl | 17,283 | +248 |
-| apz_outer_siso | 64,302 | +487 |
-| apz_inner_siso | 239,633 | +317 |
+Each unit synthesized alone and the layout of the units are in the Layout
+document (Synthesis of the units, Results).
 
 `make gate` runs the synthesized netlist of the whole block in Icarus from
 unknown state: after a 16-cycle reset every control output is known in all
@@ -134,22 +114,16 @@ a soft reset, PREADY in the hard reset and the DMA's passed-deadline test).
 `make pnr` takes one unit through the OpenROAD flow from `syn/config.mk` and
 `syn/constraints.sdc` (separate minimum and maximum delays on every port), and
 `syn/pnr_check.tcl` fails it on an unrouted net, a router violation, a negative
-slack at WC or BC, or a missing or unparsed report line (Layout, Flow and constraints).
-Units under 40,000 cells go through whole. The inner SISO (239,633 cells) and
-the extrinsic memory (93,003) go through by the sub-modules that hold their
-critical logic, and the outer SISO (64,302) by its recursion and at four
-engines, because the flow needs about 18 GB at 60,000 cells.
-
-| unit | run as | cells after routing | setup WC (ps) | hold WC / BC (ps) |
-| --- | --- | --- | --- | --- |
-| apz_jobmgr | whole | 1,907 | +497.0 | +4.5 / +11.5 |
-| apz_pstat | whole | 6,136 | +327.0 | +11.8 / +14.4 |
-| apz_regs | whole | 6,714 | +228.7 | +20.4 / +14.7 |
-| apz_inner_rec | inner SISO recursion | 864 | +119.7 | +9.2 / +16.6 |
-| apz_ileave_wbuf | one of 32 extrinsic-memory banks, 2 macros | 1,961 | +366.1 | +9.4 / +3.5 |
-| apz_outer_recursion | outer SISO recursion | 2,562 | +246.5 | +19.8 / +20.9 |
-Every run has every net routed, no global-route overflow and no router
-violation.
+slack at WC or BC, or a missing or unparsed report line. Units under 40,000
+cells go through whole. The inner SISO (239,633 cells), the extrinsic memory
+(93,003) and the outer SISO (64,302) go through by their sub-modules, and the
+outer SISO also at four engines, because the flow needs about 18 GB at 60,000
+cells. The job manager, partial statistics, register block, ingest, DMA and
+encoder closed whole, and the inner SISO's recursion, LLR front and control,
+the outer SISO's recursion and one extrinsic-memory bank closed as
+sub-modules, with every net routed, no router violation and no negative slack
+at WC or BC (worst setup +119.7 ps, worst hold +1.5 ps). The units that have
+not closed are listed under Known issues.
 
 ## Using it
 
@@ -224,18 +198,36 @@ job, so software writes the thresholds of the new M when the old job ends
   (`CNT_DROP_CW` 1, `CNT_DROP_BEAT` 8,119), although the encoder is to be held
   back instead (interface specification, Slot input). The cause is not yet
   known.
-- Layout (`make pnr`) has not been run to the end for the iteration
-  controller, the ingest, the encoder, the DMA, the channel store, the outer
-  SISO at four engines or the inner SISO's super-gamma and extrinsic trees, so
-  their post-layout timing and hold are not known. The encoder and the DMA
-  were stopped in detailed routing and the iteration controller in global
-  routing for lack of time, not for a failure. The DMA's earlier layout
-  (+234 ps setup at WC, +22 ps hold at BC) predates its last changes.
+- `test-top-mix-slot-33` fails: on the slot input, after 15 frames have been
+  sent, 12 records arrive and then none for 425,000 cycles until the
+  testbench's cycle watchdog ends the run, with no input, job or AXI transfer
+  pending. Whether the last three codewords are lost in the design or the
+  test leaves them waiting for a marker that the specification needs to
+  commit them is not yet known.
+- Layout (`make pnr`) has not closed for the channel store or the outer SISO
+  at four engines, whose first runs failed in clock-tree synthesis on hold
+  buffers that detailed placement could not place beside the macros, and
+  whose second runs, with the macro placer kept off the core boundary, were
+  stopped for time. The iteration controller and the inner SISO's channel
+  fetch were stopped in detailed routing by the machine running out of
+  memory, and its lane datapath and the extrinsic memory's crossbar for time.
+  The inner SISO's super-gamma tree (43,601 cells) and extrinsic tree
+  (106,156) are past 40,000 cells themselves and are timed by synthesis only
+  (Layout, Layouts that did not close).
+- The inner SISO's extrinsic tree computes lane positions with functions that
+  divide by the mode-dependent segment length at run time, which synthesizes
+  to 16 dividers and 16 remainders on the mode. The design rules allow no
+  divide on signals, and the positions should be fixed for each mode at
+  elaboration, as the extrinsic memory's lane map is.
 - The figures of the whole-block synthesis and of the units synthesized
   alone, and the netlist that `make gate` and `make gate-decode` ran, come
-  from the RTL before the last three changes (the encoder's stop at a soft
-  reset, PREADY in the hard reset and the DMA's passed-deadline test), which
-  are checked on the RTL only.
+  from the RTL before the last three functional changes (the encoder's stop at
+  a soft reset, PREADY in the hard reset and the DMA's passed-deadline test),
+  which are checked on the RTL only. A new whole-block synthesis was stopped
+  by the machine running out of memory beside the layout runs.
+- The top-level tests compare decisions and status records with the model,
+  not extrinsics, which are compared in every half-iteration by the SISO and
+  decoder-core tests only.
 - The gate-level decode runs clean frames at M = 16, rate 1/2, which pass
   their CRC at the first iteration, in a two-state simulator. Later
   iterations, the error paths and the other orders and rates are simulated on
