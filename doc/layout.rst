@@ -144,7 +144,6 @@ unit                     size as run  cells           setup WC  hold WC  hold BC
 ``apz_inner_prep``       sub-module   5,419 / 7,191   +526.0    +33.4    +17.8    0    36
 ``apz_inner_ctrl``       sub-module   795 / 1,165     +496.0    +5.4     +18.2    0    10
 ``apz_ileave_wbuf``      sub-module   1,495 / 1,961   +366.1    +9.4     +3.5     0    32
-QPP_ROW
 ``apz_outer_recursion``  sub-module   1,905 / 2,562   +246.5    +19.8    +20.9    0    13
 =======================  ===========  ==============  ========  =======  =======  ===  =======
 
@@ -203,4 +202,3 @@ end, none of them on a failure of the flow or of the check.
 - ``apz_inner_lanes`` (25,246 cells) was stopped for time at the start of
   detailed routing, and ``apz_ileave_xbar`` (2,389 cells) after the first
   pass of detailed routing, with 2,704 violations left.
-QPP_TEXT
