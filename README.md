@@ -150,9 +150,10 @@ the product; a survivor must be proved equivalent by eqy
 and user coverage (`COVERAGE=0` turns it off), each run writes its own data
 file, and `make coverage` merges them over the files of `rtl/`, applies the
 exclusions of `dv/cov/exclusions.txt` (each with its reason) and fails below
-90% of lines or of branches, or when a test left no data. It also lists the
-cover points of the test plan (`dv/cov/apz_cov_scppm.sv`) with their counts
-(test plan, Coverage). `make analysis`, `make fer`, `make sweep`,
+90% of lines or of branches, when a test left no data, or when a cover point
+of the test plan (`dv/cov/apz_cov_scppm.sv`) was not hit or is missing from
+the data. The report lists every cover point with its count (Top-level test
+plan, Coverage). `make analysis`, `make fer`, `make sweep`,
 `measure-core-throughput`, `make synth`, `make gate`, `make gate-decode` and
 `make pnr` run outside CI.
 
