@@ -187,7 +187,10 @@ store reports a free buffer, and ``o_cw_start`` then reserves the buffer.
 Without a free buffer the codeword is dropped whole and counted. A hit that
 enters VERIFY at a new position while a codeword fills at the old one ends
 that codeword with ``o_fe_lost``. In loopback the encoder's stream is held
-before the first beat of a codeword while no channel buffer is free.
+before the first beat of a codeword while no channel buffer is free. It is held
+in SEARCH as well, because the first beats of the codeword behind a marker are
+already in the correlator pipeline when the marker's hit is seen, so the first
+codeword after a sync restart at a new M could not otherwise be held.
 
 An early hit in LOCK keeps the old marker position as a count of beats from
 the new one, and the VERIFY state checks ``LOCK_THR`` there once. A hit sends

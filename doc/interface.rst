@@ -310,11 +310,11 @@ search at the new M begins only after the old job's last codeword, which
 leaves the rest of that codeword for the write.
 
 In loopback (``CTRL.LOOPBACK`` = 1) the ingest takes the encoder's stream
-instead, and the encoder is back-pressured between codewords when no channel
-buffer is free, so no codeword is dropped. The external slot input is then
-ignored. ``o_slot_tready`` stays high, and its beats are discarded without
-being counted. ``o_tx_tvalid`` stays low. ``CTRL.LOOPBACK`` may only change
-while the encoder is idle.
+instead, and the encoder is back-pressured between codewords, and while sync
+searches, when no channel buffer is free, so no codeword is dropped. The
+external slot input is then ignored. ``o_slot_tready`` stays high, and its
+beats are discarded without being counted. ``o_tx_tvalid`` stays low.
+``CTRL.LOOPBACK`` may only change while the encoder is idle.
 
 A change of ``CTRL.LOOPBACK`` restarts sync in SEARCH on the newly selected
 input, and the correlation starts with the first beat taken from it. A

@@ -176,11 +176,12 @@ module apz_ingest
     beat_mask = BEAT_IDX_W'(mode_beats_per_symbol(mode_r) - 1);
   end
 
-  // in loopback the encoder is held before the first beat of a codeword until a buffer is free
+  // in loopback the encoder is held before the first beat of a codeword until a buffer is free.
+  // SEARCH holds it too, because the beats behind a marker are already taken when its hit is seen.
   always_comb begin
     pos_ahead = {1'b0, pos_r} + (FRAME_W + 1)'(inflight_r);
     if (pos_ahead >= {1'b0, frame_beats}) pos_ahead = pos_ahead - {1'b0, frame_beats};
-    hold = lb_sel_r && (state_r != SYNC_SEARCH) && (pos_ahead == (FRAME_W + 1)'(1)) && !i_buf_free;
+    hold = lb_sel_r && !i_buf_free && (state_r == SYNC_SEARCH || pos_ahead == (FRAME_W + 1)'(1));
   end
 
   assign o_slot_tready = i_rst_n;
@@ -596,6 +597,10 @@ module apz_ingest
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold |-> lb_sel_r)
   else $error("apz_ingest: hold outside loopback");
+
+  // the encoder's stream keeps its marker position, so only a hold that missed a codeword drops it
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lb_sel_r |-> !drop_codeword_nxt)
+  else $error("apz_ingest: codeword dropped in loopback");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_nxt |-> i_buf_free)
   else $error("apz_ingest: codeword started without a free buffer");
