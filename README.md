@@ -219,11 +219,6 @@ job, so software writes the thresholds of the new M when the old job ends
 
 ## Known issues
 
-- `test-top-mix-loopback-33` fails: in loopback, with a soft reset at cycle
-  80,457 and stalls on the write channel, one codeword is dropped
-  (`CNT_DROP_CW` 1, `CNT_DROP_BEAT` 8,119), although the encoder is to be held
-  back instead (interface specification, Slot input). The cause is not yet
-  known.
 - Layout (`make pnr`) has not been run to the end for the iteration
   controller, the ingest, the encoder, the DMA, the channel store, the outer
   SISO at four engines or the inner SISO's super-gamma and extrinsic trees, so
