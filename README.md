@@ -194,11 +194,6 @@ job, so software writes the thresholds of the new M when the old job ends
 
 ## Known issues
 
-- `test-top-mix-loopback-33` fails: in loopback, with a soft reset at cycle
-  80,457 and stalls on the write channel, one codeword is dropped
-  (`CNT_DROP_CW` 1, `CNT_DROP_BEAT` 8,119), although the encoder is to be held
-  back instead (interface specification, Slot input). The cause is not yet
-  known.
 - `test-top-mix-slot-33` fails: on the slot input, after 15 frames have been
   sent, 12 records arrive and then none for 425,000 cycles until the
   testbench's cycle watchdog ends the run, with no input, job or AXI transfer
