@@ -131,21 +131,22 @@ global route overflow and no router violation, and no endpoint failed at
 either corner. The run time is the wall time of the flow on the shared
 8-core machine, with two or three threads a flow and other work running.
 
-=======================  ===========  ==============  ========  =======  =======  ===  =======
-unit                     size as run  cells           setup WC  hold WC  hold BC  DRC  minutes
-=======================  ===========  ==============  ========  =======  =======  ===  =======
-``apz_jobmgr``           whole        1,535 / 1,907   +497.0    +4.5     +11.5    0    26
-``apz_pstat``            whole        5,533 / 6,136   +327.0    +11.8    +14.4    0    98
-``apz_regs``             whole        5,944 / 6,714   +228.7    +20.4    +14.7    0    41
-``apz_ingest``           whole        8,076 / 9,584   +289.1    +38.7    +22.4    0    99
-``apz_dma``              whole        9,257 / 11,614  +331.2    +35.4    +18.3    0    114
-``apz_encoder``          whole        8,788 / 9,974   +384.3    +68.0    +1.5     0    136
-``apz_inner_rec``        sub-module   725 / 864       +119.7    +9.2     +16.6    0    13
-``apz_inner_prep``       sub-module   5,419 / 7,191   +526.0    +33.4    +17.8    0    36
-``apz_inner_ctrl``       sub-module   795 / 1,165     +496.0    +5.4     +18.2    0    10
-``apz_ileave_wbuf``      sub-module   1,495 / 1,961   +366.1    +9.4     +3.5     0    32
-``apz_outer_recursion``  sub-module   1,905 / 2,562   +246.5    +19.8    +20.9    0    13
-=======================  ===========  ==============  ========  =======  =======  ===  =======
+=======================  ===========  ===============  ========  =======  =======  ===  =======
+unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes
+=======================  ===========  ===============  ========  =======  =======  ===  =======
+``apz_jobmgr``           whole        1,535 / 1,907    +497.0    +4.5     +11.5    0    26
+``apz_pstat``            whole        5,533 / 6,136    +327.0    +11.8    +14.4    0    98
+``apz_regs``             whole        5,944 / 6,714    +228.7    +20.4    +14.7    0    41
+``apz_ingest``           whole        8,076 / 9,584    +289.1    +38.7    +22.4    0    99
+``apz_dma``              whole        9,257 / 11,614   +331.2    +35.4    +18.3    0    114
+``apz_encoder``          whole        8,788 / 9,974    +384.3    +68.0    +1.5     0    136
+``apz_inner_rec``        sub-module   725 / 864        +119.7    +9.2     +16.6    0    13
+``apz_inner_prep``       sub-module   5,419 / 7,191    +526.0    +33.4    +17.8    0    36
+``apz_inner_ctrl``       sub-module   795 / 1,165      +496.0    +5.4     +18.2    0    10
+``apz_ileave_wbuf``      sub-module   1,495 / 1,961    +366.1    +9.4     +3.5     0    32
+``apz_ileave_qpp``       sub-module   10,380 / 10,216  +151.8    +36.6    +31.6    0    79
+``apz_outer_recursion``  sub-module   1,905 / 2,562    +246.5    +19.8    +20.9    0    13
+=======================  ===========  ===============  ========  =======  =======  ===  =======
 
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
 of the tree, with ``SYN_CORES=3`` for the first three rows, the recursions

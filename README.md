@@ -79,7 +79,7 @@ extrinsic in every half-iteration, at every M and both rates (`test-core`).
 | One status record for every accepted codeword, in acceptance order | always | order and numbering proved by k-induction at small size and asserted in every simulation; that every codeword is eventually reported is not proved | `make formal` |
 | Line and branch coverage of the RTL | 90% each | 97.8% of lines (1,727 of 1,766) and 94.9% of branch arms (1,315 of 1,385), 9 exclusions; all 41 cover points of the test plan hit | `make coverage` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
-| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by the job manager, partial statistics, register block, ingest, DMA and encoder whole and by five sub-modules of the large units (Layout, Results); not closed for the channel store, the outer SISO at four engines, the iteration controller and five inner SISO and extrinsic-memory sub-modules (known issues) | `make pnr` |
+| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by the job manager, partial statistics, register block, ingest, DMA and encoder whole and by six sub-modules of the large units (Layout, Results); not closed for the channel store, the outer SISO at four engines, the iteration controller and five inner SISO and extrinsic-memory sub-modules (known issues) | `make pnr` |
 | Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist, synthesized before the last three functional RTL changes | `make gate-decode`, `make gate` |
 | CI time | about 30 minutes | 2,138 s (36 minutes), with two layout runs at the lowest priority beside it | `.ci/run` |
 
@@ -120,7 +120,8 @@ cells go through whole. The inner SISO (239,633 cells), the extrinsic memory
 outer SISO also at four engines, because the flow needs about 18 GB at 60,000
 cells. The job manager, partial statistics, register block, ingest, DMA and
 encoder closed whole, and the inner SISO's recursion, LLR front and control,
-the outer SISO's recursion and one extrinsic-memory bank closed as
+the outer SISO's recursion, one extrinsic-memory bank and its address
+generator closed as
 sub-modules, with every net routed, no router violation and no negative slack
 at WC or BC (worst setup +119.7 ps, worst hold +1.5 ps). The units that have
 not closed are listed under Known issues.
