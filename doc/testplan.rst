@@ -212,231 +212,255 @@ simulation time in seconds, without the build.
    * - ``test-top-overflow``
      - passes
      - 117
-     - 29
+     - 6
    * - ``test-top-overflow-m32``
      - passes
      - 117
-     - 39
+     - 9
    * - ``test-top-erasure``
      - passes
      - 143
-     - 44
+     - 7
    * - ``test-top-sync-burst``
      - passes
-     - 9,906
-     - 54
+     - 9,909
+     - 13
    * - ``test-top-encoder``
      - passes
      - 70
-     - 62
+     - 14
    * - ``test-top-encoder-modes``
      - passes
      - 34
-     - 75
+     - 15
    * - ``test-top-overflow-nz2``
      - passes
      - 120
-     - 35
+     - 6
    * - ``test-top-overflow-nz8``
      - passes
      - 117
-     - 83
+     - 9
    * - ``test-top-errors-128``
      - passes
      - 117
-     - 88
+     - 14
    * - ``test-top-errors-128-sync``
      - passes
      - 132
-     - 112
+     - 19
    * - ``test-top-errors-128-stall``
      - passes
      - 1,249
-     - 167
+     - 32
    * - ``test-top-jobs``
      - passes
      - 378
-     - 54
+     - 10
    * - ``test-top-jobs-64``
      - passes
      - 840
-     - 65
+     - 12
    * - ``test-top-jobs-abort``
      - passes
      - 363
-     - 56
+     - 10
    * - ``test-top-jobs-flush``
      - passes
      - 844
-     - 60
+     - 13
    * - ``test-top-abort-decoded``
-     - passes in ``make test-top-abort-decoded`` on a busy machine, not yet run by ``.ci/run``
-     - 371, 388, 290, 299
-     - 243
+     - passes
+     - 371 + 299
+     - 12
+   * - ``test-top-mix-loopback-31``
+     - passes
+     - 2,496
+     - 28
+   * - ``test-top-mix-loopback-32``
+     - passes
+     - 2,598
+     - 31
+   * - ``test-top-mix-loopback-33``
+     - passes
+     - 2,390
+     - 30
+   * - ``test-top-mix-slot-31``
+     - passes
+     - 4,182
+     - 37
+   * - ``test-top-mix-slot-32``
+     - passes
+     - 4,003
+     - 36
+   * - ``test-top-mix-slot-33``
+     - fails (known issue)
+     - 30,503
+     - 111
    * - ``test-top-slip-m16``
      - passes
-     - 6,684
-     - 46
+     - 6,692
+     - 10
    * - ``test-top-slip-m128-early``
      - passes
-     - 14,916
-     - 122
+     - 14,920
+     - 26
    * - ``test-top-slip-m128-late``
      - passes
-     - 14,928
-     - 112
+     - 14,932
+     - 29
    * - ``test-top-loopback-switch``
      - passes
      - 1,858
-     - 61
+     - 11
    * - ``test-top-lock-time-m32``
      - passes
-     - 899
-     - 92
+     - 903
+     - 20
    * - ``test-top-lock-time-m64``
      - passes
-     - 1,235
-     - 136
+     - 1,239
+     - 31
    * - ``test-top-lock-time-m128``
      - passes
-     - 1,450
-     - 181
+     - 1,453
+     - 39
    * - ``test-top-sync-loss``
      - passes
-     - 29,244
-     - 140
+     - 29,245
+     - 30
    * - ``test-top-smoke``
      - passes
      - 86
-     - 12
+     - 3
    * - ``test-top-decode``
      - passes
      - 390
-     - 40
+     - 9
    * - ``test-top-axi-stall``
      - passes
      - 1,272
-     - 115
+     - 27
    * - ``test-top-resets``
      - passes
      - 1,143
-     - 74
+     - 18
    * - ``test-top-errors``
      - passes
      - 191
-     - 30
+     - 7
    * - ``test-top-lock-time``
      - passes
-     - 1,059
-     - 90
+     - 1,063
+     - 22
    * - ``test-top-throughput``
      - passes
      - 783
-     - 72
+     - 16
    * - ``test-top-loopback``
      - passes
      - 491
-     - 31
+     - 5
    * - ``test-top-cancel``
      - passes
      - 545
-     - 43
+     - 10
    * - ``test-top-axi-err``
      - passes
      - 533
-     - 42
+     - 11
    * - ``test-top-bresp-timeout``
      - passes
      - 367
-     - 38
+     - 11
    * - ``test-top-ring-full``
      - passes
      - 289
-     - 47
+     - 10
    * - ``test-top-irq``
      - passes
      - 313
-     - 26
+     - 6
    * - ``test-top-loopback-stall``
      - passes
      - 602
-     - 49
+     - 11
    * - ``test-top-cancel-128``
      - passes
      - 392
-     - 45
+     - 11
    * - ``test-top-modes-slot-16``
      - passes
      - 499
-     - 26
+     - 7
    * - ``test-top-modes-slot-32``
      - passes
      - 911
-     - 52
+     - 14
    * - ``test-top-modes-slot-64``
      - passes
      - 1,379
-     - 84
+     - 21
    * - ``test-top-modes-slot-128``
      - passes
      - 2,214
-     - 144
+     - 35
    * - ``test-top-modes-loopback-16``
      - passes
      - 563
-     - 16
+     - 4
    * - ``test-top-modes-loopback-32``
      - passes
      - 941
-     - 46
+     - 12
    * - ``test-top-modes-loopback-64``
      - passes
      - 1,274
-     - 74
+     - 18
    * - ``test-top-modes-loopback-128``
      - passes
      - 1,877
-     - 113
+     - 32
    * - ``test-top-init``
      - passes
      - 86 + 86 + 86 + 86 + 86 + 86
-     - 69
+     - 20
    * - ``test-top-params-low``
      - passes
      - 750
-     - 62
+     - 10
    * - ``test-top-params-high``
      - passes
      - 653
-     - 124
+     - 18
    * - ``test-top-reset``
      - passes
      - 840
-     - 58
+     - 13
    * - ``test-top-first-cw``
      - passes
      - 1,427
-     - 96
+     - 21
    * - ``test-top-cancel-late``
      - passes
      - 993
-     - 42
+     - 9
    * - ``test-top-soft-reset``
      - passes
      - 2,990 + 3,022 + 3,024
-     - 243
+     - 54
    * - ``test-top-ecc``
      - passes
      - 479
-     - 39
+     - 9
    * - ``test-top-ecc-128``
      - passes
      - 1,260
-     - 178
+     - 37
    * - ``test-top-cancel-late-128``
      - passes
      - 3,582
-     - 266
+     - 44
 
 Parameter builds
 ****************
@@ -577,9 +601,10 @@ Coverage results
 ================
 
 In the last run of ``.ci/run`` (``make test`` followed by ``make coverage``),
-with all 82 tests passing, 1,727 of 1,766 design lines (97.8%) and 1,315 of
-1,385 branch arms (94.9%) were hit, with the 9 exclusions applied, and all 41
-cover points were hit.
+with 88 tests passing and one known issue failing, 1,713 of 1,752 design
+lines (97.8%) and 1,313 of 1,381 branch arms (95.1%) were hit, with the 8
+exclusions applied, and all 41 cover points were hit. The failing test's
+coverage data are not merged.
 
 Most of the branch arms that were not hit are in two groups. In the first are
 the items of a ``case`` that only returns constants inside a package function

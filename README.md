@@ -77,11 +77,11 @@ extrinsic in every half-iteration, at every M and both rates (`test-core`).
 | Alpha and beta metrics | never wrap | the range assertions of both recursions never fire | every simulation test |
 | Build ranges | NZ_MAX 2 to 8, LLR_W 5 to 8, 4, 8 and 16 engines | every value passes | `make test`, `make sweep` |
 | One status record for every accepted codeword, in acceptance order | always | order and numbering proved by k-induction at small size and asserted in every simulation; that every codeword is eventually reported is not proved | `make formal` |
-| Line and branch coverage of the RTL | 90% each | 97.8% of lines (1,727 of 1,766) and 94.9% of branch arms (1,315 of 1,385), 9 exclusions; all 41 cover points of the test plan hit | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 97.8% of lines (1,713 of 1,752) and 95.1% of branch arms (1,313 of 1,381), 8 exclusions; all 41 cover points of the test plan hit | `make coverage` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 | Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by the job manager, partial statistics, register block, ingest, DMA and encoder whole and by six sub-modules of the large units (Layout, Results); not closed for the channel store, the outer SISO at four engines, the iteration controller and five inner SISO and extrinsic-memory sub-modules (known issues) | `make pnr` |
 | Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist, synthesized before the last three functional RTL changes | `make gate-decode`, `make gate` |
-| CI time | about 30 minutes | 2,138 s (36 minutes), with two layout runs at the lowest priority beside it | `.ci/run` |
+| CI time | about 30 minutes | 1,407 s (23 minutes), with layout runs at low priority beside it | `.ci/run` |
 
 Synthesis of the whole block (`make synth`), flat, with every RAM wrapper
 mapped to the ASAP7 macros and timed at the slow corner (RVT, SS, 0.63 V,
@@ -171,10 +171,10 @@ the objects in `build/ccache` for the mutant copies, which differ from the tree
 in one line. `.ci/run` installs the distribution packages it needs and runs the
 test command with one job a core, or fewer where there is less than 2.5 GB of
 memory a job. On this 8-core machine `.ci/run` from a fresh clone with an
-empty HOME took 2,138 s (36 minutes), with two layout runs at the lowest
-priority beside it. The steps run side by side: lint 95 s, elab 105 s, formal
-223 s, test 1,706 s (82 passed, 0 failed), coverage 7 s and mutants 432 s (27
-killed, 1 proved equivalent, 2 waived).
+empty HOME took 1,407 s (23 minutes), with layout runs at low priority and a
+second CI run beside it. The steps run side by side: lint 149 s, elab 162 s,
+formal 264 s, test 1,071 s (88 passed, 0 failed, 1 known issue), coverage 3 s
+and mutants 336 s (27 killed, 1 proved equivalent, 2 waived).
 
 Build parameters are set with `+define+APZ_NZ_MAX=`, `APZ_LLR_W`, `APZ_SM_W`
 and `APZ_N_OUTER` (defaults 4, 7, 8 and 8). One build ships, with the
@@ -239,9 +239,3 @@ job, so software writes the thresholds of the new M when the old job ends
   `RING_ENTRIES` and a read index that software moves by the rules of the
   interface specification. That every accepted codeword is eventually
   reported is not proved.
-- CI takes longer than the half hour aimed at: 36 minutes on an 8-core
-  machine (above). Most of it is the test step, in which the top-level
-  testbench is built (514 s beside the other builds) and then runs
-  its 56 targets, the longest taking up to 266 s at -O0. The testbench module
-  compiles to one C++ file of about 18 MB, which gcc had not finished after 47
-  minutes at -O1, so the top is built without optimization.
