@@ -603,8 +603,7 @@ Coverage results
 In the last run of ``.ci/run`` (``make test`` followed by ``make coverage``),
 with 88 tests passing and one known issue failing, 1,713 of 1,752 design
 lines (97.8%) and 1,313 of 1,381 branch arms (95.1%) were hit, with the 8
-exclusions applied, and all 41 cover points were hit. The failing test's
-coverage data are not merged.
+exclusions applied, and all 41 cover points were hit.
 
 Most of the branch arms that were not hit are in two groups. In the first are
 the items of a ``case`` that only returns constants inside a package function
