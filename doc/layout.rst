@@ -98,7 +98,8 @@ constraints, before placement. The rows other than ``apz_ileave`` and
 ``apz_iterctl`` were measured before the last functional changes to their
 units (the ingest's slip and restart logic, the RAM wrappers' register-file
 packing, a reset on two last-beat flags, the encoder's stop at a soft reset,
-PREADY in the hard reset and the DMA's passed-deadline test). The cell counts
+PREADY in the hard reset, the DMA's passed-deadline test and the ingest's
+hold of the loopback encoder in SEARCH). The cell counts
 that the layout runs report for the same units are those of the current RTL.
 The recursions were timed alone with the constraints of an internal block
 (``make synth UNIT=apz_inner_rec FLIST=rtl/apz_inner_siso.f
@@ -147,6 +148,9 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_ileave_qpp``       sub-module   10,380 / 10,216  +151.8    +36.6    +31.6    0    79
 ``apz_outer_recursion``  sub-module   1,905 / 2,562    +246.5    +19.8    +20.9    0    13
 =======================  ===========  ===============  ========  =======  =======  ===  =======
+
+The ingest was laid out before its hold of the loopback encoder gained a
+term for SEARCH, which adds one input to the gate that drives its hold.
 
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
 of the tree, with ``SYN_CORES=3`` for the first three rows, the recursions

@@ -80,7 +80,7 @@ extrinsic in every half-iteration, at every M and both rates (`test-core`).
 | Line and branch coverage of the RTL | 90% each | 97.8% of lines (1,713 of 1,752) and 95.1% of branch arms (1,313 of 1,381), 8 exclusions; all 41 cover points of the test plan hit | `make coverage` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 | Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by the job manager, partial statistics, register block, ingest, DMA and encoder whole and by six sub-modules of the large units (Layout, Results); not closed for the channel store, the outer SISO at four engines, the iteration controller and five inner SISO and extrinsic-memory sub-modules (known issues) | `make pnr` |
-| Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist, synthesized before the last three functional RTL changes | `make gate-decode`, `make gate` |
+| Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist, synthesized before the last four functional RTL changes | `make gate-decode`, `make gate` |
 | CI time | about 30 minutes | 1,407 s (23 minutes), with layout runs at low priority beside it | `.ci/run` |
 
 Synthesis of the whole block (`make synth`), flat, with every RAM wrapper
@@ -108,8 +108,8 @@ gates (1,166,711 of them) for Verilator and runs a loopback decode of three
 user frames at M = 16 on the RTL and on the netlist: frames, status records,
 AXI fields, counters and interrupts as the specification and the C model give,
 in the same 17,664 cycles on both (Gate-level checks, Results). The netlist of these
-runs was synthesized before the last three RTL changes (the encoder's stop at
-a soft reset, PREADY in the hard reset and the DMA's passed-deadline test).
+runs was synthesized before the last four functional RTL changes (Known
+issues).
 
 `make pnr` takes one unit through the OpenROAD flow from `syn/config.mk` and
 `syn/constraints.sdc` (separate minimum and maximum delays on every port), and
@@ -218,9 +218,10 @@ job, so software writes the thresholds of the new M when the old job ends
   elaboration, as the extrinsic memory's lane map is.
 - The figures of the whole-block synthesis and of the units synthesized
   alone, and the netlist that `make gate` and `make gate-decode` ran, come
-  from the RTL before the last three functional changes (the encoder's stop at
-  a soft reset, PREADY in the hard reset and the DMA's passed-deadline test),
-  which are checked on the RTL only. A new whole-block synthesis was stopped
+  from the RTL before the last four functional changes (the encoder's stop at
+  a soft reset, PREADY in the hard reset, the DMA's passed-deadline test and
+  the ingest's hold of the loopback encoder in SEARCH), which are checked on
+  the RTL only. The ingest's layout also predates the last of them. A new whole-block synthesis was stopped
   by the machine running out of memory beside the layout runs.
 - The top-level tests compare decisions and status records with the model,
   not extrinsics, which are compared in every half-iteration by the SISO and
