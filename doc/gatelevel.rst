@@ -178,10 +178,11 @@ limited to ``GATE_MEMORY`` and to ``GATE_DECODE_TIMEOUT`` (one hour).
 Results
 *******
 
-The netlist of these runs was synthesized before three later RTL changes: the
-encoder offering no new beat during a soft reset, ``PREADY`` held low in the
-hard reset, and the DMA's test of a passed response deadline. The netlist runs
-do not include them, and they are simulated on the RTL only.
+The netlist of these runs was synthesized before four later RTL changes. The
+encoder offers no new beat during a soft reset, ``PREADY`` is held low in the
+hard reset, the DMA tests for a passed response deadline, and the ingest holds
+the loopback encoder in SEARCH while no channel buffer is free. The netlist
+runs do not include them, and they are simulated on the RTL only.
 
 The decode was first run on the RTL and on the RTL with the interleaver
 (``apz_ileave``) replaced by its own synthesized netlist, and then on the
