@@ -151,8 +151,9 @@
     reg_write(REG_CTRL, (enable ? CTRL_ENABLE : 32'h0) | (loopback ? CTRL_LOOPBACK : 32'h0));
   endtask
 
-  task automatic set_encoder(input int mode, input int rate, input bit enable = 1'b1);
-    reg_write(REG_ENC_CTRL, 32'((PULSE << 12) | (rate << 8) | (mode << 4) | int'(enable)));
+  task automatic set_encoder(input int mode, input int rate, input bit enable = 1'b1,
+                             input int pulse = PULSE);
+    reg_write(REG_ENC_CTRL, 32'((pulse << 12) | (rate << 8) | (mode << 4) | int'(enable)));
   endtask
 
   always @(posedge clk) begin

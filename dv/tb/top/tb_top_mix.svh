@@ -191,8 +191,8 @@
       if (mix_plan[j].job.mode != mix_last_fed_mode) mix_mode_starts++;
       mix_last_fed_mode = mix_plan[j].job.mode;
       if (mix_loopback)
-        reg_write(REG_ENC_CTRL, 32'((mix_plan[j].pulse << 12) | (mix_plan[j].job.rate << 8) |
-                                    (mix_plan[j].job.mode << 4) | 1));
+        set_encoder(int'(mix_plan[j].job.mode), int'(mix_plan[j].job.rate), 1'b1,
+                    mix_plan[j].pulse);
       for (int i = 0; i < mix_plan[j].job.count; i++) begin
         top_frame frame;
         mix_wait_room();
