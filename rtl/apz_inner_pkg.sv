@@ -95,7 +95,7 @@ package apz_inner_pkg;
   function automatic sym_idx_t seg_start(input mode_e mode, input int unsigned seg);
     case (mode)
       MODE_M16: return sym_idx_t'(seg * LEN_M16);
-      MODE_M32: return sym_idx_t'((seg % 2) * LEN_M32);
+      MODE_M32: return sym_idx_t'(seg[0] * LEN_M32);
       default:  return '0;
     endcase
   endfunction
@@ -104,11 +104,20 @@ package apz_inner_pkg;
     return seg < mode_segments(mode);
   endfunction
 
+  // tree nodes: super-gamma by [state][parity of the word bits below], extrinsic by
+  // [word bit][bit value]
+  typedef tree_t [1:0][1:0] sg_node_t;
+  typedef tree_t [MAX_BITS-1:0][1:0] ext_bits_t;
+
+  // pipeline stages of a lane group, the edge values and levels 1 to 3
+  localparam int unsigned EXT_GROUP_LAT = 5;
+  localparam int unsigned SG_GROUP_LAT = 3;
+
   // segment of a group of 16 lanes
   function automatic int unsigned group_seg(input mode_e mode, input int unsigned group);
     case (mode)
       MODE_M16: return group;
-      MODE_M32: return group / 2;
+      MODE_M32: return group >> 1;
       default:  return 0;
     endcase
   endfunction
