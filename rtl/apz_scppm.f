@@ -19,6 +19,8 @@ rtl/apz_inner_lanes.sv
 rtl/apz_inner_sgtree.sv
 rtl/apz_inner_prep.sv
 rtl/apz_inner_rec.sv
+rtl/apz_inner_extgroup.sv
+rtl/apz_inner_extjoin.sv
 rtl/apz_inner_exttree.sv
 rtl/apz_inner_fetch.sv
 rtl/apz_inner_wstore.sv
