@@ -16,6 +16,8 @@ rtl/apz_ingest.sv
 rtl/apz_pstat.sv
 rtl/apz_chstore.sv
 rtl/apz_inner_lanes.sv
+rtl/apz_inner_sggroup.sv
+rtl/apz_inner_sgjoin.sv
 rtl/apz_inner_sgtree.sv
 rtl/apz_inner_prep.sv
 rtl/apz_inner_rec.sv

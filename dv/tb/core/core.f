@@ -11,6 +11,8 @@ rtl/apz_ram_1p.sv
 rtl/apz_ram_1r1w.sv
 rtl/apz_ram_1r1w_tiled.sv
 rtl/apz_inner_lanes.sv
+rtl/apz_inner_sggroup.sv
+rtl/apz_inner_sgjoin.sv
 rtl/apz_inner_sgtree.sv
 rtl/apz_inner_prep.sv
 rtl/apz_inner_rec.sv
