@@ -30,4 +30,37 @@ if [[ $count -eq 0 ]]; then
   echo "ELAB FAIL no tops"
   exit 1
 fi
+
+# the design rules allow no divide on signals, so no divider may outlive constant folding anywhere
+# in the whole design; the hierarchy is kept so that each divider names its module, and a missing
+# or unparsed count fails
+top=apz_scppm
+flist=rtl/apz_scppm.f
+log=build/elab/dividers.log
+list=build/elab/dividers.txt
+cells='t:$div t:$mod t:$divfloor t:$modfloor'
+rm -f "$log" "$list"
+if ! yosys -q -l "$log" -p "read_slang --keep-hierarchy -D SYNTHESIS -f $flist --top $top; hierarchy -check -top $top; proc; opt; wreduce; opt; tee -q -o $list select -list $cells; select -count $cells" >/dev/null 2>&1; then
+  echo "ELAB FAIL dividers of $top (see $log)"
+  grep -E "ERROR|error" "$log" | head -20
+  exit 1
+fi
+dividers=$(sed -n 's/^\([0-9][0-9]*\) objects\.$/\1/p' "$log")
+if [[ ! $dividers =~ ^[0-9]+$ ]] || [[ ! -f $list ]]; then
+  echo "ELAB FAIL dividers of $top: no count in $log"
+  exit 1
+fi
+listed=$(grep -c . "$list")
+unparsed=$(grep -v -E '^[^/ ]+/[^ ]+$' "$list" | grep -c .)
+if [[ $listed -ne $dividers ]] || [[ $unparsed -ne 0 ]]; then
+  echo "ELAB FAIL dividers of $top: count $dividers against $listed listed, $unparsed unparsed"
+  exit 1
+fi
+if [[ $dividers -ne 0 ]]; then
+  echo "ELAB FAIL $top keeps $dividers dividers (module/cell):"
+  cat "$list"
+  status=1
+else
+  echo "no dividers: $top"
+fi
 exit $status
