@@ -50,9 +50,11 @@ Compressor             ``apz_frontend.f``      ``apz_pstat``
 Channel store          ``apz_frontend.f``      ``apz_chstore``
 Inner SISO             ``apz_inner_siso.f``    ``apz_inner_siso``, ``apz_inner_ctrl``,
                                                ``apz_inner_fetch``, ``apz_inner_lanes``,
-                                               ``apz_inner_sgtree``, ``apz_inner_prep``,
+                                               ``apz_inner_sgtree``, ``apz_inner_sggroup``,
+                                               ``apz_inner_sgjoin``, ``apz_inner_prep``,
                                                ``apz_inner_rec``, ``apz_inner_wstore``,
                                                ``apz_inner_bstore``, ``apz_inner_exttree``,
+                                               ``apz_inner_extgroup``, ``apz_inner_extjoin``,
                                                ``apz_inner_pkg``
 Outer SISO             ``apz_outer_siso.f``    ``apz_outer_siso``, ``apz_outer_ctrl``,
                                                ``apz_outer_engine``, ``apz_outer_recursion``,
@@ -330,9 +332,10 @@ module                 stages  work
                                (the state-0 slot and its odd neighbour for state 1) are matched
                                against the pairs and the erasure span, and both gammas formed.
 ``apz_inner_sgtree``   6       Maxstar tree by state and parity. Levels 1 to 3 work inside a
-                               16-lane group, level 4 joins two groups at M = 32 and above,
-                               level 5 all four at M = 64, and level 6 the two halves at
-                               M = 128 from a holding register.
+                               16-lane group (``apz_inner_sggroup``, one per group). In
+                               ``apz_inner_sgjoin`` level 4 joins two groups at M = 32 and
+                               above, level 5 all four at M = 64, and level 6 the two halves
+                               at M = 128 from a holding register.
 ``apz_inner_prep``     3       Super-gamma differences, clamped so that the loop stays exact,
                                and the loop parameters of alpha and beta.
 ``apz_inner_rec``      loop    One step a cycle per segment,
@@ -365,6 +368,14 @@ and beta to every edge, joins the two states of each input word, builds the
 trees over the words with each bit at 0 and at 1, and writes
 ``P(1) - P(0) - prior`` saturated to ``LLR_W`` bits. Extrinsics are written in
 beta order, one symbol of every segment a cycle.
+
+Both trees are split so that every part can be laid out alone. One
+``apz_inner_extgroup`` per 16-lane group forms the edge values and levels 1
+to 3 in 5 stages, and ``apz_inner_extjoin`` holds levels 4 to 6, the output
+stage and the valid and prior delays. The join picks the node of each
+extrinsic lane with the lane map of ``apz_pkg``, evaluated at elaboration for
+every mode and selected by the mode at run time, so the tree contains no
+divider. The groups pick their segment's alpha and beta the same way.
 
 The boundary store ``apz_inner_bstore`` keeps, per slot, the beta at every
 window start of every segment and the alpha at every segment start. Beta has
