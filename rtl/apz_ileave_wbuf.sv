@@ -65,25 +65,30 @@ module apz_ileave_wbuf #(
     logic [  WIDTH-1:0]            ram_rdata;
 
     // parked entry of a one-hot select, zero for none
-    function automatic logic [AW+WIDTH-1:0] parked(input logic [ENTRIES-1:0] sel,
-                                                   input logic [ENTRIES-1:0][AW-1:0] addr,
-                                                   input logic [ENTRIES-1:0][WIDTH-1:0] data);
-      parked = '0;
+    function automatic void parked(input logic [ENTRIES-1:0] sel,
+                                   input logic [ENTRIES-1:0][AW-1:0] entry_addr,
+                                   input logic [ENTRIES-1:0][WIDTH-1:0] entry_data,
+                                   output logic [AW-1:0] addr, output logic [WIDTH-1:0] data);
+      addr = '0;
+      data = '0;
       for (int i = 0; i < ENTRIES; i++) begin
-        if (sel[i]) parked = {addr[i], data[i]};
+        if (sel[i]) begin
+          addr = entry_addr[i];
+          data = entry_data[i];
+        end
       end
     endfunction
 
     // the lowest entry, and the lowest in another word, come from flops alone, so the read only
     // chooses between them late in the cycle
     always_comb begin
-      first                    = valid_r & (~valid_r + 1'b1);
-      {first_addr, first_data} = parked(first, addr_r, data_r);
+      first = valid_r & (~valid_r + 1'b1);
+      parked(first, addr_r, data_r, first_addr, first_data);
       for (int i = 0; i < ENTRIES; i++) begin
         other_word[i] = valid_r[i] && (addr_r[i] >> LANE_BITS) != (first_addr >> LANE_BITS);
       end
-      second                     = other_word & (~other_word + 1'b1);
-      {second_addr, second_data} = parked(second, addr_r, data_r);
+      second = other_word & (~other_word + 1'b1);
+      parked(second, addr_r, data_r, second_addr, second_data);
     end
 
     // the write to the macro, and reads of parked entries
