@@ -34,8 +34,11 @@ module apz_drain_formal
   localparam int unsigned W_AHEAD = 4;
   localparam int unsigned OUT_W = 5;
   localparam int unsigned MAX_BURST = 16;
-  localparam int unsigned DRAIN_LIMIT = W_AHEAD * MAX_BURST + 2;
-  localparam int unsigned SOFT_LIMIT = DRAIN_LIMIT + 7;
+  localparam int unsigned DP_RST_CYCLES = 4;
+  localparam int unsigned DRAIN_LIMIT = apz_soft_bound_pkg::drain_limit(W_AHEAD, MAX_BURST);
+  localparam int unsigned SOFT_LIMIT = apz_soft_bound_pkg::soft_limit(
+      W_AHEAD, MAX_BURST, DP_RST_CYCLES
+  );
 
   // state encoding of apz_jobmgr
   localparam logic [2:0] SOFT_IDLE = 3'd0;
@@ -79,7 +82,7 @@ module apz_drain_formal
   always_comb
     f_sizes :
     assert (OWED_MAX == u_dma.OWED_MAX && W_AHEAD == u_dma.W_AHEAD && MAX_BURST == u_dma.MAX_BURST &&
-        u_job.DP_RST_CYCLES == 4);
+        u_job.DP_RST_CYCLES == DP_RST_CYCLES);
 
   logic        [          15:0] ring_wr_idx;
   logic                         cmp_ready;
@@ -340,7 +343,9 @@ module apz_drain_formal
   // a slave that accepts every address and every beat within SLAVE_WAIT cycles of its offer
   localparam int unsigned SLAVE_WAIT = 2;
   localparam int unsigned DRAIN_FAIR = (SLAVE_WAIT + 1) * DRAIN_LIMIT;
-  localparam int unsigned SOFT_FAIR = DRAIN_FAIR + 7;
+  localparam int unsigned SOFT_FAIR = apz_soft_bound_pkg::soft_fair(
+      W_AHEAD, MAX_BURST, DP_RST_CYCLES, SLAVE_WAIT
+  );
 
   logic [1:0] aw_wait_r;
   logic [1:0] w_wait_r;

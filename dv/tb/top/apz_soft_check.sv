@@ -18,14 +18,13 @@ module apz_soft_check #(
 
   localparam int unsigned COUNT_W = 12;
 
-  // drain, then DP_RST_CYCLES + 2 fixed cycles and the return of acceptance
-  int unsigned drain_limit;
   int unsigned soft_limit;
   int unsigned soft_fair;
 
-  assign drain_limit = i_w_ahead * i_max_burst + 2;
-  assign soft_limit  = drain_limit + i_dp_rst_cycles + 3;
-  assign soft_fair   = (SLAVE_WAIT + 1) * drain_limit + i_dp_rst_cycles + 3;
+  assign soft_limit = apz_soft_bound_pkg::soft_limit(i_w_ahead, i_max_burst, i_dp_rst_cycles);
+  assign soft_fair = apz_soft_bound_pkg::soft_fair(
+      i_w_ahead, i_max_burst, i_dp_rst_cycles, SLAVE_WAIT
+  );
 
   logic               stall;
   logic               late;
