@@ -13,9 +13,19 @@ TOP_RTL := $(shell cat rtl/apz_scppm.f 2>/dev/null)
 # minutes at -O1. That file alone is compiled at -O0, and it includes the plain header because gcc
 # rejects the precompiled one, which is made at -O1.
 TOP_TB_OBJECT := Vtb_top_tb_top__0.o
+
+# the coroutine makes its file several times larger than any other generated file. The build stops
+# before compiling when TOP_TB_OBJECT is not made from the largest, because a testbench change has
+# then moved the coroutine into another file.
+TOP_TB_CHECK := $$(if $$(filter $(TOP_TB_OBJECT:.o=.cpp),$$(firstword $$(shell ls -S *.cpp))),,\
+	$$(error $(TOP_TB_OBJECT:.o=.cpp) is not the largest generated file and the initial-block \
+	coroutine would compile at -O1. Set TOP_TB_OBJECT in dv/mk/top.mk to the object of the largest \
+	.cpp in $(TOP_DIR)))
+
 TOP_FLAGS := $(VSIM_FLAGS) \
 	--MAKEFLAGS "'--eval=$(TOP_TB_OBJECT): private override OPT_FAST := -O0'" \
-	--MAKEFLAGS "'--eval=$(TOP_TB_OBJECT): private VK_PCH_I_FAST := -include Vtb_top__pch.h'"
+	--MAKEFLAGS "'--eval=$(TOP_TB_OBJECT): private VK_PCH_I_FAST := -include Vtb_top__pch.h'" \
+	--MAKEFLAGS \''--eval=$(TOP_TB_CHECK)'\'
 ifeq ($(COVERAGE),1)
 TOP_FLAGS += dv/cov/apz_cov_top.vlt
 endif
