@@ -16,10 +16,10 @@ module apz_ingest
     input  logic [BEAT_W-1:0] i_lb_tdata,
 
     // settings
-    input logic                    i_cfg_loopback,
-    input logic [MARKER_SUM_W-1:0] i_cfg_acq_thr,
-    input logic [MARKER_SUM_W-1:0] i_cfg_lock_thr,
-    input logic [      LOSS_W-1:0] i_cfg_loss_count,
+    input logic                   i_cfg_loopback,
+    input mode_thr_t              i_cfg_acq_thr,
+    input mode_thr_t              i_cfg_lock_thr,
+    input logic      [LOSS_W-1:0] i_cfg_loss_count,
 
     // descriptor of the next codeword, consumed on commit
     input  logic  i_desc_valid,

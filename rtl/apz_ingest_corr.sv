@@ -9,9 +9,9 @@ module apz_ingest_corr
     input logic  i_clear,
     input logic  i_restart,
 
-    // thresholds
-    input logic [MARKER_SUM_W-1:0] i_acq_thr,
-    input logic [MARKER_SUM_W-1:0] i_lock_thr,
+    // thresholds of every order
+    input mode_thr_t i_acq_thr,
+    input mode_thr_t i_lock_thr,
 
     // beats in
     input logic              i_beat_valid,
@@ -50,21 +50,23 @@ module apz_ingest_corr
     return MARKER_SYMS * mode_beats_per_symbol(mode);
   endfunction
 
-  logic [    LANES-1:0]                   fired;
-  logic [CHAIN_LEN-1:0][MARKER_SUM_W-1:0] partial_r;
-  logic [CHAIN_LEN-1:0][MARKER_SUM_W-1:0] partial_nxt;
-  logic [   FILL_W-1:0]                   fill_r;
-  logic [   FILL_W-1:0]                   fill_nxt;
-  logic                                   filled;
-  logic                                   valid1_r;
-  logic                                   filled1_r;
-  logic [   BEAT_W-1:0]                   data1_r;
-  logic [    LANES-1:0]                   erased1_r;
-  logic                                   valid2_r;
-  logic [   BEAT_W-1:0]                   data2_r;
-  logic [    LANES-1:0]                   erased2_r;
-  logic                                   hit_acq2_r;
-  logic                                   hit_lock2_r;
+  logic [       LANES-1:0]                   fired;
+  logic [   CHAIN_LEN-1:0][MARKER_SUM_W-1:0] partial_r;
+  logic [   CHAIN_LEN-1:0][MARKER_SUM_W-1:0] partial_nxt;
+  logic [      FILL_W-1:0]                   fill_r;
+  logic [      FILL_W-1:0]                   fill_nxt;
+  logic                                      filled;
+  logic                                      valid1_r;
+  logic                                      filled1_r;
+  logic [      BEAT_W-1:0]                   data1_r;
+  logic [       LANES-1:0]                   erased1_r;
+  logic [MARKER_SUM_W-1:0]                   acq_thr1_r;
+  logic [MARKER_SUM_W-1:0]                   lock_thr1_r;
+  logic                                      valid2_r;
+  logic [      BEAT_W-1:0]                   data2_r;
+  logic [       LANES-1:0]                   erased2_r;
+  logic                                      hit_acq2_r;
+  logic                                      hit_lock2_r;
 
   // observed slots with a photon
   always_comb begin
@@ -118,6 +120,15 @@ module apz_ingest_corr
     end
   end
 
+  // thresholds of the order summed into this beat, picked a stage ahead of the compare so that
+  // the mode select stays off the compare path
+  always_ff @(posedge i_clk) begin
+    if (i_beat_valid) begin
+      acq_thr1_r  <= i_acq_thr[i_mode];
+      lock_thr1_r <= i_lock_thr[i_mode];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fill_r <= '0;
@@ -138,8 +149,8 @@ module apz_ingest_corr
       hit_lock2_r <= 1'b0;
     end else begin
       valid2_r <= valid1_r;
-      hit_acq2_r <= valid1_r && filled1_r && !i_clear && (partial_r[0] >= i_acq_thr);
-      hit_lock2_r <= valid1_r && filled1_r && !i_clear && (partial_r[0] >= i_lock_thr);
+      hit_acq2_r <= valid1_r && filled1_r && !i_clear && (partial_r[0] >= acq_thr1_r);
+      hit_lock2_r <= valid1_r && filled1_r && !i_clear && (partial_r[0] >= lock_thr1_r);
     end
   end
 

@@ -35,14 +35,14 @@ module apz_regs
     input  logic        i_ev_soft_done,
 
     // ingest
-    output logic        [MARKER_SUM_W-1:0] o_cfg_acq_thr,
-    output logic        [MARKER_SUM_W-1:0] o_cfg_lock_thr,
-    output logic        [      LOSS_W-1:0] o_cfg_loss_count,
-    input  sync_state_e                    i_sync_state,
-    input  logic                           i_ev_drop_cw,
-    input  logic                           i_ev_drop_beat,
-    input  logic                           i_ev_lock,
-    input  logic                           i_ev_loss,
+    output mode_thr_t                o_cfg_acq_thr,
+    output mode_thr_t                o_cfg_lock_thr,
+    output logic        [LOSS_W-1:0] o_cfg_loss_count,
+    input  sync_state_e              i_sync_state,
+    input  logic                     i_ev_drop_cw,
+    input  logic                     i_ev_drop_beat,
+    input  logic                     i_ev_lock,
+    input  logic                     i_ev_loss,
 
     // iteration controller
     output logic       [31:0] o_wdog_cycles,
@@ -99,6 +99,8 @@ module apz_regs
   logic                             sel_job_count;
   logic                             sel_job_cmd;
   logic                             sel_sync_cfg;
+  logic                             sel_sync_acq;
+  logic                             sel_sync_lock;
   logic                             sel_wdog;
   logic                             sel_bresp;
   logic                             sel_inj;
@@ -121,8 +123,8 @@ module apz_regs
   logic          [       N_IRQ-1:0] irq_enable_r;
   logic                             irq_r;
   job_cfg_t                         job_r;
-  logic          [MARKER_SUM_W-1:0] acq_thr_r;
-  logic          [MARKER_SUM_W-1:0] lock_thr_r;
+  mode_thr_t                        acq_thr_r;
+  mode_thr_t                        lock_thr_r;
   logic          [      LOSS_W-1:0] loss_count_r;
   logic          [            31:0] wdog_cycles_r;
   logic          [            31:0] bresp_timeout_r;
@@ -146,6 +148,8 @@ module apz_regs
   job_llr_reg_t                     img_job_llr;
   logic          [            31:0] img_job_status;
   sync_cfg_reg_t                    img_sync_cfg;
+  sync_thr_reg_t                    img_sync_acq;
+  sync_thr_reg_t                    img_sync_lock;
   logic          [            31:0] img_ring_base_lo;
   enc_ctrl_reg_t                    img_enc_ctrl;
   // reserved bits of the merged write images are dropped
@@ -155,6 +159,8 @@ module apz_regs
   job_llr_reg_t                     new_job_llr;
   logic          [            31:0] new_job_count;
   sync_cfg_reg_t                    new_sync_cfg;
+  sync_thr_reg_t                    new_sync_acq;
+  sync_thr_reg_t                    new_sync_lock;
   logic          [            31:0] new_ring_base_lo;
   enc_ctrl_reg_t                    new_enc_ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -173,6 +179,22 @@ module apz_regs
   logic          [  N_COUNTERS-1:0] counter_event;
   logic          [  N_COUNTERS-1:0] counter_clear;
   logic          [   COUNTER_W-1:0] counter_r        [N_COUNTERS];
+
+  // threshold registers, one byte a ppm order
+  function automatic sync_thr_reg_t thr_image(input mode_thr_t thr);
+    sync_thr_reg_t image;
+    for (int m = 0; m < $size(thr); m++) begin
+      image[m].rsvd = '0;
+      image[m].thr  = thr[m];
+    end
+    return image;
+  endfunction
+
+  function automatic mode_thr_t thr_fields(input sync_thr_reg_t image);
+    mode_thr_t thr;
+    for (int m = 0; m < $size(thr); m++) thr[m] = image[m].thr;
+    return thr;
+  endfunction
 
   if (!PARAMS_OK) begin : g_params_check
     $error("apz_regs: build parameters out of range");
@@ -198,6 +220,8 @@ module apz_regs
   assign sel_job_count = (word_addr == ADDR_JOB_COUNT);
   assign sel_job_cmd = (word_addr == ADDR_JOB_CMD);
   assign sel_sync_cfg = (word_addr == ADDR_SYNC_CFG);
+  assign sel_sync_acq = (word_addr == ADDR_SYNC_ACQ);
+  assign sel_sync_lock = (word_addr == ADDR_SYNC_LOCK);
   assign sel_wdog = (word_addr == ADDR_WDOG_CYCLES);
   assign sel_bresp = (word_addr == ADDR_BRESP_TIMEOUT);
   assign sel_inj = (word_addr == ADDR_INJ_CMD);
@@ -215,9 +239,9 @@ module apz_regs
       (word_addr == ADDR_JOB_ACCEPTED) || (word_addr == ADDR_NEXT_SEQ) ||
       (word_addr == ADDR_OLDEST_SEQ) || (word_addr == ADDR_RING_WR_IDX);
   assign mapped = read_only || sel_ctrl || sel_irq_status || sel_irq_enable || sel_job_cfg ||
-      sel_job_llr || sel_job_count || sel_job_cmd || sel_sync_cfg || sel_wdog || sel_bresp ||
-      sel_inj || sel_ring_base_lo || sel_ring_base_hi || sel_ring_entries || sel_ring_rd_idx ||
-      sel_enc_ctrl || sel_counter;
+      sel_job_llr || sel_job_count || sel_job_cmd || sel_sync_cfg || sel_sync_acq ||
+      sel_sync_lock || sel_wdog || sel_bresp || sel_inj || sel_ring_base_lo || sel_ring_base_hi ||
+      sel_ring_entries || sel_ring_rd_idx || sel_enc_ctrl || sel_counter;
 
   assign wmask = {
     {8{i_apb_pstrb[3]}}, {8{i_apb_pstrb[2]}}, {8{i_apb_pstrb[1]}}, {8{i_apb_pstrb[0]}}
@@ -256,12 +280,9 @@ module apz_regs
     6'b0,
     i_job_status.count
   };
-  assign img_sync_cfg = '{
-          loss_count: loss_count_r,
-          lock_thr: lock_thr_r,
-          acq_thr: acq_thr_r,
-          default: '0
-      };
+  assign img_sync_cfg = '{loss_count: loss_count_r, default: '0};
+  assign img_sync_acq = thr_image(acq_thr_r);
+  assign img_sync_lock = thr_image(lock_thr_r);
   assign img_ring_base_lo = {ring_base_lo_r, 11'b0};
   assign img_enc_ctrl = '{
           pulse: enc_pulse_r,
@@ -276,6 +297,8 @@ module apz_regs
   assign new_job_llr = (img_job_llr & ~wmask) | cmd_data;
   assign new_job_count = (job_r.count & ~wmask) | cmd_data;
   assign new_sync_cfg = (img_sync_cfg & ~wmask) | cmd_data;
+  assign new_sync_acq = (img_sync_acq & ~wmask) | cmd_data;
+  assign new_sync_lock = (img_sync_lock & ~wmask) | cmd_data;
   assign new_ring_base_lo = (img_ring_base_lo & ~wmask) | cmd_data;
   assign new_enc_ctrl = (img_enc_ctrl & ~wmask) | cmd_data;
 
@@ -297,6 +320,8 @@ module apz_regs
       ADDR_NEXT_SEQ: rdata = 32'(i_job_status.next_seq);
       ADDR_OLDEST_SEQ: rdata = 32'(i_oldest_unreported);
       ADDR_SYNC_CFG: rdata = img_sync_cfg;
+      ADDR_SYNC_ACQ: rdata = img_sync_acq;
+      ADDR_SYNC_LOCK: rdata = img_sync_lock;
       ADDR_WDOG_CYCLES: rdata = wdog_cycles_r;
       ADDR_BRESP_TIMEOUT: rdata = bresp_timeout_r;
       ADDR_RING_BASE_LO: rdata = img_ring_base_lo;
@@ -387,9 +412,13 @@ module apz_regs
         job_r.count <= new_job_count;
       end
       if (sel_sync_cfg) begin
-        acq_thr_r    <= new_sync_cfg.acq_thr;
-        lock_thr_r   <= new_sync_cfg.lock_thr;
         loss_count_r <= new_sync_cfg.loss_count;
+      end
+      if (sel_sync_acq) begin
+        acq_thr_r <= thr_fields(new_sync_acq);
+      end
+      if (sel_sync_lock) begin
+        lock_thr_r <= thr_fields(new_sync_lock);
       end
       if (sel_wdog) begin
         wdog_cycles_r <= (wdog_cycles_r & ~wmask) | cmd_data;

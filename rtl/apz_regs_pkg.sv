@@ -36,6 +36,8 @@ package apz_regs_pkg;
   localparam logic [APB_AW-1:0] ADDR_RING_ENTRIES = 12'h058;
   localparam logic [APB_AW-1:0] ADDR_RING_RD_IDX = 12'h05C;
   localparam logic [APB_AW-1:0] ADDR_RING_WR_IDX = 12'h060;
+  localparam logic [APB_AW-1:0] ADDR_SYNC_ACQ = 12'h064;
+  localparam logic [APB_AW-1:0] ADDR_SYNC_LOCK = 12'h068;
   localparam logic [APB_AW-1:0] ADDR_ENC_CTRL = 12'h070;
   localparam logic [APB_AW-1:0] ADDR_CNT_BASE = 12'h100;
 
@@ -101,8 +103,9 @@ package apz_regs_pkg;
   localparam int unsigned ITER_LIMIT_MAX = 16;
 
   // reset values
-  localparam logic [MARKER_SUM_W-1:0] ACQ_THR_RESET = 6'd16;
-  localparam logic [MARKER_SUM_W-1:0] LOCK_THR_RESET = 6'd13;
+  // thresholds listed from M = 128 down to M = 16
+  localparam mode_thr_t ACQ_THR_RESET = {6'd11, 6'd12, 6'd14, 6'd16};
+  localparam mode_thr_t LOCK_THR_RESET = {6'd8, 6'd9, 6'd10, 6'd13};
   localparam logic [LOSS_W-1:0] LOSS_COUNT_RESET = 4'd3;
   localparam logic [31:0] WDOG_CYCLES_RESET = 32'h0004_0000;
   localparam logic [31:0] BRESP_TIMEOUT_RESET = 32'h0010_0000;
@@ -132,13 +135,18 @@ package apz_regs_pkg;
   } job_llr_reg_t;
 
   typedef struct packed {
-    logic [11:0]             rsvd_31_20;
-    logic [LOSS_W-1:0]       loss_count;
-    logic [1:0]              rsvd_15_14;
-    logic [MARKER_SUM_W-1:0] lock_thr;
-    logic [1:0]              rsvd_7_6;
-    logic [MARKER_SUM_W-1:0] acq_thr;
+    logic [11:0]       rsvd_31_20;
+    logic [LOSS_W-1:0] loss_count;
+    logic [15:0]       rsvd_15_0;
   } sync_cfg_reg_t;
+
+  // SYNC_ACQ and SYNC_LOCK, one byte a ppm order from M = 16 in the low byte
+  typedef struct packed {
+    logic [1:0]              rsvd;
+    logic [MARKER_SUM_W-1:0] thr;
+  } sync_thr_byte_t;
+
+  typedef sync_thr_byte_t [2**$bits(mode_e)-1:0] sync_thr_reg_t;
 
   typedef struct packed {
     logic [15:0] rsvd_31_16;

@@ -64,8 +64,8 @@ module apz_scppm
   // register settings
   logic cfg_enable;
   logic cfg_loopback;
-  logic [MARKER_SUM_W-1:0] cfg_acq_thr;
-  logic [MARKER_SUM_W-1:0] cfg_lock_thr;
+  mode_thr_t cfg_acq_thr;
+  mode_thr_t cfg_lock_thr;
   logic [LOSS_W-1:0] cfg_loss_count;
   logic [31:0] cfg_wdog_cycles;
   logic [apz_regs_pkg::RING_AW-1:0] cfg_ring_base;
