@@ -28,6 +28,8 @@
 #define APZ_RING_ENTRIES       0x058u
 #define APZ_RING_RD_IDX        0x05Cu
 #define APZ_RING_WR_IDX        0x060u
+#define APZ_SYNC_ACQ           0x064u
+#define APZ_SYNC_LOCK          0x068u
 #define APZ_ENC_CTRL           0x070u
 
 /* error counters, read-only, any write clears */
@@ -83,10 +85,11 @@
 #define APZ_STATUS_SOFT_BUSY         (1u << 6)
 #define APZ_STATUS_JOB_ACTIVE        (1u << 7)
 
-#define APZ_SYNC_SEARCH              0u
-#define APZ_SYNC_VERIFY              1u
-#define APZ_SYNC_LOCK                2u
-#define APZ_SYNC_FLYWHEEL            3u
+/* sync states in STATUS, apart from the SYNC_ACQ and SYNC_LOCK registers */
+#define APZ_STATUS_SYNC_SEARCH       0u
+#define APZ_STATUS_SYNC_VERIFY       1u
+#define APZ_STATUS_SYNC_LOCK         2u
+#define APZ_STATUS_SYNC_FLYWHEEL     3u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define APZ_IRQ_RECORD               (1u << 0)
@@ -155,12 +158,28 @@
 #define APZ_JOB_END_SOFT_RESET       3u
 
 /* SYNC_CFG */
-#define APZ_SYNC_CFG_ACQ_THR_SHIFT     0
-#define APZ_SYNC_CFG_ACQ_THR_WIDTH     6
-#define APZ_SYNC_CFG_LOCK_THR_SHIFT    8
-#define APZ_SYNC_CFG_LOCK_THR_WIDTH    6
 #define APZ_SYNC_CFG_LOSS_COUNT_SHIFT  16
 #define APZ_SYNC_CFG_LOSS_COUNT_WIDTH  4
+
+/* SYNC_ACQ and SYNC_LOCK, one 6-bit threshold a PPM order */
+#define APZ_SYNC_ACQ_M16_SHIFT         0
+#define APZ_SYNC_ACQ_M16_WIDTH         6
+#define APZ_SYNC_ACQ_M32_SHIFT         8
+#define APZ_SYNC_ACQ_M32_WIDTH         6
+#define APZ_SYNC_ACQ_M64_SHIFT         16
+#define APZ_SYNC_ACQ_M64_WIDTH         6
+#define APZ_SYNC_ACQ_M128_SHIFT        24
+#define APZ_SYNC_ACQ_M128_WIDTH        6
+#define APZ_SYNC_LOCK_M16_SHIFT        0
+#define APZ_SYNC_LOCK_M16_WIDTH        6
+#define APZ_SYNC_LOCK_M32_SHIFT        8
+#define APZ_SYNC_LOCK_M32_WIDTH        6
+#define APZ_SYNC_LOCK_M64_SHIFT        16
+#define APZ_SYNC_LOCK_M64_WIDTH        6
+#define APZ_SYNC_LOCK_M128_SHIFT       24
+#define APZ_SYNC_LOCK_M128_WIDTH       6
+#define APZ_SYNC_THR_SHIFT(mode)       (8u * (uint32_t)(mode))
+#define APZ_SYNC_THR_MASK(mode)        (0x3Fu << APZ_SYNC_THR_SHIFT(mode))
 
 /* INJ_CMD */
 #define APZ_INJ_CHSTORE              (1u << 0)
@@ -188,7 +207,9 @@
 #define APZ_CTRL_RESET               0x00000000u
 #define APZ_JOB_CFG_RESET            0x00000820u
 #define APZ_JOB_LLR_RESET            0x00280010u
-#define APZ_SYNC_CFG_RESET           0x00030D10u
+#define APZ_SYNC_CFG_RESET           0x00030000u
+#define APZ_SYNC_ACQ_RESET           0x0B0C0E10u
+#define APZ_SYNC_LOCK_RESET          0x08090A0Du
 #define APZ_WDOG_CYCLES_RESET        0x00040000u
 #define APZ_BRESP_TIMEOUT_RESET      0x00100000u
 #define APZ_RING_ENTRIES_RESET       0x00000010u

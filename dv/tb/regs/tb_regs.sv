@@ -33,11 +33,13 @@ module tb_regs;
   localparam logic [11:0] A_RING_ENTRIES = 12'h058;
   localparam logic [11:0] A_RING_RD_IDX = 12'h05C;
   localparam logic [11:0] A_RING_WR_IDX = 12'h060;
+  localparam logic [11:0] A_SYNC_ACQ = 12'h064;
+  localparam logic [11:0] A_SYNC_LOCK = 12'h068;
   localparam logic [11:0] A_ENC_CTRL = 12'h070;
   localparam logic [11:0] A_CNT_FIRST = 12'h100;
   localparam int unsigned NUM_CNT = 17;
 
-  localparam int unsigned NUM_RW = 13;
+  localparam int unsigned NUM_RW = 15;
   localparam logic [11:0] RW_ADDR[NUM_RW] = '{
       A_IRQ_ENABLE,
       A_JOB_CFG,
@@ -51,14 +53,16 @@ module tb_regs;
       A_RING_ENTRIES,
       A_RING_RD_IDX,
       A_ENC_CTRL,
-      A_CTRL
+      A_CTRL,
+      A_SYNC_ACQ,
+      A_SYNC_LOCK
   };
   localparam logic [31:0] RW_MASK[NUM_RW] = '{
       32'h0000_1FFF,
       32'hFF00_1F33,
       32'h0FFF_00FF,
       32'hFFFF_FFFF,
-      32'h000F_3F3F,
+      32'h000F_0000,
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
       32'hFFFF_F800,
@@ -66,14 +70,16 @@ module tb_regs;
       32'h0000_FFFF,
       32'h0000_FFFF,
       32'h0000_F131,
-      32'h0000_0003
+      32'h0000_0003,
+      32'h3F3F_3F3F,
+      32'h3F3F_3F3F
   };
   localparam logic [31:0] RW_RESET[NUM_RW] = '{
       32'h0000_0000,
       32'h0000_0820,
       32'h0028_0010,
       32'h0000_0000,
-      32'h0003_0D10,
+      32'h0003_0000,
       32'h0004_0000,
       32'h0010_0000,
       32'h0000_0000,
@@ -81,7 +87,9 @@ module tb_regs;
       32'h0000_0010,
       32'h0000_0000,
       32'h0000_1000,
-      32'h0000_0000
+      32'h0000_0000,
+      32'h0B0C_0E10,
+      32'h0809_0A0D
   };
 
   localparam int unsigned NUM_RO = 8;
@@ -222,8 +230,8 @@ module tb_regs;
   logic ev_soft_done;
 
   // outputs to the units
-  logic [MARKER_SUM_W-1:0] acq_thr;
-  logic [MARKER_SUM_W-1:0] lock_thr;
+  mode_thr_t acq_thr;
+  mode_thr_t lock_thr;
   logic [LOSS_W-1:0] loss_count;
   logic [31:0] wdog_cycles;
   logic ch_inj_arm;
@@ -448,7 +456,7 @@ module tb_regs;
   function automatic logic doc_mapped(input logic [11:0] addr);
     logic [11:0] word;
     word = {addr[11:2], 2'b00};
-    return (word <= 12'h014) || (word >= 12'h020 && word <= 12'h060) || (word == 12'h070) ||
+    return (word <= 12'h014) || (word >= 12'h020 && word <= 12'h068) || (word == 12'h070) ||
         (word >= 12'h100 && word <= 12'h140);
   endfunction
 
@@ -598,7 +606,15 @@ module tb_regs;
     check(dp_rst_n === 1'b1, {tag, " datapath out of reset"});
     check(ring_base === 40'h0 && ring_entries === 16'd16 && ring_rd_idx === 16'h0, {
           tag, " ring settings"});
-    check(acq_thr === 6'd16 && lock_thr === 6'd13 && loss_count === 4'd3, {tag, " sync settings"});
+    check(
+        acq_thr[MODE_M16] === 6'd16 && acq_thr[MODE_M32] === 6'd14 &&
+          acq_thr[MODE_M64] === 6'd12 && acq_thr[MODE_M128] === 6'd11,
+        {tag, " acquisition thresholds"});
+    check(
+        lock_thr[MODE_M16] === 6'd13 && lock_thr[MODE_M32] === 6'd10 &&
+          lock_thr[MODE_M64] === 6'd9 && lock_thr[MODE_M128] === 6'd8,
+        {tag, " lock thresholds"});
+    check(loss_count === 4'd3, {tag, " loss count"});
     check(wdog_cycles === 32'h0004_0000 && bresp_timeout === 32'h0010_0000, {tag, " limits"});
     check(
         enc_enable === 1'b0 && enc_mode === MODE_M16 && enc_rate === RATE_1_2 && enc_pulse === 4'd1,
@@ -643,10 +659,11 @@ module tb_regs;
     check(ring_entries === shadow[9][15:0] && ring_rd_idx === shadow[10][15:0],
           "ring index outputs");
     check(wdog_cycles === shadow[5] && bresp_timeout === shadow[6], "limit outputs");
-    check(
-        acq_thr === shadow[4][5:0] && lock_thr === shadow[4][13:8] &&
-          loss_count === shadow[4][19:16],
-        "sync outputs");
+    check(loss_count === shadow[4][19:16], "loss count output");
+    for (int m = 0; m < 4; m++) begin
+      check(acq_thr[m] === shadow[13][8*m+:6] && lock_thr[m] === shadow[14][8*m+:6], $sformatf(
+            "threshold outputs of mode %0d", m));
+    end
     check(
         enc_enable === shadow[11][0] && enc_mode === mode_e'(shadow[11][5:4]) &&
           enc_rate === rate_e'(shadow[11][8]) && enc_pulse === shadow[11][15:12],
@@ -661,11 +678,9 @@ module tb_regs;
     logic [11:0] addr;
     logic mapped;
     int unmapped_seen;
-    logic [11:0] fixed_unmapped[15] = '{
+    logic [11:0] fixed_unmapped[13] = '{
         12'h018,
         12'h01C,
-        12'h064,
-        12'h068,
         12'h06C,
         12'h074,
         12'h078,
