@@ -1,7 +1,8 @@
 # front end: ingest, compressor and channel store together against the model's slot streams
 
 FRONTEND_TESTS := test-frontend-pstat test-frontend-acq test-frontend-sync test-frontend-drop \
-	test-frontend-ecc test-frontend-slip test-frontend-order test-frontend-input
+	test-frontend-ecc test-frontend-slip test-frontend-order test-frontend-input \
+	test-frontend-thr
 TESTS += $(FRONTEND_TESTS)
 LINT_TOPS += apz_ingest:rtl/apz_frontend.f apz_pstat:rtl/apz_frontend.f apz_chstore:rtl/apz_frontend.f
 
@@ -74,6 +75,10 @@ test-frontend-order:
 test-frontend-input:
 	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
 	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=input +seed=29 $(FRONTEND_RUN) $(call COV_RUN,$@)
+
+test-frontend-thr:
+	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
+	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=thr +seed=31 $(FRONTEND_RUN) $(call COV_RUN,$@)
 
 # every start offset of an M = 16 frame, about 3,800 acquisitions; run by hand, too long for the suite
 test-frontend-acq-every:

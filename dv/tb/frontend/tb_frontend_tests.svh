@@ -1,23 +1,13 @@
-// register values that software loads for each order, from the specification
-function automatic void set_thresholds(input int m_log2);
-  case (m_log2)
-    4: begin
-      cfg_acq_thr  = MARKER_SUM_W'(16);
-      cfg_lock_thr = MARKER_SUM_W'(13);
-    end
-    5: begin
-      cfg_acq_thr  = MARKER_SUM_W'(14);
-      cfg_lock_thr = MARKER_SUM_W'(10);
-    end
-    6: begin
-      cfg_acq_thr  = MARKER_SUM_W'(12);
-      cfg_lock_thr = MARKER_SUM_W'(9);
-    end
-    default: begin
-      cfg_acq_thr  = MARKER_SUM_W'(11);
-      cfg_lock_thr = MARKER_SUM_W'(8);
-    end
-  endcase
+// thresholds of every order at their reset values, from the specification
+function automatic void set_thresholds();
+  cfg_acq_thr[MODE_M16]   = MARKER_SUM_W'(16);
+  cfg_acq_thr[MODE_M32]   = MARKER_SUM_W'(14);
+  cfg_acq_thr[MODE_M64]   = MARKER_SUM_W'(12);
+  cfg_acq_thr[MODE_M128]  = MARKER_SUM_W'(11);
+  cfg_lock_thr[MODE_M16]  = MARKER_SUM_W'(13);
+  cfg_lock_thr[MODE_M32]  = MARKER_SUM_W'(10);
+  cfg_lock_thr[MODE_M64]  = MARKER_SUM_W'(9);
+  cfg_lock_thr[MODE_M128] = MARKER_SUM_W'(8);
 endfunction
 
 // received slots of one symbol of a frame, written through the model
@@ -118,7 +108,7 @@ task automatic test_pstat(input int seed);
     many_syms = ovf_syms;
 
     reset_dut(mode_e'(m_log2 - 4));
-    set_thresholds(m_log2);
+    set_thresholds();
     gap_pct = 20;
     foreach (f[i]) begin
       append_frame(f[i], 0, frame_period(f[i]) - 1);
@@ -147,7 +137,7 @@ task automatic run_acquisition(input int m_log2, input int seed, input int near_
   int marker;
   int offsets[$];
   for (int i = 0; i < 3; i++) f[i] = clean_frame(m_log2, seed * 1000 + m_log2 * 10 + i, 2);
-  set_thresholds(m_log2);
+  set_thresholds();
   period = frame_period(f[0]);
   marker = marker_beats_of(m_log2);
   for (int o = 0; o < period; o++) begin
@@ -238,7 +228,7 @@ task automatic test_sync(input int seed);
   bit seen;
   period = 3812;
   marker = 32;
-  set_thresholds(4);
+  set_thresholds();
   cfg_loss_count = LOSS_W'(3);
 
   // marker hit by an erasure burst: the flywheel holds lock and the codeword is kept
@@ -401,7 +391,7 @@ task automatic test_drop(input int seed);
   int period;
   int cycles;
   period = 3812;
-  set_thresholds(4);
+  set_thresholds();
 
   f.delete();
   for (int i = 0; i < 8; i++) f.push_back(clean_frame(4, seed * 6000 + i, 2));
@@ -475,7 +465,7 @@ task automatic test_ecc(input int seed);
   int f[$];
   int period;
   period = 3812;
-  set_thresholds(4);
+  set_thresholds();
   f.delete();
   for (int i = 0; i < 4; i++) f.push_back(clean_frame(4, seed * 9000 + i, 2));
   reset_dut(MODE_M16);
@@ -519,7 +509,7 @@ task automatic run_slip(input int m_log2, input int f[6], input int slip, input 
   marker = marker_beats_of(m_log2);
   name   = $sformatf("slip %0d at M=%0d, beat %0d", slip, 1 << m_log2, at);
   reset_dut(mode_e'(m_log2 - 4));
-  set_thresholds(m_log2);
+  set_thresholds();
   cfg_loss_count = LOSS_W'(3);
   gap_pct = 10;
 
@@ -607,7 +597,7 @@ task automatic run_false_hit(input int seed, input int early);
     f.push_back(add_frame(h, 4));
   end
   reset_dut(MODE_M16);
-  set_thresholds(4);
+  set_thresholds();
   gap_pct = 10;
   foreach (f[i]) begin
     append_frame(f[i], 0, period - 1);
@@ -650,8 +640,10 @@ task automatic test_slip(input int seed);
   run_false_hit(seed, 1);
 endtask
 
-// order change between jobs: frames a[] of the old job's order, then b[] of the new one
-task automatic run_order(input int seed, input int old_log2, input int new_log2);
+// order change between jobs: frames a[] of the old job's order, then b[] of the new one; with
+// retire_old the old order's thresholds go out of reach when the new job starts
+task automatic run_order(input int seed, input int old_log2, input int new_log2,
+                         input bit retire_old);
   int a[3];
   int b[3];
   int old_period;
@@ -667,7 +659,7 @@ task automatic run_order(input int seed, input int old_log2, input int new_log2)
   // back to back: the job ends with the commit of a[2], which then fills at the old order, and the
   // marker of b[0] right behind it is found at the new one
   reset_dut(mode_e'(old_log2 - 4));
-  set_thresholds(old_log2);
+  set_thresholds();
   gap_pct = 10;
   foreach (a[i]) append_frame(a[i], 0, old_period - 1);
   foreach (b[i]) append_frame(b[i], 0, new_period - 1);
@@ -675,7 +667,10 @@ task automatic run_order(input int seed, input int old_log2, input int new_log2)
   foreach (b[i]) expect_frame(b[i]);
   while (seq_r != seq_t'(3)) @(posedge clk);
   cur_mode <= mode_e'(new_log2 - 4);
-  set_thresholds(new_log2);
+  if (retire_old) begin
+    check(n_lock == 1, $sformatf("%s: old order not locked when the job changes", name));
+    retire_thresholds(mode_e'(old_log2 - 4));
+  end
   finish_stream(name);
   want_lock = 3 * old_period + new_period + marker_beats_of(new_log2) - 1;
   check(n_lock == 2 && n_loss == 0, $sformatf(
@@ -689,7 +684,7 @@ task automatic run_order(input int seed, input int old_log2, input int new_log2)
 
   // the job changes while a provisional codeword of the old order fills: it leaves no record
   reset_dut(mode_e'(old_log2 - 4));
-  set_thresholds(old_log2);
+  set_thresholds();
   gap_pct = 10;
   append_frame(a[0], 0, old_period - 1);
   foreach (b[i]) append_frame(b[i], 0, new_period - 1);
@@ -697,7 +692,7 @@ task automatic run_order(input int seed, input int old_log2, input int new_log2)
   while (stream_pos < marker_beats_of(old_log2) + 500) @(posedge clk);
   check(sync_state == SYNC_VERIFY, $sformatf("%s: not verifying when the job changes", name));
   cur_mode <= mode_e'(new_log2 - 4);
-  set_thresholds(new_log2);
+  if (retire_old) retire_thresholds(mode_e'(old_log2 - 4));
   finish_stream({name, " while verifying"});
   want_lock = old_period + new_period + marker_beats_of(new_log2) - 1;
   check(n_lock == 1 && lock_beat == want_lock, $sformatf(
@@ -713,8 +708,83 @@ task automatic run_order(input int seed, input int old_log2, input int new_log2)
 endtask
 
 task automatic test_order(input int seed);
-  run_order(seed, 4, 7);
-  run_order(seed, 6, 5);
+  run_order(seed, 4, 7, 1'b0);
+  run_order(seed, 6, 5, 1'b0);
+endtask
+
+// thresholds above the marker length never hit
+function automatic void retire_thresholds(input mode_e mode);
+  cfg_acq_thr[mode]  = MARKER_SUM_W'(33);
+  cfg_lock_thr[mode] = MARKER_SUM_W'(33);
+endfunction
+
+// one job of an order from a frame start, with the thresholds of some order out of reach: case 0
+// leaves only this order's own, case 1 its acquisition threshold and case 2 its lock threshold
+// out of reach
+task automatic run_own_thresholds(input int seed, input int m_log2, input int which);
+  int f[3];
+  int period;
+  int marker;
+  mode_e mode;
+  string name;
+  mode = mode_e'(m_log2 - 4);
+  name = $sformatf("thresholds M=%0d case %0d", 1 << m_log2, which);
+  for (int i = 0; i < 3; i++) f[i] = clean_frame(m_log2, seed * 7300 + m_log2 * 10 + i, 2);
+  period = frame_period(f[0]);
+  marker = marker_beats_of(m_log2);
+
+  reset_dut(mode);
+  set_thresholds();
+  case (which)
+    0: begin
+      for (int m = 0; m < 4; m++) if (mode_e'(m) != mode) retire_thresholds(mode_e'(m));
+    end
+    1: cfg_acq_thr[mode] = MARKER_SUM_W'(33);
+    default: cfg_lock_thr[mode] = MARKER_SUM_W'(33);
+  endcase
+  gap_pct = 10;
+  append_frame(f[0], 0, period - 1);
+  append_frame(f[1], 0, period - 1);
+  append_frame(f[2], 0, 15);
+  if (which == 0) begin
+    expect_frame(f[0]);
+    expect_frame(f[1]);
+  end
+  finish_stream(name);
+
+  case (which)
+    0: begin
+      check(n_lock == 1 && first_lock_beat == period + marker - 1, $sformatf(
+            "%s: %0d locks, first at beat %0d, expected 1 at %0d",
+            name,
+            n_lock,
+            first_lock_beat,
+            period + marker - 1
+            ));
+      check(state_trace() == "SVL", $sformatf(
+            "%s: sync states %s, expected SVL", name, state_trace()));
+    end
+    1: begin
+      check(n_lock == 0 && n_accepted == 0, $sformatf(
+            "%s: %0d locks and %0d codewords without acquisition", name, n_lock, n_accepted));
+      check(state_trace() == "S", $sformatf("%s: sync states %s, expected S", name, state_trace()));
+    end
+    default: begin
+      check(n_lock == 0 && n_accepted == 0, $sformatf(
+            "%s: %0d locks and %0d codewords without lock", name, n_lock, n_accepted));
+      check(state_trace() == "SV", $sformatf("%s: sync states %s, expected SV", name, state_trace()
+            ));
+    end
+  endcase
+endtask
+
+// the ingest compares each marker with the thresholds of the order it searches or tracks
+task automatic test_thresholds(input int seed);
+  for (int m_log2 = 4; m_log2 <= 7; m_log2++) begin
+    for (int which = 0; which < 3; which++) run_own_thresholds(seed, m_log2, which);
+  end
+  run_order(seed, 4, 7, 1'b1);
+  $display("thresholds: every order acquires and locks on its own thresholds only");
 endtask
 
 // switching the input restarts sync on the new one
@@ -726,7 +796,7 @@ task automatic test_input_switch(input int seed);
   bit seen;
   period = 3812;
   marker = 32;
-  set_thresholds(4);
+  set_thresholds();
   for (int i = 0; i < 3; i++) ext.push_back(clean_frame(4, seed * 8500 + i, 2));
   for (int i = 0; i < 4; i++) lb.push_back(clean_frame(4, seed * 8600 + i, 1));
 
