@@ -284,7 +284,9 @@ comes from the marker.
 
 The ingest searches for the marker of the PPM order of the job at the head of
 the queue (or of the last job, when the queue is empty). Sync follows the
-states of the code and decoder specification with the thresholds in
+states of the code and decoder specification. Every marker check uses the
+acquisition and lock thresholds of the PPM order that sync searches or tracks
+at that beat (``SYNC_ACQ`` and ``SYNC_LOCK``) and the loss count in
 ``SYNC_CFG``. A codeword is accepted only while a job is active and accepting
 (see `Jobs`_). A codeword whose marker arrives while no channel buffer is free
 is dropped whole. It takes no sequence number and counts once in
@@ -303,11 +305,10 @@ marker is found only when its first beat is taken after the new job reached
 the head. A restart for a new M is not counted as a loss of lock. A head job
 of the same M leaves sync as it is.
 
-``SYNC_CFG`` is not part of a job, and every check uses its current values.
-Between jobs of different M, software writes the thresholds of the new M when
-the old job ends (``IRQ_STATUS.JOB_END``). For jobs queued back to back the
-search at the new M begins only after the old job's last codeword, which
-leaves the rest of that codeword for the write.
+The thresholds are not part of a job. Software sets them once for every
+order, and jobs of different M then follow each other without a register
+write. The reset values are the thresholds of the code and decoder
+specification.
 
 In loopback (``CTRL.LOOPBACK`` = 1) the ingest takes the encoder's stream
 instead, and the encoder is back-pressured between codewords, and while sync
@@ -721,7 +722,7 @@ and any write clears the whole counter).
    * - 0x040
      - ``SYNC_CFG``
      - RW
-     - 0x0003_0D10
+     - 0x0003_0000
    * - 0x044
      - ``WDOG_CYCLES``
      - RW
@@ -754,6 +755,14 @@ and any write clears the whole counter).
      - ``RING_WR_IDX``
      - RO
      - 0x0000_0000
+   * - 0x064
+     - ``SYNC_ACQ``
+     - RW
+     - 0x0B0C_0E10
+   * - 0x068
+     - ``SYNC_LOCK``
+     - RW
+     - 0x0809_0A0D
    * - 0x070
      - ``ENC_CTRL``
      - RW
@@ -917,16 +926,6 @@ Fields
      - oldest sequence number without a record (equals ``NEXT_SEQ`` when
        every accepted codeword is reported)
    * - ``SYNC_CFG``
-     - ``ACQ_THR``
-     - 5..0
-     - acquisition threshold, 0 to 32 (reset 16). A value above 32 never
-       hits, and 0 hits at every beat.
-   * -
-     - ``LOCK_THR``
-     - 13..8
-     - threshold at the expected marker position, 0 to 32 (reset 13), with
-       the same rule for values above 32 and for 0
-   * -
      - ``LOSS_COUNT``
      - 19..16
      - consecutive misses that drop lock, 1 to 15 (reset 3). A value of 0
@@ -971,6 +970,40 @@ Fields
      - ``IDX``
      - 15..0
      - next entry the DMA writes
+   * - ``SYNC_ACQ``
+     - ``ACQ_M16``
+     - 5..0
+     - acquisition threshold at M = 16, 0 to 32 (reset 16). A value above
+       32 never hits, and 0 hits at every beat.
+   * -
+     - ``ACQ_M32``
+     - 13..8
+     - the same at M = 32 (reset 14)
+   * -
+     - ``ACQ_M64``
+     - 21..16
+     - the same at M = 64 (reset 12)
+   * -
+     - ``ACQ_M128``
+     - 29..24
+     - the same at M = 128 (reset 11)
+   * - ``SYNC_LOCK``
+     - ``LOCK_M16``
+     - 5..0
+     - threshold at the expected marker position at M = 16, with the
+       range and rules of ``ACQ_M16`` (reset 13)
+   * -
+     - ``LOCK_M32``
+     - 13..8
+     - the same at M = 32 (reset 10)
+   * -
+     - ``LOCK_M64``
+     - 21..16
+     - the same at M = 64 (reset 9)
+   * -
+     - ``LOCK_M128``
+     - 29..24
+     - the same at M = 128 (reset 8)
    * - ``ENC_CTRL``
      - ``ENABLE``
      - 0
@@ -1188,8 +1221,13 @@ Simultaneous requests
      - acceptance pauses and resumes when it is set again
    * - events of two sources on one ``IRQ_STATUS`` bit
      - the bit sets once
+   * - ``SYNC_ACQ`` or ``SYNC_LOCK`` write while the ingest searches or
+       tracks a marker
+     - a marker ending at a beat taken in the access cycle of the write or
+       later is checked with the new value, and one ending at an earlier
+       beat with the old value
    * - ``SYNC_CFG`` write while the ingest tracks a marker
-     - the ingest uses the new thresholds from its next check
+     - the ingest uses the new loss count from its next check
    * - ``ENC_CTRL`` write while a frame is encoded
      - applies from the next frame
 
