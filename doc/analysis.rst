@@ -97,18 +97,16 @@ are in parentheses, and detection is at ``Ks = 1``.
 M    ``ACQ_THR``         false hits a frame  detection at ACQ_THR    ``LOCK_THR``         detection at LOCK_THR
 ===  ==================  ==================  ======================  ===================  ======================
 16   16 (16)             3.7e-7              0.960                   13 (13)              0.998
-32   14 (13)             5.9e-8              0.993                   10 (10)              > 0.999
+32   14 (14)             5.9e-8              0.993                   10 (10)              > 0.999
 64   12 (12)             1.2e-7              0.999                   9 (9)                > 0.999
 128  11 (11)             8.4e-8              > 0.999                 8 (8)                > 0.999
 ===  ==================  ==================  ======================  ===================  ======================
 
-Every value agrees with the specification except ``ACQ_THR`` at M = 32. There
-the random-data positions alone give 9.1e-7 a frame at threshold 13, which is
-the specification's figure, but the candidates that overlap the real marker
-add 1.6e-7 and bring the total to 1.07e-6. Threshold 14 meets the rule
-(5.9e-8) and lowers the detection probability at ``Ks = 1`` from 0.998 to
-0.993. Threshold 13 meets a bound of 1.1e-6. The specification must either
-raise the value to 14 or state the rule for random data alone.
+Every value agrees with the specification. At M = 32 the random-data
+positions alone give 9.1e-7 a frame at threshold 13, but the candidates that
+overlap the real marker add 1.6e-7 and bring the total to 1.07e-6, above the
+rule. Threshold 14 meets it (5.9e-8) and lowers the detection probability at
+``Ks = 1`` from 0.998 to 0.993, so 14 is the chosen value.
 
 Monte Carlo
 ===========

@@ -205,16 +205,16 @@ Its metric ``H(t)`` is the number of marker symbols ``j`` whose pulse slot
 ``p_j`` holds a count of at least 1 and is not erased. An erased slot adds
 nothing. A hit is ``H(t) >= threshold``.
 
-Acquisition uses the threshold ``ACQ_THR`` and the check at an expected
-marker position uses ``LOCK_THR``. Both are registers. Their reset values
-(16 and 13) suit M = 16, and software loads the values below for the other
-orders. ``ACQ_THR`` is the lowest threshold whose false-hit probability per
-frame is below 1e-6, counting random data and the positions that overlap the
-marker itself, at a background of 0.01 photons per slot
-with a bright signal. ``LOCK_THR`` is the lowest whose false-hit probability
-at one position is below 1e-6. The detection probabilities are for a mean of
-one signal photon per pulse. The sync analysis gives the derivation and the
-figures at other backgrounds.
+Acquisition uses the threshold ``ACQ_THR`` and the check at an expected marker
+position uses ``LOCK_THR``. Every PPM order has its own pair in the registers,
+with the values below as reset values, and a marker is always checked with the
+pair of the order being searched or tracked. ``ACQ_THR`` is the lowest
+threshold whose false-hit probability per frame is below 1e-6, counting random
+data and the positions that overlap the marker itself, at a background of 0.01
+photons per slot with a bright signal. ``LOCK_THR`` is the lowest whose
+false-hit probability at one position is below 1e-6. The detection
+probabilities are for a mean of one signal photon per pulse. The sync analysis
+gives the derivation and the figures at other backgrounds.
 
 .. list-table::
    :header-rows: 1

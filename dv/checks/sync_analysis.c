@@ -16,7 +16,7 @@
 #define MC_KB_MILLI 10
 
 static const double kb_list[N_KB] = {0.0, 0.01, 0.05};
-static const int spec_acq[4] = {16, 13, 12, 11};
+static const int spec_acq[4] = {16, 14, 12, 11};
 static const int spec_lock[4] = {13, 10, 9, 8};
 static const int mc_frames[4] = {3000, 2000, 1200, 800};
 static const int det_frames = 2000;
