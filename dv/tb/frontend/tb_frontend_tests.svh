@@ -778,12 +778,57 @@ task automatic run_own_thresholds(input int seed, input int m_log2, input int wh
   endcase
 endtask
 
+// an acquisition threshold brought into reach as the first marker ends: the register takes the
+// write at the clock edge that takes the marker's last beat (late = 0) or the beat after it
+task automatic run_write_timing(input int seed, input int m_log2, input bit late);
+  int f[3];
+  int period;
+  int marker;
+  int want_lock;
+  logic [MARKER_SUM_W-1:0] reset_value;
+  mode_e mode;
+  string name;
+  mode = mode_e'(m_log2 - 4);
+  name = $sformatf("threshold write M=%0d %s", 1 << m_log2, late ? "after the marker" : "on time");
+  for (int i = 0; i < 3; i++) f[i] = clean_frame(m_log2, seed * 7700 + m_log2 * 10 + i, 2);
+  period = frame_period(f[0]);
+  marker = marker_beats_of(m_log2);
+
+  reset_dut(mode);
+  set_thresholds();
+  reset_value = cfg_acq_thr[mode];
+  cfg_acq_thr[mode] = MARKER_SUM_W'(33);
+  gap_pct = 0;
+  append_frame(f[0], 0, period - 1);
+  append_frame(f[1], 0, period - 1);
+  append_frame(f[2], 0, late ? marker + 15 : 15);
+  if (!late) expect_frame(f[0]);
+  expect_frame(f[1]);
+  do @(posedge clk); while (!(drv_valid && slot_tready && stream_pos == marker - 1 + int'(late)));
+  cfg_acq_thr[mode] <= reset_value;
+  finish_stream(name);
+
+  want_lock = (late ? 2 : 1) * period + marker - 1;
+  check(n_lock == 1 && first_lock_beat == want_lock, $sformatf(
+        "%s: %0d locks, first at beat %0d, expected 1 at %0d",
+        name,
+        n_lock,
+        first_lock_beat,
+        want_lock
+        ));
+  check(state_trace() == "SVL", $sformatf("%s: sync states %s, expected SVL", name, state_trace()));
+endtask
+
 // the ingest compares each marker with the thresholds of the order it searches or tracks
 task automatic test_thresholds(input int seed);
   for (int m_log2 = 4; m_log2 <= 7; m_log2++) begin
     for (int which = 0; which < 3; which++) run_own_thresholds(seed, m_log2, which);
   end
   run_order(seed, 4, 7, 1'b1);
+  for (int late = 0; late < 2; late++) begin
+    run_write_timing(seed, 4, late[0]);
+    run_write_timing(seed, 7, late[0]);
+  end
   $display("thresholds: every order acquires and locks on its own thresholds only");
 endtask
 
