@@ -141,7 +141,8 @@ and compares every file of the `rtl/` lists with the output of
 (`make format` rewrites them). The files of `dv/` (testbenches, proof wrappers
 and the coverage module) are not checked.
 `make test` runs every unit, core and top-level test and the C checks, `make
-elab` has Yosys look for latches, loops and undriven or multiply driven nets,
+elab` has Yosys look for latches, loops, undriven or multiply driven nets and
+any divider or remainder cell left in the whole design after constant folding,
 `make formal` runs the SymbiYosys proofs of the Formal proofs document, and `make
 mutants` runs the faults of `dv/mutants/mutants.tsv` against their tests.
 These are deliberate test bugs, each applied to a copy of the tree, never to
@@ -211,11 +212,6 @@ job, so software writes the thresholds of the new M when the old job ends
   The inner SISO's super-gamma tree (43,601 cells) and extrinsic tree
   (106,156) are past 40,000 cells themselves and are timed by synthesis only
   (Layout, Layouts that did not close).
-- The inner SISO's extrinsic tree computes lane positions with functions that
-  divide by the mode-dependent segment length at run time, which synthesizes
-  to 16 dividers and 16 remainders on the mode. The design rules allow no
-  divide on signals, and the positions should be fixed for each mode at
-  elaboration, as the extrinsic memory's lane map is.
 - The figures of the whole-block synthesis and of the units synthesized
   alone, and the netlist that `make gate` and `make gate-decode` ran, come
   from the RTL before the last four functional changes (the encoder's stop at
