@@ -15,3 +15,38 @@ $(addprefix test-top-,$(TOP_MIX_TESTS)): test-top-mix-%:
 	$(TOP_BINARY)
 	$(TOP_DIR)/Vtb_top +test=mix +path=$(firstword $(subst -, ,$*)) +seed=$(lastword $(subst -, ,$*)) \
 		+verilator+seed+$(lastword $(subst -, ,$*)) +verilator+rand+reset+2 $(call COV_RUN,$@)
+
+# wider mix outside ci: both paths on seeds 100 to 139, side by side on the job slots; a seed
+# that fails here and passes on the design joins TOP_MIX_SEEDS
+TOP_MIX_WIDE_SEEDS := $(shell seq 100 139)
+TOP_MIX_WIDE_TESTS := $(foreach p,slot loopback,$(addprefix test-top-mix-$(p)-,$(TOP_MIX_WIDE_SEEDS)))
+TOP_MIX_WIDE_ONLY := $(filter-out $(addprefix test-top-,$(TOP_MIX_TESTS)),$(TOP_MIX_WIDE_TESTS))
+$(call RESULT,$(TOP_MIX_WIDE_TESTS)): $(TOP_DIR)/Vtb_top
+
+# their coverage data are kept apart, so that make coverage counts the suite's runs only
+.PHONY: mix-seeds $(TOP_MIX_WIDE_ONLY)
+$(TOP_MIX_WIDE_ONLY): test-top-mix-%:
+	$(TOP_BINARY)
+	$(TOP_DIR)/Vtb_top +test=mix +path=$(firstword $(subst -, ,$*)) +seed=$(lastword $(subst -, ,$*)) \
+		+verilator+seed+$(lastword $(subst -, ,$*)) +verilator+rand+reset+2 \
+		$(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(BUILD)/mix-seeds/$@.dat)
+
+# a seed without a result counts as failed
+mix-seeds:
+	@start=$$SECONDS; status=0; mkdir -p $(BUILD)/logs $(BUILD)/mix-seeds; \
+	rm -f $(call RESULT,$(TOP_MIX_WIDE_TESTS)); \
+	$(MAKE) --no-print-directory -k $(call RESULT,$(TOP_MIX_WIDE_TESTS)) >$(BUILD)/logs/$@-builds.log 2>&1; \
+	for path in slot loopback; do \
+		run=0; passed=0; failed=(); \
+		for seed in $(TOP_MIX_WIDE_SEEDS); do \
+			result=; read -r result seconds 2>/dev/null <$(BUILD)/logs/test-top-mix-$$path-$$seed.result; \
+			[[ -n $$result ]] && run=$$((run + 1)); \
+			if [[ $$result == PASS ]]; then passed=$$((passed + 1)); else failed+=($$seed); fi; \
+		done; \
+		echo "$$path: $(words $(TOP_MIX_WIDE_SEEDS)) seeds, $$run run, $$passed passed, $${#failed[@]} failed"; \
+		for seed in $${failed[@]}; do \
+			echo "  FAIL test-top-mix-$$path-$$seed, log $(BUILD)/logs/test-top-mix-$$path-$$seed.log"; \
+		done; \
+		[[ $${#failed[@]} -eq 0 ]] || status=1; \
+	done; \
+	echo "$@: $$((SECONDS - start)) s"; exit $$status
