@@ -462,6 +462,65 @@ simulation time in seconds, without the build.
      - 3,582
      - 44
 
+Random mix on further seeds
+***************************
+
+``make mix-seeds`` runs the random mix on 40 further seeds on each input path,
+outside CI. The seeds are 100 to 139 on both paths (``TOP_MIX_WIDE_SEEDS``).
+Every run is a target of its own, ``test-top-mix-<path>-<seed>``, which passes
+the seed to ``+seed=`` and ``+verilator+seed+`` as the CI runs do and leaves
+its log in ``build/logs``. The 80 runs share the ``JOBS`` job slots, and the
+slot-input runs start first because they take longer. Their coverage data are
+written to ``build/mix-seeds`` and not to the suite's data, so ``make
+coverage`` counts the suite's runs only. The target prints the seeds run,
+passed and failed for each path, names the log of every failing seed and fails
+when any seed fails or leaves no result.
+
+A seed that fails here is added to ``TOP_MIX_SEEDS``, and so to CI on both
+paths, once it passes. A seed that still fails on a path is added to the suite
+as its own ``test-top-mix-<path>-<seed>`` target and listed as a known issue.
+
+The last run of ``make JOBS=3 mix-seeds`` took 2,583 s with three runs at
+once beside other builds. A run takes about 50 MB. Passing runs took 28 to
+64 s through the loopback and 61 to 123 s on the slot input, and a run that
+ends at the testbench's cycle watchdog took up to 337 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - seeds
+     - passed
+     - failed
+   * - slot input
+     - 40
+     - 19
+     - 21
+   * - loopback
+     - 40
+     - 38
+     - 2
+
+The failing seeds fall into three groups by their symptom.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - symptom
+     - seeds
+   * - Records stop short of the frames sent, with no slot beat, user frame
+       or AXI transfer pending, and the head job never reaches its count. The
+       run ends at the cycle watchdog (cycle 1,199,999).
+     - slot input: 100, 101, 103, 109, 110, 111, 114, 120, 122, 126, 131, 135
+   * - The run completes, but ``CNT_DROP_CW`` reads 1 to 3 at the end. Seed
+       115 also counts a loss of lock, and in seed 133 a record carries the
+       bytes of no frame sent.
+     - slot input: 107, 115, 121, 133
+   * - The ingest's assertion "correlator restart armed without an order
+       change" stops the run.
+     - slot input: 119, 127, 132, 134, 137; loopback: 104, 134
+
 Parameter builds
 ****************
 
