@@ -24,6 +24,8 @@ module tb_top;
   localparam logic [11:0] REG_RING_ENTRIES = 12'h058;
   localparam logic [11:0] REG_RING_RD_IDX = 12'h05C;
   localparam logic [11:0] REG_RING_WR_IDX = 12'h060;
+  localparam logic [11:0] REG_SYNC_ACQ = 12'h064;
+  localparam logic [11:0] REG_SYNC_LOCK = 12'h068;
   localparam logic [11:0] REG_ENC_CTRL = 12'h070;
   localparam logic [11:0] REG_UNMAPPED = 12'h0FC;
   localparam logic [11:0] REG_CNT_DROP_CW = 12'h100;
@@ -39,7 +41,9 @@ module tb_top;
   localparam logic [11:0] REG_CNT_ENC_LEN_ERR = 12'h138;
   localparam logic [31:0] ID_VALUE = 32'h4150_5A01;
   localparam logic [31:0] JOB_LLR_RESET = 32'h0028_0010;
-  localparam logic [31:0] SYNC_CFG_RESET = 32'h0003_0D10;
+  localparam logic [31:0] SYNC_CFG_RESET = 32'h0003_0000;
+  localparam logic [31:0] SYNC_ACQ_RESET = 32'h0B0C_0E10;
+  localparam logic [31:0] SYNC_LOCK_RESET = 32'h0809_0A0D;
   localparam logic [31:0] PARAMS_VALUE = {
     2'b0, 6'(WIN_LEN), 3'b0, 5'(N_OUTER), 4'b0, 4'(SM_W), 4'(LLR_W), 4'(NZ_MAX)
   };

@@ -331,7 +331,6 @@
     axi_random(100, 0, 0);
     u_slot_source.gap_percent = 0;
     setup_ring(16);
-    set_sync(old_mode);
     push_job(old_job);
     push_job(new_job);
     reg_check(REG_JOB_STATUS, 32'h0000_FF03, {16'd0, old_job.id, 8'd2}, "JOB_STATUS with two jobs");
@@ -340,7 +339,7 @@
     foreach (frames[i]) feed_frame(frames[i].h);
     feed_on = 1'b1;
 
-    // the old job ends while its last codeword fills, and software loads the new thresholds
+    // the old job ends while its last codeword fills, and both orders run on the reset thresholds
     if (how == CHANGE_FLUSH) begin
       reg_wait(REG_NEXT_SEQ, 32'hFFFF, 2, 100_000, "second codeword of the old job accepted");
       check(slot_beats < old_end, "old job's second codeword accepted after its last beat");
@@ -354,7 +353,6 @@
     check_eq(data[25:24], (how == CHANGE_FLUSH) ? END_BY_FLUSH : END_BY_COUNT,
              "JOB_STATUS.LAST_END of the old job");
     check_eq(data[15:8], new_job.id, "JOB_STATUS.HEAD_JOB after the old job");
-    set_sync(new_mode);
 
     // the new job's first codeword is committed at the marker after it
     wait_slot_beats(commit_beat, 300_000, "second marker of the new job");

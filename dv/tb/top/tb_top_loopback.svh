@@ -38,6 +38,8 @@
     reg_check(REG_CTRL, 32'hFFFF_FFFF, 0, "CTRL after reset");
     reg_check(REG_STATUS, 32'hFFFF_FFFF, 0, "STATUS after reset");
     reg_check(REG_SYNC_CFG, 32'hFFFF_FFFF, SYNC_CFG_RESET, "SYNC_CFG after reset");
+    reg_check(REG_SYNC_ACQ, 32'hFFFF_FFFF, SYNC_ACQ_RESET, "SYNC_ACQ after reset");
+    reg_check(REG_SYNC_LOCK, 32'hFFFF_FFFF, SYNC_LOCK_RESET, "SYNC_LOCK after reset");
 
     // write and read back, reserved bits ignored, byte strobes honoured
     reg_check(REG_JOB_LLR, 32'hFFFF_FFFF, JOB_LLR_RESET, "JOB_LLR after reset");

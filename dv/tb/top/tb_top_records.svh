@@ -58,7 +58,7 @@
     return 16 << mode;
   endfunction
 
-  // sync thresholds that software loads for each PPM order
+  // sync thresholds of each PPM order, from the specification
   function automatic int acq_threshold(input int mode);
     case (mode)
       MODE_M16: return 16;
@@ -583,8 +583,12 @@
     return hits;
   endfunction
 
-  // sync thresholds of a PPM order with the reset loss count
+  // sync thresholds of a PPM order, written to its own byte lane, with the reset loss count
   task automatic set_sync(input int mode);
-    reg_write(REG_SYNC_CFG, 32'((LOSS_COUNT << 16) | (lock_threshold(mode) << 8) |
-                                acq_threshold(mode)));
+    logic slverr;
+    u_apb.write(REG_SYNC_ACQ, 32'(acq_threshold(mode)) << (8 * mode), 4'(1 << mode), slverr);
+    check_eq(slverr, 0, "pslverr on the write to SYNC_ACQ");
+    u_apb.write(REG_SYNC_LOCK, 32'(lock_threshold(mode)) << (8 * mode), 4'(1 << mode), slverr);
+    check_eq(slverr, 0, "pslverr on the write to SYNC_LOCK");
+    reg_write(REG_SYNC_CFG, 32'(LOSS_COUNT << 16));
   endtask

@@ -638,8 +638,7 @@
       int unsigned     rises;
 
       // one missed marker drops lock in the silence, so that the test stays short
-      reg_write(REG_SYNC_CFG, 32'((LOSS_FAST << 16) | (lock_threshold(mode) << 8) |
-                                  acq_threshold(mode)));
+      reg_write(REG_SYNC_CFG, 32'(LOSS_FAST << 16));
       silent_item = feed_items_done + feed_q.size();
       feed_silence(silence);
       item = silent_item + 1;
