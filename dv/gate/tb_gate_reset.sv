@@ -232,7 +232,7 @@ module tb_gate_reset;
     apb_read(12'h030, 32'h0000_0000, "JOB_STATUS");
     apb_read(12'h038, 32'h0000_0000, "NEXT_SEQ");
     apb_read(12'h03C, 32'h0000_0000, "OLDEST_SEQ");
-    apb_read(12'h040, 32'h0003_0D10, "SYNC_CFG");
+    apb_read(12'h040, 32'h0003_0000, "SYNC_CFG");
     apb_read(12'h044, 32'h0004_0000, "WDOG_CYCLES");
     apb_read(12'h048, 32'h0010_0000, "BRESP_TIMEOUT");
     apb_read(12'h050, 32'h0000_0000, "RING_BASE_LO");
@@ -240,6 +240,8 @@ module tb_gate_reset;
     apb_read(12'h058, 32'h0000_0010, "RING_ENTRIES");
     apb_read(12'h05C, 32'h0000_0000, "RING_RD_IDX");
     apb_read(12'h060, 32'h0000_0000, "RING_WR_IDX");
+    apb_read(12'h064, 32'h0B0C_0E10, "SYNC_ACQ");
+    apb_read(12'h068, 32'h0809_0A0D, "SYNC_LOCK");
     apb_read(12'h070, 32'h0000_1000, "ENC_CTRL");
     for (counter = 12'h100; counter <= 12'h140; counter = counter + 4) begin
       apb_read(counter, 32'h0, "error counter");
