@@ -190,9 +190,12 @@ the inner SISO at NZ_MAX 3, 5, 6 and 7, and the front end at every NZ_MAX from
 extrinsic-memory write buffers and the register-file model of the RAM wrappers
 (`make sweep`, 2,530 s with two jobs).
 
-Jobs of different M can be queued back to back. `SYNC_CFG` is not part of a
-job, so software writes the thresholds of the new M when the old job ends
-(interface specification, Slot input).
+Jobs of different M can be queued back to back with no register write
+between them. Every PPM order has its own acquisition and lock thresholds
+(`SYNC_ACQ`, `SYNC_LOCK`, reset to the values of the code and decoder
+specification), and the ingest checks each marker with those of the order it
+searches or tracks (interface specification, Slot input). `SYNC_CFG` keeps
+only `LOSS_COUNT`.
 
 ## Known issues
 
