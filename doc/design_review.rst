@@ -221,3 +221,33 @@ make target or run that covers it.
        starts with the beat after it (interface specification, Slot input).
      - ``test-frontend-order``; ``test-top-jobs``, ``test-top-jobs-64``,
        ``test-top-jobs-abort`` and ``test-top-jobs-flush``
+   * - R12
+     - The inner SISO's extrinsic tree picked each lane's segment and word
+       bit with functions of the run-time mode that divide by the mode's bit
+       count, and synthesis built 16 dividers and 16 remainders on the mode,
+       against the design rule of no divide on signals.
+     - design rule
+     - The lane positions of every mode are constants of the lane, fixed at
+       elaboration and selected by a case on the mode, as in the extrinsic
+       memory's lane map. The tree is split into lane groups and a join.
+     - ``make elab`` fails on any ``$div``, ``$mod``, ``$divfloor`` or
+       ``$modfloor`` cell left in the whole design after constant folding
+       (it found 32 in the old tree); ``test-inner``, ``test-core``
+       bit-exact
+   * - R13
+     - Jobs of M = 16 and then M = 128 queued back to back with one
+       ``SYNC_CFG``: unless software rewrote the thresholds within one
+       codeword of ``JOB_END``, the search at M = 128 used the M = 16
+       thresholds (16 and 13 against 11 and 8), so markers were missed or
+       found late.
+     - lock delay, software timing
+     - Every order has its own acquisition and lock threshold in
+       ``SYNC_ACQ`` and ``SYNC_LOCK``, reset to the specification's values
+       (the M = 32 acquisition threshold settled at 14, the lowest that
+       meets the false-hit rule with the overlapping positions counted). The
+       ingest checks each marker with the thresholds of the order it
+       searches.
+     - ``test-frontend-thr`` (each order locks with only its own thresholds
+       in reach, M = 16 then M = 128 with the M = 16 thresholds out of
+       reach); ``test-top-jobs`` and ``test-top-jobs-64`` with no register
+       write between the jobs; ``test-regs``
