@@ -481,7 +481,10 @@ module apz_ingest
       provisional_nxt = 1'b0;
       recheck_nxt = 1'b0;
       change_pending_nxt = 1'b0;
-      chain_armed_nxt = chain_restart && !valid0_r && !lb_switch;
+
+      // an arm that no beat has used yet is dropped as well, because this restart clears the chain.
+      // Kept, it would override a later clear and count a beat taken before that change.
+      chain_armed_nxt = 1'b0;
     end
 
     // an order change behind an accepted codeword restarts the chain with the beat after its last
