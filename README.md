@@ -218,10 +218,11 @@ job, so software writes the thresholds of the new M when the old job ends
   elaboration, as the extrinsic memory's lane map is.
 - The figures of the whole-block synthesis and of the units synthesized
   alone, and the netlist that `make gate` and `make gate-decode` ran, come
-  from the RTL before the last four functional changes (the encoder's stop at
-  a soft reset, PREADY in the hard reset, the DMA's passed-deadline test and
-  the ingest's hold of the loopback encoder in SEARCH), which are checked on
-  the RTL only. The ingest's layout also predates the last of them. A new whole-block synthesis was stopped
+  from the RTL before the last five functional changes (the encoder's stop at
+  a soft reset, PREADY in the hard reset, the DMA's passed-deadline test, the
+  ingest's hold of the loopback encoder in SEARCH and its drop of an unused
+  correlator restart at a sync restart), which are checked on the RTL only.
+  The ingest's layout also predates the last two of them. A new whole-block synthesis was stopped
   by the machine running out of memory beside the layout runs.
 - The top-level tests compare decisions and status records with the model,
   not extrinsics, which are compared in every half-iteration by the SISO and
