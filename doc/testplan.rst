@@ -77,6 +77,10 @@ Tests
      - As ``test-top-jobs-64``, with the old job's count at 0 and ``JOB_CMD.FLUSH`` while its second codeword fills. The job ends by flush, the filling codeword is decoded normally and the new M is found directly behind it.
      - Flush in mid-job with a change of M
      - passes
+   * - ``test-top-jobs-gap``
+     - As ``test-top-jobs``, with the slot input idle for 20 cycles after the old job's last beat, so that this beat has passed sync before the next one is taken. The search at M = 128 starts with the first beat after the gap, the new job's first codeword is taken at the marker there and committed at the next one, and the records, CNT_LOCK and CNT_LOCK_LOSS are checked as in ``test-top-jobs``.
+     - Change of M with the slot input idle behind the old job's last codeword
+     - passes
    * - ``test-top-resets``
      - Three soft resets at random points of continuous traffic with write responses held back, under the protocol checker, the last with a slave that answers every address and beat within 2 cycles. The next frame's first beat waits on the slot input through the datapath reset and is taken in its first cycle, APB reads run back to back across the reset, and LOST_UPTO is read as NEXT_SEQ. The records are contiguous in sequence number with each once, the lost-to-reset records come first and lie below LOST_UPTO, and the first frame after each reset is decoded. Then a hard reset in mid-traffic, an ID read whose access phase and a slot beat fall in the first cycle after it, the reset values, lock at the second marker and the records of the next frames.
      - Design review 6 and 7; resets

@@ -291,10 +291,11 @@
   endtask
 
   // two jobs of different M and rate back to back, the old job's last codeword decoding while
-  // the new job's first one is taken
+  // the new job's first one is taken. A gap holds the slot input idle for that many cycles after
+  // the old job's last beat, so that the search at the new M waits for the beat after it.
   task automatic test_job_change(input int old_mode, input int old_rate, input int new_mode,
                                  input int new_rate, input int weak_ks, input int old_limit,
-                                 input int how);
+                                 input int how, input int gap = 0);
     localparam int KB = 10;
     localparam int FRAMES = 4;
     top_frame        frames[$];
@@ -337,7 +338,21 @@
     reg_check(REG_JOB_STATUS, 32'h0000_FF03, {16'd0, old_job.id, 8'd2}, "JOB_STATUS with two jobs");
     reg_write(REG_IRQ_STATUS, 32'h1FFF);
     reg_write(REG_CTRL, CTRL_ENABLE);
-    foreach (frames[i]) feed_frame(frames[i].h);
+    if (gap == 0) begin
+      foreach (frames[i]) feed_frame(frames[i].h);
+    end else begin
+      feed_frame(frames[0].h);
+      feed_frame(frames[1].h);
+      fork
+        begin
+          while (slot_beats < old_end) @(posedge clk);
+          wait_cycles(gap);
+          $display("%0d: slot input idle for %0d cycles after the old job's last beat", cycle, gap);
+          feed_frame(frames[2].h);
+          feed_frame(frames[3].h);
+        end
+      join_none
+    end
     feed_on = 1'b1;
 
     // the old job ends while its last codeword fills, and software loads the new thresholds
