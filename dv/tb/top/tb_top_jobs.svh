@@ -347,6 +347,7 @@
         begin
           while (slot_beats < old_end) @(posedge clk);
           wait_cycles(gap);
+          check_eq(slot_beats, old_end, "slot beats taken while the input is idle");
           $display("%0d: slot input idle for %0d cycles after the old job's last beat", cycle, gap);
           feed_frame(frames[2].h);
           feed_frame(frames[3].h);
