@@ -293,6 +293,25 @@ is dropped whole. It takes no sequence number and counts once in
 ``CNT_DROP_CW``, and each of its beats counts in ``CNT_DROP_BEAT``.
 Codewords that arrive while no job accepts are neither accepted nor counted.
 
+A codeword is committed, and takes its sequence number, a few cycles after its
+first beat in LOCK and FLYWHEEL. The first codeword after a new marker position is taken
+provisionally in VERIFY and committed only by the marker after it. A stream
+that ends behind such a codeword leaves it without a record, with
+``STATUS.SYNC`` at VERIFY, until software sends the next marker of the same M
+(normally with the next frame).
+
+The channel store holds three codewords, one filling and two decoding, and a
+codeword keeps its buffer from its first beat until its decode ends. A
+provisional codeword holds its buffer while it waits for VERIFY. The input
+keeps pace with the decoder when every marker arrives with at most two buffers
+held. Software that may not lose codewords paces the source with it, and
+``NEXT_SEQ`` less the records written bounds the accepted codewords still
+held, to which a provisional codeword adds one. A dropped codeword does not
+count toward ``JOB_COUNT``, so the head job takes the next codeword at its
+marker position. In FLYWHEEL that codeword can be made of the frames of the
+next job's M. It is decoded at the old M and ends the job, and a marker of the
+new M inside it is not seen.
+
 A new head job with another M than the one that sync follows restarts sync in
 SEARCH at the new M. When a codeword accepted under the old M is filling at
 that time, it fills to its last beat at the old M and is decoded normally, and
