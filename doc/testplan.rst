@@ -194,9 +194,9 @@ Tests
      - M or rate change between jobs with codewords in flight, under AXI stalls, interrupts, ring wrap and soft resets
      - passes on seeds 31 to 33 (145,000 to 160,000 cycles a run)
    * - ``test-top-mix-slot-31``, ``-32``, ``-33``
-     - As ``test-top-mix-loopback-*`` on the slot input, with frames from the model's Poisson channel (clean, decodable after several iterations, or failing at the limit, with clean markers) under the nominal SCALE and ERASE, limits of 3 or 4 (up to 5 at M = 64 and 128), stalls a quarter as long, and valid gaps of 45% of the cycles at M = 16 down to 15% at M = 128, so that the decoder keeps pace with the input and no codeword is dropped.
+     - As ``test-top-mix-loopback-*`` on the slot input, with frames from the model's Poisson channel (clean, decodable after several iterations, or failing at the limit, with clean markers) under the nominal SCALE and ERASE, limits of 3 or 4 (up to 5 at M = 64 and 128), stalls a quarter as long, and valid gaps of 45% of the cycles at M = 16 down to 15% at M = 128. The slot input is not back-pressured, so a frame also waits until ``NEXT_SEQ`` less the records written is at most two (one behind a codeword that waits for VERIFY), and no codeword is dropped.
      - M or rate change between jobs on the slot input, under AXI stalls, interrupts, ring wrap and soft resets
-     - known issue on seed 33 (12 of 15 codewords reported, then no record for 425,000 cycles until the cycle watchdog, with no input, queue or AXI transfer pending); passes on seeds 31 and 32 (185,000 to 190,000 cycles a run)
+     - passes on seeds 31 to 33 (166,000 to 185,000 cycles a run)
 
 Results
 *******

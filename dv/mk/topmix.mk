@@ -4,7 +4,7 @@
 
 TOP_MIX_SEEDS := 31 32 33
 TOP_MIX_TESTS := $(foreach p,loopback slot,$(addprefix mix-$(p)-,$(TOP_MIX_SEEDS)))
-TOP_MIX_KNOWN_FAIL := mix-slot-33
+TOP_MIX_KNOWN_FAIL :=
 
 TESTS += $(addprefix test-top-,$(TOP_MIX_TESTS))
 KNOWN_FAIL += $(addprefix test-top-,$(TOP_MIX_KNOWN_FAIL))

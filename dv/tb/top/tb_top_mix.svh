@@ -28,6 +28,7 @@
   bit              mix_sw_on = 1'b0;
   bit              mix_sw_busy = 1'b0;
   bit              mix_chaos_on = 1'b0;
+  bit              mix_provisional = 1'b0;
   bit              mix_resetting = 1'b0;
   bit              mix_watch = 1'b0;
   int unsigned     mix_chaos_scale = 1;
@@ -176,11 +177,27 @@
     else while (mix_feed_on && feed_q.size() != 0) @(posedge clk);
   endtask
 
+  // the slot input has no back-pressure, so a frame waits until a buffer will be free for its
+  // codeword: at most two accepted codewords without a record, or one while the frame before
+  // waits for VERIFY in the third buffer. The valid gaps alone fall behind a slow job.
+  task automatic mix_wait_buffer();
+    logic [31:0] data;
+    int          allowed;
+    allowed = mix_provisional ? 1 : 2;
+    if (mix_sent.size() <= records_valid() + allowed) return;
+    forever begin
+      reg_read(REG_NEXT_SEQ, data);
+      if (!mix_feed_on || int'(data[15:0]) - int'(records_valid()) <= allowed) break;
+      wait_cycles(50);
+    end
+  endtask
+
   // each job's frames go out once it is pushed; ENC_CTRL is written after the last frame of the
   // job before has been taken, so it applies from the first frame of this one
   task automatic mix_feeder();
     forever begin
       int j;
+      bit new_order;
       mix_feeder_busy = 1'b0;
       @(posedge clk);
       if (!mix_feed_on || mix_fed >= mix_pushed) continue;
@@ -188,7 +205,8 @@
       j = int'(mix_fed);
       mix_wait_room();
       if (!mix_feed_on) continue;
-      if (mix_plan[j].job.mode != mix_last_fed_mode) mix_mode_starts++;
+      new_order = mix_plan[j].job.mode != mix_last_fed_mode;
+      if (new_order) mix_mode_starts++;
       mix_last_fed_mode = mix_plan[j].job.mode;
       if (mix_loopback)
         set_encoder(int'(mix_plan[j].job.mode), int'(mix_plan[j].job.rate), 1'b1,
@@ -197,6 +215,10 @@
         top_frame frame;
         mix_wait_room();
         if (!mix_feed_on) break;
+        if (!mix_loopback) begin
+          mix_wait_buffer();
+          if (!mix_feed_on) break;
+        end
         frame = mix_new_frame(j, seed * 1000 + mix_sent.size() * 3 + 1);
         $display("%0d: frame %0d of job %0d sent: model iterations %0d, crc %0b, overflowed symbols %0d",
                  cycle, mix_sent.size(), j, frame.iters, frame.crc, frame.ovf);
@@ -210,6 +232,7 @@
           u_slot_source.gap_percent = 45 - 10 * mix_plan[j].job.mode;
           feed_frame(frame.h);
         end
+        mix_provisional = new_order && i == 0;
       end
       if (mix_feed_on) mix_fed = j + 1;
     end
@@ -673,3 +696,4 @@
     reg_read(REG_IRQ_STATUS, data);
     free_frames(mix_sent);
   endtask
+

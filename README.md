@@ -199,12 +199,6 @@ only `LOSS_COUNT`.
 
 ## Known issues
 
-- `test-top-mix-slot-33` fails: on the slot input, after 15 frames have been
-  sent, 12 records arrive and then none for 425,000 cycles until the
-  testbench's cycle watchdog ends the run, with no input, job or AXI transfer
-  pending. Whether the last three codewords are lost in the design or the
-  test leaves them waiting for a marker that the specification needs to
-  commit them is not yet known.
 - Layout (`make pnr`) has not closed for the channel store or the outer SISO
   at four engines, whose first runs failed in clock-tree synthesis on hold
   buffers that detailed placement could not place beside the macros, and
