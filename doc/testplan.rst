@@ -197,6 +197,10 @@ Tests
      - As ``test-top-mix-loopback-*`` on the slot input, with frames from the model's Poisson channel (clean, decodable after several iterations, or failing at the limit, with clean markers) under the nominal SCALE and ERASE, limits of 3 or 4 (up to 5 at M = 64 and 128), stalls a quarter as long, and valid gaps of 45% of the cycles at M = 16 down to 15% at M = 128. The slot input is not back-pressured, so a frame also waits until ``NEXT_SEQ`` less the records written is at most two (one behind a codeword that waits for VERIFY), and no codeword is dropped.
      - M or rate change between jobs on the slot input, under AXI stalls, interrupts, ring wrap and soft resets
      - passes on seeds 31 to 33 (166,000 to 185,000 cycles a run)
+   * - ``test-top-drop-order``
+     - Two clean M = 64 frames of a job with a fixed 8 iterations, a 100-cycle input gap behind them, and two M = 32 frames of a job of two codewords. The first M = 32 codeword waits for VERIFY in the third channel buffer, so the second is dropped whole (``CNT_DROP_CW`` 1, ``CNT_DROP_BEAT`` one codeword, ``NEXT_SEQ`` 3). Once the M = 64 records are written, three M = 16 frames of a job of two codewords follow from the expected M = 32 position. The marker misses there, and FLYWHEEL takes the codeword at the old position for the M = 32 job, whose record matches the model's M = 32 decode of those beats and which ends that job. The M = 16 search starts behind that codeword, so the third M = 16 frame's codeword is provisional when the input ends: 20,000 cycles later there are four records, ``NEXT_SEQ`` 4, ``JOB_ACCEPTED`` 0 and ``STATUS.SYNC`` at VERIFY. A fourth M = 16 frame commits it, and both M = 16 records match the model. ``CNT_LOCK`` is 3 and no loss of lock is counted.
+     - Codeword dropped before an order change, the last codeword of a stream, an input gap at an order change
+     - passes (about 100,000 cycles)
 
 Results
 *******

@@ -364,6 +364,7 @@ module tb_top;
       "encoder": test_encoder();
       "encoder-modes": test_encoder_modes();
       "mix": test_mix();
+      "drop-order": test_drop_order();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish();

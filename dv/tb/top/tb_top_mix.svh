@@ -3,6 +3,7 @@
   localparam logic [31:0] IRQ_DEFINED = 32'h1FFF;
   localparam int unsigned STATUS_HALTED = 5;
   localparam int unsigned STATUS_SOFT_BUSY = 6;
+  localparam int unsigned SYNC_VERIFY = 1;
   localparam int unsigned MIX_COMBINATIONS = 8;
 
   typedef struct {
@@ -697,3 +698,118 @@
     free_frames(mix_sent);
   endtask
 
+  // a codeword dropped for want of a channel buffer just before an order change on the slot input.
+  // The job of the old order stays one short and takes, in FLYWHEEL, the codeword at the old
+  // position from the next order's frames, and the next order's first codeword is then the last
+  // of the stream and waits for the marker after it. An input gap behind the first order change
+  // leaves the correlator restart armed after the change.
+  task automatic test_drop_order();
+    top_frame    frames[$];
+    top_frame    flywheel;
+    top_record   list[$];
+    job_t        slow;
+    job_t        short_job;
+    job_t        next;
+    u_watchdog.set_limit(400_000);
+
+    // a fixed 8 iterations at M = 64 keep two buffers busy across two M = 32 frames
+    slow = make_job(8'h51, 8, 0, apz_m_nominal_scale(ks_working(RATE_12), kb_of(MODE_M64)),
+                    apz_m_nominal_erase(ks_working(RATE_12)), 2, MODE_M64, RATE_12);
+    short_job = make_job(8'h52, 4, 1, apz_m_nominal_scale(ks_working(RATE_12), kb_of(MODE_M32)),
+                         apz_m_nominal_erase(ks_working(RATE_12)), 2, MODE_M32, RATE_12);
+    next = make_job(8'h53, 4, 1, apz_m_nominal_scale(ks_working(RATE_12), kb_of(MODE_M16)),
+                    apz_m_nominal_erase(ks_working(RATE_12)), 2, MODE_M16, RATE_12);
+    for (int f = 0; f < 8; f++) begin
+      int mode;
+      mode = (f < 2) ? MODE_M64 : (f < 4) ? MODE_M32 : MODE_M16;
+      frames.push_back(new_frame(seed * 100 + f, 0, 0, mode, RATE_12));
+    end
+    frames[0].decode(slow);
+    frames[1].decode(slow);
+    frames[2].decode(short_job);
+    frames[6].decode(next);
+    frames[7].decode(next);
+
+    // the M = 32 reading of frames 4 and 5 from the expected position after frame 3
+    flywheel = new_frame(seed * 100 + 99, 0, 0, MODE_M32, RATE_12);
+    for (int beat = 0; beat < frame_beats(MODE_M32); beat++) begin
+      int f;
+      int b;
+      f = (beat < frame_beats(MODE_M16)) ? 4 : 5;
+      b = beat - ((f == 4) ? 0 : frame_beats(MODE_M16));
+      for (int lane = 0; lane < LANES; lane++)
+        apz_m_set_rx(flywheel.h, beat, lane, apz_m_rx_count(frames[f].h, b, lane),
+                     apz_m_rx_erased(frames[f].h, b, lane));
+    end
+    flywheel.decode(short_job);
+    $display("flywheel codeword: model iterations %0d, crc %0b", flywheel.iters, flywheel.crc);
+    check(!flywheel.crc, "input: the flywheel codeword passes its CRC in the model");
+
+    axi_random(100, 0, 0);
+    u_slot_source.gap_percent = 0;
+    setup_ring(8);
+    set_sync(MODE_M64);
+    push_job(slow);
+    push_job(short_job);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+
+    // two M = 64 frames and an input gap behind them, then the M = 32 job's provisional first
+    // frame and the frame dropped
+    for (int f = 0; f < 2; f++) feed_frame(frames[f].h);
+    feed_on = 1'b1;
+    reg_wait(REG_JOB_STATUS, 32'h0000_FF03, {16'd0, short_job.id, 8'd1}, 40_000,
+             "M = 32 job at the head");
+    set_sync(MODE_M32);
+    push_job(next);
+    feed_wait_empty(30_000);
+    wait_cycles(100);
+    for (int f = 2; f < 4; f++) feed_frame(frames[f].h);
+    feed_wait_empty(30_000);
+    wait_cycles(200);
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 1, "CNT_DROP_CW after the fourth frame");
+    reg_check(REG_CNT_DROP_BEAT, 32'hFFFF_FFFF, codeword_beats(MODE_M32),
+              "CNT_DROP_BEAT after the fourth frame");
+    reg_check(REG_NEXT_SEQ, 32'hFFFF, 3, "NEXT_SEQ after the fourth frame");
+    reg_check(REG_JOB_ACCEPTED, 32'hFFFF_FFFF, 1, "JOB_ACCEPTED of the M = 32 job");
+    wait_records(2, 200_000, "records of the M = 64 job");
+
+    // M = 16 frames from the expected M = 32 position: a miss there, and FLYWHEEL takes the
+    // codeword at the old position for the job one short
+    for (int f = 4; f < 7; f++) feed_frame(frames[f].h);
+    reg_wait(REG_JOB_STATUS, 32'h0000_FF03, {16'd0, next.id, 8'd1}, 20_000,
+             "M = 16 job at the head");
+    set_sync(MODE_M16);
+    feed_wait_empty(60_000);
+    wait_records(4, 200_000, "records up to the flywheel codeword");
+    wait_cycles(20_000);
+    check_eq(records_valid(), 4, "records before the marker after the last frame");
+    reg_check(REG_NEXT_SEQ, 32'hFFFF, 4, "NEXT_SEQ before the marker after the last frame");
+    reg_check(REG_JOB_ACCEPTED, 32'hFFFF_FFFF, 0, "JOB_ACCEPTED before the marker after the last frame");
+    reg_check(REG_STATUS, 32'h3, SYNC_VERIFY, "STATUS.SYNC with the last codeword provisional");
+
+    // the next frame's marker commits it
+    feed_frame(frames[7].h);
+    wait_records(6, 200_000, "records after the next frame");
+    consumer_stop();
+    wait_cycles(50);
+
+    check_sequence(0, 0, 6, list);
+    check_decoded(list[0], frames[0], slow, 0, "seq 0, M = 64");
+    check_decoded(list[1], frames[1], slow, 1, "seq 1, M = 64");
+    check_decoded(list[2], frames[2], short_job, 2, "seq 2, M = 32 provisional");
+    check_decoded(list[3], flywheel, short_job, 3, "seq 3, M = 32 flywheel codeword");
+    check_decoded(list[4], frames[6], next, 4, "seq 4, M = 16 at the marker after it");
+    check_decoded(list[5], frames[7], next, 5, "seq 5, M = 16 in LOCK");
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 1, "CNT_DROP_CW");
+    reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, 3, "CNT_LOCK");
+    reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, 0, "CNT_LOCK_LOSS");
+    reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, 6, "CNT_RECORDS");
+    reg_check(REG_JOB_STATUS, 32'h07FF_00FF, {5'd0, 1'b1, 2'd0, next.id, 16'd0},
+              "JOB_STATUS after the M = 16 job's count");
+    free_frames(frames);
+    apz_m_free(flywheel.h);
+  endtask
