@@ -4,8 +4,8 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported the
 faults they could show. A second reading of the plan against the requirements
-added the cases R1 to R6, and R7 to R10 were found later, by the tests and by
-reading the units against the specification. Every fix below is part of the code and decoder
+added the cases R1 to R6, and R7 to R14 were found later, by the tests, by a
+code review and by reading the units against the specification. Every fix below is part of the code and decoder
 specification or the interface specification, and the last column names the
 make target or run that covers it.
 
@@ -221,6 +221,24 @@ make target or run that covers it.
        starts with the beat after it (interface specification, Slot input).
      - ``test-frontend-order``; ``test-top-jobs``, ``test-top-jobs-64``,
        ``test-top-jobs-abort`` and ``test-top-jobs-flush``
+   * - R11
+     - Random mix on the slot input (seed 33): a job at M = 64 with five
+       fixed iterations held two channel buffers and a provisional codeword
+       the third when the next job's first codeword arrived, so that
+       codeword was dropped at its marker as specified. The job stayed one
+       short, took a codeword of the following frames in FLYWHEEL, and the
+       last codeword of the stream waited in VERIFY for a marker that never
+       came. Three of 15 frames had no record, and the interface did not say
+       what commits the last codeword or how the input keeps pace.
+     - unspecified
+     - The interface specification states that a provisional codeword is
+       committed by the next marker of the same M, that software sends it
+       with the next frame, and how software paces the slot input by
+       ``NEXT_SEQ`` less the records written. The mix test paces its input
+       by that rule.
+     - ``test-top-drop-order`` (the drop before an order change, the
+       FLYWHEEL codeword against the model, the held provisional codeword
+       and its commit); ``test-top-mix-slot-33``; ``make mix-seeds``
    * - R12
      - The inner SISO's extrinsic tree picked each lane's segment and word
        bit with functions of the run-time mode that divide by the mode's bit
@@ -251,3 +269,15 @@ make target or run that covers it.
        in reach, M = 16 then M = 128 with the M = 16 thresholds out of
        reach); ``test-top-jobs`` and ``test-top-jobs-64`` with no register
        write between the jobs; ``test-regs``
+   * - R14
+     - An order change behind an accepted codeword with the input idle after
+       its last beat: the sync restart kept the correlator restart armed
+       for a beat that had not arrived. With a head job of a third order
+       arriving with that beat, the kept arm would override the new clear
+       and count the beat under the previous order.
+     - wrong correlation (rare), assertion stop
+     - Every sync restart drops the arm, because the restart clears the
+       correlator itself.
+     - ``test-top-jobs-gap`` (M = 16 then M = 128 with the input idle for 20
+       cycles behind the old job's last beat); the ingest's assertion that
+       an arm belongs to an order change, in every simulation
