@@ -64,10 +64,25 @@ int apz_m_ext(int h, int p, int y);
 int apz_m_dec_bit(int h, int p, int t);
 int apz_m_crc_ok(int h, int p);
 int apz_m_decode(int h, int iter_limit, int early_stop);
+void apz_m_ext_pass(int h, int p, char *ext);
+int apz_m_decodes(void);
 int apz_m_dbg_inner_alpha(int h, int p, int k);
 int apz_m_dbg_inner_beta(int h, int p, int k);
 int apz_m_dbg_outer_alpha(int h, int p, int t, int s);
 int apz_m_dbg_outer_beta(int h, int p, int t, int s);
+
+/*
+ * Codewords as the ingest forwards them: the beats after the marker, in
+ * order. apz_m_capture_decoder returns a decoder context initialized with the
+ * job's scale and erasure metric, or -1 when the beats do not make a whole
+ * codeword of that order.
+ */
+int apz_m_capture_new(void);
+void apz_m_capture_free(int id);
+void apz_m_capture_beat(int id, long long data, int erased);
+int apz_m_capture_beats(int id);
+int apz_m_capture_decoder(int id, int m_log2, int rate23, int nz_max, int llr_w, int sm_w,
+                          int n_outer, int win_len, int scale, int erase);
 
 /* floating-point log-MAP decoder from the full received counts */
 int apz_m_decode_float(int h, int ks_milli, int kb_milli, int iter_limit, int early_stop);

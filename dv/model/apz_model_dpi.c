@@ -5,6 +5,7 @@
 #include "apz_model_internal.h"
 
 static struct apz_context *contexts[APZ_MAX_HANDLES];
+static int decodes_run;
 
 struct apz_context *apz_ctx(int h, const char *func) {
   if (h < 0 || h >= APZ_MAX_HANDLES || !contexts[h] || !contexts[h]->in_use) {
@@ -352,6 +353,21 @@ int apz_m_ext(int h, int p, int y) {
   return c->ext[p * APZ_CODED_BITS + y];
 }
 
+/* runs the passes up to p where they have not run yet */
+void apz_m_ext_pass(int h, int p, char *ext) {
+  struct apz_context *c = apz_ctx(h, "apz_m_ext_pass");
+  need(c->initialized, "apz_m_ext_pass", "decoder not initialized");
+  apz_check_range("apz_m_ext_pass", "p", p, 1, APZ_MAX_PASSES);
+  while (c->passes < p) {
+    apz_m_dec_pass(h);
+  }
+  memcpy(ext, &c->ext[p * APZ_CODED_BITS], APZ_CODED_BITS);
+}
+
+int apz_m_decodes(void) {
+  return decodes_run;
+}
+
 int apz_m_dec_bit(int h, int p, int t) {
   struct apz_context *c = pass_ctx(h, p, 0, "apz_m_dec_bit");
   apz_check_range("apz_m_dec_bit", "t", t, 0, c->info_bits - 1);
@@ -370,6 +386,7 @@ int apz_m_decode(int h, int iter_limit, int early_stop) {
   need(c->initialized, "apz_m_decode", "decoder not initialized");
   apz_check_range("apz_m_decode", "iter_limit", iter_limit, 1, APZ_MAX_ITERATIONS);
   c->passes = 0;
+  decodes_run++;
   for (iteration = 1; iteration <= iter_limit; iteration++) {
     apz_m_dec_pass(h);
     apz_m_dec_pass(h);
@@ -533,4 +550,80 @@ int apz_m_slot_of_label(int m_log2, int label) {
   apz_check_range("apz_m_slot_of_label", "m_log2", m_log2, 4, 7);
   apz_check_range("apz_m_slot_of_label", "label", label, 0, (1 << m_log2) - 1);
   return apz_slot_of(m_log2, label);
+}
+
+/* codewords recorded beat by beat behind the sync, and decoders built from them */
+
+struct apz_capture {
+  int beats;
+  uint64_t data[APZ_MAX_CAPTURE_BEATS];
+  uint16_t erased[APZ_MAX_CAPTURE_BEATS];
+};
+
+static struct apz_capture *captures[APZ_MAX_CAPTURES];
+
+static struct apz_capture *capture_of(int id, const char *func) {
+  if (id < 0 || id >= APZ_MAX_CAPTURES || !captures[id]) {
+    apz_fail(func, "capture %d is not live", id);
+  }
+  return captures[id];
+}
+
+int apz_m_capture_new(void) {
+  int id;
+  for (id = 0; id < APZ_MAX_CAPTURES; id++) {
+    if (!captures[id]) {
+      captures[id] = (struct apz_capture *)allocate(sizeof(struct apz_capture));
+      return id;
+    }
+  }
+  apz_fail("apz_m_capture_new", "more than %d live captures", APZ_MAX_CAPTURES);
+  return -1;
+}
+
+void apz_m_capture_free(int id) {
+  capture_of(id, "apz_m_capture_free");
+  free(captures[id]);
+  captures[id] = NULL;
+}
+
+void apz_m_capture_beat(int id, long long data, int erased) {
+  struct apz_capture *capture = capture_of(id, "apz_m_capture_beat");
+  need(capture->beats < APZ_MAX_CAPTURE_BEATS, "apz_m_capture_beat", "more beats than a codeword");
+  capture->data[capture->beats] = (uint64_t)data;
+  capture->erased[capture->beats] = (uint16_t)erased;
+  capture->beats++;
+}
+
+int apz_m_capture_beats(int id) {
+  return capture_of(id, "apz_m_capture_beats")->beats;
+}
+
+/* the captured beats become the codeword beats of a new context, behind an empty marker */
+int apz_m_capture_decoder(int id, int m_log2, int rate23, int nz_max, int llr_w, int sm_w,
+                          int n_outer, int win_len, int scale, int erase) {
+  struct apz_capture *capture = capture_of(id, "apz_m_capture_decoder");
+  struct apz_context *c;
+  int h;
+  int beat;
+  int lane;
+  h = apz_m_new(m_log2, rate23, nz_max, llr_w, sm_w, n_outer, win_len);
+  if (h < 0) {
+    return -1;
+  }
+  c = contexts[h];
+  if (capture->beats != c->frame_beats - c->marker_beats) {
+    apz_m_free(h);
+    return -1;
+  }
+  for (beat = 0; beat < capture->beats; beat++) {
+    for (lane = 0; lane < APZ_LANES; lane++) {
+      int at = (c->marker_beats + beat) * APZ_LANES + lane;
+      c->rx_count[at] = (uint8_t)((capture->data[beat] >> (4 * lane)) & 0xF);
+      c->rx_erased[at] = (uint8_t)((capture->erased[beat] >> lane) & 1);
+    }
+  }
+  rx_changed(c);
+  apz_m_dec_init(h, scale, erase);
+  return h;
 }

@@ -977,6 +977,49 @@ static void test_handles(void) {
   check(ok, "sixteen live handles");
 }
 
+/* a decoder built from a frame's codeword beats gives the frame's own extrinsics */
+static void test_capture(int m_log2, int rate23) {
+  static char from_frame[APZ_CODED_BITS];
+  static char from_capture[APZ_CODED_BITS];
+  int h;
+  int g;
+  int id;
+  int beat;
+  int p;
+  int same = 1;
+  h = apz_m_new(m_log2, rate23, 4, 6, 8, 8, APZ_WIN_LEN);
+  apz_m_data_random(h, 77 + m_log2);
+  apz_m_encode(h);
+  apz_m_channel(h, 91 + m_log2, 1100, 20, 20000, 40);
+  apz_m_dec_init(h, apz_m_nominal_scale(1100, 20), apz_m_nominal_erase(1100));
+  id = apz_m_capture_new();
+  for (beat = apz_m_marker_beats(h); beat < apz_m_frame_beats(h); beat++) {
+    long long data = 0;
+    int erased = 0;
+    int lane;
+    for (lane = 0; lane < APZ_LANES; lane++) {
+      data |= (long long)apz_m_rx_count(h, beat, lane) << (4 * lane);
+      erased |= apz_m_rx_erased(h, beat, lane) << lane;
+    }
+    apz_m_capture_beat(id, data, erased);
+  }
+  g = apz_m_capture_decoder(id, m_log2, rate23, 4, 6, 8, 8, APZ_WIN_LEN,
+                            apz_m_nominal_scale(1100, 20), apz_m_nominal_erase(1100));
+  check(g >= 0, "decoder from a capture M=%d", 1 << m_log2);
+  check(apz_m_capture_decoder(id, m_log2 == 7 ? 6 : m_log2 + 1, rate23, 4, 6, 8, 8, APZ_WIN_LEN,
+                              20, 9) < 0,
+        "capture of another order refused M=%d", 1 << m_log2);
+  apz_m_capture_free(id);
+  for (p = 1; p <= 6 && g >= 0; p++) {
+    apz_m_ext_pass(h, p, from_frame);
+    apz_m_ext_pass(g, p, from_capture);
+    same &= memcmp(from_frame, from_capture, APZ_CODED_BITS) == 0;
+  }
+  check(same, "capture extrinsics of passes 1 to 6 M=%d", 1 << m_log2);
+  apz_m_free(h);
+  if (g >= 0) apz_m_free(g);
+}
+
 int main(void) {
   test_handles();
   test_labels();
@@ -992,6 +1035,8 @@ int main(void) {
   test_recurrences();
   test_schedule();
   test_decode();
+  test_capture(4, 0);
+  test_capture(7, 1);
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -1,5 +1,7 @@
 package apz_model_pkg;
 
+  localparam int MODEL_CODED_BITS = 15120;
+
   // contexts
   import "DPI-C" function int apz_m_new(
     input int m_log2,
@@ -139,6 +141,12 @@ package apz_model_pkg;
     input int iter_limit,
     input int early_stop
   );
+  import "DPI-C" function void apz_m_ext_pass(
+    input int h,
+    input int p,
+    output byte ext[MODEL_CODED_BITS]
+  );
+  import "DPI-C" function int apz_m_decodes();
   import "DPI-C" function int apz_m_dbg_inner_alpha(
     input int h,
     input int p,
@@ -160,6 +168,28 @@ package apz_model_pkg;
     input int p,
     input int t,
     input int s
+  );
+
+  // codewords captured behind the sync
+  import "DPI-C" function int apz_m_capture_new();
+  import "DPI-C" function void apz_m_capture_free(input int id);
+  import "DPI-C" function void apz_m_capture_beat(
+    input int id,
+    input longint data,
+    input int erased
+  );
+  import "DPI-C" function int apz_m_capture_beats(input int id);
+  import "DPI-C" function int apz_m_capture_decoder(
+    input int id,
+    input int m_log2,
+    input int rate23,
+    input int nz_max,
+    input int llr_w,
+    input int sm_w,
+    input int n_outer,
+    input int win_len,
+    input int scale,
+    input int erase
   );
 
   // floating-point log-MAP decoder
