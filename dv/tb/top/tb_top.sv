@@ -288,6 +288,49 @@ module tb_top;
   `include "dv/tb/top/tb_top_encoder.svh"
   `include "dv/tb/top/tb_top_mix.svh"
 
+  // extrinsics of every pass against the model, from the codeword the ingest forwarded
+  bind apz_scppm apz_ext_check u_ext_check (
+      .i_clk        (i_clk),
+      .i_rst_n      (dp_rst_n),
+      .i_fe_valid   (fe_valid),
+      .i_fe_data    (fe_data),
+      .i_fe_erased  (fe_erased),
+      .i_fe_cw_first(fe_cw_first),
+      .i_fe_cw_last (fe_cw_last),
+      .i_fe_commit  (fe_commit),
+      .i_fe_desc    (fe_desc),
+      .i_fe_discard (fe_discard),
+      .i_fe_lost    (fe_lost),
+      .i_in_start   (in_start),
+      .i_in_slot    (in_slot),
+      .i_in_buf     (in_buf),
+      .i_in_desc    (in_desc),
+      .i_in_first   (in_first),
+      .i_in_cancel  (in_cancel),
+      .i_in_done    (in_done),
+      .i_out_start  (out_start),
+      .i_out_slot   (out_slot),
+      .i_out_desc   (out_desc),
+      .i_out_first  (out_first),
+      .i_out_cancel (out_cancel),
+      .i_out_done   (out_done),
+      .i_in_wr_valid(in_wr_valid),
+      .i_in_wr_slot (in_wr_slot),
+      .i_in_wr_mode (in_wr_mode),
+      .i_in_wr_sym  (in_wr_sym),
+      .i_in_wr_mask (in_wr_mask),
+      .i_in_wr_llr  (in_wr_llr),
+      .i_ol_wr_valid(ol_wr_valid),
+      .i_ol_wr_slot (ol_wr_slot),
+      .i_ol_wr_pos  (ol_wr_pos),
+      .i_ol_wr_mask (ol_wr_mask),
+      .i_ol_wr_llr  (ol_wr_llr),
+      .i_il_ecc_ded (il_ecc_ded),
+      .i_il_ecc_slot(il_ecc_slot),
+      .i_ch_ecc_ded (ch_ecc_ded),
+      .i_ch_ecc_buf (ch_ecc_buf)
+  );
+
   // ports that are constant in every state
   a_bready_high :
   assert property (@(posedge clk) disable iff (!rst_n) bready)
@@ -361,6 +404,7 @@ module tb_top;
       "mix": test_mix();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
+    u_dut.u_ext_check.report();
     finish();
   end
 

@@ -1,0 +1,429 @@
+module apz_ext_check
+  import apz_pkg::*;
+  import apz_tb_pkg::*;
+  import apz_model_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic              i_fe_valid,
+    input logic [BEAT_W-1:0] i_fe_data,
+    input logic [ LANES-1:0] i_fe_erased,
+    input logic              i_fe_cw_first,
+    input logic              i_fe_cw_last,
+    input logic              i_fe_commit,
+    input desc_t             i_fe_desc,
+    input logic              i_fe_discard,
+    input logic              i_fe_lost,
+
+    input logic     i_in_start,
+    input slot_id_t i_in_slot,
+    input chbuf_t   i_in_buf,
+    input desc_t    i_in_desc,
+    input logic     i_in_first,
+    input logic     i_in_cancel,
+    input logic     i_in_done,
+
+    input logic     i_out_start,
+    input slot_id_t i_out_slot,
+    input desc_t    i_out_desc,
+    input logic     i_out_first,
+    input logic     i_out_cancel,
+    input logic     i_out_done,
+
+    input logic                              i_in_wr_valid,
+    input slot_id_t                          i_in_wr_slot,
+    input mode_e                             i_in_wr_mode,
+    input sym_idx_t [MAX_SEGS-1:0]           i_in_wr_sym,
+    input logic     [IL_LANES-1:0]           i_in_wr_mask,
+    input llr_t     [IL_LANES-1:0]           i_in_wr_llr,
+    input logic                              i_ol_wr_valid,
+    input slot_id_t                          i_ol_wr_slot,
+    input pos_t     [ N_OUTER-1:0][1:0]      i_ol_wr_pos,
+    input logic     [ N_OUTER-1:0][1:0]      i_ol_wr_mask,
+    input llr_t     [ N_OUTER-1:0][1:0]      i_ol_wr_llr,
+
+    input logic     i_il_ecc_ded,
+    input slot_id_t i_il_ecc_slot,
+    input logic     i_ch_ecc_ded,
+    input chbuf_t   i_ch_ecc_buf
+);
+
+  localparam int MESSAGES_PER_PASS = 4;
+  localparam int LIVE_CAPTURES = 6;
+  localparam int LIVE_DECODERS = 6;
+  localparam int MODEL_PASSES = 32;
+
+  // codewords forwarded by the ingest, oldest first
+  typedef struct {
+    int    id;
+    bit    committed;
+    bit    ended;
+    desc_t desc;
+  } capture_t;
+
+  // codewords bound by the iteration controller
+  typedef struct {
+    int    h;
+    desc_t desc;
+    int    inner_passes;
+    int    outer_passes;
+    int    excluded_pass;
+    string excluded_why;
+  } codeword_t;
+
+  // the pass each SISO runs, and its expected and written positions
+  localparam int INNER = 0;
+  localparam int OUTER = 1;
+
+  bit        active   [2];
+  int        run_seq  [2];
+  int        run_pass [2];
+  bit        known    [2];
+  bit        cancelled[2];
+  int        run_errors[2];
+  int        run_slot [2];
+  byte       expected [2][MODEL_CODED_BITS];
+  byte       written  [2][MODEL_CODED_BITS];
+
+  capture_t  captures[$];
+  codeword_t codewords[int];
+  int        decoder_order[$];
+  int        slot_seq[2];
+  int        buf_seq[4];
+  bit        rst_seen = 1'b0;
+  bit        started = 1'b0;
+
+  longint    compared = 0;
+  longint    skipped = 0;
+  int        passes_checked[2] = '{0, 0};
+  int        passes_cut = 0;
+  int        codewords_bound = 0;
+  int        codewords_excluded = 0;
+  int        errors = 0;
+
+  function automatic void error(input string what);
+    errors++;
+    fail($sformatf("extrinsics: %s", what));
+  endfunction
+
+  function automatic string side_name(input int side);
+    return (side == INNER) ? "inner" : "outer";
+  endfunction
+
+  function automatic string pass_name(input int side);
+    return $sformatf("codeword seq %0d pass %0d", run_seq[side], run_pass[side]);
+  endfunction
+
+  // ingest output
+
+  function automatic void drop_capture(input int index);
+    apz_m_capture_free(captures[index].id);
+    captures.delete(index);
+  endfunction
+
+  function automatic int newest_open();
+    if (captures.size() == 0 || captures[$].ended) return -1;
+    return captures.size() - 1;
+  endfunction
+
+  function automatic int oldest_uncommitted();
+    foreach (captures[i]) if (!captures[i].committed) return i;
+    return -1;
+  endfunction
+
+  function automatic void ingest_cycle();
+    int index;
+    if (i_fe_valid) begin
+      if (i_fe_cw_first) begin
+        capture_t capture;
+        index = newest_open();
+        if (index >= 0) captures[index].ended = 1'b1;
+        while (captures.size() >= LIVE_CAPTURES) drop_capture(0);
+        capture.id = apz_m_capture_new();
+        capture.committed = 1'b0;
+        capture.ended = 1'b0;
+        captures.push_back(capture);
+      end
+      index = newest_open();
+      if (index < 0) begin
+        error("ingest beat outside a codeword");
+      end else begin
+        apz_m_capture_beat(captures[index].id, longint'(i_fe_data), int'(i_fe_erased));
+        if (i_fe_cw_last) captures[index].ended = 1'b1;
+      end
+    end
+
+    // lost ends the filling codeword, which is then reported without a decode
+    if (i_fe_lost) begin
+      index = newest_open();
+      if (index >= 0) captures[index].ended = 1'b1;
+    end
+    if (i_fe_commit) begin
+      index = oldest_uncommitted();
+      if (index < 0) begin
+        error($sformatf("commit of seq %0d without a codeword", i_fe_desc.seq));
+      end else begin
+        captures[index].committed = 1'b1;
+        captures[index].desc = i_fe_desc;
+      end
+    end
+    if (i_fe_discard) begin
+      index = oldest_uncommitted();
+      if (index < 0) error("discard without a codeword");
+      else drop_capture(index);
+    end
+  endfunction
+
+  // model decoder of a codeword at its first inner pass, from the beats the ingest forwarded
+
+  function automatic int build_decoder(input desc_t desc);
+    int h;
+    foreach (captures[i]) begin
+      if (captures[i].committed && captures[i].desc.seq == desc.seq) begin
+        if (captures[i].desc != desc) error($sformatf(
+              "seq %0d bound with a descriptor other than the one committed", desc.seq));
+        h = apz_m_capture_decoder(captures[i].id, int'(desc.mode) + 4, int'(desc.rate), NZ_MAX,
+                                  LLR_W, SM_W, N_OUTER, WIN_LEN, int'(desc.scale),
+                                  int'(desc.erase));
+        if (h < 0)
+          error($sformatf("seq %0d: %0d beats forwarded, not a whole codeword at M = %0d",
+                          desc.seq, apz_m_capture_beats(captures[i].id), 16 << int'(desc.mode)));
+        drop_capture(i);
+        return h;
+      end
+    end
+    error($sformatf("seq %0d bound without a committed codeword from the ingest", desc.seq));
+    return -1;
+  endfunction
+
+  function automatic void bind_codeword(input desc_t desc);
+    codeword_t word;
+    int seq;
+    seq = int'(desc.seq);
+    if (codewords.exists(seq)) error($sformatf("seq %0d bound twice", seq));
+    while (decoder_order.size() >= LIVE_DECODERS) begin
+      int old;
+      old = decoder_order.pop_front();
+      if (codewords[old].h >= 0) apz_m_free(codewords[old].h);
+      codewords.delete(old);
+    end
+    word.h = build_decoder(desc);
+    word.desc = desc;
+    word.inner_passes = 0;
+    word.outer_passes = 0;
+    word.excluded_pass = 0;
+    word.excluded_why = "";
+    codewords[seq] = word;
+    decoder_order.push_back(seq);
+    codewords_bound++;
+  endfunction
+
+  // pass starts and ends
+
+  function automatic void start_pass(input int side, input desc_t desc, input int slot);
+    int seq;
+    seq = int'(desc.seq);
+    if (active[side]) error($sformatf("%s start while %s runs", side_name(side), pass_name(side)));
+    active[side] = 1'b1;
+    run_seq[side] = seq;
+    run_slot[side] = slot;
+    cancelled[side] = 1'b0;
+    run_errors[side] = 0;
+    known[side] = 1'b0;
+    run_pass[side] = 0;
+    if (!codewords.exists(seq)) begin
+      error($sformatf("%s pass of seq %0d, which was never bound", side_name(side), seq));
+      return;
+    end
+    if (side == INNER) begin
+      codewords[seq].inner_passes++;
+      run_pass[side] = 2 * codewords[seq].inner_passes - 1;
+    end else begin
+      codewords[seq].outer_passes++;
+      run_pass[side] = 2 * codewords[seq].outer_passes;
+    end
+    if (codewords[seq].excluded_pass != 0 || codewords[seq].h < 0) return;
+    if (run_pass[side] > MODEL_PASSES) begin
+      error($sformatf("%s runs past %0d passes", pass_name(side), MODEL_PASSES));
+      return;
+    end
+    apz_m_ext_pass(codewords[seq].h, run_pass[side], expected[side]);
+    written[side] = '{default: 8'd0};
+    known[side] = 1'b1;
+  endfunction
+
+  function automatic void finish_pass(input int side);
+    int missing;
+    if (!active[side]) begin
+      error($sformatf("%s done without a pass", side_name(side)));
+      return;
+    end
+    if (known[side]) begin
+      missing = 0;
+      for (int y = 0; y < MODEL_CODED_BITS; y++) begin
+        if (written[side][y] > 1 || (written[side][y] == 0 && !cancelled[side])) missing++;
+      end
+      if (missing != 0)
+        error($sformatf("%s: %0d positions not written exactly once", pass_name(side), missing));
+      passes_checked[side]++;
+      if (cancelled[side]) passes_cut++;
+    end
+    active[side] = 1'b0;
+  endfunction
+
+  // a double-bit error stops the codeword that reads it, whose later writes derive from the
+  // corrupted value, so they are left out from that cycle on
+  function automatic void exclude(input int seq, input string why);
+    if (!codewords.exists(seq) || codewords[seq].excluded_pass != 0) return;
+    codewords[seq].excluded_pass = codewords[seq].inner_passes + codewords[seq].outer_passes;
+    codewords[seq].excluded_why = why;
+    codewords_excluded++;
+    $display("extrinsics: seq %0d left out from pass %0d on: %s", seq,
+             codewords[seq].excluded_pass, why);
+    for (int side = INNER; side <= OUTER; side++) begin
+      if (active[side] && run_seq[side] == seq) known[side] = 1'b0;
+    end
+  endfunction
+
+  // the first inner pass does not use the extrinsic memory's contents, so its errors are ignored
+  function automatic bit first_pass(input int seq);
+    return codewords.exists(seq) && codewords[seq].inner_passes == 1 &&
+        codewords[seq].outer_passes == 0;
+  endfunction
+
+  // writes
+
+  function automatic bit write_known(input int side, input int lanes);
+    if (!active[side]) begin
+      error($sformatf("%s write outside a pass", side_name(side)));
+      return 1'b0;
+    end
+    if (known[side]) return 1'b1;
+    if (codewords.exists(run_seq[side]) && codewords[run_seq[side]].excluded_pass != 0) begin
+      skipped += longint'(lanes);
+    end else begin
+      run_errors[side]++;
+      if (run_errors[side] <= MESSAGES_PER_PASS)
+        error($sformatf("%s write of %s, whose expected values are unknown", side_name(side),
+                        pass_name(side)));
+    end
+    return 1'b0;
+  endfunction
+
+  // lane, or engine and bit, name the write in a message
+  function automatic void compare(input int side, input int y, input int got, input int lane,
+                                  input int bit_no);
+    int want;
+    if (y >= int'(N_CODED)) begin
+      error($sformatf("%s: write past the codeword, y %0d", pass_name(side), y));
+      return;
+    end
+    want = int'(expected[side][y]);
+    written[side][y]++;
+    compared++;
+    if (got != want) begin
+      run_errors[side]++;
+      if (run_errors[side] <= MESSAGES_PER_PASS)
+        error($sformatf(
+              "%s: extrinsic y %0d (%s) expected %0d got %0d",
+              pass_name(side),
+              y,
+              (side == INNER) ? $sformatf("lane %0d", lane) :
+                  $sformatf("engine %0d bit c%0d", lane, bit_no),
+              want,
+              got
+              ));
+      else errors++;
+    end
+  endfunction
+
+  function automatic void inner_write();
+    int m;
+    int used;
+    if (!write_known(INNER, $countones(i_in_wr_mask))) return;
+    m = int'(codewords[run_seq[INNER]].desc.mode) + 4;
+    if (int'(i_in_wr_slot) != run_slot[INNER] || i_in_wr_mode != codewords[run_seq[INNER]].desc.mode)
+      error($sformatf("%s: inner write to slot %0d mode %0d", pass_name(INNER), i_in_wr_slot,
+                      i_in_wr_mode));
+    used = (m <= 6 ? 64 >> m : 1) * m;
+    for (int n = 0; n < int'(IL_LANES); n++) begin
+      if (!i_in_wr_mask[n]) continue;
+      if (n >= used) error($sformatf("%s: inner write on unused lane %0d", pass_name(INNER), n));
+      else compare(INNER, m * int'(i_in_wr_sym[n/m]) + n % m, int'(i_in_wr_llr[n]), n, 0);
+    end
+  endfunction
+
+  function automatic void outer_write();
+    if (!write_known(OUTER, $countones(i_ol_wr_mask))) return;
+    if (int'(i_ol_wr_slot) != run_slot[OUTER])
+      error($sformatf("%s: outer write to slot %0d", pass_name(OUTER), i_ol_wr_slot));
+    for (int e = 0; e < int'(N_OUTER); e++) begin
+      for (int b = 0; b < 2; b++) begin
+        if (i_ol_wr_mask[e][b])
+          compare(OUTER, int'(i_ol_wr_pos[e][b]), int'(i_ol_wr_llr[e][b]), e, b);
+      end
+    end
+  endfunction
+
+  function automatic void clear();
+    while (captures.size() != 0) drop_capture(0);
+    foreach (codewords[seq]) if (codewords[seq].h >= 0) apz_m_free(codewords[seq].h);
+    codewords.delete();
+    decoder_order.delete();
+    slot_seq = '{default: -1};
+    buf_seq = '{default: -1};
+    for (int side = INNER; side <= OUTER; side++) begin
+      if (active[side] && known[side]) passes_cut++;
+      active[side] = 1'b0;
+    end
+  endfunction
+
+  // writes first, then ends, then starts, as a pass's writes retire no later than its done
+  always @(posedge i_clk) begin
+    // flops start from random values, so nothing counts before the first reset
+    if (!i_rst_n) begin
+      if (!rst_seen) clear();
+      rst_seen = 1'b1;
+      started  = 1'b1;
+    end else if (started) begin
+      rst_seen = 1'b0;
+      ingest_cycle();
+      if (i_in_wr_valid) inner_write();
+      if (i_ol_wr_valid) outer_write();
+      if (i_in_cancel && active[INNER]) cancelled[INNER] = 1'b1;
+      if (i_out_cancel && active[OUTER]) cancelled[OUTER] = 1'b1;
+      if (i_il_ecc_ded && slot_seq[i_il_ecc_slot] >= 0 && !first_pass(slot_seq[i_il_ecc_slot]))
+        exclude(slot_seq[i_il_ecc_slot], "double-bit error read from the extrinsic memory");
+      if (i_ch_ecc_ded && buf_seq[i_ch_ecc_buf] >= 0)
+        exclude(buf_seq[i_ch_ecc_buf], "double-bit error read from the channel store");
+      if (i_in_done) finish_pass(INNER);
+      if (i_out_done) finish_pass(OUTER);
+      if (i_in_start) begin
+        if (i_in_first) begin
+          bind_codeword(i_in_desc);
+          slot_seq[i_in_slot] = int'(i_in_desc.seq);
+          buf_seq[i_in_buf] = int'(i_in_desc.seq);
+        end
+        start_pass(INNER, i_in_desc, int'(i_in_slot));
+      end
+      if (i_out_start) begin
+        if (i_out_first && !codewords.exists(int'(i_out_desc.seq)))
+          error($sformatf("outer first pass of seq %0d before its inner pass", i_out_desc.seq));
+        start_pass(OUTER, i_out_desc, int'(i_out_slot));
+      end
+    end
+  end
+
+  // counts of the run; none compared while the model decoded codewords fails the test
+  function automatic void report();
+    $display(
+        "extrinsics: %0d compared in %0d inner and %0d outer passes (%0d cut short) of %0d codewords, %0d writes of %0d codewords left out, %0d mismatches",
+        compared, passes_checked[INNER], passes_checked[OUTER], passes_cut, codewords_bound,
+        skipped, codewords_excluded, errors);
+    if (compared == 0 && apz_m_decodes() != 0)
+      fail($sformatf("extrinsics: none compared while the model decoded %0d codewords",
+                     apz_m_decodes()));
+  endfunction
+
+endmodule
