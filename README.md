@@ -42,6 +42,9 @@ top level `apz_scppm`, and passes its own tests and the top-level tests
 The decoder core (both SISOs, the extrinsic memory and the iteration
 controller) is also checked as a whole against the C model, extrinsic by
 extrinsic in every half-iteration, at every M and both rates (`test-core`).
+At the top level a monitor on the extrinsic memory's write ports compares
+every extrinsic written in every pass with the model, in every test that
+decodes (Top-level test plan, Extrinsic comparison).
 
 ## Documents
 
@@ -71,7 +74,7 @@ extrinsic in every half-iteration, at every M and both rates (`test-core`).
 | Encoder frame period | continuous stream | exactly 3,812 / 6,112 / 10,208 / 17,536 beats | `test-encoder` |
 | Inner pass at M = 16 / outer pass at rate 1/2 with 8 engines | | 1,014 / 989 cycles | `test-inner`, `test-outer` |
 | State-metric recursion in one cycle at 1,876 ps | no negative slack | inner `apz_inner_rec` +638.2 ps synthesized alone and +119.7 ps after layout; outer `apz_outer_recursion` +595.6 ps and +246.5 ps | `make synth` and `make pnr` with `UNIT=apz_inner_rec FLIST=rtl/apz_inner_siso.f` and `UNIT=apz_outer_recursion FLIST=rtl/apz_outer_siso.f` |
-| Extrinsics per half-iteration and decisions against the C model | bit for bit on every test codeword | no mismatch at every M and rate, in the extrinsics of every half-iteration of both SISOs alone and of the decoder core, and in the decisions and status records at the top level, where extrinsics are not compared | `test-inner`, `test-outer`, `test-core`, `test-top-modes-*` |
+| Extrinsics per half-iteration and decisions against the C model | bit for bit on every test codeword | no mismatch at every M and rate, in the extrinsics of every half-iteration of both SISOs alone, of the decoder core and of every top-level test that decodes (every written extrinsic, leaving out only codewords from a deliberate double-bit error on), and in the decisions and status records at the top level | `test-inner`, `test-outer`, `test-core`, `test-top-*` |
 | Encoder against the C encoder | bit for bit | no mismatch at every M and rate, with back-pressure and wrong-length frames | `test-encoder`, `test-top-encoder`, `test-top-encoder-modes` |
 | Interleaver | a bijection without bank conflicts | exhaustive at every M and rate, and the conflict assertions of the extrinsic memory never fire | `test-ilv-check`, `test-ileave`, `test-core` |
 | Alpha and beta metrics | never wrap | the range assertions of both recursions never fire | every simulation test |
@@ -217,9 +220,6 @@ only `LOSS_COUNT`.
   correlator restart at a sync restart), which are checked on the RTL only.
   The ingest's layout also predates the last two of them. A new whole-block synthesis was stopped
   by the machine running out of memory beside the layout runs.
-- The top-level tests compare decisions and status records with the model,
-  not extrinsics, which are compared in every half-iteration by the SISO and
-  decoder-core tests only.
 - The gate-level decode runs clean frames at M = 16, rate 1/2, which pass
   their CRC at the first iteration, in a two-state simulator. Later
   iterations, the error paths and the other orders and rates are simulated on
