@@ -21,9 +21,9 @@ wrapper is laid out as it is built.
 setting                   value
 ========================  ===============================================
 clock ``i_clk``           1,876 ps (533 MHz)
-input delay               560 ps maximum, 30 ps minimum, from a
+input delay               560 ps maximum, 90 ps minimum, from a
                           ``BUFx2_ASAP7_75t_R``
-output delay              560 ps maximum, -10 ps minimum
+output delay              560 ps maximum, -70 ps minimum
 core utilization          40 %, placement density 0.60
 macro halo                2 um
 setup corner (WC)         RVT SS libraries
@@ -32,7 +32,15 @@ hold corner (BC)          RVT FF libraries
 
 The maximum delays leave about 70 % of the period to the unit at each
 boundary, and the minimum delays model a flop that sits right at the port of
-the neighbouring unit. Both corners are timed on the routed design with the
+the neighbouring unit (30 ps of clock-to-q at an input, 10 ps of hold time at
+an output). The neighbouring unit is clocked from the same tree, so its flop
+launches and captures an insertion delay after the ideal clock edge, as the
+unit's own flops do once the clock is propagated. Both minimum delays are
+therefore moved by 60 ps, the smallest insertion delay of a unit laid out
+alone (``apz_jobmgr``, 63 ps at BC). Without it, the hold repair after
+clock-tree synthesis buffered nearly every input. A clock latency on a virtual
+clock would be the usual way to say this, but the flow drops a virtual
+clock's latency without ``-source`` once the clock is propagated. Both corners are timed on the routed design with the
 parasitics the flow extracts, and both setup and hold are checked at both.
 
 After the flow, ``syn/pnr_check.tcl`` reads its reports and times the routed
