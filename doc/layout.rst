@@ -138,12 +138,30 @@ synthesis and of the routed design, which adds buffers, tap cells and the
 hold repair. Slacks are in ps. Every unit listed had every net routed, no
 global route overflow and no router violation, and no endpoint failed at
 either corner. The run time is the wall time of the flow on the shared
-8-core machine, with two or three threads a flow and other work running.
+8-core machine, with two to four threads a flow and other work running, and
+the peak memory is the largest resident size of any step, both as measured
+by ``/usr/bin/time -v`` around ``make pnr``.
+
+These units were laid out with the present constraints:
+
+=======================  ===========  ===============  ========  =======  =======  ===  =======  =======
+unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes  peak GB
+=======================  ===========  ===============  ========  =======  =======  ===  =======  =======
+``apz_jobmgr``           whole        1,535 / 1,773    +533.5    +19.8    +46.5    0    12       1.5
+=======================  ===========  ===============  ========  =======  =======  ===  =======  =======
+
+The job manager's hold repair after clock-tree synthesis found no violation
+with the present constraints. With the earlier minimum delays of 30 ps and
+-10 ps it buffered 119 endpoints with 134 buffers, most of them on paths
+from the inputs.
+
+These units were laid out with the earlier minimum port delays (30 ps at
+the inputs and -10 ps at the outputs) and the same maximum delays, and have
+not been laid out again since:
 
 =======================  ===========  ===============  ========  =======  =======  ===  =======
 unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes
 =======================  ===========  ===============  ========  =======  =======  ===  =======
-``apz_jobmgr``           whole        1,535 / 1,907    +497.0    +4.5     +11.5    0    26
 ``apz_pstat``            whole        5,533 / 6,136    +327.0    +11.8    +14.4    0    98
 ``apz_regs``             whole        5,944 / 6,714    +228.7    +20.4    +14.7    0    41
 ``apz_ingest``           whole        8,076 / 9,584    +289.1    +38.7    +22.4    0    99
@@ -154,15 +172,20 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_inner_ctrl``       sub-module   795 / 1,165      +496.0    +5.4     +18.2    0    10
 ``apz_ileave_wbuf``      sub-module   1,495 / 1,961    +366.1    +9.4     +3.5     0    32
 ``apz_ileave_qpp``       sub-module   10,380 / 10,216  +151.8    +36.6    +31.6    0    79
+``apz_ileave_xbar``      sub-module   2,389 / 2,864    +13.0    +165.5   +85.3    0    49
 ``apz_outer_recursion``  sub-module   1,905 / 2,562    +246.5    +19.8    +20.9    0    13
 =======================  ===========  ===============  ========  =======  =======  ===  =======
+
+The crossbar row took 2.9 GB at its peak. The crossbar has no register, so
+its hold slack is the same under both sets of minimum delays, which move the
+launch and the capture of a port-to-port path by the same 60 ps.
 
 The ingest was laid out before its hold of the loopback encoder gained a
 term for SEARCH, which adds one input to the gate that drives its hold.
 
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
-of the tree, with ``SYN_CORES=3`` for the first three rows, the recursions
-and the bank, and ``SYN_CORES=2`` for the rest. The file list is
+of the tree, with ``SYN_CORES=3`` for the partial statistics, the register
+block, the recursions and the bank, and ``SYN_CORES=2`` for the rest. The file list is
 ``rtl/apz_ctrl.f`` for the job manager and the register block,
 ``rtl/apz_frontend.f`` for the partial statistics, the ingest and the
 channel store, and the unit's own list (``rtl/apz_dma.f``,
@@ -181,6 +204,30 @@ registers, but with the unit constraints its path from ``i_mode`` to
 ``SDC=syn/internal.sdc``, which gives its ports the budget they have inside
 the SISO, that path has +34.4 ps. In the whole-block synthesis every path of
 both trees has positive slack.
+
+Detailed routing of a dense block
+*********************************
+
+The crossbar ``apz_ileave_xbar`` has no register and is built almost
+entirely from wide and-or cells (``AO22x1``, ``AO221x1``, ``AO32x1``), 2,389
+of them on a core 25 um on a side. The first pass of the detailed router
+leaves about 3,000 violations, nearly all of them end-of-line keep-out,
+shorts and spacing on M2 between the pins of neighbouring cells. The later
+passes clear them: the router counted 2,997, 1,128, 1,165, 115, 13, 1, 1 and
+0 violations in eight passes, which took 41 of the flow's 49 minutes. The
+earlier run of the crossbar had been stopped after its first pass, so it
+had not failed.
+
+Neither the floorplan nor the pin placement is the cause. At 20 % core
+utilization the first pass still left 2,787 violations, because the
+placement density of 0.60, not the core size, sets how closely the cells
+sit, and the global route of the crossbar has no overflow at either size. A
+padding of one site on each side of every cell in global and detailed
+placement (``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT`` and
+``CELL_PAD_IN_SITES_DETAIL_PLACEMENT`` at 1) cut the first pass to 2,086
+violations and the routing to seven passes in 29 minutes. The padding is not
+in ``syn/config.mk``: every unit routes without it, and it would change the
+placement of every unit laid out so far.
 
 Layouts that did not close
 **************************
@@ -213,5 +260,4 @@ end, none of them on a failure of the flow or of the check.
 - ``apz_inner_fetch`` (14,716 cells) was stopped the same way in the first
   pass of detailed routing after 59 minutes, with 2,458 violations.
 - ``apz_inner_lanes`` (25,246 cells) was stopped for time at the start of
-  detailed routing, and ``apz_ileave_xbar`` (2,389 cells) after the first
-  pass of detailed routing, with 2,704 violations left.
+  detailed routing.
