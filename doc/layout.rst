@@ -172,7 +172,7 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_inner_ctrl``       sub-module   795 / 1,165      +496.0    +5.4     +18.2    0    10
 ``apz_ileave_wbuf``      sub-module   1,495 / 1,961    +366.1    +9.4     +3.5     0    32
 ``apz_ileave_qpp``       sub-module   10,380 / 10,216  +151.8    +36.6    +31.6    0    79
-``apz_ileave_xbar``      sub-module   2,389 / 2,864    +13.0    +165.5   +85.3    0    49
+``apz_ileave_xbar``      sub-module   2,389 / 2,864    +13.0     +165.5   +85.3    0    49
 ``apz_outer_recursion``  sub-module   1,905 / 2,562    +246.5    +19.8    +20.9    0    13
 =======================  ===========  ===============  ========  =======  =======  ===  =======
 
@@ -229,35 +229,108 @@ violations and the routing to seven passes in 29 minutes. The padding is not
 in ``syn/config.mk``: every unit routes without it, and it would change the
 placement of every unit laid out so far.
 
+Clock of the channel store
+**************************
+
+The channel store keeps its three buffers in 96 ``fakeram7_256x34`` macros:
+36,006 um\ :sup:`2` of macros (57,099 um\ :sup:`2` with their halos) beside
+1,859 um\ :sup:`2` of standard cells. At 40 % utilization the core is 308 um
+on a side, and the macro placer spreads the macros in rows over all of it.
+Clock-tree synthesis builds one tree for the 96 macro clock pins and another
+for the 1,515 registers, joins them at the root and adds two delay buffers
+to balance their average latencies. The macro tree groups up to four macros
+within 84 um under one leaf buffer, and the long leaf wires and the buffers
+that the clock-net repair adds on some branches but not others leave the
+macros 348 to 678 ps after the clock edge at BC, a spread of 330 ps, with
+the registers near 470 ps.
+
+Two kinds of path then miss hold at the macro pins. A register feeding a
+macro misses by up to 174 ps at BC (742 endpoints) where its macro sits on
+a late branch. A path from an input port misses by up to 523 ps, because the
+read row and buffer (``i_rd_row``, ``i_rd_buf``, ``i_rd_valid``) and the
+symbol of a row's last write (``i_sym``) reach the macro address and data
+pins through multiplexers alone, while the minimum input delay assumes the
+60 ps tree of a small unit. The same late tree costs setup on the outputs,
+whose maximum delay keeps the ideal edge (-110 ps at WC on ``o_rdy_valid``
+after the setup repair of the first run). The hold repair then stops with
+about 500 ps left (RSZ-0066), and detailed placement fails on the hold
+buffers it did insert, which crowd the macro pins.
+
+The settings below were tried on the placed design of this round, timed
+after clock-tree synthesis and before any repair. The compact floorplan
+used 55 % utilization (a core of 262 um) and a macro-placer boundary weight
+of 0, and a placement that was neither timing- nor routability-driven.
+
+================================  ===========  =============  ============  ============
+clock-tree setting                floorplan    macro clock    register to   any path to
+                                               at BC (ps)     macro hold    macro hold
+                                                              at BC (ps)    at BC (ps)
+================================  ===========  =============  ============  ============
+flow default                      40 %         348 to 678     -173.5        -522.7
+buffers every 20 um               40 %         481 to 678     -135.3        -566.3
+flow default                      compact      285 to 602     -148.5        -522.5
+buffers every 20 um               compact      376 to 638     -92.4         -568.4
+================================  ===========  =============  ============  ============
+
+The worst path to the macro pins starts at an input port in every case.
+Buffers every 50 um, a macro cluster diameter of 30 um, ``-balance_levels``
+and ``-no_insertion_delay`` left the worst hold at the macro pins within
+70 ps of the default at WC. Two macros a cluster within 20 um was 300 ps
+worse, the tree without the clock-net repair reached 1,290 ps at WC, and one
+macro a cluster made the tool crash. The full clock-tree step with buffers
+every 20 um on the 40 % floorplan ended as the first run did, after 14
+minutes: the setup repair left -217 ps at WC on ``o_rdy_desc`` (121
+endpoints), the hold repair left -481 ps, and detailed placement failed on
+171 hold buffers. Timed on that unfinished placement, 265 endpoints fed
+from the inputs and 35 fed from registers miss hold at BC. None of these
+settings is in ``syn/config.mk``, because none closed the unit.
+
+The tiling is not the cause. Fewer, larger macros would spread the clock
+pins further, because ``fakeram7_2048x39`` needs seven macros a buffer, 21
+in all, of 71,127 um\ :sup:`2` (87,165 um\ :sup:`2` with halos), twice the
+area of the present tiling, so the tiling is left as it is. What remains is
+to give the macros a clock close to that of the logic that drives them: a
+register between the input ports and the macro pins (a change of the RTL
+and of the channel store's read latency), or a floorplan that places the
+macros in a compact array around the clock entry with the registers beside
+their pins. Neither was tried.
+
 Layouts that did not close
 **************************
 
-Two units failed in clock-tree synthesis on their first run, and the
-second run of each was not finished. Four more flows were stopped before the
-end, none of them on a failure of the flow or of the check.
+No unit past 10,000 cells was laid out to the end. The flows below either
+failed in clock-tree synthesis or were stopped, and a flow stopped for time
+or for memory is not finished, which says nothing about the design. The
+figures are the best of every run so far.
 
-- The outer SISO at four engines (``make pnr UNIT=apz_outer_siso
-  FLIST=rtl/apz_outer_siso.f DEFINES=APZ_N_OUTER=4``) failed in clock-tree
-  synthesis after 24 minutes. The hold repair inserted 3,260 buffers for 491
-  endpoints, most of them on input ports, and detailed placement could not
-  place four of them at the left edge of the core, where the macro placer
-  had stacked the boundary and window stores against the input pins
-  (DPL-0036). A second run with the macro placer's boundary weight at 0
-  (``RTLMP_BOUNDARY_WT = 0`` added to the flow configuration) passed
-  clock-tree synthesis and was stopped in global routing for time. That
-  setting is not in ``syn/config.mk``, because it has not yet closed a unit.
 - The channel store (``make pnr UNIT=apz_chstore FLIST=rtl/apz_frontend.f``,
-  14,965 cells and 96 ``fakeram7_256x34`` macros) failed in clock-tree
-  synthesis after 59 minutes. The clock reaches the macros over wires of
-  about 520 um on average, and the hold repair left the macro data inputs at
-  -537 ps at BC (RSZ-0066). Detailed placement then failed on 21 of the hold
-  buffers it did insert. The setup repair before it left -110 ps at WC on
-  ``o_rdy_valid``. A second run with the same macro-placer setting was stopped
-  in macro placement for time.
+  14,965 cells and 96 macros) fails in clock-tree synthesis, as described
+  above. Its best figures are those of the first run: -110 ps of setup at WC
+  and -537 ps of hold at BC left by the repairs, with detailed placement
+  failing on 21 hold buffers. This round it reached clock-tree synthesis
+  after 40 minutes (1.1 GB at the peak up to then) and was stopped there to
+  try the clock settings on its placement.
+- The outer SISO at four engines (``make pnr UNIT=apz_outer_siso
+  FLIST=rtl/apz_outer_siso.f DEFINES=APZ_N_OUTER=4``, 32,696 cells) failed in
+  clock-tree synthesis after 24 minutes. The hold repair inserted 3,260
+  buffers for 491 endpoints, most of them on input ports, and detailed
+  placement could not place four of them at the left edge of the core,
+  where the macro placer had stacked the boundary and window stores against
+  the input pins (DPL-0036). A second run with the macro placer's boundary
+  weight at 0 (``RTLMP_BOUNDARY_WT = 0``) passed clock-tree synthesis and was
+  stopped in global routing for time, so it is not finished. Both runs used
+  the earlier minimum port delays. The boundary weight is not in
+  ``syn/config.mk``, because it has not yet closed a unit.
 - The iteration controller (whole, 17,124 cells) was stopped by the
   machine's out-of-memory killer in the first pass of detailed routing after
-  170 minutes, with 1,027 violations left to the router's later passes.
+  170 minutes, with other flows beside it and 1,027 violations left to the
+  router's later passes. It is not finished.
 - ``apz_inner_fetch`` (14,716 cells) was stopped the same way in the first
-  pass of detailed routing after 59 minutes, with 2,458 violations.
+  pass of detailed routing after 59 minutes, with 2,458 violations. It is not
+  finished.
 - ``apz_inner_lanes`` (25,246 cells) was stopped for time at the start of
-  detailed routing.
+  detailed routing. It is not finished.
+
+The crossbar shows that the router can clear a first pass of several
+thousand violations in its later passes, so the counts above do not show
+that these units cannot route.
