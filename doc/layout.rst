@@ -38,10 +38,14 @@ launches and captures an insertion delay after the ideal clock edge, as the
 unit's own flops do once the clock is propagated. Both minimum delays are
 therefore moved by 60 ps, the smallest insertion delay of a unit laid out
 alone (``apz_jobmgr``, 63 ps at BC). Without it, the hold repair after
-clock-tree synthesis buffered nearly every input. A clock latency on a virtual
-clock would be the usual way to say this, but the flow drops a virtual
-clock's latency without ``-source`` once the clock is propagated. Both corners are timed on the routed design with the
-parasitics the flow extracts, and both setup and hold are checked at both.
+clock-tree synthesis must delay every input path by about the unit's own
+insertion delay. A clock latency on a virtual clock would be the usual way
+to say this, but the flow drops a virtual clock's latency without
+``-source`` once the clock is propagated. The maximum delays still refer to
+the ideal edge.
+
+Both corners are timed on the routed design with the parasitics the flow
+extracts, and both setup and hold are checked at both.
 
 After the flow, ``syn/pnr_check.tcl`` reads its reports and times the routed
 design once more at each corner, because the finish report gives only the
