@@ -152,6 +152,8 @@ These units were laid out with the present constraints:
 unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes  peak GB
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 ``apz_jobmgr``           whole        1,535 / 1,773    +533.5    +19.8    +46.5    0    12       1.5
+``apz_inner_rec``        sub-module   725 / 864        +119.7    +69.2    +21.8    0    8        1.2
+``apz_inner_ctrl``       sub-module   795 / 1,068      +521.6    +20.7    +29.9    0    7        1.3
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 
 The job manager's hold repair after clock-tree synthesis found no violation
@@ -171,9 +173,7 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_ingest``           whole        8,076 / 9,584    +289.1    +38.7    +22.4    0    99
 ``apz_dma``              whole        9,257 / 11,614   +331.2    +35.4    +18.3    0    114
 ``apz_encoder``          whole        8,788 / 9,974    +384.3    +68.0    +1.5     0    136
-``apz_inner_rec``        sub-module   725 / 864        +119.7    +9.2     +16.6    0    13
 ``apz_inner_prep``       sub-module   5,419 / 7,191    +526.0    +33.4    +17.8    0    36
-``apz_inner_ctrl``       sub-module   795 / 1,165      +496.0    +5.4     +18.2    0    10
 ``apz_ileave_wbuf``      sub-module   1,495 / 1,961    +366.1    +9.4     +3.5     0    32
 ``apz_ileave_qpp``       sub-module   10,380 / 10,216  +151.8    +36.6    +31.6    0    79
 ``apz_ileave_xbar``      sub-module   2,389 / 2,864    +13.0     +165.5   +85.3    0    49
@@ -330,7 +330,10 @@ figures are the best of every run so far.
   170 minutes, with other flows beside it and 1,027 violations left to the
   router's later passes. It is not finished.
 - ``apz_inner_fetch`` (14,716 cells) was stopped the same way in the first
-  pass of detailed routing after 59 minutes, with 2,458 violations. It is not
+  pass of detailed routing after 59 minutes, with 2,458 violations. This
+  round, with ``SYN_CORES=4`` and the present constraints, it reached
+  clock-tree synthesis after 8 minutes (0.7 GB at the peak up to then) and
+  was stopped there to leave the machine to another job. It is not
   finished.
 - ``apz_inner_lanes`` (25,246 cells) was stopped for time at the start of
   detailed routing. It is not finished.
