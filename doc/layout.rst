@@ -154,6 +154,7 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_jobmgr``           whole        1,535 / 1,773    +533.5    +19.8    +46.5    0    12       1.5
 ``apz_inner_rec``        sub-module   725 / 864        +119.7    +69.2    +21.8    0    8        1.2
 ``apz_inner_ctrl``       sub-module   795 / 1,068      +521.6    +20.7    +29.9    0    7        1.3
+``apz_ileave_xbar``      sub-module   2,389 / 2,864    +13.0     +165.5   +85.3    0    29       2.9
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 
 The job manager's hold repair after clock-tree synthesis found no violation
@@ -176,13 +177,8 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_inner_prep``       sub-module   5,419 / 7,191    +526.0    +33.4    +17.8    0    36
 ``apz_ileave_wbuf``      sub-module   1,495 / 1,961    +366.1    +9.4     +3.5     0    32
 ``apz_ileave_qpp``       sub-module   10,380 / 10,216  +151.8    +36.6    +31.6    0    79
-``apz_ileave_xbar``      sub-module   2,389 / 2,864    +13.0     +165.5   +85.3    0    49
 ``apz_outer_recursion``  sub-module   1,905 / 2,562    +246.5    +19.8    +20.9    0    13
 =======================  ===========  ===============  ========  =======  =======  ===  =======
-
-The crossbar row took 2.9 GB at its peak. The crossbar has no register, so
-its hold slack is the same under both sets of minimum delays, which move the
-launch and the capture of a port-to-port path by the same 60 ps.
 
 The ingest was laid out before its hold of the loopback encoder gained a
 term for SEARCH, which adds one input to the gate that drives its hold.
@@ -218,9 +214,10 @@ of them on a core 25 um on a side. The first pass of the detailed router
 leaves about 3,000 violations, nearly all of them end-of-line keep-out,
 shorts and spacing on M2 between the pins of neighbouring cells. The later
 passes clear them: the router counted 2,997, 1,128, 1,165, 115, 13, 1, 1 and
-0 violations in eight passes, which took 41 of the flow's 49 minutes. The
-earlier run of the crossbar had been stopped after its first pass, so it
-had not failed.
+0 violations in eight passes, which took 23 of the flow's 29 minutes (41 of
+49 in a run beside more work). The earlier run of the crossbar had been
+stopped after its first pass, so it had not failed. The crossbar has no
+register, so both sets of minimum port delays give it the same slacks.
 
 Neither the floorplan nor the pin placement is the cause. At 20 % core
 utilization the first pass still left 2,787 violations, because the
