@@ -155,12 +155,14 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_inner_rec``        sub-module   725 / 864        +119.7    +69.2    +21.8    0    8        1.2
 ``apz_inner_ctrl``       sub-module   795 / 1,068      +521.6    +20.7    +29.9    0    7        1.3
 ``apz_ileave_xbar``      sub-module   2,389 / 2,864    +13.0     +165.5   +85.3    0    29       2.9
+``apz_ileave_wbuf``      sub-module   1,542 / 1,898    +451.8    +25.7    +34.4    0    22       2.8
+``apz_outer_recursion``  sub-module   1,905 / 2,356    +251.4    +5.7     +42.7    0    15       1.7
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 
-The job manager's hold repair after clock-tree synthesis found no violation
-with the present constraints. With the earlier minimum delays of 30 ps and
--10 ps it buffered 119 endpoints with 134 buffers, most of them on paths
-from the inputs.
+With the present constraints the hold repair after clock-tree synthesis
+found no violation in the job manager, where with the earlier minimum delays
+of 30 ps and -10 ps it had buffered 119 endpoints with 134 buffers. These
+six flows ran with ``SYN_CORES=2``.
 
 These units were laid out with the earlier minimum port delays (30 ps at
 the inputs and -10 ps at the outputs) and the same maximum delays, and have
@@ -175,9 +177,7 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_dma``              whole        9,257 / 11,614   +331.2    +35.4    +18.3    0    114
 ``apz_encoder``          whole        8,788 / 9,974    +384.3    +68.0    +1.5     0    136
 ``apz_inner_prep``       sub-module   5,419 / 7,191    +526.0    +33.4    +17.8    0    36
-``apz_ileave_wbuf``      sub-module   1,495 / 1,961    +366.1    +9.4     +3.5     0    32
 ``apz_ileave_qpp``       sub-module   10,380 / 10,216  +151.8    +36.6    +31.6    0    79
-``apz_outer_recursion``  sub-module   1,905 / 2,562    +246.5    +19.8    +20.9    0    13
 =======================  ===========  ===============  ========  =======  =======  ===  =======
 
 The ingest was laid out before its hold of the loopback encoder gained a
