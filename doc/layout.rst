@@ -184,8 +184,8 @@ The ingest was laid out before its hold of the loopback encoder gained a
 term for SEARCH, which adds one input to the gate that drives its hold.
 
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
-of the tree, with ``SYN_CORES=3`` for the partial statistics, the register
-block, the recursions and the bank, and ``SYN_CORES=2`` for the rest. The file list is
+of the tree, with ``SYN_CORES=3`` for the partial statistics and the register
+block in the earlier runs, and ``SYN_CORES=2`` for the rest. The file list is
 ``rtl/apz_ctrl.f`` for the job manager and the register block,
 ``rtl/apz_frontend.f`` for the partial statistics, the ingest and the
 channel store, and the unit's own list (``rtl/apz_dma.f``,
