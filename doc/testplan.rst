@@ -77,6 +77,10 @@ Tests
      - As ``test-top-jobs-64``, with the old job's count at 0 and ``JOB_CMD.FLUSH`` while its second codeword fills. The job ends by flush, the filling codeword is decoded normally and the new M is found directly behind it.
      - Flush in mid-job with a change of M
      - passes
+   * - ``test-top-jobs-gap``
+     - As ``test-top-jobs``, with the slot input idle for 20 cycles after the old job's last beat, so that this beat has passed sync before the next one is taken. The search at M = 128 starts with the first beat after the gap, the new job's first codeword is taken at the marker there and committed at the next one, and the records, CNT_LOCK and CNT_LOCK_LOSS are checked as in ``test-top-jobs``.
+     - Change of M with the slot input idle behind the old job's last codeword
+     - passes
    * - ``test-top-resets``
      - Three soft resets at random points of continuous traffic with write responses held back, under the protocol checker, the last with a slave that answers every address and beat within 2 cycles. The next frame's first beat waits on the slot input through the datapath reset and is taken in its first cycle, APB reads run back to back across the reset, and LOST_UPTO is read as NEXT_SEQ. The records are contiguous in sequence number with each once, the lost-to-reset records come first and lie below LOST_UPTO, and the first frame after each reset is decoded. Then a hard reset in mid-traffic, an ID read whose access phase and a slot beat fall in the first cycle after it, the reset values, lock at the second marker and the records of the next frames.
      - Design review 6 and 7; resets
@@ -190,9 +194,13 @@ Tests
      - M or rate change between jobs with codewords in flight, under AXI stalls, interrupts, ring wrap and soft resets
      - passes on seeds 31 to 33 (145,000 to 160,000 cycles a run)
    * - ``test-top-mix-slot-31``, ``-32``, ``-33``
-     - As ``test-top-mix-loopback-*`` on the slot input, with frames from the model's Poisson channel (clean, decodable after several iterations, or failing at the limit, with clean markers) under the nominal SCALE and ERASE, limits of 3 or 4 (up to 5 at M = 64 and 128), stalls a quarter as long, and valid gaps of 45% of the cycles at M = 16 down to 15% at M = 128, so that the decoder keeps pace with the input and no codeword is dropped.
+     - As ``test-top-mix-loopback-*`` on the slot input, with frames from the model's Poisson channel (clean, decodable after several iterations, or failing at the limit, with clean markers) under the nominal SCALE and ERASE, limits of 3 or 4 (up to 5 at M = 64 and 128), stalls a quarter as long, and valid gaps of 45% of the cycles at M = 16 down to 15% at M = 128. The slot input is not back-pressured, so a frame also waits until ``NEXT_SEQ`` less the records written is at most two (one behind a codeword that waits for VERIFY), and no codeword is dropped.
      - M or rate change between jobs on the slot input, under AXI stalls, interrupts, ring wrap and soft resets
-     - known issue on seed 33 (12 of 15 codewords reported, then no record for 425,000 cycles until the cycle watchdog, with no input, queue or AXI transfer pending); passes on seeds 31 and 32 (185,000 to 190,000 cycles a run)
+     - passes on seeds 31 to 33 (166,000 to 185,000 cycles a run)
+   * - ``test-top-drop-order``
+     - Two clean M = 64 frames of a job with a fixed 8 iterations, a 100-cycle input gap behind them, and two M = 32 frames of a job of two codewords. The first M = 32 codeword waits for VERIFY in the third channel buffer, so the second is dropped whole (``CNT_DROP_CW`` 1, ``CNT_DROP_BEAT`` one codeword, ``NEXT_SEQ`` 3). Once the M = 64 records are written, three M = 16 frames of a job of two codewords follow from the expected M = 32 position. The marker misses there, and FLYWHEEL takes the codeword at the old position for the M = 32 job, whose record matches the model's M = 32 decode of those beats and which ends that job. The M = 16 search starts behind that codeword, so the third M = 16 frame's codeword is provisional when the input ends: 20,000 cycles later there are four records, ``NEXT_SEQ`` 4, ``JOB_ACCEPTED`` 0 and ``STATUS.SYNC`` at VERIFY. A fourth M = 16 frame commits it, and both M = 16 records match the model. ``CNT_LOCK`` is 3 and no loss of lock is counted.
+     - Codeword dropped before an order change, the last codeword of a stream, an input gap at an order change
+     - passes (about 100,000 cycles)
 
 Results
 *******
@@ -461,6 +469,65 @@ simulation time in seconds, without the build.
      - passes
      - 3,582
      - 44
+
+Random mix on further seeds
+***************************
+
+``make mix-seeds`` runs the random mix on 40 further seeds on each input path,
+outside CI. The seeds are 100 to 139 on both paths (``TOP_MIX_WIDE_SEEDS``).
+Every run is a target of its own, ``test-top-mix-<path>-<seed>``, which passes
+the seed to ``+seed=`` and ``+verilator+seed+`` as the CI runs do and leaves
+its log in ``build/logs``. The 80 runs share the ``JOBS`` job slots, and the
+slot-input runs start first because they take longer. Their coverage data are
+written to ``build/mix-seeds`` and not to the suite's data, so ``make
+coverage`` counts the suite's runs only. The target prints the seeds run,
+passed and failed for each path, names the log of every failing seed and fails
+when any seed fails or leaves no result.
+
+A seed that fails here is added to ``TOP_MIX_SEEDS``, and so to CI on both
+paths, once it passes. A seed that still fails on a path is added to the suite
+as its own ``test-top-mix-<path>-<seed>`` target and listed as a known issue.
+
+The last run of ``make JOBS=3 mix-seeds`` took 2,583 s with three runs at
+once beside other builds. A run takes about 50 MB. Passing runs took 28 to
+64 s through the loopback and 61 to 123 s on the slot input, and a run that
+ends at the testbench's cycle watchdog took up to 337 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - seeds
+     - passed
+     - failed
+   * - slot input
+     - 40
+     - 19
+     - 21
+   * - loopback
+     - 40
+     - 38
+     - 2
+
+The failing seeds fall into three groups by their symptom.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - symptom
+     - seeds
+   * - Records stop short of the frames sent, with no slot beat, user frame
+       or AXI transfer pending, and the head job never reaches its count. The
+       run ends at the cycle watchdog (cycle 1,199,999).
+     - slot input: 100, 101, 103, 109, 110, 111, 114, 120, 122, 126, 131, 135
+   * - The run completes, but ``CNT_DROP_CW`` reads 1 to 3 at the end. Seed
+       115 also counts a loss of lock, and in seed 133 a record carries the
+       bytes of no frame sent.
+     - slot input: 107, 115, 121, 133
+   * - The ingest's assertion "correlator restart armed without an order
+       change" stops the run.
+     - slot input: 119, 127, 132, 134, 137; loopback: 104, 134
 
 Parameter builds
 ****************

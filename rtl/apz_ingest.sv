@@ -16,10 +16,10 @@ module apz_ingest
     input  logic [BEAT_W-1:0] i_lb_tdata,
 
     // settings
-    input logic                    i_cfg_loopback,
-    input logic [MARKER_SUM_W-1:0] i_cfg_acq_thr,
-    input logic [MARKER_SUM_W-1:0] i_cfg_lock_thr,
-    input logic [      LOSS_W-1:0] i_cfg_loss_count,
+    input logic                   i_cfg_loopback,
+    input mode_thr_t              i_cfg_acq_thr,
+    input mode_thr_t              i_cfg_lock_thr,
+    input logic      [LOSS_W-1:0] i_cfg_loss_count,
 
     // descriptor of the next codeword, consumed on commit
     input  logic  i_desc_valid,
@@ -481,7 +481,10 @@ module apz_ingest
       provisional_nxt = 1'b0;
       recheck_nxt = 1'b0;
       change_pending_nxt = 1'b0;
-      chain_armed_nxt = chain_restart && !valid0_r && !lb_switch;
+
+      // an arm that no beat has used yet is dropped as well, because this restart clears the chain.
+      // Kept, it would override a later clear and count a beat taken before that change.
+      chain_armed_nxt = 1'b0;
     end
 
     // an order change behind an accepted codeword restarts the chain with the beat after its last

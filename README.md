@@ -141,7 +141,8 @@ and compares every file of the `rtl/` lists with the output of
 (`make format` rewrites them). The files of `dv/` (testbenches, proof wrappers
 and the coverage module) are not checked.
 `make test` runs every unit, core and top-level test and the C checks, `make
-elab` has Yosys look for latches, loops and undriven or multiply driven nets,
+elab` has Yosys look for latches, loops, undriven or multiply driven nets and
+any divider or remainder cell left in the whole design after constant folding,
 `make formal` runs the SymbiYosys proofs of the Formal proofs document, and `make
 mutants` runs the faults of `dv/mutants/mutants.tsv` against their tests.
 These are deliberate test bugs, each applied to a copy of the tree, never to
@@ -189,18 +190,15 @@ the inner SISO at NZ_MAX 3, 5, 6 and 7, and the front end at every NZ_MAX from
 extrinsic-memory write buffers and the register-file model of the RAM wrappers
 (`make sweep`, 2,530 s with two jobs).
 
-Jobs of different M can be queued back to back. `SYNC_CFG` is not part of a
-job, so software writes the thresholds of the new M when the old job ends
-(interface specification, Slot input).
+Jobs of different M can be queued back to back with no register write
+between them. Every PPM order has its own acquisition and lock thresholds
+(`SYNC_ACQ`, `SYNC_LOCK`, reset to the values of the code and decoder
+specification), and the ingest checks each marker with those of the order it
+searches or tracks (interface specification, Slot input). `SYNC_CFG` keeps
+only `LOSS_COUNT`.
 
 ## Known issues
 
-- `test-top-mix-slot-33` fails: on the slot input, after 15 frames have been
-  sent, 12 records arrive and then none for 425,000 cycles until the
-  testbench's cycle watchdog ends the run, with no input, job or AXI transfer
-  pending. Whether the last three codewords are lost in the design or the
-  test leaves them waiting for a marker that the specification needs to
-  commit them is not yet known.
 - Layout (`make pnr`) has not closed for the channel store or the outer SISO
   at four engines, whose first runs failed in clock-tree synthesis on hold
   buffers that detailed placement could not place beside the macros, and
@@ -211,17 +209,13 @@ job, so software writes the thresholds of the new M when the old job ends
   The inner SISO's super-gamma tree (43,601 cells) and extrinsic tree
   (106,156) are past 40,000 cells themselves and are timed by synthesis only
   (Layout, Layouts that did not close).
-- The inner SISO's extrinsic tree computes lane positions with functions that
-  divide by the mode-dependent segment length at run time, which synthesizes
-  to 16 dividers and 16 remainders on the mode. The design rules allow no
-  divide on signals, and the positions should be fixed for each mode at
-  elaboration, as the extrinsic memory's lane map is.
 - The figures of the whole-block synthesis and of the units synthesized
   alone, and the netlist that `make gate` and `make gate-decode` ran, come
-  from the RTL before the last four functional changes (the encoder's stop at
-  a soft reset, PREADY in the hard reset, the DMA's passed-deadline test and
-  the ingest's hold of the loopback encoder in SEARCH), which are checked on
-  the RTL only. The ingest's layout also predates the last of them. A new whole-block synthesis was stopped
+  from the RTL before the last five functional changes (the encoder's stop at
+  a soft reset, PREADY in the hard reset, the DMA's passed-deadline test, the
+  ingest's hold of the loopback encoder in SEARCH and its drop of an unused
+  correlator restart at a sync restart), which are checked on the RTL only.
+  The ingest's layout also predates the last two of them. A new whole-block synthesis was stopped
   by the machine running out of memory beside the layout runs.
 - The top-level tests compare decisions and status records with the model,
   not extrinsics, which are compared in every half-iteration by the SISO and
