@@ -68,9 +68,9 @@ Units past 40,000 cells
 
 Three units are too large to lay out whole in the time and memory the flow
 needs (about 18 GB at 60,000 cells). Each is taken through at a smaller size
-or by its sub-modules, as listed below. Two sub-modules of the inner SISO are
-past 40,000 cells themselves, so they are timed by synthesis alone until a
-reduced build of them exists.
+or by its sub-modules, as listed below. The super-gamma and extrinsic trees
+of the inner SISO are each split into a lane group and a join that are laid
+out alone. None of the four has been laid out yet.
 
 ================  =========  ======================================================
 unit              cells      split as
@@ -84,10 +84,11 @@ Inner SISO        239,633    every distinct sub-module alone: the recursion
                              ``apz_inner_rec``, the LLR front ``apz_inner_prep``,
                              the control ``apz_inner_ctrl``, the channel fetch
                              ``apz_inner_fetch`` and the lane datapath
-                             ``apz_inner_lanes``; the super-gamma tree
-                             ``apz_inner_sgtree`` (43,601 cells) and the
-                             extrinsic tree ``apz_inner_exttree`` (106,156) by
-                             synthesis alone
+                             ``apz_inner_lanes``, and the lane groups and joins
+                             of the super-gamma tree (``apz_inner_sggroup``,
+                             ``apz_inner_sgjoin`` of 7,268 cells) and of the
+                             extrinsic tree (``apz_inner_extgroup``,
+                             ``apz_inner_extjoin`` of 25,694 cells)
 Extrinsic memory  93,003     one bank ``apz_ileave_wbuf`` with its two
                              register-file macros and the write buffer in front
                              of them, of which the unit has 32, the address
@@ -203,7 +204,8 @@ registers, but with the unit constraints its path from ``i_mode`` to
 ``o_valid`` through the whole module misses by 385.6 ps. With
 ``SDC=syn/internal.sdc``, which gives its ports the budget they have inside
 the SISO, that path has +34.4 ps. In the whole-block synthesis every path of
-both trees has positive slack.
+both trees has positive slack. These figures predate the split of both trees
+into lane groups and joins.
 
 Detailed routing of a dense block
 *********************************
@@ -334,6 +336,11 @@ figures are the best of every run so far.
   finished.
 - ``apz_inner_lanes`` (25,246 cells) was stopped for time at the start of
   detailed routing. It is not finished.
+- The joins of the two trees of the inner SISO (``apz_inner_sgjoin``, 7,268
+  cells, and ``apz_inner_extjoin``, 25,694 cells, from ``make pnr
+  UNIT=<join> FLIST=rtl/apz_inner_siso.f``) were stopped after synthesis to
+  leave the machine to another job, and the lane groups were not started.
+  They are not finished.
 
 The crossbar shows that the router can clear a first pass of several
 thousand violations in its later passes, so the counts above do not show
