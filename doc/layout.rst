@@ -259,7 +259,8 @@ after the setup repair of the first run). The hold repair then stops with
 about 500 ps left (RSZ-0066), and detailed placement fails on the hold
 buffers it did insert, which crowd the macro pins.
 
-The settings below were tried on the placed design of this round, timed
+The settings below were tried on the placed design of a later run with
+the present constraints, timed
 after clock-tree synthesis and before any repair. The compact floorplan
 used 55 % utilization (a core of 262 um) and a macro-placer boundary weight
 of 0, and a placement that was neither timing- nor routability-driven.
@@ -308,11 +309,12 @@ figures are the best of every run so far.
 
 - The channel store (``make pnr UNIT=apz_chstore FLIST=rtl/apz_frontend.f``,
   14,965 cells and 96 macros) fails in clock-tree synthesis, as described
-  above. Its best figures are those of the first run: -110 ps of setup at WC
-  and -537 ps of hold at BC left by the repairs, with detailed placement
-  failing on 21 hold buffers. This round it reached clock-tree synthesis
-  after 40 minutes (1.1 GB at the peak up to then) and was stopped there to
-  try the clock settings on its placement.
+  above. Its best figures are those of the first run, with the earlier
+  minimum port delays: -110 ps of setup at WC and -537 ps of hold at BC left
+  by the repairs, with detailed placement failing on 21 hold buffers. A
+  later run with the present constraints and ``SYN_CORES=4`` reached
+  clock-tree synthesis after 40 minutes (1.1 GB at the peak up to then) and
+  was stopped there to try the clock settings on its placement.
 - The outer SISO at four engines (``make pnr UNIT=apz_outer_siso
   FLIST=rtl/apz_outer_siso.f DEFINES=APZ_N_OUTER=4``, 32,696 cells) failed in
   clock-tree synthesis after 24 minutes. The hold repair inserted 3,260
@@ -329,8 +331,8 @@ figures are the best of every run so far.
   170 minutes, with other flows beside it and 1,027 violations left to the
   router's later passes. It is not finished.
 - ``apz_inner_fetch`` (14,716 cells) was stopped the same way in the first
-  pass of detailed routing after 59 minutes, with 2,458 violations. This
-  round, with ``SYN_CORES=4`` and the present constraints, it reached
+  pass of detailed routing after 59 minutes, with 2,458 violations. A later
+  run, with ``SYN_CORES=4`` and the present constraints, reached
   clock-tree synthesis after 8 minutes (0.7 GB at the peak up to then) and
   was stopped there to leave the machine to another job. It is not
   finished.
