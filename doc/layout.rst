@@ -259,11 +259,11 @@ after the setup repair of the first run). The hold repair then stops with
 about 500 ps left (RSZ-0066), and detailed placement fails on the hold
 buffers it did insert, which crowd the macro pins.
 
-The settings below were tried on the placed design of a later run with
-the present constraints, timed
-after clock-tree synthesis and before any repair. The compact floorplan
-used 55 % utilization (a core of 262 um) and a macro-placer boundary weight
-of 0, and a placement that was neither timing- nor routability-driven.
+The settings below were tried on the placed design of a later run with the
+present constraints, timed after clock-tree synthesis and before any repair.
+The compact floorplan used 55 % utilization (a core of 262 um), a
+macro-placer boundary weight of 0 and a placement that was neither timing-
+nor routability-driven.
 
 ================================  ===========  =============  ============  ============
 clock-tree setting                floorplan    macro clock    register to   any path to
