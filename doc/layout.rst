@@ -21,9 +21,9 @@ wrapper is laid out as it is built.
 setting                   value
 ========================  ===============================================
 clock ``i_clk``           1,876 ps (533 MHz)
-input delay               560 ps maximum, 30 ps minimum, from a
+input delay               560 ps maximum, 90 ps minimum, from a
                           ``BUFx2_ASAP7_75t_R``
-output delay              560 ps maximum, -10 ps minimum
+output delay              560 ps maximum, -70 ps minimum
 core utilization          40 %, placement density 0.60
 macro halo                2 um
 setup corner (WC)         RVT SS libraries
@@ -32,8 +32,20 @@ hold corner (BC)          RVT FF libraries
 
 The maximum delays leave about 70 % of the period to the unit at each
 boundary, and the minimum delays model a flop that sits right at the port of
-the neighbouring unit. Both corners are timed on the routed design with the
-parasitics the flow extracts, and both setup and hold are checked at both.
+the neighbouring unit (30 ps of clock-to-q at an input, 10 ps of hold time at
+an output). The neighbouring unit is clocked from the same tree, so its flop
+launches and captures an insertion delay after the ideal clock edge, as the
+unit's own flops do once the clock is propagated. Both minimum delays are
+therefore moved by 60 ps, the smallest insertion delay of a unit laid out
+alone (``apz_jobmgr``, 63 ps at BC). Without it, the hold repair after
+clock-tree synthesis must delay every input path by about the unit's own
+insertion delay. A clock latency on a virtual clock would be the usual way
+to say this, but the flow drops a virtual clock's latency without
+``-source`` once the clock is propagated. The maximum delays still refer to
+the ideal edge.
+
+Both corners are timed on the routed design with the parasitics the flow
+extracts, and both setup and hold are checked at both.
 
 After the flow, ``syn/pnr_check.tcl`` reads its reports and times the routed
 design once more at each corner, because the finish report gives only the
@@ -56,9 +68,9 @@ Units past 40,000 cells
 
 Three units are too large to lay out whole in the time and memory the flow
 needs (about 18 GB at 60,000 cells). Each is taken through at a smaller size
-or by its sub-modules, as listed below. Two sub-modules of the inner SISO are
-past 40,000 cells themselves, so they are timed by synthesis alone until a
-reduced build of them exists.
+or by its sub-modules, as listed below. The super-gamma and extrinsic trees
+of the inner SISO are each split into a lane group and a join that are laid
+out alone. None of the four has been laid out yet.
 
 ================  =========  ======================================================
 unit              cells      split as
@@ -72,10 +84,11 @@ Inner SISO        239,633    every distinct sub-module alone: the recursion
                              ``apz_inner_rec``, the LLR front ``apz_inner_prep``,
                              the control ``apz_inner_ctrl``, the channel fetch
                              ``apz_inner_fetch`` and the lane datapath
-                             ``apz_inner_lanes``; the super-gamma tree
-                             ``apz_inner_sgtree`` (43,601 cells) and the
-                             extrinsic tree ``apz_inner_exttree`` (106,156) by
-                             synthesis alone
+                             ``apz_inner_lanes``, and the lane groups and joins
+                             of the super-gamma tree (``apz_inner_sggroup``,
+                             ``apz_inner_sgjoin`` of 7,268 cells) and of the
+                             extrinsic tree (``apz_inner_extgroup``,
+                             ``apz_inner_extjoin`` of 25,694 cells)
 Extrinsic memory  93,003     one bank ``apz_ileave_wbuf`` with its two
                              register-file macros and the write buffer in front
                              of them, of which the unit has 32, the address
@@ -130,31 +143,50 @@ synthesis and of the routed design, which adds buffers, tap cells and the
 hold repair. Slacks are in ps. Every unit listed had every net routed, no
 global route overflow and no router violation, and no endpoint failed at
 either corner. The run time is the wall time of the flow on the shared
-8-core machine, with two or three threads a flow and other work running.
+8-core machine, with two to four threads a flow and other work running, and
+the peak memory is the largest resident size of any step, both as measured
+by ``/usr/bin/time -v`` around ``make pnr``.
+
+These units were laid out with the present constraints:
+
+=======================  ===========  ===============  ========  =======  =======  ===  =======  =======
+unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes  peak GB
+=======================  ===========  ===============  ========  =======  =======  ===  =======  =======
+``apz_jobmgr``           whole        1,535 / 1,773    +533.5    +19.8    +46.5    0    12       1.5
+``apz_inner_rec``        sub-module   725 / 864        +119.7    +69.2    +21.8    0    8        1.2
+``apz_inner_ctrl``       sub-module   795 / 1,068      +521.6    +20.7    +29.9    0    7        1.3
+``apz_ileave_xbar``      sub-module   2,389 / 2,864    +13.0     +165.5   +85.3    0    29       2.9
+``apz_ileave_wbuf``      sub-module   1,542 / 1,898    +451.8    +25.7    +34.4    0    22       2.8
+``apz_outer_recursion``  sub-module   1,905 / 2,356    +251.4    +5.7     +42.7    0    15       1.7
+=======================  ===========  ===============  ========  =======  =======  ===  =======  =======
+
+With the present constraints the hold repair after clock-tree synthesis
+found no violation in the job manager, where with the earlier minimum delays
+of 30 ps and -10 ps it had buffered 119 endpoints with 134 buffers. These
+six flows ran with ``SYN_CORES=2``.
+
+These units were laid out with the earlier minimum port delays (30 ps at
+the inputs and -10 ps at the outputs) and the same maximum delays, and have
+not been laid out again since:
 
 =======================  ===========  ===============  ========  =======  =======  ===  =======
 unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes
 =======================  ===========  ===============  ========  =======  =======  ===  =======
-``apz_jobmgr``           whole        1,535 / 1,907    +497.0    +4.5     +11.5    0    26
 ``apz_pstat``            whole        5,533 / 6,136    +327.0    +11.8    +14.4    0    98
 ``apz_regs``             whole        5,944 / 6,714    +228.7    +20.4    +14.7    0    41
 ``apz_ingest``           whole        8,076 / 9,584    +289.1    +38.7    +22.4    0    99
 ``apz_dma``              whole        9,257 / 11,614   +331.2    +35.4    +18.3    0    114
 ``apz_encoder``          whole        8,788 / 9,974    +384.3    +68.0    +1.5     0    136
-``apz_inner_rec``        sub-module   725 / 864        +119.7    +9.2     +16.6    0    13
 ``apz_inner_prep``       sub-module   5,419 / 7,191    +526.0    +33.4    +17.8    0    36
-``apz_inner_ctrl``       sub-module   795 / 1,165      +496.0    +5.4     +18.2    0    10
-``apz_ileave_wbuf``      sub-module   1,495 / 1,961    +366.1    +9.4     +3.5     0    32
 ``apz_ileave_qpp``       sub-module   10,380 / 10,216  +151.8    +36.6    +31.6    0    79
-``apz_outer_recursion``  sub-module   1,905 / 2,562    +246.5    +19.8    +20.9    0    13
 =======================  ===========  ===============  ========  =======  =======  ===  =======
 
 The ingest was laid out before its hold of the loopback encoder gained a
 term for SEARCH, which adds one input to the gate that drives its hold.
 
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
-of the tree, with ``SYN_CORES=3`` for the first three rows, the recursions
-and the bank, and ``SYN_CORES=2`` for the rest. The file list is
+of the tree, with ``SYN_CORES=3`` for the partial statistics and the register
+block in the earlier runs, and ``SYN_CORES=2`` for the rest. The file list is
 ``rtl/apz_ctrl.f`` for the job manager and the register block,
 ``rtl/apz_frontend.f`` for the partial statistics, the ingest and the
 channel store, and the unit's own list (``rtl/apz_dma.f``,
@@ -172,38 +204,146 @@ registers, but with the unit constraints its path from ``i_mode`` to
 ``o_valid`` through the whole module misses by 385.6 ps. With
 ``SDC=syn/internal.sdc``, which gives its ports the budget they have inside
 the SISO, that path has +34.4 ps. In the whole-block synthesis every path of
-both trees has positive slack.
+both trees has positive slack. These figures predate the split of both trees
+into lane groups and joins.
+
+Detailed routing of a dense block
+*********************************
+
+The crossbar ``apz_ileave_xbar`` has no register and is built almost
+entirely from wide and-or cells (``AO22x1``, ``AO221x1``, ``AO32x1``), 2,389
+of them on a core 25 um on a side. The first pass of the detailed router
+leaves about 3,000 violations, nearly all of them end-of-line keep-out,
+shorts and spacing on M2 between the pins of neighbouring cells. The later
+passes clear them: the router counted 2,997, 1,128, 1,165, 115, 13, 1, 1 and
+0 violations in eight passes, which took 23 of the flow's 29 minutes (41 of
+49 in a run beside more work). The earlier run of the crossbar had been
+stopped after its first pass, so it had not failed. The crossbar has no
+register, so both sets of minimum port delays give it the same slacks.
+
+Neither the floorplan nor the pin placement is the cause. At 20 % core
+utilization the first pass still left 2,787 violations, because the
+placement density of 0.60, not the core size, sets how closely the cells
+sit, and the global route of the crossbar has no overflow at either size. A
+padding of one site on each side of every cell in global and detailed
+placement (``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT`` and
+``CELL_PAD_IN_SITES_DETAIL_PLACEMENT`` at 1) cut the first pass to 2,086
+violations and the routing to seven passes in 29 minutes. The padding is not
+in ``syn/config.mk``: every unit routes without it, and it would change the
+placement of every unit laid out so far.
+
+Clock of the channel store
+**************************
+
+The channel store keeps its three buffers in 96 ``fakeram7_256x34`` macros:
+36,006 um\ :sup:`2` of macros (57,099 um\ :sup:`2` with their halos) beside
+1,859 um\ :sup:`2` of standard cells. At 40 % utilization the core is 308 um
+on a side, and the macro placer spreads the macros in rows over all of it.
+Clock-tree synthesis builds one tree for the 96 macro clock pins and another
+for the 1,515 registers, joins them at the root and adds two delay buffers
+to balance their average latencies. The macro tree groups up to four macros
+within 84 um under one leaf buffer, and the long leaf wires and the buffers
+that the clock-net repair adds on some branches but not others leave the
+macros 348 to 678 ps after the clock edge at BC, a spread of 330 ps, with
+the registers near 470 ps.
+
+Two kinds of path then miss hold at the macro pins. A register feeding a
+macro misses by up to 174 ps at BC (742 endpoints) where its macro sits on
+a late branch. A path from an input port misses by up to 523 ps, because the
+read row and buffer (``i_rd_row``, ``i_rd_buf``, ``i_rd_valid``) and the
+symbol of a row's last write (``i_sym``) reach the macro address and data
+pins through multiplexers alone, while the minimum input delay assumes the
+60 ps tree of a small unit. The same late tree costs setup on the outputs,
+whose maximum delay keeps the ideal edge (-110 ps at WC on ``o_rdy_valid``
+after the setup repair of the first run). The hold repair then stops with
+about 500 ps left (RSZ-0066), and detailed placement fails on the hold
+buffers it did insert, which crowd the macro pins.
+
+The settings below were tried on the placed design of a later run with the
+present constraints, timed after clock-tree synthesis and before any repair.
+The compact floorplan used 55 % utilization (a core of 262 um), a
+macro-placer boundary weight of 0 and a placement that was neither timing-
+nor routability-driven.
+
+================================  ===========  =============  ============  ============
+clock-tree setting                floorplan    macro clock    register to   any path to
+                                               at BC (ps)     macro hold    macro hold
+                                                              at BC (ps)    at BC (ps)
+================================  ===========  =============  ============  ============
+flow default                      40 %         348 to 678     -173.5        -522.7
+buffers every 20 um               40 %         481 to 678     -135.3        -566.3
+flow default                      compact      285 to 602     -148.5        -522.5
+buffers every 20 um               compact      376 to 638     -92.4         -568.4
+================================  ===========  =============  ============  ============
+
+The worst path to the macro pins starts at an input port in every case.
+Buffers every 50 um, a macro cluster diameter of 30 um, ``-balance_levels``
+and ``-no_insertion_delay`` left the worst hold at the macro pins within
+70 ps of the default at WC. Two macros a cluster within 20 um was 300 ps
+worse, the tree without the clock-net repair reached 1,290 ps at WC, and one
+macro a cluster made the tool crash. The full clock-tree step with buffers
+every 20 um on the 40 % floorplan ended as the first run did, after 14
+minutes: the setup repair left -217 ps at WC on ``o_rdy_desc`` (121
+endpoints), the hold repair left -481 ps, and detailed placement failed on
+171 hold buffers. Timed on that unfinished placement, 265 endpoints fed
+from the inputs and 35 fed from registers miss hold at BC. None of these
+settings is in ``syn/config.mk``, because none closed the unit.
+
+The tiling is not the cause. Fewer, larger macros would spread the clock
+pins further, because ``fakeram7_2048x39`` needs seven macros a buffer, 21
+in all, of 71,127 um\ :sup:`2` (87,165 um\ :sup:`2` with halos), twice the
+area of the present tiling, so the tiling is left as it is. What remains is
+to give the macros a clock close to that of the logic that drives them: a
+register between the input ports and the macro pins (a change of the RTL
+and of the channel store's read latency), or a floorplan that places the
+macros in a compact array around the clock entry with the registers beside
+their pins. Neither was tried.
 
 Layouts that did not close
 **************************
 
-Two units failed in clock-tree synthesis on their first run, and the
-second run of each was not finished. Four more flows were stopped before the
-end, none of them on a failure of the flow or of the check.
+No unit past 10,000 cells was laid out to the end. The flows below either
+failed in clock-tree synthesis or were stopped, and a flow stopped for time
+or for memory is not finished, which says nothing about the design. The
+figures are the best of every run so far.
 
-- The outer SISO at four engines (``make pnr UNIT=apz_outer_siso
-  FLIST=rtl/apz_outer_siso.f DEFINES=APZ_N_OUTER=4``) failed in clock-tree
-  synthesis after 24 minutes. The hold repair inserted 3,260 buffers for 491
-  endpoints, most of them on input ports, and detailed placement could not
-  place four of them at the left edge of the core, where the macro placer
-  had stacked the boundary and window stores against the input pins
-  (DPL-0036). A second run with the macro placer's boundary weight at 0
-  (``RTLMP_BOUNDARY_WT = 0`` added to the flow configuration) passed
-  clock-tree synthesis and was stopped in global routing for time. That
-  setting is not in ``syn/config.mk``, because it has not yet closed a unit.
 - The channel store (``make pnr UNIT=apz_chstore FLIST=rtl/apz_frontend.f``,
-  14,965 cells and 96 ``fakeram7_256x34`` macros) failed in clock-tree
-  synthesis after 59 minutes. The clock reaches the macros over wires of
-  about 520 um on average, and the hold repair left the macro data inputs at
-  -537 ps at BC (RSZ-0066). Detailed placement then failed on 21 of the hold
-  buffers it did insert. The setup repair before it left -110 ps at WC on
-  ``o_rdy_valid``. A second run with the same macro-placer setting was stopped
-  in macro placement for time.
+  14,965 cells and 96 macros) fails in clock-tree synthesis, as described
+  above. Its best figures are those of the first run, with the earlier
+  minimum port delays: -110 ps of setup at WC and -537 ps of hold at BC left
+  by the repairs, with detailed placement failing on 21 hold buffers. A
+  later run with the present constraints and ``SYN_CORES=4`` reached
+  clock-tree synthesis after 40 minutes (1.1 GB at the peak up to then) and
+  was stopped there to try the clock settings on its placement.
+- The outer SISO at four engines (``make pnr UNIT=apz_outer_siso
+  FLIST=rtl/apz_outer_siso.f DEFINES=APZ_N_OUTER=4``, 32,696 cells) failed in
+  clock-tree synthesis after 24 minutes. The hold repair inserted 3,260
+  buffers for 491 endpoints, most of them on input ports, and detailed
+  placement could not place four of them at the left edge of the core,
+  where the macro placer had stacked the boundary and window stores against
+  the input pins (DPL-0036). A second run with the macro placer's boundary
+  weight at 0 (``RTLMP_BOUNDARY_WT = 0``) passed clock-tree synthesis and was
+  stopped in global routing for time, so it is not finished. Both runs used
+  the earlier minimum port delays. The boundary weight is not in
+  ``syn/config.mk``, because it has not yet closed a unit.
 - The iteration controller (whole, 17,124 cells) was stopped by the
   machine's out-of-memory killer in the first pass of detailed routing after
-  170 minutes, with 1,027 violations left to the router's later passes.
+  170 minutes, with other flows beside it and 1,027 violations left to the
+  router's later passes. It is not finished.
 - ``apz_inner_fetch`` (14,716 cells) was stopped the same way in the first
-  pass of detailed routing after 59 minutes, with 2,458 violations.
+  pass of detailed routing after 59 minutes, with 2,458 violations. A later
+  run, with ``SYN_CORES=4`` and the present constraints, reached
+  clock-tree synthesis after 8 minutes (0.7 GB at the peak up to then) and
+  was stopped there to leave the machine to another job. It is not
+  finished.
 - ``apz_inner_lanes`` (25,246 cells) was stopped for time at the start of
-  detailed routing, and ``apz_ileave_xbar`` (2,389 cells) after the first
-  pass of detailed routing, with 2,704 violations left.
+  detailed routing. It is not finished.
+- The joins of the two trees of the inner SISO (``apz_inner_sgjoin``, 7,268
+  cells, and ``apz_inner_extjoin``, 25,694 cells, from ``make pnr
+  UNIT=<join> FLIST=rtl/apz_inner_siso.f``) were stopped after synthesis to
+  leave the machine to another job, and the lane groups were not started.
+  They are not finished.
+
+The crossbar shows that the router can clear a first pass of several
+thousand violations in its later passes, so the counts above do not show
+that these units cannot route.
