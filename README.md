@@ -82,7 +82,7 @@ decodes (Top-level test plan, Extrinsic comparison).
 | One status record for every accepted codeword, in acceptance order | always | order and numbering proved by k-induction at small size and asserted in every simulation; that every codeword is eventually reported is not proved | `make formal` |
 | Line and branch coverage of the RTL | 90% each | 97.8% of lines (1,713 of 1,752) and 95.1% of branch arms (1,313 of 1,381), 8 exclusions; all 41 cover points of the test plan hit | `make coverage` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
-| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by the job manager, partial statistics, register block, ingest, DMA and encoder whole and by six sub-modules of the large units (Layout, Results); not closed for the channel store, the outer SISO at four engines, the iteration controller and five inner SISO and extrinsic-memory sub-modules (known issues) | `make pnr` |
+| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by the job manager, partial statistics, register block, ingest, DMA and encoder whole and by seven sub-modules of the large units (Layout, Results); not closed for the channel store, the outer SISO at four engines, the iteration controller, two inner SISO sub-modules and the four new group and join modules of the inner trees (known issues) | `make pnr` |
 | Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist, synthesized before the last four functional RTL changes | `make gate-decode`, `make gate` |
 | CI time | about 30 minutes | 1,407 s (23 minutes), with layout runs at low priority beside it | `.ci/run` |
 
@@ -93,12 +93,17 @@ placement:
 
 | figure | result |
 | --- | --- |
-| cells | 454,631, of them 207 macros (96 fakeram7_256x34, 67 fakeregfile_128x64, 44 fakeregfile_64x64) |
-| area, cells and macros | 124,484 um2 |
-| worst setup slack | +279.7 ps, total negative slack 0 |
-| ten worst endpoints | +279.7 to +292.5 ps: the inner SISO's forward recursion (`fwd_j` to `g_alpha[*].u_rec.o_metric`) and the hard reset into the outer boundary store's macro read enables |
-| worst path between two units | +485.4 ps, 74% of the period (outer SISO read step into the extrinsic memory's address register). No path between units takes more than 80% of the period, so none needed a register stage. |
-| run time and memory | 61 minutes, 9.2 GB |
+| cells | 456,520, of them 207 macros (96 fakeram7_256x34, 67 fakeregfile_128x64, 44 fakeregfile_64x64) |
+| area, cells and macros | 124,706 um2 |
+| worst setup slack | +257.8 ps, total negative slack 0 |
+| ten worst endpoints | +257.8 to +261.0 ps, all in the inner SISO's forward recursion (`fwd_j` to `g_alpha[*].u_rec.o_metric`) |
+| worst path between two units | +477.9 ps, 75% of the period (inner SISO mode register into the extrinsic memory's write code). No path between units takes more than 80% of the period, so none needed a register stage. |
+| run time and memory | 63 minutes, 3.6 GB peak resident size |
+
+The slacks are taken after the design repair that the flow also runs after
+placement, which sizes and buffers the nets that synthesis leaves on one
+small driver. Before it, the worst path is -272.6 ps, on the unbuffered
+fan-out of the channel store's state register to its macro address pins.
 
 Each unit synthesized alone and the layout of the units are in the Layout
 document (Synthesis of the units, Results).
@@ -121,13 +126,18 @@ slack at WC or BC, or a missing or unparsed report line. Units under 40,000
 cells go through whole. The inner SISO (239,633 cells), the extrinsic memory
 (93,003) and the outer SISO (64,302) go through by their sub-modules, and the
 outer SISO also at four engines, because the flow needs about 18 GB at 60,000
-cells. The job manager, partial statistics, register block, ingest, DMA and
+cells. The inner SISO's super-gamma and extrinsic trees are split into lane
+groups and a join, each under 40,000 cells (9,571 and 7,268 cells for the
+super-gamma group and join, 22,277 and 25,694 for the extrinsic group and
+join). The job manager, partial statistics, register block, ingest, DMA and
 encoder closed whole, and the inner SISO's recursion, LLR front and control,
-the outer SISO's recursion, one extrinsic-memory bank and its address
-generator closed as
-sub-modules, with every net routed, no router violation and no negative slack
-at WC or BC (worst setup +119.7 ps, worst hold +1.5 ps). The units that have
-not closed are listed under Known issues.
+the outer SISO's recursion, one extrinsic-memory bank, its address generator
+and its crossbar closed as sub-modules, with every net routed, no router
+violation and no negative slack at WC or BC (worst setup +13.0 ps, worst hold
++1.5 ps). The minimum port delays include a 60 ps clock insertion delay of
+the neighbouring block (Layout, Flow and constraints), and six of these
+units were laid out again under them. The units that have not closed are
+listed under Known issues.
 
 ## Using it
 
@@ -202,16 +212,26 @@ only `LOSS_COUNT`.
 
 ## Known issues
 
-- Layout (`make pnr`) has not closed for the channel store or the outer SISO
-  at four engines, whose first runs failed in clock-tree synthesis on hold
-  buffers that detailed placement could not place beside the macros, and
-  whose second runs, with the macro placer kept off the core boundary, were
-  stopped for time. The iteration controller and the inner SISO's channel
-  fetch were stopped in detailed routing by the machine running out of
-  memory, and its lane datapath and the extrinsic memory's crossbar for time.
-  The inner SISO's super-gamma tree (43,601 cells) and extrinsic tree
-  (106,156) are past 40,000 cells themselves and are timed by synthesis only
-  (Layout, Layouts that did not close).
+- Layout (`make pnr`) has not closed for the channel store after two
+  attempts. Its 96 macros are spread over a 308 um core and their clock
+  arrives 348 to 678 ps after the edge at BC, so hold at the macro pins
+  misses by up to -174 ps from registers and -523 ps from the input ports,
+  whose read row, buffer and write symbol reach the macro pins through
+  multiplexers alone. A compact floorplan, denser clock buffering and the
+  clock-tree options of the Layout document brought the register paths to
+  -92 ps but not the port paths, and a larger macro tiling would spread
+  further. A register between the ports and the macro pins (one more cycle
+  of read latency) has not been tried (Layout, Clock of the channel store).
+- Layout has not finished for the outer SISO at four engines (its second run
+  passed clock-tree synthesis and was stopped in global routing for time),
+  the iteration controller (1,027 router violations after the first pass
+  when the machine ran out of memory), the inner SISO's channel fetch and
+  lane datapath (stopped for time and for the whole-block synthesis), and the
+  four group and join modules of the split inner trees, which have not been
+  laid out. The extrinsic join misses 213.9 ps port to port from `i_mode` to
+  `o_valid` with the unit constraints and meets with the internal ones
+  (+206.1 ps). These are not failures of the design, but the layout target
+  is unmet until they close (Layout, Layouts that did not close).
 - The figures of the whole-block synthesis and of the units synthesized
   alone, and the netlist that `make gate` and `make gate-decode` ran, come
   from the RTL before the last five functional changes (the encoder's stop at
