@@ -491,7 +491,10 @@ as its own ``test-top-mix-<path>-<seed>`` target and listed as a known issue.
 The last run of ``make JOBS=3 mix-seeds`` took 2,583 s with three runs at
 once beside other builds. A run takes about 50 MB. Passing runs took 28 to
 64 s through the loopback and 61 to 123 s on the slot input, and a run that
-ends at the testbench's cycle watchdog took up to 337 s.
+ends at the testbench's cycle watchdog took up to 337 s. The figures below
+were taken before the ingest's drop of the unused correlator restart arm and
+before the mix test paced the slot input by the codewords still without a
+record, and the seeds have not been run since.
 
 .. list-table::
    :header-rows: 1
