@@ -189,14 +189,14 @@ Tests
      - The cycle of the ``RECORD`` event is found from ``o_irq`` while a status response is held on the B channel and released. A W1C write of ``IRQ_STATUS.RECORD`` one cycle before, in and one cycle after the cycle of the event leaves the bit at 1, 1 and 0, and ``o_irq`` rises two cycles after the event and falls two cycles after the late write. A write to ``CNT_RECORDS`` at the same three offsets leaves it at 1, 1 and 0. ``o_irq`` follows ``IRQ_ENABLE`` and W1C writes two cycles after their access phase (one cycle after the register changes).
      - Simultaneous requests
      - passes
-   * - ``test-top-mix-loopback-31``, ``-32``, ``-33``
+   * - ``test-top-mix-loopback-31``, ``-32``, ``-33`` and 22 seeds from 100 to 137
      - A sequence of eight jobs, one for every PPM order and rate, drawn from the seed: the orders in random order, the two rates of an order one after the other, each job with its own iteration limit (1 to 4), early stopping, LLR scale (1.0 to 6.0), erasure metric and encoder pulse count (1 to 4). User frames go through the encoder and the loopback, with ``ENC_CTRL`` written for each job once the last frame of the job before has been taken, so M and rate change from one codeword to the next while the earlier ones decode. The first job of an order takes two codewords, because the first codeword after a sync restart is committed at the marker after it. Write data stalls of up to 8,000 cycles, response and address stalls and new ready rates and response delays come at random times. Software runs on ``o_irq``, or polls while the interrupts it needs are masked: it acknowledges ``IRQ_STATUS``, pushes the next job whenever the queue has room, loads ``SYNC_CFG`` for the head job's order, reads the ring of 2 to 4 entries, and now and then writes a random ``IRQ_ENABLE`` and reads ``STATUS``. A soft reset comes at a random point once the input is idle, after three to six records with data. The job that waited at the reset then takes its frames from the first one (a job of one codeword is flushed or skipped there, so that a job of two follows the restart), and the jobs whose frames went unreported run again at the end. Every ``IRQ_STATUS`` read is checked against ``o_irq`` in its access phase, and every ``STATUS`` read for reserved bits, ``HALTED`` and ``SOFT_BUSY`` outside a reset. The records are contiguous and in ring order through the wraps, and software reads each once. Every record with data is the next frame sent, past only frames that a soft reset cut off, and matches the model under its own job byte for byte. Lost-to-reset records appear only below ``LOST_UPTO`` of a reset released before them. At the end ``CNT_RECORDS``, ``RING_WR_IDX``, ``NEXT_SEQ``, ``OLDEST_SEQ``, ``JOB_STATUS`` and ``STATUS`` are as the records give, nothing is dropped, no loss of lock is counted, ``CNT_LOCK`` lies between the locks the records need and the sync restarts, and ``CNT_GOOD``, ``CNT_FAILED`` and ``CNT_ENC_FRAMES`` lie within the bounds that the lost codewords leave.
      - M or rate change between jobs with codewords in flight, under AXI stalls, interrupts, ring wrap and soft resets
-     - passes on seeds 31 to 33 (145,000 to 160,000 cycles a run)
-   * - ``test-top-mix-slot-31``, ``-32``, ``-33``
+     - passes on seeds 31 to 33 (145,000 to 160,000 cycles a run) and on the 22 further seeds (Random mix on further seeds)
+   * - ``test-top-mix-slot-31``, ``-32``, ``-33`` and 22 seeds from 100 to 137
      - As ``test-top-mix-loopback-*`` on the slot input, with frames from the model's Poisson channel (clean, decodable after several iterations, or failing at the limit, with clean markers) under the nominal SCALE and ERASE, limits of 3 or 4 (up to 5 at M = 64 and 128), stalls a quarter as long, and valid gaps of 45% of the cycles at M = 16 down to 15% at M = 128. The slot input is not back-pressured, so a frame also waits until ``NEXT_SEQ`` less the records written is at most two (one behind a codeword that waits for VERIFY), and no codeword is dropped.
      - M or rate change between jobs on the slot input, under AXI stalls, interrupts, ring wrap and soft resets
-     - passes on seeds 31 to 33 (166,000 to 185,000 cycles a run)
+     - passes on seeds 31 to 33 (166,000 to 185,000 cycles a run) and on the 22 further seeds (Random mix on further seeds)
    * - ``test-top-drop-order``
      - Two clean M = 64 frames of a job with a fixed 8 iterations, a 100-cycle input gap behind them, and two M = 32 frames of a job of two codewords. The first M = 32 codeword waits for VERIFY in the third channel buffer, so the second is dropped whole (``CNT_DROP_CW`` 1, ``CNT_DROP_BEAT`` one codeword, ``NEXT_SEQ`` 3). Once the M = 64 records are written, three M = 16 frames of a job of two codewords follow from the expected M = 32 position. The marker misses there, and FLYWHEEL takes the codeword at the old position for the M = 32 job, whose record matches the model's M = 32 decode of those beats and which ends that job. The M = 16 search starts behind that codeword, so the third M = 16 frame's codeword is provisional when the input ends: 20,000 cycles later there are four records, ``NEXT_SEQ`` 4, ``JOB_ACCEPTED`` 0 and ``STATUS.SYNC`` at VERIFY. A fourth M = 16 frame commits it, and both M = 16 records match the model. ``CNT_LOCK`` is 3 and no loss of lock is counted.
      - Codeword dropped before an order change, the last codeword of a stream, an input gap at an order change
@@ -491,10 +491,10 @@ as its own ``test-top-mix-<path>-<seed>`` target and listed as a known issue.
 The last run of ``make JOBS=3 mix-seeds`` took 2,583 s with three runs at
 once beside other builds. A run takes about 50 MB. Passing runs took 28 to
 64 s through the loopback and 61 to 123 s on the slot input, and a run that
-ends at the testbench's cycle watchdog took up to 337 s. The figures below
-were taken before the ingest's drop of the unused correlator restart arm and
-before the mix test paced the slot input by the codewords still without a
-record, and the seeds have not been run since.
+ends at the testbench's cycle watchdog took up to 337 s. That run was made
+before the ingest's drop of the unused correlator restart arm and before the
+mix test paced the slot input by the codewords still without a record, and
+its figures are below.
 
 .. list-table::
    :header-rows: 1
@@ -531,6 +531,12 @@ The failing seeds fall into three groups by their symptom.
    * - The ingest's assertion "correlator restart armed without an order
        change" stops the run.
      - slot input: 119, 127, 132, 134, 137; loopback: 104, 134
+
+On the design with both changes, the 22 seeds that had failed on either path
+were run again on both paths as their own targets (``make JOBS=3`` with their
+44 result files in ``build/logs``), and all 44 runs passed, in 20 to 48 s a
+run. These seeds have joined ``TOP_MIX_SEEDS``. The other 18 seeds of
+``make mix-seeds`` have not been run on that design.
 
 Parameter builds
 ****************

@@ -2,7 +2,8 @@
 # input, each on its own seeds; a test that fails on the design stays in TESTS and is listed in
 # KNOWN_FAIL as well
 
-TOP_MIX_SEEDS := 31 32 33
+TOP_MIX_SEEDS := 31 32 33 100 101 103 104 107 109 110 111 114 115 119 120 121 122 126 127 131 132 133 \
+	134 135 137
 TOP_MIX_TESTS := $(foreach p,loopback slot,$(addprefix mix-$(p)-,$(TOP_MIX_SEEDS)))
 TOP_MIX_KNOWN_FAIL :=
 
