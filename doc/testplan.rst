@@ -536,7 +536,8 @@ On the design with both changes, the 22 seeds that had failed on either path
 were run again on both paths as their own targets (``make JOBS=3`` with their
 44 result files in ``build/logs``), and all 44 runs passed, in 20 to 48 s a
 run. These seeds have joined ``TOP_MIX_SEEDS``. The other 18 seeds of
-``make mix-seeds`` have not been run on that design.
+``make mix-seeds`` were then run the same way on both paths, and all 80
+runs passed. ``make mix-seeds`` itself has not been run again as one target.
 
 Parameter builds
 ****************
