@@ -168,9 +168,11 @@ exclusions of `dv/cov/exclusions.txt` (each with its reason) and fails below
 90% of lines or of branches, when a test left no data, or when a cover point
 of the test plan (`dv/cov/apz_cov_scppm.sv`) was not hit or is missing from
 the data. The report lists every cover point with its count (Top-level test
-plan, Coverage). `make analysis`, `make fer`, `make sweep`,
+plan, Coverage). `make analysis`, `make fer`, `make sweep`, `make mix-seeds`,
 `measure-core-throughput`, `make synth`, `make gate`, `make gate-decode` and
-`make pnr` run outside CI.
+`make pnr` run outside CI. `make mix-seeds` runs the random mix on seeds 100
+to 139 through the loopback and on the slot input, and all 80 runs passed on
+the present design (Top-level test plan, Random mix on further seeds).
 
 A plain `make` runs `JOBS` jobs at once (one a core unless set), and the
 Verilator builds and the mutant copies share these job slots. Each testbench
