@@ -178,11 +178,9 @@ limited to ``GATE_MEMORY`` and to ``GATE_DECODE_TIMEOUT`` (one hour).
 Results
 *******
 
-The netlist of these runs was synthesized before four later RTL changes. The
-encoder offers no new beat during a soft reset, ``PREADY`` is held low in the
-hard reset, the DMA tests for a passed response deadline, and the ingest holds
-the loopback encoder in SEARCH while no channel buffer is free. The netlist
-runs do not include them, and they are simulated on the RTL only.
+The netlist of these runs is the whole-block synthesis of the present RTL
+(``make synth``), with the per-order sync thresholds, the split inner trees
+and every earlier fix in it.
 
 The decode was first run on the RTL and on the RTL with the interleaver
 (``apz_ileave``) replaced by its own synthesized netlist, and then on the
@@ -205,12 +203,12 @@ quarter and the whole of them.
        (64 ``fakeregfile_128x64``) became 252,524 Yosys gates, 7,350 of them
        flip-flops (75 s, 1.2 GB). Build 430 s at 1.6 GB, run 37 s.
    * - ``make gate-decode``
-     - RTL run as above, then the netlist of the whole block, 454,631 cells
-       (96 ``fakeram7_256x34``, 67 ``fakeregfile_128x64`` and 44
-       ``fakeregfile_64x64``), became 1,166,711 Yosys gates, 54,966 of them
-       flip-flops, in an 84 MB file (288 s, 5.7 GB). Verilator build 759 s
-       at 6.3 GB (front end 490 s, gcc 204 s). Pass, same cycles and records
-       as the RTL, 17,664 cycles in 96 s (about 180 cycles a second).
+     - RTL run as above (run 3 s), then the netlist of the whole block,
+       456,520 cells (96 ``fakeram7_256x34``, 67 ``fakeregfile_128x64`` and
+       44 ``fakeregfile_64x64``), became 1,173,628 Yosys gates, 55,024 of
+       them flip-flops, in an 84 MB file (233 s, 5.8 GB). Verilator build
+       744 s at 6.3 GB. Pass, same cycles and records as the RTL, 17,664
+       cycles in 95 s (about 185 cycles a second).
 
 .. list-table:: ``make gate`` on the full-size netlist
    :header-rows: 1
@@ -219,13 +217,13 @@ quarter and the whole of them.
    * - item
      - result
    * - netlist
-     - ``apz_scppm`` at full size, 454,631 cells, 78 MB
+     - ``apz_scppm`` at full size, 456,520 cells, 79 MB
    * - compile (Icarus 13)
-     - 89 s, 4.9 GB peak
+     - 78 s, 4.9 GB peak
    * - simulation
-     - 557 cycles in 145 s, 1.7 GB peak
+     - 563 cycles in 120 s, 1.7 GB peak
    * - control outputs, port levels, register accesses
-     - pass. Every control output known in all 541 cycles out of reset,
+     - pass. Every control output known in all 547 cycles out of reset,
        levels, values and errors as specified.
 
 Limits

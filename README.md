@@ -83,7 +83,7 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Line and branch coverage of the RTL | 90% each | 97.8% of lines (1,713 of 1,752) and 95.1% of branch arms (1,313 of 1,381), 8 exclusions; all 41 cover points of the test plan hit | `make coverage` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 | Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by the job manager, partial statistics, register block, ingest, DMA and encoder whole and by seven sub-modules of the large units (Layout, Results); not closed for the channel store, the outer SISO at four engines, the iteration controller, two inner SISO sub-modules and the four new group and join modules of the inner trees (known issues) | `make pnr` |
-| Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist, synthesized before the last four functional RTL changes | `make gate-decode`, `make gate` |
+| Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the present RTL | `make gate-decode`, `make gate` |
 | CI time | about 30 minutes | 1,407 s (23 minutes), with layout runs at low priority beside it | `.ci/run` |
 
 Synthesis of the whole block (`make synth`), flat, with every RAM wrapper
@@ -110,14 +110,12 @@ document (Synthesis of the units, Results).
 
 `make gate` runs the synthesized netlist of the whole block in Icarus from
 unknown state: after a 16-cycle reset every control output is known in all
-541 cycles checked, and the register reset values and access rules match the
+547 cycles checked, and the register reset values and access rules match the
 interface specification. `make gate-decode` rewrites the netlist into Yosys
-gates (1,166,711 of them) for Verilator and runs a loopback decode of three
+gates (1,173,628 of them) for Verilator and runs a loopback decode of three
 user frames at M = 16 on the RTL and on the netlist: frames, status records,
 AXI fields, counters and interrupts as the specification and the C model give,
-in the same 17,664 cycles on both (Gate-level checks, Results). The netlist of these
-runs was synthesized before the last four functional RTL changes (Known
-issues).
+in the same 17,664 cycles on both (Gate-level checks, Results).
 
 `make pnr` takes one unit through the OpenROAD flow from `syn/config.mk` and
 `syn/constraints.sdc` (separate minimum and maximum delays on every port), and
@@ -234,14 +232,11 @@ only `LOSS_COUNT`.
   `o_valid` with the unit constraints and meets with the internal ones
   (+206.1 ps). These are not failures of the design, but the layout target
   is unmet until they close (Layout, Layouts that did not close).
-- The figures of the whole-block synthesis and of the units synthesized
-  alone, and the netlist that `make gate` and `make gate-decode` ran, come
-  from the RTL before the last five functional changes (the encoder's stop at
-  a soft reset, PREADY in the hard reset, the DMA's passed-deadline test, the
-  ingest's hold of the loopback encoder in SEARCH and its drop of an unused
-  correlator restart at a sync restart), which are checked on the RTL only.
-  The ingest's layout also predates the last two of them. A new whole-block synthesis was stopped
-  by the machine running out of memory beside the layout runs.
+- The units synthesized alone (Layout, Synthesis of the units) were measured
+  before the last functional changes to their units, and the ingest's layout
+  predates its hold of the loopback encoder in SEARCH and its drop of an
+  unused correlator restart. The whole-block synthesis and the gate-level
+  runs are of the present RTL.
 - The gate-level decode runs clean frames at M = 16, rate 1/2, which pass
   their CRC at the first iteration, in a two-state simulator. Later
   iterations, the error paths and the other orders and rates are simulated on
