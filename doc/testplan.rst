@@ -62,7 +62,7 @@ Tests
      - Corner case at M = 128: stalled AXI write channel
      - passes
    * - ``test-top-jobs``, ``test-top-jobs-64``
-     - Two jobs queued back to back, M = 16 rate 1/2 (limit 16) then M = 128 rate 2/3 (limit 4), and M = 64 rate 1/2 (limit 10) then M = 32 rate 2/3 (limit 4), each with its own LLR scale and erasure metric and a count of two. The old job's second codeword is weak, so it runs to its limit, and the first codeword of the new M follows its last beat directly. The old job ends by count while that codeword fills, and software loads the new thresholds at the job end. Both codewords of each job are accepted and decoded under their own job's settings, the new job's first record follows the old job's last within one inner pass (so the two decoded side by side), CNT_LOCK is 2 and CNT_LOCK_LOSS is 0.
+     - Two jobs queued back to back, M = 16 rate 1/2 (limit 16) then M = 128 rate 2/3 (limit 4), and M = 64 rate 1/2 (limit 10) then M = 32 rate 2/3 (limit 4), each with its own LLR scale and erasure metric and a count of two. The old job's second codeword is weak, so it runs to its limit, and the first codeword of the new M follows its last beat directly. The old job ends by count while that codeword fills, and both jobs run on the reset thresholds of their orders with no register write between them. Both codewords of each job are accepted and decoded under their own job's settings, the new job's first record follows the old job's last within one inner pass (so the two decoded side by side), CNT_LOCK is 2 and CNT_LOCK_LOSS is 0.
      - M or rate change between jobs; every accepted codeword yields one record
      - passes
    * - ``test-top-jobs-abort``
@@ -190,7 +190,7 @@ Tests
      - Simultaneous requests
      - passes
    * - ``test-top-mix-loopback-31``, ``-32``, ``-33`` and 22 seeds from 100 to 137
-     - A sequence of eight jobs, one for every PPM order and rate, drawn from the seed: the orders in random order, the two rates of an order one after the other, each job with its own iteration limit (1 to 4), early stopping, LLR scale (1.0 to 6.0), erasure metric and encoder pulse count (1 to 4). User frames go through the encoder and the loopback, with ``ENC_CTRL`` written for each job once the last frame of the job before has been taken, so M and rate change from one codeword to the next while the earlier ones decode. The first job of an order takes two codewords, because the first codeword after a sync restart is committed at the marker after it. Write data stalls of up to 8,000 cycles, response and address stalls and new ready rates and response delays come at random times. Software runs on ``o_irq``, or polls while the interrupts it needs are masked: it acknowledges ``IRQ_STATUS``, pushes the next job whenever the queue has room, loads ``SYNC_CFG`` for the head job's order, reads the ring of 2 to 4 entries, and now and then writes a random ``IRQ_ENABLE`` and reads ``STATUS``. A soft reset comes at a random point once the input is idle, after three to six records with data. The job that waited at the reset then takes its frames from the first one (a job of one codeword is flushed or skipped there, so that a job of two follows the restart), and the jobs whose frames went unreported run again at the end. Every ``IRQ_STATUS`` read is checked against ``o_irq`` in its access phase, and every ``STATUS`` read for reserved bits, ``HALTED`` and ``SOFT_BUSY`` outside a reset. The records are contiguous and in ring order through the wraps, and software reads each once. Every record with data is the next frame sent, past only frames that a soft reset cut off, and matches the model under its own job byte for byte. Lost-to-reset records appear only below ``LOST_UPTO`` of a reset released before them. At the end ``CNT_RECORDS``, ``RING_WR_IDX``, ``NEXT_SEQ``, ``OLDEST_SEQ``, ``JOB_STATUS`` and ``STATUS`` are as the records give, nothing is dropped, no loss of lock is counted, ``CNT_LOCK`` lies between the locks the records need and the sync restarts, and ``CNT_GOOD``, ``CNT_FAILED`` and ``CNT_ENC_FRAMES`` lie within the bounds that the lost codewords leave.
+     - A sequence of eight jobs, one for every PPM order and rate, drawn from the seed: the orders in random order, the two rates of an order one after the other, each job with its own iteration limit (1 to 4), early stopping, LLR scale (1.0 to 6.0), erasure metric and encoder pulse count (1 to 4). User frames go through the encoder and the loopback, with ``ENC_CTRL`` written for each job once the last frame of the job before has been taken, so M and rate change from one codeword to the next while the earlier ones decode. The first job of an order takes two codewords, because the first codeword after a sync restart is committed at the marker after it. Write data stalls of up to 8,000 cycles, response and address stalls and new ready rates and response delays come at random times. Software runs on ``o_irq``, or polls while the interrupts it needs are masked: it acknowledges ``IRQ_STATUS``, pushes the next job whenever the queue has room, writes the head job's thresholds into its order's fields of ``SYNC_ACQ`` and ``SYNC_LOCK``, reads the ring of 2 to 4 entries, and now and then writes a random ``IRQ_ENABLE`` and reads ``STATUS``. A soft reset comes at a random point once the input is idle, after three to six records with data. The job that waited at the reset then takes its frames from the first one (a job of one codeword is flushed or skipped there, so that a job of two follows the restart), and the jobs whose frames went unreported run again at the end. Every ``IRQ_STATUS`` read is checked against ``o_irq`` in its access phase, and every ``STATUS`` read for reserved bits, ``HALTED`` and ``SOFT_BUSY`` outside a reset. The records are contiguous and in ring order through the wraps, and software reads each once. Every record with data is the next frame sent, past only frames that a soft reset cut off, and matches the model under its own job byte for byte. Lost-to-reset records appear only below ``LOST_UPTO`` of a reset released before them. At the end ``CNT_RECORDS``, ``RING_WR_IDX``, ``NEXT_SEQ``, ``OLDEST_SEQ``, ``JOB_STATUS`` and ``STATUS`` are as the records give, nothing is dropped, no loss of lock is counted, ``CNT_LOCK`` lies between the locks the records need and the sync restarts, and ``CNT_GOOD``, ``CNT_FAILED`` and ``CNT_ENC_FRAMES`` lie within the bounds that the lost codewords leave.
      - M or rate change between jobs with codewords in flight, under AXI stalls, interrupts, ring wrap and soft resets
      - passes on seeds 31 to 33 (145,000 to 160,000 cycles a run) and on the 22 further seeds (Random mix on further seeds)
    * - ``test-top-mix-slot-31``, ``-32``, ``-33`` and 22 seeds from 100 to 137
