@@ -576,256 +576,440 @@ simulation time in seconds, without the build.
      - time (s)
    * - ``test-top-overflow``
      - passes
-     - 117
-     - 6
+     - 119
+     - 8
    * - ``test-top-overflow-m32``
      - passes
-     - 117
-     - 9
+     - 119
+     - 12
    * - ``test-top-erasure``
      - passes
      - 143
-     - 7
+     - 9
    * - ``test-top-sync-burst``
      - passes
-     - 9,909
-     - 13
+     - 9,911
+     - 19
    * - ``test-top-encoder``
      - passes
      - 70
-     - 14
+     - 17
    * - ``test-top-encoder-modes``
      - passes
      - 34
-     - 15
+     - 20
    * - ``test-top-overflow-nz2``
      - passes
-     - 120
-     - 6
+     - 122
+     - 8
    * - ``test-top-overflow-nz8``
      - passes
-     - 117
-     - 9
+     - 119
+     - 13
+   * - ``test-top-drop-order``
+     - passes
+     - 1,167
+     - 28
+   * - ``test-top-jobs-gap``
+     - passes
+     - 377
+     - 16
    * - ``test-top-errors-128``
      - passes
-     - 117
-     - 14
+     - 119
+     - 20
    * - ``test-top-errors-128-sync``
      - passes
-     - 132
-     - 19
+     - 134
+     - 27
    * - ``test-top-errors-128-stall``
      - passes
-     - 1,249
-     - 32
+     - 1,250
+     - 45
    * - ``test-top-jobs``
      - passes
-     - 378
-     - 10
+     - 376
+     - 14
    * - ``test-top-jobs-64``
      - passes
-     - 840
-     - 12
+     - 838
+     - 17
    * - ``test-top-jobs-abort``
      - passes
-     - 363
-     - 10
+     - 361
+     - 14
    * - ``test-top-jobs-flush``
      - passes
-     - 844
-     - 13
+     - 842
+     - 15
    * - ``test-top-abort-decoded``
      - passes
-     - 371 + 299
-     - 12
+     - 373 + 301
+     - 11
    * - ``test-top-mix-loopback-31``
      - passes
-     - 2,496
-     - 28
+     - 2,506
+     - 30
    * - ``test-top-mix-loopback-32``
      - passes
-     - 2,598
-     - 31
+     - 2,608
+     - 34
    * - ``test-top-mix-loopback-33``
      - passes
-     - 2,390
-     - 30
+     - 2,402
+     - 32
+   * - ``test-top-mix-loopback-100``
+     - passes
+     - 2,261
+     - 31
+   * - ``test-top-mix-loopback-101``
+     - passes
+     - 2,771
+     - 27
+   * - ``test-top-mix-loopback-103``
+     - passes
+     - 2,120
+     - 26
+   * - ``test-top-mix-loopback-104``
+     - passes
+     - 2,700
+     - 26
+   * - ``test-top-mix-loopback-107``
+     - passes
+     - 2,229
+     - 26
+   * - ``test-top-mix-loopback-109``
+     - passes
+     - 2,186
+     - 23
+   * - ``test-top-mix-loopback-110``
+     - passes
+     - 2,169
+     - 24
+   * - ``test-top-mix-loopback-111``
+     - passes
+     - 1,979
+     - 23
+   * - ``test-top-mix-loopback-114``
+     - passes
+     - 2,423
+     - 27
+   * - ``test-top-mix-loopback-115``
+     - passes
+     - 2,212
+     - 21
+   * - ``test-top-mix-loopback-119``
+     - passes
+     - 2,567
+     - 28
+   * - ``test-top-mix-loopback-120``
+     - passes
+     - 2,097
+     - 26
+   * - ``test-top-mix-loopback-121``
+     - passes
+     - 2,853
+     - 26
+   * - ``test-top-mix-loopback-122``
+     - passes
+     - 3,026
+     - 26
+   * - ``test-top-mix-loopback-126``
+     - passes
+     - 2,963
+     - 29
+   * - ``test-top-mix-loopback-127``
+     - passes
+     - 2,020
+     - 27
+   * - ``test-top-mix-loopback-131``
+     - passes
+     - 2,688
+     - 25
+   * - ``test-top-mix-loopback-132``
+     - passes
+     - 3,005
+     - 32
+   * - ``test-top-mix-loopback-133``
+     - passes
+     - 2,197
+     - 27
+   * - ``test-top-mix-loopback-134``
+     - passes
+     - 2,671
+     - 22
+   * - ``test-top-mix-loopback-135``
+     - passes
+     - 2,666
+     - 33
+   * - ``test-top-mix-loopback-137``
+     - passes
+     - 2,434
+     - 36
    * - ``test-top-mix-slot-31``
      - passes
-     - 4,182
+     - 3,792
      - 37
    * - ``test-top-mix-slot-32``
      - passes
-     - 4,003
-     - 36
+     - 4,018
+     - 43
    * - ``test-top-mix-slot-33``
-     - fails (known issue)
-     - 30,503
-     - 111
+     - passes
+     - 4,188
+     - 40
+   * - ``test-top-mix-slot-100``
+     - passes
+     - 4,671
+     - 44
+   * - ``test-top-mix-slot-101``
+     - passes
+     - 4,365
+     - 37
+   * - ``test-top-mix-slot-103``
+     - passes
+     - 4,164
+     - 35
+   * - ``test-top-mix-slot-104``
+     - passes
+     - 4,759
+     - 35
+   * - ``test-top-mix-slot-107``
+     - passes
+     - 4,296
+     - 40
+   * - ``test-top-mix-slot-109``
+     - passes
+     - 4,553
+     - 33
+   * - ``test-top-mix-slot-110``
+     - passes
+     - 4,814
+     - 43
+   * - ``test-top-mix-slot-111``
+     - passes
+     - 4,426
+     - 36
+   * - ``test-top-mix-slot-114``
+     - passes
+     - 3,793
+     - 36
+   * - ``test-top-mix-slot-115``
+     - passes
+     - 4,928
+     - 42
+   * - ``test-top-mix-slot-119``
+     - passes
+     - 4,284
+     - 38
+   * - ``test-top-mix-slot-120``
+     - passes
+     - 3,888
+     - 28
+   * - ``test-top-mix-slot-121``
+     - passes
+     - 4,764
+     - 42
+   * - ``test-top-mix-slot-122``
+     - passes
+     - 4,700
+     - 37
+   * - ``test-top-mix-slot-126``
+     - passes
+     - 4,751
+     - 48
+   * - ``test-top-mix-slot-127``
+     - passes
+     - 4,463
+     - 35
+   * - ``test-top-mix-slot-131``
+     - passes
+     - 4,643
+     - 40
+   * - ``test-top-mix-slot-132``
+     - passes
+     - 4,136
+     - 38
+   * - ``test-top-mix-slot-133``
+     - passes
+     - 4,282
+     - 41
+   * - ``test-top-mix-slot-134``
+     - passes
+     - 4,103
+     - 32
+   * - ``test-top-mix-slot-135``
+     - passes
+     - 4,261
+     - 30
+   * - ``test-top-mix-slot-137``
+     - passes
+     - 4,918
+     - 37
    * - ``test-top-slip-m16``
      - passes
-     - 6,692
-     - 10
+     - 6,694
+     - 9
    * - ``test-top-slip-m128-early``
      - passes
-     - 14,920
-     - 26
+     - 14,922
+     - 34
    * - ``test-top-slip-m128-late``
      - passes
-     - 14,932
-     - 29
+     - 14,934
+     - 35
    * - ``test-top-loopback-switch``
      - passes
-     - 1,858
-     - 11
+     - 1,860
+     - 10
    * - ``test-top-lock-time-m32``
      - passes
-     - 903
-     - 20
+     - 913
+     - 13
    * - ``test-top-lock-time-m64``
      - passes
-     - 1,239
-     - 31
+     - 1,249
+     - 39
    * - ``test-top-lock-time-m128``
      - passes
-     - 1,453
-     - 39
+     - 1,461
+     - 48
    * - ``test-top-sync-loss``
      - passes
-     - 29,245
-     - 30
+     - 29,247
+     - 35
    * - ``test-top-smoke``
      - passes
      - 86
-     - 3
+     - 2
    * - ``test-top-decode``
      - passes
      - 390
-     - 9
+     - 7
    * - ``test-top-axi-stall``
      - passes
      - 1,272
-     - 27
+     - 31
    * - ``test-top-resets``
      - passes
      - 1,143
-     - 18
+     - 13
    * - ``test-top-errors``
      - passes
      - 191
-     - 7
+     - 6
    * - ``test-top-lock-time``
      - passes
      - 1,063
-     - 22
+     - 15
    * - ``test-top-throughput``
      - passes
      - 783
-     - 16
+     - 12
    * - ``test-top-loopback``
      - passes
-     - 491
+     - 497
      - 5
    * - ``test-top-cancel``
      - passes
-     - 545
-     - 10
+     - 547
+     - 7
    * - ``test-top-axi-err``
      - passes
      - 533
-     - 11
+     - 7
    * - ``test-top-bresp-timeout``
      - passes
      - 367
-     - 11
+     - 7
    * - ``test-top-ring-full``
      - passes
      - 289
-     - 10
+     - 8
    * - ``test-top-irq``
      - passes
      - 313
-     - 6
+     - 5
    * - ``test-top-loopback-stall``
      - passes
-     - 602
-     - 11
+     - 604
+     - 10
    * - ``test-top-cancel-128``
      - passes
-     - 392
-     - 11
+     - 394
+     - 10
    * - ``test-top-modes-slot-16``
      - passes
-     - 499
-     - 7
+     - 501
+     - 5
    * - ``test-top-modes-slot-32``
      - passes
-     - 911
-     - 14
+     - 913
+     - 11
    * - ``test-top-modes-slot-64``
      - passes
-     - 1,379
-     - 21
+     - 1,381
+     - 18
    * - ``test-top-modes-slot-128``
      - passes
-     - 2,214
-     - 35
+     - 2,216
+     - 47
    * - ``test-top-modes-loopback-16``
      - passes
-     - 563
-     - 4
+     - 565
+     - 3
    * - ``test-top-modes-loopback-32``
      - passes
-     - 941
-     - 12
+     - 943
+     - 9
    * - ``test-top-modes-loopback-64``
      - passes
-     - 1,274
-     - 18
+     - 1,276
+     - 13
    * - ``test-top-modes-loopback-128``
      - passes
-     - 1,877
-     - 32
+     - 1,879
+     - 34
    * - ``test-top-init``
      - passes
      - 86 + 86 + 86 + 86 + 86 + 86
-     - 20
+     - 12
    * - ``test-top-params-low``
      - passes
-     - 750
-     - 10
+     - 752
+     - 17
    * - ``test-top-params-high``
      - passes
-     - 653
-     - 18
+     - 655
+     - 19
    * - ``test-top-reset``
      - passes
      - 840
-     - 13
+     - 11
    * - ``test-top-first-cw``
      - passes
      - 1,427
-     - 21
+     - 17
    * - ``test-top-cancel-late``
      - passes
-     - 993
-     - 9
+     - 995
+     - 8
    * - ``test-top-soft-reset``
      - passes
      - 2,990 + 3,022 + 3,024
-     - 54
+     - 68
    * - ``test-top-ecc``
      - passes
-     - 479
-     - 9
+     - 481
+     - 7
    * - ``test-top-ecc-128``
      - passes
-     - 1,260
-     - 37
+     - 1,262
+     - 47
    * - ``test-top-cancel-late-128``
      - passes
-     - 3,582
-     - 44
+     - 3,584
+     - 52
 
 Random mix on further seeds
 ***************************
@@ -1035,9 +1219,9 @@ Coverage results
 ================
 
 In the last run of ``.ci/run`` (``make test`` followed by ``make coverage``),
-with 88 tests passing and one known issue failing, 1,713 of 1,752 design
-lines (97.8%) and 1,313 of 1,381 branch arms (95.1%) were hit, with the 8
-exclusions applied, and all 41 cover points were hit.
+with all 136 tests passing, 1,718 of 1,761 design lines (97.6%) and 1,323 of
+1,391 branch arms (95.1%) were hit, with the 9 exclusions applied, and all 41
+cover points were hit.
 
 Most of the branch arms that were not hit are in two groups. In the first are
 the items of a ``case`` that only returns constants inside a package function

@@ -80,11 +80,11 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Alpha and beta metrics | never wrap | the range assertions of both recursions never fire | every simulation test |
 | Build ranges | NZ_MAX 2 to 8, LLR_W 5 to 8, 4, 8 and 16 engines | every value passes | `make test`, `make sweep` |
 | One status record for every accepted codeword, in acceptance order | always | order and numbering proved by k-induction at small size and asserted in every simulation; that every codeword is eventually reported is not proved | `make formal` |
-| Line and branch coverage of the RTL | 90% each | 97.8% of lines (1,713 of 1,752) and 95.1% of branch arms (1,313 of 1,381), 8 exclusions; all 41 cover points of the test plan hit | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 97.6% of lines (1,718 of 1,761) and 95.1% of branch arms (1,323 of 1,391), 9 exclusions; all 41 cover points of the test plan hit | `make coverage` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 | Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by the job manager, partial statistics, register block, ingest, DMA and encoder whole and by seven sub-modules of the large units (Layout, Results); not closed for the channel store, the outer SISO at four engines, the iteration controller, two inner SISO sub-modules and the four new group and join modules of the inner trees (known issues) | `make pnr` |
 | Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the present RTL | `make gate-decode`, `make gate` |
-| CI time | about 30 minutes | 1,407 s (23 minutes), with layout runs at low priority beside it | `.ci/run` |
+| CI time | about 30 minutes | 1,247 s (21 minutes) | `.ci/run` |
 
 Synthesis of the whole block (`make synth`), flat, with every RAM wrapper
 mapped to the ASAP7 macros and timed at the slow corner (RVT, SS, 0.63 V,
@@ -185,10 +185,10 @@ the objects in `build/ccache` for the mutant copies, which differ from the tree
 in one line. `.ci/run` installs the distribution packages it needs and runs the
 test command with one job a core, or fewer where there is less than 2.5 GB of
 memory a job. On this 8-core machine `.ci/run` from a fresh clone with an
-empty HOME took 1,407 s (23 minutes), with layout runs at low priority and a
-second CI run beside it. The steps run side by side: lint 149 s, elab 162 s,
-formal 264 s, test 1,071 s (88 passed, 0 failed, 1 known issue), coverage 3 s
-and mutants 336 s (27 killed, 1 proved equivalent, 2 waived).
+empty HOME took 1,247 s (21 minutes), with the gate-level decode of the
+netlist running beside it. The steps run side by side: lint 53 s, elab 218 s,
+formal 123 s, test 1,125 s (136 passed, 0 failed, no known issue), coverage
+4 s and mutants 116 s (27 killed, 1 proved equivalent, 2 waived).
 
 Build parameters are set with `+define+APZ_NZ_MAX=`, `APZ_LLR_W`, `APZ_SM_W`
 and `APZ_N_OUTER` (defaults 4, 7, 8 and 8). One build ships, with the
