@@ -7,8 +7,6 @@ module apz_ileave_lanes
     output logic     [IL_LANES-1:0] o_used
 );
 
-  localparam int unsigned MODE_COUNT = 2 ** $bits(mode_e);
-
   // first inner position of each segment's symbol
   pos_t [MAX_SEGS-1:0] seg_base;
 

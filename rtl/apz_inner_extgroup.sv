@@ -15,8 +15,6 @@ module apz_inner_extgroup
     output ext_bits_t                        o_level3
 );
 
-  localparam int unsigned MODE_COUNT = 2 ** $bits(mode_e);
-
   tree_t [GROUP_LANES-1:0][1:0] value_r;
   tree_t [GROUP_LANES-1:0] pair_d;
   tree_t [GROUP_LANES-1:0] pair_r;

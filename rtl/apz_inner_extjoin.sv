@@ -13,8 +13,6 @@ module apz_inner_extjoin
     output llr_t      [IL_LANES-1:0] o_ext
 );
 
-  localparam int unsigned MODE_COUNT = 2 ** $bits(mode_e);
-
   // latency from the tree inputs, of which the groups take EXT_GROUP_LAT
   localparam int unsigned LAT = EXT_GROUP_LAT + 4;
   localparam int unsigned PRIOR_LAT = LAT - 1;

@@ -121,8 +121,11 @@ package apz_pkg;
     SYNC_FLYWHEEL = 2'd3
   } sync_state_e;
 
+  // every value of the mode type, for tables indexed by mode
+  localparam int unsigned MODE_COUNT = 2 ** $bits(mode_e);
+
   // marker thresholds of every ppm order, indexed by mode
-  typedef logic [2**$bits(mode_e)-1:0][MARKER_SUM_W-1:0] mode_thr_t;
+  typedef logic [MODE_COUNT-1:0][MARKER_SUM_W-1:0] mode_thr_t;
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [SLOT_W-1:0] slot_t;

@@ -146,7 +146,7 @@ package apz_regs_pkg;
     logic [MARKER_SUM_W-1:0] thr;
   } sync_thr_byte_t;
 
-  typedef sync_thr_byte_t [2**$bits(mode_e)-1:0] sync_thr_reg_t;
+  typedef sync_thr_byte_t [MODE_COUNT-1:0] sync_thr_reg_t;
 
   typedef struct packed {
     logic [15:0] rsvd_31_16;
