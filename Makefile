@@ -53,6 +53,10 @@ MUTANT_UNITS := dma encoder regs jobmgr ileave iterctl outer inner ingest pstat 
 # result file of a test; a testbench shared by several tests is made once as their prerequisite
 RESULT = $(addprefix $(BUILD)/logs/,$(addsuffix .result,$(1)))
 
+# make -n, -q and -t still run a recipe line that names $(MAKE), with the option passed on to the
+# sub-make, so a line that records results first checks DRY_RUN and then only runs the sub-make
+DRY_RUN = $(strip $(foreach flag,n q t,$(findstring $(flag),$(firstword -$(MAKEFLAGS)))))
+
 # the model's fragment defines the sources the others link
 include dv/mk/model.mk
 include $(filter-out dv/mk/model.mk,$(sort $(wildcard dv/mk/*.mk)))
@@ -79,7 +83,9 @@ run_suite = mkdir -p $(BUILD)/logs && rm -f $(call RESULT,$(1)); \
 TIMED = start=$$SECONDS; $(1); status=$$?; echo "$@: $$((SECONDS - start)) s"; exit $$status
 
 $(BUILD)/logs/%.result:
-	@mkdir -p $(@D); rm -f $(COV_DAT_DIR)/$*.dat $(COV_DAT_DIR)/$*.*.dat; start=$$SECONDS; if $(MAKE) --no-print-directory $* >$(BUILD)/logs/$*.log 2>&1; then result=PASS; \
+	@if [[ -n "$(DRY_RUN)" ]]; then $(MAKE) --no-print-directory $*; exit; fi; \
+	mkdir -p $(@D); rm -f $(COV_DAT_DIR)/$*.dat $(COV_DAT_DIR)/$*.*.dat; start=$$SECONDS; \
+	if $(MAKE) --no-print-directory $* >$(BUILD)/logs/$*.log 2>&1; then result=PASS; \
 		else result=FAIL; fi; echo "$$result $$((SECONDS - start))" >$@
 
 test:

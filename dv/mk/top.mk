@@ -9,23 +9,27 @@ TOP_TB := dv/tb/apz_model_pkg.sv $(TBCOMMON_SRCS) dv/tb/top/tb_top.sv \
 TOP_RTL := $(shell cat rtl/apz_scppm.f 2>/dev/null)
 
 # the initial block of the testbench, with every test task inlined into it, becomes one coroutine of
-# about 340,000 lines at the head of the first testbench file, which gcc had not finished after 47
-# minutes at -O1. That file alone is compiled at -O0, and it includes the plain header because gcc
-# rejects the precompiled one, which is made at -O1.
+# about 390,000 lines, which gcc had not finished after 47 minutes at -O1. The file that defines it
+# alone is compiled at -O0, and it includes the plain header because gcc rejects the precompiled
+# one, which is made at -O1.
+TOP_TB_COROUTINE := Vtb_top_tb_top___eval_initial__TOP__tb_top__Vtiming__0
 TOP_TB_OBJECT := Vtb_top_tb_top__0.o
 
-# the coroutine makes its file several times larger than any other generated file. The build stops
-# before compiling when TOP_TB_OBJECT is not made from the largest, because a testbench change has
-# then moved the coroutine into another file.
-TOP_TB_CHECK := $$(if $$(filter $(TOP_TB_OBJECT:.o=.cpp),$$(firstword $$(shell ls -S *.cpp))),,\
-	$$(error $(TOP_TB_OBJECT:.o=.cpp) is not the largest generated file and the initial-block \
-	coroutine would compile at -O1. Set TOP_TB_OBJECT in dv/mk/top.mk to the object of the largest \
-	.cpp in $(TOP_DIR)))
+# The verilated makefile stops before compiling unless exactly one generated file defines the
+# coroutine and that file is TOP_TB_OBJECT's, because a testbench change can move it to another
+# file, which would then take the whole build time at -O1.
+TOP_TB_FIND := APZ_TB_DEFINED := $$(shell grep -l -E "^VlCoroutine $(TOP_TB_COROUTINE)\(.*\) *\{$$$$" *.cpp)
+TOP_TB_CHECK := $$(if $$(filter-out 1,$$(words $$(APZ_TB_DEFINED))),$$(error \
+	$$(words $$(APZ_TB_DEFINED)) generated files define $(TOP_TB_COROUTINE) ($$(APZ_TB_DEFINED)), \
+	so the file to compile at -O0 is not known),$$(if $$(filter-out $(TOP_TB_OBJECT:.o=.cpp), \
+	$$(APZ_TB_DEFINED)),$$(error $(TOP_TB_COROUTINE) is defined in $$(APZ_TB_DEFINED) and would \
+	compile at -O1. Set TOP_TB_OBJECT in dv/mk/top.mk to its object)))
 
 TOP_FLAGS := $(VSIM_FLAGS) \
+	--MAKEFLAGS \''--eval=$(TOP_TB_FIND)'\' \
+	--MAKEFLAGS \''--eval=$(TOP_TB_CHECK)'\' \
 	--MAKEFLAGS "'--eval=$(TOP_TB_OBJECT): private override OPT_FAST := -O0'" \
-	--MAKEFLAGS "'--eval=$(TOP_TB_OBJECT): private VK_PCH_I_FAST := -include Vtb_top__pch.h'" \
-	--MAKEFLAGS \''--eval=$(TOP_TB_CHECK)'\'
+	--MAKEFLAGS "'--eval=$(TOP_TB_OBJECT): private VK_PCH_I_FAST := -include Vtb_top__pch.h'"
 ifeq ($(COVERAGE),1)
 TOP_FLAGS += dv/cov/apz_cov_top.vlt
 endif

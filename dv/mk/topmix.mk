@@ -34,7 +34,8 @@ $(TOP_MIX_WIDE_ONLY): test-top-mix-%:
 
 # a seed without a result counts as failed
 mix-seeds:
-	@start=$$SECONDS; status=0; mkdir -p $(BUILD)/logs $(BUILD)/mix-seeds; \
+	@if [[ -n "$(DRY_RUN)" ]]; then $(MAKE) --no-print-directory -k $(call RESULT,$(TOP_MIX_WIDE_TESTS)); exit; fi; \
+	start=$$SECONDS; status=0; mkdir -p $(BUILD)/logs $(BUILD)/mix-seeds; \
 	rm -f $(call RESULT,$(TOP_MIX_WIDE_TESTS)); \
 	$(MAKE) --no-print-directory -k $(call RESULT,$(TOP_MIX_WIDE_TESTS)) >$(BUILD)/logs/$@-builds.log 2>&1; \
 	for path in slot loopback; do \
