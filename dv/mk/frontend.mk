@@ -1,8 +1,8 @@
 # front end: ingest, compressor and channel store together against the model's slot streams
 
 FRONTEND_TESTS := test-frontend-pstat test-frontend-acq test-frontend-sync test-frontend-drop \
-	test-frontend-ecc test-frontend-slip test-frontend-order test-frontend-input \
-	test-frontend-thr
+	test-frontend-ecc test-frontend-slip test-frontend-order test-frontend-order-gap \
+	test-frontend-input test-frontend-thr
 TESTS += $(FRONTEND_TESTS)
 LINT_TOPS += apz_ingest:rtl/apz_frontend.f apz_pstat:rtl/apz_frontend.f apz_chstore:rtl/apz_frontend.f
 
@@ -71,6 +71,11 @@ test-frontend-slip:
 test-frontend-order:
 	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
 	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=order +seed=23 $(FRONTEND_RUN) $(call COV_RUN,$@)
+
+# an order change that finishes while the input is idle, which the order test does not reach
+test-frontend-order-gap:
+	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
+	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=order-gap +seed=37 $(FRONTEND_RUN) $(call COV_RUN,$@)
 
 test-frontend-input:
 	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend

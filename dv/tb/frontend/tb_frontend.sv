@@ -686,6 +686,7 @@ module tb_frontend;
       "ecc":   test_ecc(seed);
       "slip":  test_slip(seed);
       "order": test_order(seed);
+      "order-gap": test_order_gap(seed);
       "input": test_input_switch(seed);
       "thr":   test_thresholds(seed);
       default: check(1'b0, {"unknown test ", test});

@@ -712,6 +712,64 @@ task automatic test_order(input int seed);
   run_order(seed, 6, 5, 1'b0);
 endtask
 
+// The old job's last codeword ends into an idle input while a job of another order is at the
+// head, so that order's search starts in the gap. A job of a third order then reaches the head
+// in the cycle after the first beat behind the gap was taken, which makes that beat one taken
+// before the job, and its marker must not be found.
+task automatic test_order_gap(input int seed);
+  int a[3];
+  int c[4];
+  int old_period;
+  int new_period;
+  int want_lock;
+  int head_beat;
+  string name;
+  name = "order change in an input gap";
+  for (int i = 0; i < 3; i++) a[i] = clean_frame(4, seed * 5700 + i, 2);
+  for (int i = 0; i < 4; i++) c[i] = clean_frame(5, seed * 5800 + i, 2);
+  old_period = frame_period(a[0]);
+  new_period = frame_period(c[0]);
+
+  reset_dut(MODE_M16);
+  set_thresholds();
+  gap_pct = 10;
+  foreach (a[i]) append_frame(a[i], 0, old_period - 1);
+  foreach (a[i]) expect_frame(a[i]);
+  for (int i = 1; i < 4; i++) expect_frame(c[i]);
+
+  // the M = 128 job takes the head while a[2] fills, one cycle without a job before it
+  while (seq_r != seq_t'(3)) @(posedge clk);
+  desc_valid <= 1'b0;
+  @(posedge clk);
+  cur_mode   <= MODE_M128;
+  desc_valid <= 1'b1;
+
+  // input idle behind a[2]
+  while (stream_pos < stream_q.size() || drv_valid) @(posedge clk);
+  repeat (40) @(posedge clk);
+  check(sync_state == SYNC_SEARCH, $sformatf("%s: not searching in the gap", name));
+  desc_valid <= 1'b0;
+  @(posedge clk);
+
+  // the M = 32 job takes the head in the cycle after c[0]'s first beat is taken
+  head_beat = stream_q.size();
+  foreach (c[i]) append_frame(c[i], 0, new_period - 1);
+  while (!(drv_valid && stream_pos == head_beat)) @(posedge clk);
+  cur_mode   <= MODE_M32;
+  desc_valid <= 1'b1;
+
+  finish_stream(name);
+  want_lock = 3 * old_period + 2 * new_period + marker_beats_of(5) - 1;
+  check(n_lock == 2 && n_loss == 0, $sformatf(
+        "%s: %0d locks, %0d losses, expected 2 and 0", name, n_lock, n_loss));
+  check(lock_beat == want_lock, $sformatf(
+        "%s: lock at beat %0d, expected %0d", name, lock_beat, want_lock));
+  check(state_trace() == "SVLSVL", $sformatf(
+        "%s: sync states %s, expected SVLSVL", name, state_trace()));
+  $display("%s: %0d records, lock at M = 32 at beat %0d", name, n_accepted, lock_beat);
+  cur_mode <= MODE_M16;
+endtask
+
 // thresholds above the marker length never hit
 function automatic void retire_thresholds(input mode_e mode);
   cfg_acq_thr[mode]  = MARKER_SUM_W'(33);
