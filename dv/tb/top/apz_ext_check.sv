@@ -43,6 +43,8 @@ module apz_ext_check
     input logic     [ N_OUTER-1:0][1:0]      i_ol_wr_mask,
     input llr_t     [ N_OUTER-1:0][1:0]      i_ol_wr_llr,
 
+    input logic     i_il_inj_arm,
+    input logic     i_il_inj_double,
     input logic     i_il_ecc_ded,
     input slot_id_t i_il_ecc_slot,
     input logic     i_ch_ecc_ded,
@@ -93,6 +95,10 @@ module apz_ext_check
   int        buf_seq[4];
   bit        rst_seen = 1'b0;
   bit        started = 1'b0;
+  bit        il_armed = 1'b0;
+  bit        il_armed_double = 1'b0;
+  string     held[2][$];
+  int        held_more[2];
 
   longint    compared = 0;
   longint    skipped = 0;
@@ -230,6 +236,8 @@ module apz_ext_check
     run_slot[side] = slot;
     cancelled[side] = 1'b0;
     run_errors[side] = 0;
+    held[side].delete();
+    held_more[side] = 0;
     known[side] = 1'b0;
     run_pass[side] = 0;
     if (!codewords.exists(seq)) begin
@@ -259,6 +267,7 @@ module apz_ext_check
       error($sformatf("%s done without a pass", side_name(side)));
       return;
     end
+    report_held(side);
     if (known[side]) begin
       missing = 0;
       for (int y = 0; y < MODEL_CODED_BITS; y++) begin
@@ -272,9 +281,18 @@ module apz_ext_check
     active[side] = 1'b0;
   endfunction
 
-  // a double-bit error stops the codeword that reads it, whose later writes derive from the
-  // corrupted value, so they are left out from that cycle on
-  function automatic void exclude(input int seq, input string why);
+  // a double flip leaves its codeword out, as every later write can derive from the flipped value;
+  // forgive drops the mismatches held in its running passes as well
+  function automatic void exclude(input int seq, input string why, input bit forgive);
+    for (int side = INNER; side <= OUTER; side++) begin
+      if (forgive && active[side] && run_seq[side] == seq && held[side].size() != 0) begin
+        $display("extrinsics: %0d mismatches of %s before the flag left out", held[side].size() +
+                 held_more[side], pass_name(side));
+        skipped += longint'(held[side].size() + held_more[side]);
+        held[side].delete();
+        held_more[side] = 0;
+      end
+    end
     if (!codewords.exists(seq) || codewords[seq].excluded_pass != 0) return;
     codewords[seq].excluded_pass = codewords[seq].inner_passes + codewords[seq].outer_passes;
     codewords[seq].excluded_why = why;
@@ -323,9 +341,8 @@ module apz_ext_check
     written[side][y]++;
     compared++;
     if (got != want) begin
-      run_errors[side]++;
-      if (run_errors[side] <= MESSAGES_PER_PASS)
-        error($sformatf(
+      if (held[side].size() < MESSAGES_PER_PASS)
+        held[side].push_back($sformatf(
               "%s: extrinsic y %0d (%s) expected %0d got %0d",
               pass_name(side),
               y,
@@ -334,8 +351,22 @@ module apz_ext_check
               want,
               got
               ));
-      else errors++;
+      else held_more[side]++;
     end
+  endfunction
+
+  // mismatches wait for the end of their pass, so that a channel-store flag later in the pass
+  // can still leave them out
+  function automatic void report_held(input int side);
+    foreach (held[side][i]) error(held[side][i]);
+    errors += held_more[side];
+    held[side].delete();
+    held_more[side] = 0;
+  endfunction
+
+  // bit lanes of an inner write at log2 M of m: 64 / M symbols up to M = 64, one at M = 128
+  function automatic int inner_lanes_used(input int m);
+    return (m <= 6 ? 64 >> m : 1) * m;
   endfunction
 
   function automatic void inner_write();
@@ -346,7 +377,7 @@ module apz_ext_check
     if (int'(i_in_wr_slot) != run_slot[INNER] || i_in_wr_mode != codewords[run_seq[INNER]].desc.mode)
       error($sformatf("%s: inner write to slot %0d mode %0d", pass_name(INNER), i_in_wr_slot,
                       i_in_wr_mode));
-    used = (m <= 6 ? 64 >> m : 1) * m;
+    used = inner_lanes_used(m);
     for (int n = 0; n < int'(IL_LANES); n++) begin
       if (!i_in_wr_mask[n]) continue;
       if (n >= used) error($sformatf("%s: inner write on unused lane %0d", pass_name(INNER), n));
@@ -366,6 +397,51 @@ module apz_ext_check
     end
   endfunction
 
+  // double-bit errors
+
+  // The flipped write is found from the arm, as the memory flips one entry of the first write that
+  // follows it. The codeword is then left out from that write on, whenever the error is flagged.
+  // The side that takes the flip when both write in one cycle is not specified, so both are left out.
+  function automatic void injection_cycle();
+    bit inner;
+    bit outer;
+    int m;
+    m = int'(i_in_wr_mode) + 4;
+    inner = 1'b0;
+    for (int n = 0; n < int'(IL_LANES) && n < inner_lanes_used(m); n++)
+      inner |= i_in_wr_valid && i_in_wr_mask[n];
+    outer = i_ol_wr_valid && (|i_ol_wr_mask);
+    if (il_armed && (inner || outer)) begin
+      if (il_armed_double && inner && active[INNER])
+        exclude(run_seq[INNER], "double flip written into the extrinsic memory", 1'b0);
+      if (il_armed_double && outer && active[OUTER])
+        exclude(run_seq[OUTER], "double flip written into the extrinsic memory", 1'b0);
+      il_armed = 1'b0;
+    end
+    if (i_il_inj_arm) begin
+      il_armed = 1'b1;
+      il_armed_double = i_il_inj_double;
+    end
+  endfunction
+
+  // A flag outside the first inner pass (which does not use the memory's contents) must come
+  // from a flipped write seen above, or the comparison could have run on corrupted values.
+  function automatic void extrinsic_error_cycle();
+    int seq;
+    if (!i_il_ecc_ded || slot_seq[i_il_ecc_slot] < 0) return;
+    seq = slot_seq[i_il_ecc_slot];
+    if (first_pass(seq) || !codewords.exists(seq) || codewords[seq].excluded_pass != 0) return;
+    error($sformatf("extrinsic-memory double-bit error of seq %0d, which no armed flip hit", seq));
+  endfunction
+
+  // The flipped row of the channel store cannot be placed from these ports, so the codeword is
+  // left out from the flag, together with the mismatches its running pass has held until then.
+  // A flag later than the end of the pass that read the row leaves them reported.
+  function automatic void store_error_cycle();
+    if (i_ch_ecc_ded && buf_seq[i_ch_ecc_buf] >= 0)
+      exclude(buf_seq[i_ch_ecc_buf], "double-bit error read from the channel store", 1'b1);
+  endfunction
+
   function automatic void clear();
     while (captures.size() != 0) drop_capture(0);
     foreach (codewords[seq]) if (codewords[seq].h >= 0) apz_m_free(codewords[seq].h);
@@ -374,6 +450,7 @@ module apz_ext_check
     slot_seq = '{default: -1};
     buf_seq = '{default: -1};
     for (int side = INNER; side <= OUTER; side++) begin
+      report_held(side);
       if (active[side] && known[side]) passes_cut++;
       active[side] = 1'b0;
     end
@@ -386,17 +463,17 @@ module apz_ext_check
       if (!rst_seen) clear();
       rst_seen = 1'b1;
       started  = 1'b1;
+      il_armed = 1'b0;
     end else if (started) begin
       rst_seen = 1'b0;
       ingest_cycle();
+      injection_cycle();
       if (i_in_wr_valid) inner_write();
       if (i_ol_wr_valid) outer_write();
       if (i_in_cancel && active[INNER]) cancelled[INNER] = 1'b1;
       if (i_out_cancel && active[OUTER]) cancelled[OUTER] = 1'b1;
-      if (i_il_ecc_ded && slot_seq[i_il_ecc_slot] >= 0 && !first_pass(slot_seq[i_il_ecc_slot]))
-        exclude(slot_seq[i_il_ecc_slot], "double-bit error read from the extrinsic memory");
-      if (i_ch_ecc_ded && buf_seq[i_ch_ecc_buf] >= 0)
-        exclude(buf_seq[i_ch_ecc_buf], "double-bit error read from the channel store");
+      extrinsic_error_cycle();
+      store_error_cycle();
       if (i_in_done) finish_pass(INNER);
       if (i_out_done) finish_pass(OUTER);
       if (i_in_start) begin
@@ -417,6 +494,7 @@ module apz_ext_check
 
   // counts of the run; none compared while the model decoded codewords fails the test
   function automatic void report();
+    for (int side = INNER; side <= OUTER; side++) report_held(side);
     $display(
         "extrinsics: %0d compared in %0d inner and %0d outer passes (%0d cut short) of %0d codewords, %0d writes of %0d codewords left out, %0d mismatches",
         compared, passes_checked[INNER], passes_checked[OUTER], passes_cut, codewords_bound,

@@ -190,6 +190,7 @@
   int unsigned     irq_rises = 0;
   logic            irq_prev = 1'b0;
   int unsigned     ring_entries = 16;
+  longint unsigned ring_base = RING_BASE;
   int unsigned     ring_rd = 0;
   bit              consumer_on = 1'b0;
   bit              consumer_busy = 1'b0;
@@ -213,7 +214,7 @@
     base = longint'(addr) & ~64'h7FF;
     rec = new;
     rec.epoch = hard_epoch;
-    rec.entry = int'((base - RING_BASE) / ENTRY_BYTES);
+    rec.entry = int'((base - ring_base) / ENTRY_BYTES);
     rec.cycle = cycle;
     unwritten = 0;
     for (int b = 0; b < STATUS_BYTES; b++) begin
@@ -226,7 +227,7 @@
       return;
     end
     check_eq(unwritten, 0, $sformatf("entry %0d: status bytes not written", rec.entry));
-    check(base >= RING_BASE && rec.entry < ring_entries, $sformatf(
+    check(base >= ring_base && rec.entry < ring_entries, $sformatf(
           "status record at 0x%0h outside the ring", base));
 
     if (rec.flag(F_HAS_DATA)) begin
@@ -411,8 +412,8 @@
   task automatic setup_ring(input int unsigned entries);
     ring_entries = entries;
     ring_rd = 0;
-    reg_write(REG_RING_BASE_LO, 32'(RING_BASE));
-    reg_write(REG_RING_BASE_HI, 32'(RING_BASE >> 32));
+    reg_write(REG_RING_BASE_LO, 32'(ring_base));
+    reg_write(REG_RING_BASE_HI, 32'(ring_base >> 32));
     reg_write(REG_RING_ENTRIES, entries);
   endtask
 

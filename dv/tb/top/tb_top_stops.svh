@@ -55,13 +55,10 @@
     job_t        job;
     int          mode;
     int          period;
-    int          arm_after;
     logic [31:0] data;
     mode = MODE_M16;
     void'($value$plusargs("mode=%d", mode));
     period = frame_beats(mode);
-    // in the second iteration of the codeword
-    arm_after = (mode == MODE_M16) ? 2_500 : 8_000;
     u_watchdog.set_limit(longint'(FRAMES + 8) * period * 2 + 200_000);
 
     job = make_job(8'hE1, LIMIT, 1, apz_m_nominal_scale(KS, KB), apz_m_nominal_erase(KS), 0, mode);
@@ -105,13 +102,15 @@
     $display("%0d: double flip armed into the channel store", cycle);
     reg_write(REG_INJ_CMD, INJ_CHSTORE | INJ_DOUBLE);
 
-    // extrinsic memory: armed in the codeword's second iteration, the next one still filling
+    // extrinsic memory: armed in the codeword's second inner pass, the next one still filling
+    // The delay is a fixed fraction of the frame period because the passes scale with the order.
+    // Only an arm from about 0.53 to 0.56 of a period reaches that pass at both M = 16 and 128.
     wait_frame_end(EXT_SEC);
-    wait_cycles(arm_after);
+    wait_cycles(period * 11 / 20);
     $display("%0d: single flip armed into the extrinsic memory", cycle);
     reg_write(REG_INJ_CMD, INJ_EXTR);
     wait_frame_end(EXT_DED);
-    wait_cycles(arm_after);
+    wait_cycles(period * 11 / 20);
     $display("%0d: double flip armed into the extrinsic memory", cycle);
     reg_write(REG_INJ_CMD, INJ_EXTR | INJ_DOUBLE);
 
