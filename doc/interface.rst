@@ -222,14 +222,15 @@ leaves a hard reset in the same cycle as the register block.
 
 No port accepts a transfer while the logic behind it is in reset.
 ``o_slot_tready`` and ``o_data_tready`` are low while the datapath reset is
-asserted. ``PREADY`` is low from the first clock edge that samples
-``i_rst_n`` low until the first edge that samples it high, so it is high
-again in the first cycle after the reset. The encoder offers
-no new beat on ``o_tx`` from the cycle after the write to
-``CTRL.SOFT_RESET`` until the soft reset is complete. A beat already offered
-in that cycle is held unchanged until it is accepted, even through the
-datapath reset, and ``o_tx_tvalid`` is otherwise low. Slot beats offered
-while the datapath reset is asserted are not taken and not counted.
+asserted. With ``ENC_CTRL.ENABLE`` at 1, ``o_data_tready`` is high in the
+first cycle after the datapath reset. ``PREADY`` is low from the first clock
+edge that samples ``i_rst_n`` low until the first edge that samples it high,
+so it is high again in the first cycle after the reset. The encoder offers no
+new beat on ``o_tx`` from the cycle after the write to ``CTRL.SOFT_RESET``
+until the soft reset is complete. A beat already offered in that cycle is held
+unchanged until it is accepted, even through the datapath reset, and
+``o_tx_tvalid`` is otherwise low. Slot beats offered while the datapath reset
+is asserted are not taken and not counted.
 
 Soft-reset sequence
 ===================
@@ -256,18 +257,23 @@ A soft reset runs these steps in order.
    ``CTRL.SOFT_RESET`` reads 0, ``IRQ_STATUS.SOFT_DONE`` reads 1 and the
    job queue accepts codewords again.
 
-Write responses that are still owed when the reset ends are counted off and
-discarded as they arrive, so a late response is never taken for a burst of a
-later frame. A response that never arrives keeps its count owed, and only the
-hard reset clears it. An address that the interconnect never accepts keeps
-the soft reset in step 3 for good, which also needs the hard reset.
+A write response that returns before the datapath reset is released is handled
+as in normal operation, and an error response then halts the DMA and counts
+until the soft reset clears the halt. Write responses that are still owed when
+the reset ends are counted off and discarded as they arrive, so a late
+response is never taken for a burst of a later frame. A response that never
+arrives keeps its count owed, and only the hard reset clears it. An address
+that the interconnect never accepts keeps the soft reset in step 3 for good,
+which also needs the hard reset.
 
 The job at the head of the queue ends at the soft reset (``JOB_STATUS``
 records the reason), and a queued second job stays and starts when the soft
-reset is complete. The encoder discards the rest of a user frame that the
-soft reset interrupted. After the reset it takes and drops beats up to and
-including the next TLAST, and then encodes the frame after it. Sync returns to
-SEARCH.
+reset is complete. The encoder discards the rest of a user frame that the soft
+reset interrupted. After the reset it takes and drops beats up to and
+including the next TLAST, and then encodes the frame after it. A frame whose
+TLAST was taken before the soft reset is lost with its codeword, and the next
+frame is encoded whole. Sync returns to SEARCH, which is not counted as a loss
+of lock.
 
 Slot input
 **********
@@ -283,15 +289,17 @@ the job's erasure metric. There is no TLAST on this input. Codeword timing
 comes from the marker.
 
 The ingest searches for the marker of the PPM order of the job at the head of
-the queue (or of the last job, when the queue is empty). Sync follows the
-states of the code and decoder specification. Every marker check uses the
-acquisition and lock thresholds of the PPM order that sync searches or tracks
-at that beat (``SYNC_ACQ`` and ``SYNC_LOCK``) and the loss count in
-``SYNC_CFG``. A codeword is accepted only while a job is active and accepting
-(see `Jobs`_). A codeword whose marker arrives while no channel buffer is free
-is dropped whole. It takes no sequence number and counts once in
-``CNT_DROP_CW``, and each of its beats counts in ``CNT_DROP_BEAT``.
-Codewords that arrive while no job accepts are neither accepted nor counted.
+the queue (or of the last job, when the queue is empty). Before the first push
+after the hard reset it searches at M = 16, the reset value of
+``JOB_CFG.MODE``. Sync follows the states of the code and decoder
+specification. Every marker check uses the acquisition and lock thresholds of
+the PPM order that sync searches or tracks at that beat (``SYNC_ACQ`` and
+``SYNC_LOCK``) and the loss count in ``SYNC_CFG``. A codeword is accepted only
+while a job is active and accepting (see `Jobs`_). A codeword whose marker
+arrives while no channel buffer is free is dropped whole. It takes no sequence
+number and counts once in ``CNT_DROP_CW``, and each of its beats counts in
+``CNT_DROP_BEAT``. Codewords that arrive while no job accepts are neither
+accepted nor counted.
 
 A codeword is committed, and takes its sequence number, a few cycles after its
 first beat in LOCK and FLYWHEEL. The first codeword after a new marker position is taken
@@ -393,7 +401,11 @@ codewords, and one waiting job. ``JOB_STATUS.COUNT`` gives the number of jobs
 held (0, 1 or 2).
 
 The head job accepts codewords while ``CTRL.ENABLE`` is 1 and no soft reset is
-in progress. Every accepted codeword takes the next sequence number (16 bits,
+in progress. A write that clears ``CTRL.ENABLE`` stops acceptance and the
+start of new records from the cycle after its access phase. A codeword
+committed in the access cycle is still accepted, a record started in it raises
+its first address at the latest in the next cycle, and sync keeps following
+the input. Every accepted codeword takes the next sequence number (16 bits,
 wrapping, starting from 0 after the hard reset) and carries the head job's
 settings to its status record, so a later job, or a change of the job
 registers, never affects a codeword already accepted. A job ends in one of
@@ -846,7 +858,8 @@ Fields
    * -
      - ``BUSY``
      - 4
-     - a codeword is being decoded or waits for the DMA
+     - a codeword is being decoded or waits for the DMA. A codeword that
+       fills or waits in the channel store does not set it.
    * -
      - ``HALTED``
      - 5
@@ -1193,11 +1206,12 @@ A write to ``INJ_CMD`` with ``CHSTORE`` or ``EXTR`` set arms that memory (both
 when both are set). The armed memory flips one bit, or two bits when
 ``DOUBLE`` was set, of the stored code word (data and check bits together) of
 one symbol or entry of its next write, and then disarms. Which bits and which
-symbol or entry are chosen is not specified. A
-second arm before that write replaces the first. An arm written while the
-datapath is in reset is lost, and a soft reset disarms both memories. A single
-flip is corrected and counted on every read of that entry. A double flip is
-detected on read and stops the codeword that reads it.
+symbol or entry are chosen is not specified. A second arm before that write
+replaces the first. Arming one memory leaves the arm of the other, with its
+``DOUBLE`` setting, as it is. An arm written while the datapath is in reset is
+lost, and a soft reset disarms both memories. A single flip is corrected and
+counted on every read of that entry. A double flip is detected on read and
+stops the codeword that reads it.
 
 Simultaneous requests
 =====================

@@ -291,6 +291,8 @@ module tb_top;
   `include "dv/tb/top/tb_top_corner.svh"
   `include "dv/tb/top/tb_top_encoder.svh"
   `include "dv/tb/top/tb_top_mix.svh"
+  `include "dv/tb/top/tb_top_rules.svh"
+  `include "dv/tb/top/tb_top_faults.svh"
 
   // extrinsics of every pass against the model, from the codeword the ingest forwarded
   bind apz_scppm apz_ext_check u_ext_check (
@@ -329,10 +331,12 @@ module tb_top;
       .i_ol_wr_pos  (ol_wr_pos),
       .i_ol_wr_mask (ol_wr_mask),
       .i_ol_wr_llr  (ol_wr_llr),
-      .i_il_ecc_ded (il_ecc_ded),
-      .i_il_ecc_slot(il_ecc_slot),
-      .i_ch_ecc_ded (ch_ecc_ded),
-      .i_ch_ecc_buf (ch_ecc_buf)
+      .i_il_inj_arm   (il_inj_arm),
+      .i_il_inj_double(il_inj_double),
+      .i_il_ecc_ded   (il_ecc_ded),
+      .i_il_ecc_slot  (il_ecc_slot),
+      .i_ch_ecc_ded   (ch_ecc_ded),
+      .i_ch_ecc_buf   (ch_ecc_buf)
   );
 
   // ports that are constant in every state
@@ -408,6 +412,23 @@ module tb_top;
       "encoder-modes": test_encoder_modes();
       "mix": test_mix();
       "drop-order": test_drop_order();
+      "enable-pause": test_enable_pause();
+      "late-error": test_late_error();
+      "inj-arm": test_inj_arm();
+      "soft-stuck": test_soft_stuck();
+      "loss-zero": test_loss_zero();
+      "faults": test_faults();
+      "sync-hysteresis": test_sync_hysteresis();
+      "fault-mix": test_fault_mix();
+      "erased-limit": test_erased_limit();
+      "fault-change": test_fault_change();
+      "sync-reset": test_sync_reset();
+      "inj-own": test_inj_own();
+      "busy-fill": test_busy_fill();
+      "enc-soft": test_enc_soft();
+      "resp-drain": test_resp_drain();
+      "ring-move": test_ring_move();
+      "enable-commit": test_enable_commit();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     u_dut.u_ext_check.report();
