@@ -190,65 +190,73 @@ probability is a binomial tail over the ``M - 1`` other slots, and a codeword
 of ``15120 / m`` symbols overflows when any of them does. The tables are at
 ``Ks = 2``.
 
-======  ========  ========  ========  ========  ========  ========  ========
-Kb      NZ_MAX 2  NZ_MAX 3  NZ_MAX 4  NZ_MAX 5  NZ_MAX 6  NZ_MAX 7  NZ_MAX 8
-======  ========  ========  ========  ========  ========  ========  ========
-0.0001  3.42e-03  1.49e-06  4.46e-10  9.80e-14  1.63e-17  2.10e-21  2.10e-25
-0.0002  1.36e-02  1.19e-05  7.12e-09  3.13e-12  1.04e-15  2.69e-19  5.37e-23
-0.0005  8.19e-02  1.85e-04  2.77e-07  3.05e-10  2.54e-13  1.63e-16  8.18e-20
-0.001   2.88e-01  1.47e-03  4.42e-06  9.71e-09  1.62e-11  2.08e-14  2.08e-17
-0.002   7.40e-01  1.16e-02  6.99e-05  3.08e-07  1.03e-09  2.64e-12  5.28e-15
-0.005   1.00e+00  1.62e-01  2.65e-03  2.91e-05  2.43e-07  1.56e-09  7.82e-12
-0.01    1.00e+00  7.40e-01  3.95e-02  8.84e-04  1.48e-05  1.90e-07  1.90e-09
-0.02    1.00e+00  1.00e+00  4.41e-01  2.52e-02  8.51e-04  2.20e-05  4.41e-07
-0.05    1.00e+00  1.00e+00  1.00e+00  8.39e-01  1.42e-01  9.85e-03  5.00e-04
-0.1     1.00e+00  1.00e+00  1.00e+00  1.00e+00  9.97e-01  5.35e-01  7.54e-02
-======  ========  ========  ========  ========  ========  ========  ========
+.. table:: Overflow probability a codeword at M = 16
 
-======  ========  ========  ========  ========  ========  ========  ========
-Kb      NZ_MAX 2  NZ_MAX 3  NZ_MAX 4  NZ_MAX 5  NZ_MAX 6  NZ_MAX 7  NZ_MAX 8
-======  ========  ========  ========  ========  ========  ========  ========
-0.0001  1.21e-02  1.17e-05  8.21e-09  4.43e-12  1.92e-15  6.86e-19  2.06e-22
-0.0002  4.73e-02  9.36e-05  1.31e-07  1.42e-10  1.23e-13  8.76e-17  5.26e-20
-0.0005  2.60e-01  1.45e-03  5.08e-06  1.37e-08  2.97e-11  5.31e-14  7.96e-17
-0.001   6.97e-01  1.14e-02  8.04e-05  4.34e-07  1.88e-09  6.71e-12  2.01e-14
-0.002   9.91e-01  8.62e-02  1.26e-03  1.36e-05  1.18e-07  8.39e-10  5.03e-12
-0.005   1.00e+00  7.33e-01  4.49e-02  1.23e-03  2.67e-05  4.77e-07  7.15e-09
-0.01    1.00e+00  1.00e+00  4.82e-01  3.46e-02  1.52e-03  5.42e-05  1.62e-06
-0.02    1.00e+00  1.00e+00  1.00e+00  5.91e-01  7.40e-02  5.45e-03  3.28e-04
-0.05    1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  8.07e-01  2.18e-01
-0.1     1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00
-======  ========  ========  ========  ========  ========  ========  ========
+   ======  ========  ========  ========  ========  ========  ========  ========
+   Kb      NZ_MAX 2  NZ_MAX 3  NZ_MAX 4  NZ_MAX 5  NZ_MAX 6  NZ_MAX 7  NZ_MAX 8
+   ======  ========  ========  ========  ========  ========  ========  ========
+   0.0001  3.42e-03  1.49e-06  4.46e-10  9.80e-14  1.63e-17  2.10e-21  2.10e-25
+   0.0002  1.36e-02  1.19e-05  7.12e-09  3.13e-12  1.04e-15  2.69e-19  5.37e-23
+   0.0005  8.19e-02  1.85e-04  2.77e-07  3.05e-10  2.54e-13  1.63e-16  8.18e-20
+   0.001   2.88e-01  1.47e-03  4.42e-06  9.71e-09  1.62e-11  2.08e-14  2.08e-17
+   0.002   7.40e-01  1.16e-02  6.99e-05  3.08e-07  1.03e-09  2.64e-12  5.28e-15
+   0.005   1.00e+00  1.62e-01  2.65e-03  2.91e-05  2.43e-07  1.56e-09  7.82e-12
+   0.01    1.00e+00  7.40e-01  3.95e-02  8.84e-04  1.48e-05  1.90e-07  1.90e-09
+   0.02    1.00e+00  1.00e+00  4.41e-01  2.52e-02  8.51e-04  2.20e-05  4.41e-07
+   0.05    1.00e+00  1.00e+00  1.00e+00  8.39e-01  1.42e-01  9.85e-03  5.00e-04
+   0.1     1.00e+00  1.00e+00  1.00e+00  1.00e+00  9.97e-01  5.35e-01  7.54e-02
+   ======  ========  ========  ========  ========  ========  ========  ========
 
-======  ========  ========  ========  ========  ========  ========  ========
-Kb      NZ_MAX 2  NZ_MAX 3  NZ_MAX 4  NZ_MAX 5  NZ_MAX 6  NZ_MAX 7  NZ_MAX 8
-======  ========  ========  ========  ========  ========  ========  ========
-0.0001  4.15e-02  8.61e-05  1.29e-07  1.52e-10  1.47e-13  1.20e-16  8.40e-20
-0.0002  1.55e-01  6.86e-04  2.06e-06  4.85e-09  9.38e-12  1.53e-14  2.14e-17
-0.0005  6.48e-01  1.05e-02  7.92e-05  4.67e-07  2.26e-09  9.18e-12  3.21e-14
-0.001   9.83e-01  7.95e-02  1.24e-03  1.46e-05  1.41e-07  1.15e-09  8.01e-12
-0.002   1.00e+00  4.70e-01  1.87e-02  4.44e-04  8.57e-06  1.39e-07  1.95e-09
-0.005   1.00e+00  1.00e+00  4.73e-01  3.68e-02  1.80e-03  7.29e-05  2.55e-06
-0.01    1.00e+00  1.00e+00  1.00e+00  6.09e-01  8.57e-02  7.21e-03  5.04e-04
-0.02    1.00e+00  1.00e+00  1.00e+00  1.00e+00  9.70e-01  4.28e-01  7.43e-02
-0.05    1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00
-0.1     1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00
-======  ========  ========  ========  ========  ========  ========  ========
+.. table:: Overflow probability a codeword at M = 32
 
-======  ========  ========  ========  ========  ========  ========  ========
-Kb      NZ_MAX 2  NZ_MAX 3  NZ_MAX 4  NZ_MAX 5  NZ_MAX 6  NZ_MAX 7  NZ_MAX 8
-======  ========  ========  ========  ========  ========  ========  ========
-0.0001  1.38e-01  6.17e-04  1.91e-06  4.70e-09  9.55e-12  1.65e-14  2.48e-17
-0.0002  4.45e-01  4.88e-03  3.03e-05  1.49e-07  6.05e-10  2.09e-12  6.27e-15
-0.0005  9.73e-01  7.17e-02  1.15e-03  1.41e-05  1.43e-07  1.24e-09  9.27e-12
-0.001   1.00e+00  4.34e-01  1.74e-02  4.29e-04  8.70e-06  1.50e-07  2.25e-09
-0.002   1.00e+00  9.85e-01  2.25e-01  1.23e-02  5.02e-04  1.73e-05  5.17e-07
-0.005   1.00e+00  1.00e+00  9.99e-01  5.93e-01  8.61e-02  7.66e-03  5.72e-04
-0.01    1.00e+00  1.00e+00  1.00e+00  1.00e+00  9.69e-01  4.42e-01  8.24e-02
-0.02    1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00
-0.05    1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00
-0.1     1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00
-======  ========  ========  ========  ========  ========  ========  ========
+   ======  ========  ========  ========  ========  ========  ========  ========
+   Kb      NZ_MAX 2  NZ_MAX 3  NZ_MAX 4  NZ_MAX 5  NZ_MAX 6  NZ_MAX 7  NZ_MAX 8
+   ======  ========  ========  ========  ========  ========  ========  ========
+   0.0001  1.21e-02  1.17e-05  8.21e-09  4.43e-12  1.92e-15  6.86e-19  2.06e-22
+   0.0002  4.73e-02  9.36e-05  1.31e-07  1.42e-10  1.23e-13  8.76e-17  5.26e-20
+   0.0005  2.60e-01  1.45e-03  5.08e-06  1.37e-08  2.97e-11  5.31e-14  7.96e-17
+   0.001   6.97e-01  1.14e-02  8.04e-05  4.34e-07  1.88e-09  6.71e-12  2.01e-14
+   0.002   9.91e-01  8.62e-02  1.26e-03  1.36e-05  1.18e-07  8.39e-10  5.03e-12
+   0.005   1.00e+00  7.33e-01  4.49e-02  1.23e-03  2.67e-05  4.77e-07  7.15e-09
+   0.01    1.00e+00  1.00e+00  4.82e-01  3.46e-02  1.52e-03  5.42e-05  1.62e-06
+   0.02    1.00e+00  1.00e+00  1.00e+00  5.91e-01  7.40e-02  5.45e-03  3.28e-04
+   0.05    1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  8.07e-01  2.18e-01
+   0.1     1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00
+   ======  ========  ========  ========  ========  ========  ========  ========
+
+.. table:: Overflow probability a codeword at M = 64
+
+   ======  ========  ========  ========  ========  ========  ========  ========
+   Kb      NZ_MAX 2  NZ_MAX 3  NZ_MAX 4  NZ_MAX 5  NZ_MAX 6  NZ_MAX 7  NZ_MAX 8
+   ======  ========  ========  ========  ========  ========  ========  ========
+   0.0001  4.15e-02  8.61e-05  1.29e-07  1.52e-10  1.47e-13  1.20e-16  8.40e-20
+   0.0002  1.55e-01  6.86e-04  2.06e-06  4.85e-09  9.38e-12  1.53e-14  2.14e-17
+   0.0005  6.48e-01  1.05e-02  7.92e-05  4.67e-07  2.26e-09  9.18e-12  3.21e-14
+   0.001   9.83e-01  7.95e-02  1.24e-03  1.46e-05  1.41e-07  1.15e-09  8.01e-12
+   0.002   1.00e+00  4.70e-01  1.87e-02  4.44e-04  8.57e-06  1.39e-07  1.95e-09
+   0.005   1.00e+00  1.00e+00  4.73e-01  3.68e-02  1.80e-03  7.29e-05  2.55e-06
+   0.01    1.00e+00  1.00e+00  1.00e+00  6.09e-01  8.57e-02  7.21e-03  5.04e-04
+   0.02    1.00e+00  1.00e+00  1.00e+00  1.00e+00  9.70e-01  4.28e-01  7.43e-02
+   0.05    1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00
+   0.1     1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00
+   ======  ========  ========  ========  ========  ========  ========  ========
+
+.. table:: Overflow probability a codeword at M = 128
+
+   ======  ========  ========  ========  ========  ========  ========  ========
+   Kb      NZ_MAX 2  NZ_MAX 3  NZ_MAX 4  NZ_MAX 5  NZ_MAX 6  NZ_MAX 7  NZ_MAX 8
+   ======  ========  ========  ========  ========  ========  ========  ========
+   0.0001  1.38e-01  6.17e-04  1.91e-06  4.70e-09  9.55e-12  1.65e-14  2.48e-17
+   0.0002  4.45e-01  4.88e-03  3.03e-05  1.49e-07  6.05e-10  2.09e-12  6.27e-15
+   0.0005  9.73e-01  7.17e-02  1.15e-03  1.41e-05  1.43e-07  1.24e-09  9.27e-12
+   0.001   1.00e+00  4.34e-01  1.74e-02  4.29e-04  8.70e-06  1.50e-07  2.25e-09
+   0.002   1.00e+00  9.85e-01  2.25e-01  1.23e-02  5.02e-04  1.73e-05  5.17e-07
+   0.005   1.00e+00  1.00e+00  9.99e-01  5.93e-01  8.61e-02  7.66e-03  5.72e-04
+   0.01    1.00e+00  1.00e+00  1.00e+00  1.00e+00  9.69e-01  4.42e-01  8.24e-02
+   0.02    1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00
+   0.05    1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00
+   0.1     1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00  1.00e+00
+   ======  ========  ========  ========  ========  ========  ========  ========
 
 The background at which the overflow probability reaches 1e-3 per codeword:
 

@@ -279,5 +279,9 @@ make target or run that covers it.
      - Every sync restart drops the arm, because the restart clears the
        correlator itself.
      - ``test-top-jobs-gap`` (M = 16 then M = 128 with the input idle for 20
-       cycles behind the old job's last beat); the ingest's assertion that
-       an arm belongs to an order change, in every simulation
+       cycles behind the old job's last beat); ``test-frontend-order-gap``
+       (M = 16 then M = 128 with the input idle, then an M = 32 job at the
+       head in the cycle after the first beat behind the gap, whose marker
+       is not found, so sync locks at the M = 32 frames after it); the
+       ingest's assertion that an arm belongs to an order change, in every
+       simulation

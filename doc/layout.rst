@@ -70,7 +70,8 @@ Three units are too large to lay out whole in the time and memory the flow
 needs (about 18 GB at 60,000 cells). Each is taken through at a smaller size
 or by its sub-modules, as listed below. The super-gamma and extrinsic trees
 of the inner SISO are each split into a lane group and a join that are laid
-out alone. None of the four has been laid out yet.
+out alone. Of the four, the group and the join of the super-gamma tree
+have been laid out.
 
 ================  =========  ======================================================
 unit              cells      split as
@@ -96,44 +97,72 @@ Extrinsic memory  93,003     one bank ``apz_ileave_wbuf`` with its two
                              ``apz_ileave_xbar``
 ================  =========  ======================================================
 
-Every sub-module is timed with the unit constraints (``syn/constraints.sdc``),
-which give its ports the same budget as a unit boundary. Inside the enclosing
-unit its ports face registers or short logic, so these figures are
-conservative. ``syn/internal.sdc`` holds the budget of a port that faces a
-register of the enclosing unit directly.
+Every sub-module but the extrinsic join is timed with the unit constraints
+(``syn/constraints.sdc``), which give its ports the same budget as a unit
+boundary. Inside the enclosing unit its ports face registers or short logic,
+so these figures are conservative. ``syn/internal.sdc`` holds the budget of a
+port that faces a register of the enclosing unit directly.
+
+The extrinsic join is timed with ``SDC=syn/internal.sdc``, because every
+one of its inputs comes straight from a register of the inner SISO: the
+level-3 registers of the four lane groups, the prior, valid and half flags
+delayed to the tree, and the mode register of the control. Its extrinsics
+leave from a register, and its valid output is decoded in a few gates from
+its own flags and the mode register. With the unit constraints, the path
+from ``i_mode`` to ``o_valid`` would be given two boundary budgets that it
+does not have inside the SISO.
 
 Synthesis of the units
 **********************
 
-Each unit was also synthesized alone with ``make synth UNIT=<module>
-FLIST=rtl/<list>.f``, at the slow corner and 1,876 ps with the unit
-constraints, before placement. The rows other than ``apz_ileave`` and
-``apz_iterctl`` were measured before the last functional changes to their
-units (the ingest's slip and restart logic, the RAM wrappers' register-file
-packing, a reset on two last-beat flags, the encoder's stop at a soft reset,
-PREADY in the hard reset, the DMA's passed-deadline test and the ingest's
-hold of the loopback encoder in SEARCH). The cell counts
-that the layout runs report for the same units are those of the current RTL.
-The recursions were timed alone with the constraints of an internal block
-(``make synth UNIT=apz_inner_rec FLIST=rtl/apz_inner_siso.f
-SDC=syn/internal.sdc``: +638.2 ps, and ``UNIT=apz_outer_recursion
-FLIST=rtl/apz_outer_siso.f``: +595.6 ps).
+Each unit is also synthesized alone with ``make synth UNIT=<module>
+FLIST=<file list> SYN_CORES=1`` and timed at the slow corner at 1,876 ps
+with the unit constraints, before placement. The file lists are those of the
+layout runs (Results). The cells are the total of the synthesis report,
+macros included, and the slack is the worst setup slack after the design
+repair that ``syn/sta.tcl`` runs ahead of timing. The run time is the wall
+time of ``make synth`` and the peak memory the largest resident size of any
+of its steps, both from ``/usr/bin/time -v``. The units ran one at a time
+with one thread under ``nice -n 19``, beside layout flows on the shared
+8-core machine.
 
-==================  =======  =================
-unit                cells    worst slack (ps)
-==================  =======  =================
-``apz_dma``         9,052    +486
-``apz_encoder``     8,750    +388
-``apz_regs``        5,944    +391
-``apz_jobmgr``      1,535    +646
-``apz_ingest``      7,695    +496
-``apz_pstat``       5,533    +459
-``apz_chstore``     15,025   +106
-``apz_ileave``      93,003   +249
-``apz_iterctl``     17,283   +248
-``apz_outer_siso``  64,302   +487
-``apz_inner_siso``  239,633  +317
-==================  =======  =================
+Every row but the channel store was measured on the RTL of commit
+``50e3c1c``. The channel store was not synthesized again because its RTL is
+being changed, so its row is of an earlier RTL, and its macros, run time and
+memory were not recorded.
+
+==================  =======  ======  =================  =======  =======
+unit                cells    macros  worst slack (ps)   minutes  peak GB
+==================  =======  ======  =================  =======  =======
+``apz_jobmgr``      1,535    0       +645.8             0.6      0.3
+``apz_regs``        6,126    0       +410.8             0.9      0.3
+``apz_pstat``       5,533    0       +458.9             1.2      0.3
+``apz_ingest``      8,182    0       +421.3             0.8      0.3
+``apz_dma``         9,257    0       +491.7             0.9      0.3
+``apz_encoder``     8,859    8       +387.9             0.9      0.3
+``apz_iterctl``     17,124   12      +233.9             1.9      0.3
+``apz_outer_siso``  64,389   19      +472.1             7.1      0.6
+``apz_ileave``      93,032   64      +282.3             8.6      0.6
+``apz_inner_siso``  237,628  8       +227.8             29.2     2.0
+``apz_chstore``     15,025           +106
+==================  =======  ======  =================  =======  =======
+
+No unit misses timing. The two tightest units are the inner SISO, whose
+worst path runs from the register ``fwd_j[2]`` into the forward recursion
+(``g_alpha[3].u_rec.o_metric``), and the iteration controller, whose worst
+path runs from the input ``i_wdog_cycles[0]`` to the register
+``o_out_desc[23]``. The worst path of the encoder starts and ends at one
+write-data register (``u_coder.o_wr_data[3]``). Its output reaches 128
+write-data pins of the register-file macros, because the RAM wrapper repeats
+the write data in every lane of a packed macro word, and it takes 1,131 ps
+from the clock before placement.
+
+The recursions were timed alone on the same RTL, ``apz_inner_rec`` with the
+constraints of an internal block (``make synth UNIT=apz_inner_rec
+FLIST=rtl/apz_inner_siso.f SDC=syn/internal.sdc``) and
+``apz_outer_recursion`` with the unit constraints (``make synth
+UNIT=apz_outer_recursion FLIST=rtl/apz_outer_siso.f``). Their worst slacks
+are +638.2 ps (725 cells) and +595.6 ps (1,905 cells).
 
 Results
 *******
@@ -143,7 +172,7 @@ synthesis and of the routed design, which adds buffers, tap cells and the
 hold repair. Slacks are in ps. Every unit listed had every net routed, no
 global route overflow and no router violation, and no endpoint failed at
 either corner. The run time is the wall time of the flow on the shared
-8-core machine, with two to four threads a flow and other work running, and
+8-core machine, with two to six threads a flow and other work running, and
 the peak memory is the largest resident size of any step, both as measured
 by ``/usr/bin/time -v`` around ``make pnr``.
 
@@ -158,16 +187,29 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_ileave_xbar``      sub-module   2,389 / 2,864    +13.0     +165.5   +85.3    0    29       2.9
 ``apz_ileave_wbuf``      sub-module   1,542 / 1,898    +451.8    +25.7    +34.4    0    22       2.8
 ``apz_outer_recursion``  sub-module   1,905 / 2,356    +251.4    +5.7     +42.7    0    15       1.7
+``apz_inner_sgjoin``     sub-module   7,268 / 8,158    +392.1    +19.9    +30.4    0    52       3.5
+``apz_inner_sggroup``    sub-module   9,571 / 10,415   +376.1    +16.7    +38.4    0    56       3.0
+``apz_iterctl``          whole        17,124 / 20,148  +177.2    +76.2    +20.1    0    97       9.4
+``apz_inner_prep``       sub-module   5,419 / 6,410    +619.1    +18.9    +28.5    0    34       2.5
+``apz_inner_fetch``      sub-module   14,716 / 15,407  +274.2    +15.6    +33.5    0    42       6.6
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 
 With the present constraints the hold repair after clock-tree synthesis
 found no violation in the job manager, where with the earlier minimum delays
-of 30 ps and -10 ps it had buffered 119 endpoints with 134 buffers. These
-six flows ran with ``SYN_CORES=2``.
+of 30 ps and -10 ps it had buffered 119 endpoints with 134 buffers. In the
+LLR front it buffered 26 endpoints with 33 buffers, and the routed front has
+6,410 cells against 7,191 under the earlier delays.
+
+In the iteration controller and the channel fetch the hold repair buffered
+many endpoints (1,381 with 1,297 buffers in the controller, 667 with 270 in
+the fetch), and detailed routing took most of the run and set the peak
+memory. The router counted 5,138, 637, 494, 7 and 0 violations in five
+passes of the controller (68 of its 97 minutes) and 3,830, 487, 233, 7 and 0
+in five passes of the fetch (25 of its 42 minutes).
 
 These units were laid out with the earlier minimum port delays (30 ps at
 the inputs and -10 ps at the outputs) and the same maximum delays, and have
-not been laid out again since:
+not been laid out to the end since:
 
 =======================  ===========  ===============  ========  =======  =======  ===  =======
 unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes
@@ -177,24 +219,29 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_ingest``           whole        8,076 / 9,584    +289.1    +38.7    +22.4    0    99
 ``apz_dma``              whole        9,257 / 11,614   +331.2    +35.4    +18.3    0    114
 ``apz_encoder``          whole        8,788 / 9,974    +384.3    +68.0    +1.5     0    136
-``apz_inner_prep``       sub-module   5,419 / 7,191    +526.0    +33.4    +17.8    0    36
 ``apz_ileave_qpp``       sub-module   10,380 / 10,216  +151.8    +36.6    +31.6    0    79
 =======================  ===========  ===============  ========  =======  =======  ===  =======
 
 The ingest was laid out before its hold of the loopback encoder gained a
 term for SEARCH, which adds one input to the gate that drives its hold.
 
+A run of the register block with the present constraints was stopped in the
+first pass of detailed routing after 16 minutes, so it is not finished. The
+partial statistics, the ingest, the DMA and the encoder were not laid out
+again with the present constraints, for time.
+
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
-of the tree, with ``SYN_CORES=3`` for the partial statistics and the register
-block in the earlier runs, and ``SYN_CORES=2`` for the rest. The file list is
-``rtl/apz_ctrl.f`` for the job manager and the register block,
-``rtl/apz_frontend.f`` for the partial statistics, the ingest and the
-channel store, and the unit's own list (``rtl/apz_dma.f``,
-``rtl/apz_encoder.f``, ``rtl/apz_iterctl.f``, ``rtl/apz_inner_siso.f``,
-``rtl/apz_ileave.f``, ``rtl/apz_outer_siso.f``) for the others. The flow of
-``apz_pstat`` ran before the check was added to ``make pnr``, and its check
-was run on the same flow output with ``make pnr-check`` and the same
-variables.
+of the tree, with ``SYN_CORES=3`` for the partial statistics and the
+register block in the earlier runs, ``SYN_CORES=6`` for the iteration
+controller and the channel fetch, which ran one after the other, and
+``SYN_CORES=2`` for the rest. The file list is ``rtl/apz_ctrl.f`` for the
+job manager and the register block, ``rtl/apz_frontend.f`` for the partial
+statistics, the ingest and the channel store, and the unit's own list
+(``rtl/apz_dma.f``, ``rtl/apz_encoder.f``, ``rtl/apz_iterctl.f``,
+``rtl/apz_inner_siso.f``, ``rtl/apz_ileave.f``, ``rtl/apz_outer_siso.f``)
+for the others. The flow of ``apz_pstat`` ran before the check was added to
+``make pnr``, and its check was run on the same flow output with ``make
+pnr-check`` and the same variables.
 
 The two trees of the inner SISO were synthesized alone with ``make synth
 UNIT=<tree> FLIST=rtl/apz_inner_siso.f``. The super-gamma tree has +314.9 ps
@@ -297,15 +344,35 @@ to give the macros a clock close to that of the logic that drives them: a
 register between the input ports and the macro pins (a change of the RTL
 and of the channel store's read latency), or a floorplan that places the
 macros in a compact array around the clock entry with the registers beside
-their pins. Neither was tried.
+their pins. The floorplan was not tried.
+
+The register was tried on a copy of the design that is not in the
+repository. Every macro address, write-enable and write-data pin was driven
+from a flop of the channel store (the chip enable through one AND3 of the
+wrapper's tile decode), which made the read latency 3 cycles. Synthesized
+alone the unit grew from 14,965 to 18,290 cells at +666.6 ps, and the 105
+top-level tests run on it passed, with the same 8,833 cycles a codeword. Its ``make
+pnr`` failed in clock-tree synthesis after 19 minutes (1.1 GB at the peak),
+where detailed placement could not place one leaf buffer of the register
+tree (DPL-0036), which clock-tree synthesis had put in a gap of 5.7 um
+between two macros, about 1.7 um once their halos are taken off. Timed on that placement with the propagated clock, the
+macro clock pins came 1,217 ps after the edge at BC, behind a leaf buffer of
+350 ps and 378 ps of wire, while the registers saw about 465 ps. Hold
+missed by up to 650 ps at BC and 620 ps at WC on at least 2,000 endpoints
+(the count stopped there), of which 847 were macro pins and the others
+were fed from input ports, which now reach the new registers. Setup missed
+by 525 ps at WC on 247 endpoints. The register removes the port paths to the
+macros, but the unit's own clock insertion of about 465 ps still exceeds the
+60 ps that the minimum port delays assume, and the macro tree stays the
+later one. The change was not kept, because it did not close the unit, and
+the whole-block netlist is of the design without it.
 
 Layouts that did not close
 **************************
 
-No unit past 10,000 cells was laid out to the end. The flows below either
-failed in clock-tree synthesis or were stopped, and a flow stopped for time
-or for memory is not finished, which says nothing about the design. The
-figures are the best of every run so far.
+The flows below failed in clock-tree synthesis, were stopped or were not
+started. A flow stopped for time or for memory is not finished, which says
+nothing about the design. The figures are the best of every run so far.
 
 - The channel store (``make pnr UNIT=apz_chstore FLIST=rtl/apz_frontend.f``,
   14,965 cells and 96 macros) fails in clock-tree synthesis, as described
@@ -314,7 +381,10 @@ figures are the best of every run so far.
   by the repairs, with detailed placement failing on 21 hold buffers. A
   later run with the present constraints and ``SYN_CORES=4`` reached
   clock-tree synthesis after 40 minutes (1.1 GB at the peak up to then) and
-  was stopped there to try the clock settings on its placement.
+  was stopped there to try the clock settings on its placement. A third run,
+  of a copy with a register in front of every macro pin, failed in
+  clock-tree synthesis after 19 minutes, with hold at -650 ps at BC on that
+  placement, as described above.
 - The outer SISO at four engines (``make pnr UNIT=apz_outer_siso
   FLIST=rtl/apz_outer_siso.f DEFINES=APZ_N_OUTER=4``, 32,696 cells) failed in
   clock-tree synthesis after 24 minutes. The hold repair inserted 3,260
@@ -324,26 +394,15 @@ figures are the best of every run so far.
   the input pins (DPL-0036). A second run with the macro placer's boundary
   weight at 0 (``RTLMP_BOUNDARY_WT = 0``) passed clock-tree synthesis and was
   stopped in global routing for time, so it is not finished. Both runs used
-  the earlier minimum port delays. The boundary weight is not in
-  ``syn/config.mk``, because it has not yet closed a unit.
-- The iteration controller (whole, 17,124 cells) was stopped by the
-  machine's out-of-memory killer in the first pass of detailed routing after
-  170 minutes, with other flows beside it and 1,027 violations left to the
-  router's later passes. It is not finished.
-- ``apz_inner_fetch`` (14,716 cells) was stopped the same way in the first
-  pass of detailed routing after 59 minutes, with 2,458 violations. A later
-  run, with ``SYN_CORES=4`` and the present constraints, reached
-  clock-tree synthesis after 8 minutes (0.7 GB at the peak up to then) and
-  was stopped there to leave the machine to another job. It is not
-  finished.
+  the earlier minimum port delays, and no run with the present constraints
+  was started, for time. The boundary weight is not in ``syn/config.mk``,
+  because it has not yet closed a unit.
 - ``apz_inner_lanes`` (25,246 cells) was stopped for time at the start of
-  detailed routing. It is not finished.
-- The joins of the two trees of the inner SISO (``apz_inner_sgjoin``, 7,268
-  cells, and ``apz_inner_extjoin``, 25,694 cells, from ``make pnr
-  UNIT=<join> FLIST=rtl/apz_inner_siso.f``) were stopped after synthesis to
-  leave the machine to another job, and the lane groups were not started.
-  They are not finished.
-
-The crossbar shows that the router can clear a first pass of several
-thousand violations in its later passes, so the counts above do not show
-that these units cannot route.
+  detailed routing, and a second run was not started, for time. It is not
+  finished.
+- The lane group and the join of the extrinsic tree (``make pnr
+  UNIT=apz_inner_extgroup FLIST=rtl/apz_inner_siso.f``, 22,277 cells, and
+  ``make pnr UNIT=apz_inner_extjoin FLIST=rtl/apz_inner_siso.f
+  SDC=syn/internal.sdc``, 25,694 cells) have not been laid out. The join was
+  stopped after synthesis in an earlier run to leave the machine to another
+  job, and neither flow has been started since, for time.

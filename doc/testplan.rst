@@ -14,6 +14,12 @@ from the C reference model over DPI. Every test is a make target that prints
 the closing line "N passed, N failed" and exits non-zero on a failure, with
 fixed seeds and assertions on.
 
+In every top-level test the testbench also counts the bursts outstanding on
+the AXI port, from the address handshake to the response, and fails when more
+than 8 are outstanding. It prints the largest count at the end of the run. It
+drives ``i_apb_pprot`` and ``i_m_bid`` with new random values in every cycle,
+which the block must ignore.
+
 The top-level tests share one testbench binary and choose their test with
 ``+test=NAME``. The testbench identifies records at the AXI port: a status
 write counts when its response returns OKAY, unless a later status write goes
@@ -93,12 +99,12 @@ Tests
      - Ten M = 16 codewords back to back from the first cycle after the hard reset: noisy ones (Ks = 1.2, Kb = 0.01, four or five iterations) with two clean ones between them that stop at their first CRC, and a weak one at the end that runs to the limit of 8. The second clean codeword of a pair has no slow codeword ahead of it, and its record must come before the last beat of the noisy codeword behind it at least once in a run, so that its channel buffer is freed while that codeword fills. Every record, the first included, matches the model byte for byte, nothing is dropped, and the run is repeated after a hard reset in mid-traffic. That no row is read from a filling buffer is an assertion inside the design and is not checked here.
      - Design review 1
      - passes
-   * - ``test-top-crc-iter1``
+   * - no test of its own
      - A clean, strong codeword that passes its CRC after the first outer pass with early stopping on: ITERS is 1 and the record is good. With early stopping off it runs to the limit.
      - Corner case: CRC pass at iteration 1
      - covered by test-top-modes at every M and rate, and by test-top-errors
    * - ``test-top-ecc``
-     - One job with a limit of 4, at M = 16 (``test-top-ecc``) and M = 128 (``test-top-ecc-128``). A single flip and then a double flip are armed into the channel store while a noisy codeword fills, and a single and a double flip into the extrinsic memory in the second iteration of an all-erased codeword that decodes alone, with the next codeword arriving at once behind each. A single flip leaves the record as the model with ECC_SEC added (GOOD is unaffected), and CNT_CH_SEC counts at least once per inner pass. The double flip in the channel store stops the codeword in its first inner pass (ITERS 0, ECC_DED, no data). The double flip in the extrinsic memory stops the codeword after at least one completed iteration, with the decisions of its last completed pass when it has data. Every other record matches the model, IRQ_STATUS.ECC_SEC and ECC_DED are set, the SEC and DED counters of both memories are nonzero and nothing is dropped.
+     - One job with a limit of 4, at M = 16 (``test-top-ecc``) and M = 128 (``test-top-ecc-128``). A single flip and then a double flip are armed into the channel store while a noisy codeword fills, and a single and a double flip into the extrinsic memory in the second inner pass of an all-erased codeword that decodes alone, armed 0.55 frame periods after its last beat, with the next codeword arriving at once behind each. A single flip leaves the record as the model with ECC_SEC added (GOOD is unaffected), and CNT_CH_SEC counts at least once per inner pass. The double flip in the channel store stops the codeword in its first inner pass (ITERS 0, ECC_DED, no data). The double flip in the extrinsic memory stops the codeword after at least one completed iteration, with the decisions of its last completed pass when it has data. Every other record matches the model, IRQ_STATUS.ECC_SEC and ECC_DED are set, the SEC and DED counters of both memories are nonzero and nothing is dropped.
      - Corner case: double-bit error mid-iteration; design review 8
      - passes at M = 16 and 128
    * - ``test-top-overflow``, ``-m32``, ``-nz2``, ``-nz8``
@@ -201,6 +207,181 @@ Tests
      - Two clean M = 64 frames of a job with a fixed 8 iterations, a 100-cycle input gap behind them, and two M = 32 frames of a job of two codewords. The first M = 32 codeword waits for VERIFY in the third channel buffer, so the second is dropped whole (``CNT_DROP_CW`` 1, ``CNT_DROP_BEAT`` one codeword, ``NEXT_SEQ`` 3). Once the M = 64 records are written, three M = 16 frames of a job of two codewords follow from the expected M = 32 position. The marker misses there, and FLYWHEEL takes the codeword at the old position for the M = 32 job, whose record matches the model's M = 32 decode of those beats and which ends that job. The M = 16 search starts behind that codeword, so the third M = 16 frame's codeword is provisional when the input ends: 20,000 cycles later there are four records, ``NEXT_SEQ`` 4, ``JOB_ACCEPTED`` 0 and ``STATUS.SYNC`` at VERIFY. A fourth M = 16 frame commits it, and both M = 16 records match the model. ``CNT_LOCK`` is 3 and no loss of lock is counted.
      - Codeword dropped before an order change, the last codeword of a stream, an input gap at an order change
      - passes (about 100,000 cycles)
+   * - ``test-top-enable-pause``
+     - At M = 16 on clean input, a first job of two codewords ends by its count and two codewords then pass with the queue empty. They are neither accepted nor counted (``NEXT_SEQ`` 2, ``CNT_DROP_CW`` and ``CNT_DROP_BEAT`` 0), and ``STATUS.JOB_ACTIVE`` reads 0. A second job pushed in mid-codeword takes the codewords from the next one on. ``CTRL.ENABLE`` is then cleared in mid-codeword for two and a half frame periods under random AXI back-pressure. No codeword is accepted (``NEXT_SEQ``, ``JOB_ACCEPTED`` and ``JOB_STATUS`` keep their values), a record already started finishes, no address at offset 0 of an entry is raised from the second cycle after the access phase of the write (a record started in the access cycle raises its address in the next one), ``STATUS.SYNC`` stays at LOCK, and the decoded codewords keep their records (``STATUS.BUSY`` reads 1) until ``CTRL.ENABLE`` is set again in mid-codeword. The first record held back is then written within 2,000 cycles (200 in the run), the codewords from the next one on are accepted, and the six records match the model under their own jobs with nothing dropped. ``STATUS.BUSY`` reads 0 once every record is written, ``CNT_LOCK`` is 1 and no loss of lock is counted.
+     - ``CTRL.ENABLE`` cleared during a job; codewords that arrive while no job accepts
+     - passes (451 checks)
+   * - ``test-top-late-error``
+     - One soft reset as in ``test-top-soft-reset`` (clean M = 16 codewords, a limit of 3 without early stopping, random back-pressure), with every write response held from before the soft-reset write until 3,000 cycles later. Each response owed when the reset ends is returned as SLVERR or DECERR after it. ``STATUS.HALTED``, ``CNT_AXI_ERR``, ``CNT_BRESP_TIMEOUT``, ``IRQ_STATUS.AXI_ERR`` and ``IRQ_STATUS.TIMEOUT`` stay 0, and the records are checked as in ``test-top-soft-reset``: contiguous and each once, the lost-to-reset records first and below ``LOST_UPTO``, the first frame taken after the reset decoded first and every decoded record as the model.
+     - Responses discarded after a soft reset, whatever their code
+     - passes (875 checks)
+   * - ``test-top-inj-arm``
+     - At M = 16, clean codewords that pass at iteration 1, each sent once the input and the DMA are idle. A double flip armed into the channel store and replaced by a single one before the next write gives a record as the model with ``ECC_SEC``, a nonzero ``CNT_CH_SEC`` and no DED count. A double flip armed into both memories ahead of a soft reset, and one whose access phase falls in the datapath reset (placed from the delay between the write and the datapath reset measured at the first soft reset), leave the next codewords as the model with no ECC flag or count. Single flips armed into both memories then give ``ECC_SEC`` in the next record and raise both SEC counters. Across the first soft reset every RW register, ``NEXT_SEQ``, ``OLDEST_SEQ``, both ring indices and every counter keep their values, ``IRQ_STATUS`` gains only ``SOFT_DONE`` and ``JOB_END``, ``STATUS`` shows SEARCH with a job active, and neither soft reset counts a loss of lock.
+     - Error injection arms; what the soft reset keeps
+     - passes (615 checks)
+   * - ``test-top-soft-stuck``
+     - At M = 16 the write address channel is held with a record's address raised, and a soft reset is written. For 20,000 cycles the soft reset stays in its drain: ``CTRL.SOFT_RESET`` and ``STATUS.SOFT_BUSY`` read 1, ``SOFT_DONE`` stays 0, AWVALID stays high with its address, no burst is accepted, ``o_slot_tready`` stays high and no codeword is accepted or counted as dropped. A hard reset then ends it. A read of ``CTRL`` whose access phase falls in the reset completes in the first cycle after it with the reset value, a slot beat is taken in that cycle and AWVALID and WVALID are low. Thirty registers read their reset values, and three frames sent after a new job is pushed are decoded as the model from ``SEQ`` 0.
+     - Soft reset held by an address that is never accepted; hard reset during a soft reset
+     - passes (401 checks)
+   * - ``test-top-loss-zero``
+     - At M = 16 with ``SYNC_CFG`` written 0 (read back as 0), a marker erased by a burst after lock drops lock at once: ``STATUS.SYNC`` reads VERIFY, LOCK, SEARCH, VERIFY, LOCK and LOCK after the six markers, one loss is counted and flagged at the missed marker, its codeword is not accepted, and the other five records match the model.
+     - ``SYNC_CFG.LOSS_COUNT`` of 0 acting as 1
+     - passes (4,180 checks)
+   * - ``test-top-faults-16-23``, ``-32-12``, ``-32-23``, ``-64-12``, ``-64-23``, ``-128-12``, ``-128-23``
+     - One job of eight codewords at one order and rate (M = 16 at rate 2/3, and M = 32, 64 and 128 at both rates) with a limit of 6, the nominal SCALE and ERASE of the working signal and valid gaps in 10% of the cycles: a clean codeword that passes at iteration 1, a weak codeword from the model's Poisson channel that runs to the limit with a double flip armed into the extrinsic memory 0.4 frame periods after its last beat, a clean codeword behind it (good), a clean codeword with a double flip armed into the channel store a quarter period into its fill (ECC_DED, ITERS 0, no data), a clean codeword with one symbol of NZ_MAX + 1 firing slots (OVERFLOW and CRC_OK, failed), a codeword whose marker is erased by a burst that runs 12 beats into it (STATUS.SYNC at FLYWHEEL after it and LOCK at the next marker, decoded as the model), an all-erased codeword (runs to the limit, failed) and a clean last codeword (good). Every record is compared byte for byte with the model. In every record CRC_OK must equal the model's CRC of its decisions after ITERS iterations, and a good record must carry the bytes sent. CNT_GOOD, CNT_FAILED, CNT_OVF_CW, CNT_CH_DED, CNT_EXT_DED, CNT_LOCK 1, CNT_LOCK_LOSS 0, IRQ_STATUS and no drop.
+     - Corner cases at the orders and rates that ``test-top-errors``, ``-errors-128`` and ``-ecc`` leave out: double-bit errors in both memories, symbol over NZ_MAX, marker hit by an erasure burst, all-erased codeword, CRC pass at iteration 1
+     - passes at all seven orders and rates; the double flip in the extrinsic memory stops the weak codeword after one iteration (with data at M = 16 and 32, read in the inner pass, and without at M = 64 and 128, read in the outer pass)
+   * - ``test-top-sync-loss-m32``, ``-m64``
+     - As ``test-top-sync-loss`` at M = 32 rate 2/3 and at M = 64 rate 1/2, with the nominal SCALE and ERASE of the working signal: bursts from marker beat 8 to 40 beats into the codeword over the markers of frames 2, 4, 5 and 6. STATUS.SYNC, CNT_LOCK, CNT_LOCK_LOSS and IRQ_STATUS.LOSS after every marker, the trace SEARCH VERIFY LOCK FLYWHEEL LOCK FLYWHEEL SEARCH VERIFY LOCK, frame 6 not accepted, lock no later than the last beat of the second complete frame of clean input, every record against the model with the CRC check of ``test-top-faults-*``, and the clean codewords good.
+     - Loss of lock with hysteresis and reacquisition at M = 32 and 64
+     - passes, lock 1.011 (M = 32) and 1.013 (M = 64) frame periods from the first whole marker after the last burst, 1.994 and 1.997 from its end
+   * - ``test-top-fault-mix``, ``-16-128``
+     - Two jobs of three codewords queued back to back, M = 64 rate 2/3 then M = 16 rate 1/2 (``-16-128``: M = 16 rate 1/2 then M = 128 rate 2/3). Software sends each frame only when ``NEXT_SEQ`` less the records written, plus one behind a codeword that waits for VERIFY, is at most two. The write data channel is held from the first record until the new order's first codeword has been taken, so the old job's last codeword and the new job's first arrive during the hold, with one record written and ``NEXT_SEQ`` at 3. The old job's weak second codeword takes a double flip in the extrinsic memory in mid-decode, its third takes a double flip in the channel store while it fills, and the new job's second codeword has one symbol over NZ_MAX. Every record matches the model under its own job, with the CRC check of ``test-top-faults-*``. No codeword is dropped, CNT_LOCK is 2, CNT_LOCK_LOSS 0 and the queue is empty at the end.
+     - Double-bit errors in both memories with a held write channel and an M and rate change with codewords in flight
+     - passes, write data held 24,623 cycles (``fault-mix``), the weak codeword stopped after one iteration without data
+   * - ``test-top-fault-change``, ``-64-32``
+     - As ``test-top-jobs`` (``-64-32``: as ``test-top-jobs-64``), with three codewords in the new job. A double flip is armed into the extrinsic memory half an inner pass after the new order's first codeword is committed, while it and the old order's weak codeword decode side by side, and one into the channel store a quarter period into the new job's third codeword. Which codeword takes the extrinsic flip is not specified, so each of the two decoding codewords must either match the model or be stopped with ECC_DED as the model's decisions of its last completed iteration give, at most one of them is stopped, and one is stopped exactly when ``CNT_EXT_DED`` is nonzero. The channel-store flip stops its codeword with ITERS 0 and no data. The clean codewords of both jobs are good, with the CRC check of ``test-top-faults-*``, no drop, CNT_LOCK 2 and CNT_LOCK_LOSS 0.
+     - Double-bit errors while codewords of two orders are in flight
+     - passes; on seed 11 the extrinsic flip reaches the new order's first codeword, which stops in its first outer pass (ITERS 0, no data), and the old order's weak codeword decodes to its limit as the model
+   * - ``test-top-erased-limit-128``
+     - One job at M = 128 rate 2/3 with a limit of 16, early stopping and the reset ``WDOG_CYCLES``: a clean codeword, four all-erased codewords back to back on continuous input, and two clean codewords, each sent once ``NEXT_SEQ`` less the records written is at most two. Every accepted all-erased codeword is reported failed at ITERS 16 with the model's decisions and without WATCHDOG, the rest are dropped whole (records and ``CNT_DROP_CW`` add up to the frames sent, ``CNT_DROP_BEAT`` is one codeword a drop), the clean codewords are good, and the CRC check of ``test-top-faults-*`` holds for every record.
+     - All-erased codeword at the largest limit; the decoder moves on without hanging
+     - passes, 6 records and one all-erased codeword dropped
+   * - ``test-top-ecc-32``, ``-ecc-64``
+     - ``test-top-ecc`` at M = 32 and M = 64, rate 1/2.
+     - Corner case at M = 32 and 64: single and double-bit errors in both memories
+     - passes at M = 32 and 64
+   * - ``test-top-enable-commit``
+     - At M = 16 on clean input with a job of no count, the cycle in which a codeword is committed is found from ``NEXT_SEQ`` reads back to back on three codewords, each read at another phase, and must be the same number of cycles after the codeword's first beat on all three (a commit in cycle c shows in a read whose setup phase is in cycle c + 1 or later). A write clearing ``CTRL.ENABLE`` whose access phase is in the commit cycle of a later codeword leaves that codeword accepted, and one whose access phase is one cycle earlier leaves it out. ``CTRL.ENABLE`` is set again in mid-codeword each time, the next codeword is accepted, and the eleven records match the model with nothing dropped and one lock.
+     - ``CTRL.ENABLE`` cleared in the cycle of a commit
+     - passes (457 checks)
+   * - ``test-top-sync-reset``
+     - From the hard reset, with no job pushed and ``JOB_CFG`` at its reset value, clean M = 16 frames put ``STATUS.SYNC`` at VERIFY after the first marker and LOCK after the second, with ``CNT_LOCK`` and ``IRQ_STATUS.LOCK`` set and nothing accepted or dropped. A job of M = 16 pushed in mid-codeword takes the codewords from the next one on without a restart of sync, and the three records match the model.
+     - Sync order before the first push after the hard reset
+     - passes (198 checks)
+   * - ``test-top-inj-own``
+     - At M = 16 on clean codewords that pass at iteration 1, each sent with the input and the DMA idle. An arm of the extrinsic memory followed by a separate arm of the channel store raises both SEC counters, and the record matches the model with ``ECC_SEC``. A double arm of the extrinsic memory followed by a single arm of the channel store raises ``CNT_CH_SEC`` and ``CNT_EXT_DED`` but not ``CNT_CH_DED`` or ``CNT_EXT_SEC``, and the record carries ``ECC_DED`` and ``ECC_SEC`` and is not good.
+     - Each memory keeps its own injection arm
+     - passes (245 checks)
+   * - ``test-top-busy-fill``
+     - At M = 16, ``STATUS.BUSY`` is read back to back (over 1,000 reads in each window) while the first codeword of a job fills and waits for VERIFY up to four beats before the next marker ends, and while a codeword fills in LOCK with nothing else held, up to four beats before its last beat. Every read gives 0. ``STATUS.BUSY`` then reads 1 while the first and the third codeword decode and 0 once the records are written, and the three records match the model.
+     - ``STATUS.BUSY`` of codewords in the channel store
+     - passes (5,253 checks)
+   * - ``test-top-enc-soft``
+     - Encoder alone at M = 16, rate 1/2. A soft reset is written just after a frame's TLAST is taken, and another while the codeword of a whole frame is on the encoded output (cut at beat 1,005). Each time the next frame is queued in the first cycle of the datapath reset. ``o_data_tready`` is low for the 4 cycles of the datapath reset and high in the first cycle after it, in which the new frame's first beat is taken. The frame before the reset never completes on the output, every beat sent of it matches the model, the frame after the reset is encoded whole as the model, and ``CNT_ENC_FRAMES`` counts only the frames after the resets.
+     - Encoder at a soft reset; a user beat in the first cycle after the soft reset
+     - passes (48 checks)
+   * - ``test-top-resp-drain``
+     - At M = 16 with write responses held, the write data channel is held once a frame burst is complete and the burst behind it is raised, and a soft reset is written. While the drain waits for the write data, the held response returns as SLVERR: ``CNT_AXI_ERR`` reads 1 and ``IRQ_STATUS.AXI_ERR`` and ``STATUS.HALTED`` read 1 before the datapath reset. The soft reset then clears the halt and keeps the count. At a second soft reset every response owed is turned into DECERR and released so that the first returns in the first cycle after the datapath reset. None of them is counted or halts the DMA. The records of both resets are checked as in ``test-top-soft-reset``, and every decoded record matches the model under its own job.
+     - Write responses before the release and in the first cycle after the soft reset
+     - passes (732 checks)
+   * - ``test-top-ring-move``
+     - At M = 16 under random AXI back-pressure, three records go into a ring of four entries at the default base. Once the ring is empty and no record is pending, ``RING_BASE`` moves to 0x12_3456_8800 (above 4 GiB, with bits 10..0 written as ones and read back as 0) and ``RING_ENTRIES`` to 6. ``RING_WR_IDX`` keeps its value 3, every later burst lies inside the new ring, the next five records go into entries 3, 4, 5, 0 and 1 of it, and all eight records match the model.
+     - ``RING_BASE`` and ``RING_ENTRIES`` changed while the ring is empty; ring above 4 GiB
+     - passes (410 checks)
+
+Corner cases by order and rate
+==============================
+
+The table gives the tests that run each error path and corner case of the
+requirements at each PPM order and rate. A name stands for its target
+``test-top-<name>``, ``faults`` for ``test-top-faults-<M>-<rate>``, and
+``mix`` for the random mix, which changes M and rate with codewords in flight
+and holds the write data channel for up to 8,000 cycles at every order but
+injects no error. Sync does not depend on
+the rate, because the frame period of an order is the same at both rates, so
+the sync rows name the order only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - case
+     - M = 16
+     - M = 32
+     - M = 64
+     - M = 128
+   * - CRC pass at iteration 1
+     - 1/2: ``errors``, ``smoke``; 2/3: ``modes-slot-16``, ``faults``
+     - both: ``modes-slot-32``, ``faults``
+     - both: ``modes-slot-64``, ``faults``
+     - both: ``modes-slot-128``, ``faults``; 2/3: ``errors-128``
+   * - iteration limit reached, failed
+     - 1/2: ``decode``, ``errors``; 2/3: ``modes-slot-16``, ``faults``
+     - both: ``modes-slot-32``, ``faults``
+     - both: ``modes-slot-64``, ``faults``
+     - both: ``modes-slot-128``, ``faults``
+   * - double-bit error in the extrinsic memory mid-iteration
+     - 1/2: ``errors``, ``ecc``, ``cancel``, ``fault-mix-16-128``; 2/3: ``faults``
+     - 1/2: ``ecc-32``, ``faults``; 2/3: ``faults``, ``fault-change-64-32``
+     - 1/2: ``ecc-64``, ``faults``; 2/3: ``faults``, ``fault-mix``
+     - 1/2: ``ecc-128``, ``faults``; 2/3: ``errors-128``, ``faults``, ``fault-change``
+   * - double-bit error in the channel store
+     - 1/2: ``ecc``, ``fault-mix-16-128``; 2/3: ``faults``
+     - 1/2: ``ecc-32``, ``faults``; 2/3: ``faults``
+     - 1/2: ``ecc-64``, ``faults``; 2/3: ``faults``, ``fault-mix``
+     - 1/2: ``ecc-128``, ``faults``; 2/3: ``faults``
+   * - symbol with more than NZ_MAX firing slots
+     - 1/2: ``overflow``, ``errors``, ``overflow-nz2``, ``-nz8``, ``fault-mix``; 2/3: ``faults``
+     - 1/2: ``overflow-m32``, ``faults``; 2/3: ``faults``
+     - both: ``faults``
+     - 1/2: ``faults``; 2/3: ``errors-128``, ``faults``, ``fault-mix-16-128``
+   * - all-erased codeword, run to the limit
+     - 1/2: ``errors``, ``erasure``, ``ecc``; 2/3: ``faults``
+     - 1/2: ``ecc-32``, ``faults``; 2/3: ``faults``
+     - both: ``faults``
+     - 1/2: ``ecc-128``, ``faults``; 2/3: ``errors-128-sync``, ``faults``, ``erased-limit-128`` (limit 16)
+   * - marker hit by an erasure burst, lock held
+     - ``errors``, ``sync-burst``, ``faults``
+     - ``faults``, ``sync-loss-m32``
+     - ``faults``, ``sync-loss-m64``
+     - ``errors-128-sync``, ``sync-loss``, ``faults``
+   * - LOSS_COUNT misses, lock lost and regained
+     - ``sync-burst``
+     - ``sync-loss-m32``
+     - ``sync-loss-m64``
+     - ``sync-loss``
+   * - write data channel held while the next codewords arrive
+     - 1/2: ``axi-stall``, ``loopback-stall``, ``fault-mix``; ``mix``
+     - ``mix``
+     - 2/3: ``fault-mix``; ``mix``
+     - 2/3: ``errors-128-stall``, ``fault-mix-16-128``; ``mix``
+   * - M or rate change with codewords in flight
+     - ``jobs``, ``jobs-abort``, ``jobs-gap``, ``fault-mix``, ``fault-mix-16-128``, ``fault-change``, ``mix``
+     - ``jobs-64``, ``jobs-flush``, ``drop-order``, ``fault-change-64-32``, ``modes-slot-32``, ``mix``
+     - ``jobs-64``, ``jobs-flush``, ``drop-order``, ``fault-mix``, ``fault-change-64-32``, ``modes-slot-64``, ``mix``
+     - ``jobs``, ``jobs-abort``, ``jobs-gap``, ``fault-mix-16-128``, ``fault-change``, ``modes-slot-128``, ``mix``
+
+No test drops codewords for a held write channel at M = 32 or 64. There the
+write channel is held only in ``mix`` and ``fault-mix``, whose input is paced
+so that nothing is dropped. ``fault-mix`` holds the channel at M = 64 rate 2/3
+and ``fault-mix-16-128`` at M = 16 and 128, each across one order change.
+
+Interface rules without a top-level test
+****************************************
+
+The rules of the interface specification below are checked by no top-level
+test. Where a unit testbench checks one, it is named.
+
+* A ``RING_RD_IDX`` write in the cycle of the DMA's full check.
+* ``IRQ_STATUS.WDOG_STUCK`` and its hold while the condition lasts, which
+  needs a SISO that never acknowledges a cancel (iteration controller and
+  register testbenches).
+* Counter saturation (register testbench, with the counters forced near the
+  top).
+* A codeword committed in the cycle of an abort or flush write, and an abort
+  during a soft reset. The register testbench commits one in the cycle of a
+  soft-reset write.
+* ``SYNC_ACQ`` and ``SYNC_LOCK`` written while a marker is checked
+  (front-end testbench).
+* The 8-burst limit is checked in every test, but no test holds the
+  responses with enough bursts raised to reach it. The largest count in any
+  top-level test is 5.
+
+A user beat and a write response in the first cycle after the hard reset
+cannot occur. ``ENC_CTRL.ENABLE`` resets to 0, so ``o_data_tready`` is low
+then, and the hard reset clears the count of owed responses, so no burst is
+outstanding.
 
 Extrinsic comparison
 ********************
@@ -210,8 +391,8 @@ the extrinsic memory with the C model's fixed-point decoder, in every
 half-iteration. The checker ``apz_ext_check`` is bound into ``apz_scppm`` and
 watches unit ports only: the beats and codeword events that the ingest
 forwards, the pass starts, cancels and completions between the iteration
-controller and the two SISOs, the write ports of ``apz_ileave`` and the ECC
-error outputs of the two memories.
+controller and the two SISOs, the write ports and injection arm of
+``apz_ileave`` and the ECC error outputs of the two memories.
 
 The checker records the beats that the ingest forwards for each codeword, and
 the commit gives them the codeword's descriptor. At the codeword's first inner
@@ -245,22 +426,38 @@ datapath reset, writes only part of its positions. Those are compared, and
 the rest are not required. Every test prints the line ``extrinsics: N
 compared in I inner and O outer passes`` before its result.
 
-A double-bit error read from the extrinsic memory or the channel store leaves
-its codeword out of the comparison from the cycle in which the error is
-flagged, because the SISO then works from a value that the SECDED code
-reports as wrong, for which the model has no counterpart. The checker prints
-each such codeword with its sequence number and pass. Extrinsic-memory errors
-during a codeword's first inner pass are ignored, as the iteration controller
-ignores them, because that pass does not use the memory's contents. Corrected
-single-bit errors in either memory leave the codeword in the comparison.
+A double flip leaves its codeword out of the comparison, because the SISO then
+works from a value that the SECDED code reports as wrong, for which the model
+has no counterpart. The checker prints each such codeword with its sequence
+number and pass. Corrected single-bit errors in either memory leave the
+codeword in the comparison.
+
+In the extrinsic memory the codeword is found from the injection itself, not
+from the error flag. The checker follows the arm pulse into ``apz_ileave``
+and leaves out the codeword of the next write from that write on, so no write
+that could derive from the flipped entry is compared, however late the error
+is flagged. When an inner and an outer write come in that cycle, both
+codewords are left out, because the interface specification does not say
+which side takes the flip. An extrinsic-memory double-bit error flagged for a
+codeword that no armed write hit fails the test. Errors during a codeword's
+first inner pass are ignored, as the iteration controller ignores them,
+because that pass does not use the memory's contents.
+
+The flipped row of the channel store cannot be placed from these ports, so
+that codeword is left out from the cycle of the flag. A mismatch is therefore
+held until the end of its pass and reported only if no channel-store flag for
+the codeword came by then, which covers writes that derive from the row
+before the flag. A flag that comes only after the pass that read the row
+leaves the mismatches of that pass reported.
 
 Note that the checker takes the codeword from the ingest's output and not from
 the frame that the test sent. That the ingest forwards the sent frame is
 checked by the records, whose decisions are compared with the model's decode
 of the sent frame, and by the front-end testbench.
 
-The following codewords are left out in the suite, each from the pass in
-which its double-bit error was read.
+The following codewords are left out in the suite, each from the pass that
+wrote the flipped entry (extrinsic memory) or read the flipped row (channel
+store).
 
 .. list-table::
    :header-rows: 1
@@ -276,19 +473,63 @@ which its double-bit error was read.
      - double flip armed into the channel store
    * - ``test-top-ecc``, ``test-top-ecc-128``
      - SEQ 8
-     - 4
+     - 3
      - double flip armed into the extrinsic memory
    * - ``test-top-errors``
      - SEQ 1
-     - 3
+     - 2
      - double flip armed into the extrinsic memory
    * - ``test-top-errors-128``
      - SEQ 1
-     - 4
+     - 3
      - double flip armed into the extrinsic memory
    * - ``test-top-cancel``
      - SEQ 9
+     - 2
+     - double flip armed into the extrinsic memory
+   * - ``test-top-faults-16-23``, ``-32-12``, ``-32-23``
+     - SEQ 1
      - 3
+     - double flip armed into the extrinsic memory
+   * - ``test-top-faults-64-12``, ``-64-23``, ``-128-12``, ``-128-23``
+     - SEQ 1
+     - 4
+     - double flip armed into the extrinsic memory
+   * - ``test-top-faults-*`` (all seven)
+     - SEQ 3
+     - 1
+     - double flip armed into the channel store
+   * - ``test-top-fault-mix``
+     - SEQ 1
+     - 4
+     - double flip armed into the extrinsic memory
+   * - ``test-top-fault-mix-16-128``
+     - SEQ 1
+     - 3
+     - double flip armed into the extrinsic memory
+   * - ``test-top-fault-mix``, ``-16-128``
+     - SEQ 2
+     - 1
+     - double flip armed into the channel store
+   * - ``test-top-ecc-32``, ``-ecc-64``
+     - SEQ 2
+     - 1
+     - double flip armed into the channel store
+   * - ``test-top-ecc-32``, ``-ecc-64``
+     - SEQ 8
+     - 3
+     - double flip armed into the extrinsic memory
+   * - ``test-top-fault-change``, ``-64-32``
+     - SEQ 2
+     - 2
+     - double flip armed into the extrinsic memory
+   * - ``test-top-fault-change``, ``-64-32``
+     - SEQ 4
+     - 1
+     - double flip armed into the channel store
+   * - ``test-top-inj-own``
+     - SEQ 3
+     - 2
      - double flip armed into the extrinsic memory
 
 The table below gives the extrinsics that each top-level target of ``make
@@ -338,8 +579,8 @@ fixed seeds and do not change from run to run.
      - 10, 10
      - 0
    * - ``test-top-errors-128``
-     - 145,464
-     - 5, 4
+     - 121,541
+     - 4, 4
      - 0
    * - ``test-top-errors-128-sync``
      - 241,920
@@ -382,17 +623,13 @@ fixed seeds and do not change from run to run.
      - 33, 33
      - 1
    * - ``test-top-mix-slot-31``
-     - 1,118,880
-     - 37, 37
+     - 876,960
+     - 29, 29
      - 0
    * - ``test-top-mix-slot-32``
      - 1,058,400
      - 35, 35
      - 0
-   * - ``test-top-mix-slot-33``
-     - not printed, because the run ends at the cycle watchdog (known issue)
-     -
-     -
    * - ``test-top-slip-m16``
      - 544,320
      - 18, 18
@@ -442,8 +679,8 @@ fixed seeds and do not change from run to run.
      - 18, 18
      - 1
    * - ``test-top-errors``
-     - 373,024
-     - 12, 12
+     - 354,672
+     - 12, 11
      - 0
    * - ``test-top-lock-time``
      - 846,720
@@ -458,8 +695,8 @@ fixed seeds and do not change from run to run.
      - 3, 3
      - 0
    * - ``test-top-cancel``
-     - 441,920
-     - 15, 15
+     - 423,568
+     - 15, 14
      - 2
    * - ``test-top-axi-err``
      - 272,160
@@ -546,17 +783,317 @@ fixed seeds and do not change from run to run.
      - 50, 46 + 50, 46 + 50, 46
      - 12
    * - ``test-top-ecc``
-     - 586,784
-     - 19, 18
+     - 558,080
+     - 18, 18
      - 0
    * - ``test-top-ecc-128``
-     - 564,443
-     - 19, 18
+     - 561,981
+     - 18, 18
      - 0
    * - ``test-top-cancel-late-128``
      - 916,783
      - 33, 30
      - 3
+   * - ``test-top-enable-pause``
+     - 181,440
+     - 6, 6
+     - 0
+   * - ``test-top-late-error``
+     - 1,134,240
+     - 38, 37
+     - 1
+   * - ``test-top-inj-arm``
+     - 241,920
+     - 8, 8
+     - 0
+   * - ``test-top-soft-stuck``
+     - 846,720
+     - 28, 28
+     - 0
+   * - ``test-top-loss-zero``
+     - 151,200
+     - 5, 5
+     - 0
+   * - ``test-top-faults-16-23``
+     - 365,480
+     - 12, 11
+     - 0
+   * - ``test-top-faults-32-12``
+     - 366,766
+     - 12, 11
+     - 0
+   * - ``test-top-faults-32-23``
+     - 363,502
+     - 12, 11
+     - 0
+   * - ``test-top-faults-64-12``
+     - 368,322
+     - 12, 12
+     - 0
+   * - ``test-top-faults-64-23``
+     - 366,432
+     - 12, 12
+     - 0
+   * - ``test-top-faults-128-12``
+     - 370,972
+     - 12, 12
+     - 0
+   * - ``test-top-faults-128-23``
+     - 369,873
+     - 12, 12
+     - 0
+   * - ``test-top-sync-loss-m32``
+     - 302,400
+     - 10, 10
+     - 0
+   * - ``test-top-sync-loss-m64``
+     - 241,920
+     - 8, 8
+     - 0
+   * - ``test-top-fault-mix``
+     - 155,844
+     - 5, 5
+     - 0
+   * - ``test-top-fault-mix-16-128``
+     - 156,848
+     - 5, 4
+     - 0
+   * - ``test-top-erased-limit-128``
+     - 1,542,240
+     - 51, 51
+     - 0
+   * - ``test-top-ecc-32``
+     - 558,110
+     - 18, 18
+     - 0
+   * - ``test-top-ecc-64``
+     - 559,332
+     - 18, 18
+     - 0
+   * - ``test-top-fault-change``
+     - 554,806
+     - 18, 18
+     - 0
+   * - ``test-top-fault-change-64-32``
+     - 131,152
+     - 4, 3
+     - 0
+   * - ``test-top-enable-commit``
+     - 332,640
+     - 11, 11
+     - 0
+   * - ``test-top-sync-reset``
+     - 90,720
+     - 3, 3
+     - 0
+   * - ``test-top-inj-own``
+     - 90,720
+     - 3, 3
+     - 0
+   * - ``test-top-busy-fill``
+     - 90,720
+     - 3, 3
+     - 0
+   * - ``test-top-resp-drain``
+     - 423,360
+     - 14, 14
+     - 0
+   * - ``test-top-ring-move``
+     - 241,920
+     - 8, 8
+     - 0
+   * - ``test-top-drop-order``
+     - 695,520
+     - 23, 23
+     - 0
+   * - ``test-top-enc-soft``
+     - 0
+     - 0, 0
+     - 0
+   * - ``test-top-jobs-gap``
+     - 574,560
+     - 19, 19
+     - 0
+   * - ``test-top-mix-loopback-100``
+     - 725,760
+     - 24, 24
+     - 0
+   * - ``test-top-mix-loopback-101``
+     - 860,980
+     - 28, 28
+     - 1
+   * - ``test-top-mix-loopback-103``
+     - 635,040
+     - 21, 21
+     - 0
+   * - ``test-top-mix-loopback-104``
+     - 443,440
+     - 15, 14
+     - 1
+   * - ``test-top-mix-loopback-107``
+     - 786,240
+     - 26, 26
+     - 0
+   * - ``test-top-mix-loopback-109``
+     - 483,840
+     - 16, 16
+     - 0
+   * - ``test-top-mix-loopback-110``
+     - 756,000
+     - 25, 25
+     - 0
+   * - ``test-top-mix-loopback-111``
+     - 773,528
+     - 26, 25
+     - 1
+   * - ``test-top-mix-loopback-114``
+     - 1,044,384
+     - 35, 34
+     - 1
+   * - ``test-top-mix-loopback-115``
+     - 453,600
+     - 15, 15
+     - 0
+   * - ``test-top-mix-loopback-119``
+     - 962,816
+     - 32, 31
+     - 1
+   * - ``test-top-mix-loopback-120``
+     - 453,600
+     - 15, 15
+     - 0
+   * - ``test-top-mix-loopback-121``
+     - 831,140
+     - 27, 27
+     - 1
+   * - ``test-top-mix-loopback-122``
+     - 665,280
+     - 22, 22
+     - 0
+   * - ``test-top-mix-loopback-126``
+     - 1,101,600
+     - 36, 36
+     - 1
+   * - ``test-top-mix-loopback-127``
+     - 483,840
+     - 16, 16
+     - 0
+   * - ``test-top-mix-loopback-131``
+     - 695,520
+     - 23, 23
+     - 0
+   * - ``test-top-mix-loopback-132``
+     - 889,024
+     - 29, 29
+     - 1
+   * - ``test-top-mix-loopback-133``
+     - 1,168,944
+     - 39, 38
+     - 1
+   * - ``test-top-mix-loopback-134``
+     - 646,896
+     - 21, 21
+     - 1
+   * - ``test-top-mix-loopback-135``
+     - 665,280
+     - 22, 22
+     - 0
+   * - ``test-top-mix-loopback-137``
+     - 1,133,010
+     - 37, 37
+     - 1
+   * - ``test-top-mix-slot-100``
+     - 1,149,120
+     - 38, 38
+     - 0
+   * - ``test-top-mix-slot-101``
+     - 1,058,400
+     - 35, 35
+     - 0
+   * - ``test-top-mix-slot-103``
+     - 1,028,160
+     - 34, 34
+     - 0
+   * - ``test-top-mix-slot-104``
+     - 1,229,200
+     - 41, 40
+     - 1
+   * - ``test-top-mix-slot-107``
+     - 1,188,732
+     - 39, 39
+     - 1
+   * - ``test-top-mix-slot-109``
+     - 1,202,016
+     - 40, 39
+     - 1
+   * - ``test-top-mix-slot-110``
+     - 1,421,280
+     - 47, 47
+     - 0
+   * - ``test-top-mix-slot-111``
+     - 997,920
+     - 33, 33
+     - 0
+   * - ``test-top-mix-slot-114``
+     - 1,118,880
+     - 37, 37
+     - 0
+   * - ``test-top-mix-slot-115``
+     - 1,295,808
+     - 43, 42
+     - 1
+   * - ``test-top-mix-slot-119``
+     - 1,118,880
+     - 37, 37
+     - 0
+   * - ``test-top-mix-slot-120``
+     - 1,028,160
+     - 34, 34
+     - 0
+   * - ``test-top-mix-slot-121``
+     - 1,365,410
+     - 45, 45
+     - 1
+   * - ``test-top-mix-slot-122``
+     - 1,209,600
+     - 40, 40
+     - 0
+   * - ``test-top-mix-slot-126``
+     - 1,330,560
+     - 44, 44
+     - 0
+   * - ``test-top-mix-slot-127``
+     - 1,118,880
+     - 37, 37
+     - 0
+   * - ``test-top-mix-slot-131``
+     - 1,300,320
+     - 43, 43
+     - 0
+   * - ``test-top-mix-slot-132``
+     - 1,115,952
+     - 37, 36
+     - 1
+   * - ``test-top-mix-slot-133``
+     - 1,300,320
+     - 43, 43
+     - 0
+   * - ``test-top-mix-slot-134``
+     - 846,720
+     - 28, 28
+     - 0
+   * - ``test-top-mix-slot-135``
+     - 1,239,840
+     - 41, 41
+     - 0
+   * - ``test-top-mix-slot-137``
+     - 1,430,856
+     - 47, 47
+     - 1
+   * - ``test-top-mix-slot-33``
+     - 1,149,120
+     - 38, 38
+     - 0
 
 
 Results
@@ -577,291 +1114,291 @@ simulation time in seconds, without the build.
    * - ``test-top-overflow``
      - passes
      - 119
-     - 8
+     - 4
    * - ``test-top-overflow-m32``
      - passes
      - 119
-     - 12
+     - 6
    * - ``test-top-erasure``
      - passes
      - 143
-     - 9
+     - 5
    * - ``test-top-sync-burst``
      - passes
      - 9,911
-     - 19
+     - 7
    * - ``test-top-encoder``
      - passes
      - 70
-     - 17
+     - 8
    * - ``test-top-encoder-modes``
      - passes
      - 34
-     - 20
+     - 11
    * - ``test-top-overflow-nz2``
      - passes
      - 122
-     - 8
+     - 5
    * - ``test-top-overflow-nz8``
      - passes
      - 119
-     - 13
+     - 8
    * - ``test-top-drop-order``
      - passes
      - 1,167
-     - 28
+     - 18
    * - ``test-top-jobs-gap``
      - passes
      - 377
-     - 16
+     - 8
    * - ``test-top-errors-128``
      - passes
      - 119
-     - 20
+     - 10
    * - ``test-top-errors-128-sync``
      - passes
      - 134
-     - 27
+     - 14
    * - ``test-top-errors-128-stall``
      - passes
      - 1,250
-     - 45
+     - 26
    * - ``test-top-jobs``
      - passes
      - 376
-     - 14
+     - 7
    * - ``test-top-jobs-64``
      - passes
      - 838
-     - 17
+     - 10
    * - ``test-top-jobs-abort``
      - passes
      - 361
-     - 14
+     - 7
    * - ``test-top-jobs-flush``
      - passes
      - 842
-     - 15
+     - 11
    * - ``test-top-abort-decoded``
      - passes
      - 373 + 301
-     - 11
+     - 8
    * - ``test-top-mix-loopback-31``
      - passes
      - 2,506
-     - 30
+     - 20
    * - ``test-top-mix-loopback-32``
      - passes
      - 2,608
-     - 34
+     - 22
    * - ``test-top-mix-loopback-33``
      - passes
      - 2,402
-     - 32
+     - 23
    * - ``test-top-mix-loopback-100``
      - passes
      - 2,261
-     - 31
+     - 22
    * - ``test-top-mix-loopback-101``
      - passes
      - 2,771
-     - 27
+     - 23
    * - ``test-top-mix-loopback-103``
      - passes
      - 2,120
-     - 26
+     - 21
    * - ``test-top-mix-loopback-104``
      - passes
      - 2,700
-     - 26
+     - 21
    * - ``test-top-mix-loopback-107``
      - passes
      - 2,229
-     - 26
+     - 22
    * - ``test-top-mix-loopback-109``
      - passes
      - 2,186
-     - 23
+     - 20
    * - ``test-top-mix-loopback-110``
      - passes
      - 2,169
-     - 24
+     - 22
    * - ``test-top-mix-loopback-111``
      - passes
      - 1,979
-     - 23
+     - 20
    * - ``test-top-mix-loopback-114``
      - passes
      - 2,423
-     - 27
+     - 22
    * - ``test-top-mix-loopback-115``
      - passes
      - 2,212
-     - 21
+     - 19
    * - ``test-top-mix-loopback-119``
      - passes
      - 2,567
-     - 28
+     - 24
    * - ``test-top-mix-loopback-120``
      - passes
      - 2,097
-     - 26
+     - 20
    * - ``test-top-mix-loopback-121``
      - passes
      - 2,853
-     - 26
+     - 21
    * - ``test-top-mix-loopback-122``
      - passes
      - 3,026
-     - 26
+     - 21
    * - ``test-top-mix-loopback-126``
      - passes
      - 2,963
-     - 29
+     - 22
    * - ``test-top-mix-loopback-127``
      - passes
      - 2,020
-     - 27
+     - 19
    * - ``test-top-mix-loopback-131``
      - passes
      - 2,688
-     - 25
+     - 21
    * - ``test-top-mix-loopback-132``
      - passes
      - 3,005
-     - 32
+     - 25
    * - ``test-top-mix-loopback-133``
      - passes
      - 2,197
-     - 27
+     - 22
    * - ``test-top-mix-loopback-134``
      - passes
      - 2,671
-     - 22
+     - 19
    * - ``test-top-mix-loopback-135``
      - passes
      - 2,666
-     - 33
+     - 27
    * - ``test-top-mix-loopback-137``
      - passes
      - 2,434
-     - 36
+     - 28
    * - ``test-top-mix-slot-31``
      - passes
      - 3,792
-     - 37
+     - 24
    * - ``test-top-mix-slot-32``
      - passes
      - 4,018
-     - 43
+     - 27
    * - ``test-top-mix-slot-33``
      - passes
      - 4,188
-     - 40
+     - 30
    * - ``test-top-mix-slot-100``
      - passes
      - 4,671
-     - 44
+     - 30
    * - ``test-top-mix-slot-101``
      - passes
      - 4,365
-     - 37
+     - 28
    * - ``test-top-mix-slot-103``
      - passes
      - 4,164
-     - 35
+     - 28
    * - ``test-top-mix-slot-104``
      - passes
      - 4,759
-     - 35
+     - 32
    * - ``test-top-mix-slot-107``
      - passes
      - 4,296
-     - 40
+     - 27
    * - ``test-top-mix-slot-109``
      - passes
      - 4,553
-     - 33
+     - 26
    * - ``test-top-mix-slot-110``
      - passes
      - 4,814
-     - 43
+     - 34
    * - ``test-top-mix-slot-111``
      - passes
      - 4,426
-     - 36
+     - 29
    * - ``test-top-mix-slot-114``
      - passes
      - 3,793
-     - 36
+     - 24
    * - ``test-top-mix-slot-115``
      - passes
      - 4,928
-     - 42
+     - 32
    * - ``test-top-mix-slot-119``
      - passes
      - 4,284
-     - 38
+     - 26
    * - ``test-top-mix-slot-120``
      - passes
      - 3,888
-     - 28
+     - 26
    * - ``test-top-mix-slot-121``
      - passes
      - 4,764
-     - 42
+     - 29
    * - ``test-top-mix-slot-122``
      - passes
      - 4,700
-     - 37
+     - 28
    * - ``test-top-mix-slot-126``
      - passes
      - 4,751
-     - 48
+     - 32
    * - ``test-top-mix-slot-127``
      - passes
      - 4,463
-     - 35
+     - 29
    * - ``test-top-mix-slot-131``
      - passes
      - 4,643
-     - 40
+     - 27
    * - ``test-top-mix-slot-132``
      - passes
      - 4,136
-     - 38
+     - 25
    * - ``test-top-mix-slot-133``
      - passes
      - 4,282
-     - 41
+     - 27
    * - ``test-top-mix-slot-134``
      - passes
      - 4,103
-     - 32
+     - 25
    * - ``test-top-mix-slot-135``
      - passes
      - 4,261
-     - 30
+     - 27
    * - ``test-top-mix-slot-137``
      - passes
      - 4,918
-     - 37
+     - 33
    * - ``test-top-slip-m16``
      - passes
      - 6,694
-     - 9
+     - 7
    * - ``test-top-slip-m128-early``
      - passes
      - 14,922
-     - 34
+     - 17
    * - ``test-top-slip-m128-late``
      - passes
      - 14,934
-     - 35
+     - 17
    * - ``test-top-loopback-switch``
      - passes
      - 1,860
-     - 10
+     - 9
    * - ``test-top-lock-time-m32``
      - passes
      - 913
@@ -869,15 +1406,15 @@ simulation time in seconds, without the build.
    * - ``test-top-lock-time-m64``
      - passes
      - 1,249
-     - 39
+     - 22
    * - ``test-top-lock-time-m128``
      - passes
      - 1,461
-     - 48
+     - 29
    * - ``test-top-sync-loss``
      - passes
      - 29,247
-     - 35
+     - 23
    * - ``test-top-smoke``
      - passes
      - 86
@@ -889,7 +1426,7 @@ simulation time in seconds, without the build.
    * - ``test-top-axi-stall``
      - passes
      - 1,272
-     - 31
+     - 22
    * - ``test-top-resets``
      - passes
      - 1,143
@@ -901,7 +1438,7 @@ simulation time in seconds, without the build.
    * - ``test-top-lock-time``
      - passes
      - 1,063
-     - 15
+     - 17
    * - ``test-top-throughput``
      - passes
      - 783
@@ -909,11 +1446,11 @@ simulation time in seconds, without the build.
    * - ``test-top-loopback``
      - passes
      - 497
-     - 5
+     - 4
    * - ``test-top-cancel``
      - passes
      - 547
-     - 7
+     - 6
    * - ``test-top-axi-err``
      - passes
      - 533
@@ -921,7 +1458,7 @@ simulation time in seconds, without the build.
    * - ``test-top-bresp-timeout``
      - passes
      - 367
-     - 7
+     - 8
    * - ``test-top-ring-full``
      - passes
      - 289
@@ -933,15 +1470,15 @@ simulation time in seconds, without the build.
    * - ``test-top-loopback-stall``
      - passes
      - 604
-     - 10
+     - 11
    * - ``test-top-cancel-128``
      - passes
      - 394
-     - 10
+     - 8
    * - ``test-top-modes-slot-16``
      - passes
      - 501
-     - 5
+     - 4
    * - ``test-top-modes-slot-32``
      - passes
      - 913
@@ -949,11 +1486,11 @@ simulation time in seconds, without the build.
    * - ``test-top-modes-slot-64``
      - passes
      - 1,381
-     - 18
+     - 20
    * - ``test-top-modes-slot-128``
      - passes
      - 2,216
-     - 47
+     - 26
    * - ``test-top-modes-loopback-16``
      - passes
      - 565
@@ -969,23 +1506,23 @@ simulation time in seconds, without the build.
    * - ``test-top-modes-loopback-128``
      - passes
      - 1,879
-     - 34
+     - 25
    * - ``test-top-init``
      - passes
      - 86 + 86 + 86 + 86 + 86 + 86
-     - 12
+     - 13
    * - ``test-top-params-low``
      - passes
      - 752
-     - 17
+     - 7
    * - ``test-top-params-high``
      - passes
      - 655
-     - 19
+     - 13
    * - ``test-top-reset``
      - passes
      - 840
-     - 11
+     - 9
    * - ``test-top-first-cw``
      - passes
      - 1,427
@@ -993,11 +1530,11 @@ simulation time in seconds, without the build.
    * - ``test-top-cancel-late``
      - passes
      - 995
-     - 8
+     - 9
    * - ``test-top-soft-reset``
      - passes
      - 2,990 + 3,022 + 3,024
-     - 68
+     - 47
    * - ``test-top-ecc``
      - passes
      - 481
@@ -1005,11 +1542,130 @@ simulation time in seconds, without the build.
    * - ``test-top-ecc-128``
      - passes
      - 1,262
-     - 47
+     - 26
    * - ``test-top-cancel-late-128``
      - passes
      - 3,584
-     - 52
+     - 34
+   * - ``test-top-faults-16-23``
+     - passes
+     - 491
+     - 8
+   * - ``test-top-faults-32-12``
+     - passes
+     - 578
+     - 12
+   * - ``test-top-faults-32-23``
+     - passes
+     - 599
+     - 9
+   * - ``test-top-faults-64-12``
+     - passes
+     - 762
+     - 17
+   * - ``test-top-faults-64-23``
+     - passes
+     - 787
+     - 16
+   * - ``test-top-faults-128-12``
+     - passes
+     - 1,121
+     - 27
+   * - ``test-top-faults-128-23``
+     - passes
+     - 1,141
+     - 28
+   * - ``test-top-sync-loss-m32``
+     - passes
+     - 10,462
+     - 9
+   * - ``test-top-sync-loss-m64``
+     - passes
+     - 17,192
+     - 17
+   * - ``test-top-fault-mix``
+     - passes
+     - 465
+     - 10
+   * - ``test-top-fault-mix-16-128``
+     - passes
+     - 667
+     - 13
+   * - ``test-top-erased-limit-128``
+     - passes
+     - 3,917
+     - 40
+   * - ``test-top-ecc-32``
+     - passes
+     - 613
+     - 11
+   * - ``test-top-ecc-64``
+     - passes
+     - 839
+     - 18
+   * - ``test-top-fault-change``
+     - passes
+     - 476
+     - 11
+   * - ``test-top-fault-change-64-32``
+     - passes
+     - 638
+     - 12
+   * - ``test-top-busy-fill``
+     - passes
+     - 5,253
+     - 2
+   * - ``test-top-enable-commit``
+     - passes
+     - 457
+     - 9
+   * - ``test-top-enable-pause``
+     - passes
+     - 451
+     - 8
+   * - ``test-top-enc-soft``
+     - passes
+     - 48
+     - 4
+   * - ``test-top-inj-arm``
+     - passes
+     - 615
+     - 7
+   * - ``test-top-inj-own``
+     - passes
+     - 245
+     - 3
+   * - ``test-top-late-error``
+     - passes
+     - 875
+     - 10
+   * - ``test-top-loss-zero``
+     - passes
+     - 4,180
+     - 4
+   * - ``test-top-resp-drain``
+     - passes
+     - 732
+     - 11
+   * - ``test-top-ring-move``
+     - passes
+     - 410
+     - 6
+   * - ``test-top-soft-stuck``
+     - passes
+     - 401
+     - 8
+   * - ``test-top-sync-reset``
+     - passes
+     - 198
+     - 6
+
+The faults, fault-mix, fault-change, erased-limit and sync-loss tests also
+passed on seeds 12, 13 and 14 (``+seed=`` and ``+verilator+seed+`` set alike)
+with their own make targets, and these seeds are not in the suite.
+``test-top-mix-slot-31`` compared 876,960 extrinsics in 29 passes of each
+SISO in this run, where an earlier run had recorded 1,118,880 in 37 with the
+same 3,792 checks. The cause was not established.
 
 Random mix on further seeds
 ***************************
@@ -1219,7 +1875,7 @@ Coverage results
 ================
 
 In the last run of ``.ci/run`` (``make test`` followed by ``make coverage``),
-with all 136 tests passing, 1,718 of 1,761 design lines (97.6%) and 1,323 of
+with all 165 tests passing, 1,718 of 1,761 design lines (97.6%) and 1,323 of
 1,391 branch arms (95.1%) were hit, with the 9 exclusions applied, and all 41
 cover points were hit.
 

@@ -25,7 +25,7 @@ top level `apz_scppm`, and passes its own tests and the top-level tests
 
 | unit | module | tested by |
 | --- | --- | --- |
-| Ingest and sync: marker correlator, SEARCH/VERIFY/LOCK/FLYWHEEL, provisional codeword, slips, drops, loopback hold, restarts on an input switch or an order change | `apz_ingest` | `test-frontend-acq`, `-sync`, `-slip`, `-drop`, `-input`, `-order` |
+| Ingest and sync: marker correlator, SEARCH/VERIFY/LOCK/FLYWHEEL, provisional codeword, slips, drops, loopback hold, restarts on an input switch or an order change | `apz_ingest` | `test-frontend-acq`, `-sync`, `-slip`, `-drop`, `-input`, `-order`, `-order-gap` |
 | Partial statistics: NZ_MAX largest counts, erasure span, overflow | `apz_pstat` | `test-frontend-pstat` |
 | Channel store: three buffers with SECDED, ownership, ready in acceptance order | `apz_chstore` | `test-frontend-drop`, `test-frontend-ecc` |
 | Inner SISO: 64 slot lanes, super gammas, windowed one-cycle recursion, M = 16 to 128 | `apz_inner_siso` | `test-inner`, bit-exact against the C model |
@@ -36,7 +36,7 @@ top level `apz_scppm`, and passes its own tests and the top-level tests
 | Output DMA: ring of 2 KiB entries, status records, soft-reset drain, lost-to-reset records | `apz_dma` | `test-dma`, `make formal` |
 | Job manager: two-entry job queue, descriptors, abort, flush, soft-reset sequence | `apz_jobmgr` | `test-regs` |
 | Registers: APB4, interrupts, saturating counters, error injection | `apz_regs` | `test-regs` |
-| Top level: decode at every PPM order and rate from the slot input and through the loopback, job changes in flight, the corner cases at M = 16 and 128, slips, AXI stalls and errors, resets, interrupts | `apz_scppm` | `test-top-*` (the test plan) |
+| Top level: decode at every PPM order and rate from the slot input and through the loopback, job changes in flight, the corner cases at every order and rate, slips, AXI stalls and errors, resets, interrupts | `apz_scppm` | `test-top-*` (the test plan) |
 | C register header | `sw/apz_regs.h` | `test-regs` |
 
 The decoder core (both SISOs, the extrinsic memory and the iteration
@@ -65,26 +65,31 @@ decodes (Top-level test plan, Extrinsic comparison).
 | figure | target | result | make target |
 | --- | --- | --- | --- |
 | Cycles per codeword, M = 16, rate 1/2, 8 iterations, continuous input | 12,000 or fewer | 8,833 at the top level, 8,136 in the decoder core | `test-top-throughput`, `measure-core-throughput` |
-| Lock regained from clean input | within 2 codewords | at worst 1.010 (M = 16), 1.011 (32), 1.013 (64) and 1.015 (128) frame periods from the first whole marker of clean input, 2.002, 2.001, 2.001 and 2.000 from the first clean beat, the first clean codeword decoded | `test-top-lock-time`, `test-top-lock-time-m32`, `-m64`, `-m128`, `test-frontend-acq` |
+| Lock regained from clean input | within 2 codewords | at worst 1.010 (M = 16), 1.011 (32), 1.013 (64) and 1.015 (128) frame periods from the first whole marker of clean input, which is how the Performance analysis (Lock time) counts the target, and 2.002, 2.001, 2.001 and 2.000 from the first clean beat, which may fall inside a marker. The first clean codeword is decoded. | `test-top-lock-time`, `test-top-lock-time-m32`, `-m64`, `-m128`, `test-frontend-acq` |
 | Lock regained after a slip of 1 or 3 beats either way in LOCK, no erasure, M = 16 and 128 | within 2 codewords | lock at most 1.015 frame periods from the first whole marker after the slip (1.948 at M = 16 and 1.943 at M = 128 from the slip), and the first complete codeword of clean input after it decoded | `test-top-slip-m16`, `test-top-slip-m128-early`, `-late`, `test-frontend-slip` |
-| Lock regained after erasure bursts over LOSS_COUNT markers, M = 128 | within 2 codewords | 1.015 frame periods from the first whole marker after the last burst, 1.998 from its end | `test-top-sync-loss` |
+| Lock regained after erasure bursts over LOSS_COUNT markers, M = 32, 64 and 128 | within 2 codewords | 1.011 (M = 32), 1.013 (64) and 1.015 (128) frame periods from the first whole marker after the last burst, 1.994, 1.997 and 1.998 from its end | `test-top-sync-loss-m32`, `-m64`, `test-top-sync-loss` |
 | Fixed against floating point at FER 1e-2, M = 16 | within 0.2 dB | +0.015 dB (range -0.001 to +0.032); errors fixed/float 145/100 in 27,750 frames at -0.30 dB, 155/119 in 3,750 at -0.40 dB | `make -j3 fer FER_POINTS="16:-0.30:111 16:-0.40:15"` |
 | Fixed against floating point at FER 1e-2, M = 64 | within 0.2 dB | +0.017 dB (range -0.002 to +0.036); errors fixed/float 155/104 in 37,500 frames at 0.00 dB, 135/112 in 2,250 at -0.15 dB | `make -j3 fer FER_POINTS="64:0.00:150 64:-0.15:9"` |
 | Background up to which overflow stays below 1e-3 a codeword, NZ_MAX = 4, Ks = 2 | | 3.9e-3 (M = 16), 1.9e-3 (32), 9.5e-4 (64), 4.8e-4 (128) photons a slot | `make analysis` |
 | Encoder frame period | continuous stream | exactly 3,812 / 6,112 / 10,208 / 17,536 beats | `test-encoder` |
 | Inner pass at M = 16 / outer pass at rate 1/2 with 8 engines | | 1,014 / 989 cycles | `test-inner`, `test-outer` |
-| State-metric recursion in one cycle at 1,876 ps | no negative slack | inner `apz_inner_rec` +638.2 ps synthesized alone and +119.7 ps after layout; outer `apz_outer_recursion` +595.6 ps and +246.5 ps | `make synth` and `make pnr` with `UNIT=apz_inner_rec FLIST=rtl/apz_inner_siso.f` and `UNIT=apz_outer_recursion FLIST=rtl/apz_outer_siso.f` |
+| State-metric recursion in one cycle at 1,876 ps | no negative slack | inner `apz_inner_rec` +638.2 ps synthesized alone and +119.7 ps after layout, outer `apz_outer_recursion` +595.6 ps and +251.4 ps | `make synth SDC=syn/internal.sdc` and `make pnr`, each with `UNIT=apz_inner_rec FLIST=rtl/apz_inner_siso.f` and with `UNIT=apz_outer_recursion FLIST=rtl/apz_outer_siso.f` |
 | Extrinsics per half-iteration and decisions against the C model | bit for bit on every test codeword | no mismatch at every M and rate, in the extrinsics of every half-iteration of both SISOs alone, of the decoder core and of every top-level test that decodes (every written extrinsic, leaving out only codewords from a deliberate double-bit error on), and in the decisions and status records at the top level | `test-inner`, `test-outer`, `test-core`, `test-top-*` |
 | Encoder against the C encoder | bit for bit | no mismatch at every M and rate, with back-pressure and wrong-length frames | `test-encoder`, `test-top-encoder`, `test-top-encoder-modes` |
 | Interleaver | a bijection without bank conflicts | exhaustive at every M and rate, and the conflict assertions of the extrinsic memory never fire | `test-ilv-check`, `test-ileave`, `test-core` |
-| Alpha and beta metrics | never wrap | the range assertions of both recursions never fire | every simulation test |
+| Alpha and beta metrics | never wrap | the range assertions of both recursions never fire in any simulation build | `make test` |
+| Corner cases: a codeword that passes its CRC at iteration 1, a double-bit error in the extrinsic memory mid-iteration, a symbol over NZ_MAX, a marker hit by an erasure burst, a stalled AXI write channel while the next codeword arrives, and an all-erased codeword | each reported as the interface specification and the C model give, no codeword released as good without its CRC, no hang | all pass at every order and rate (Top-level test plan, Corner cases by order and rate), also combined with a held write channel and an order change, and every cover point of these cases is hit | `test-top-faults-*`, `test-top-fault-mix`, `-16-128`, `test-top-fault-change`, `-64-32`, `test-top-erased-limit-128`, `test-top-errors`, `test-top-errors-128`, `-128-sync`, `-128-stall`, `test-top-ecc`, `-ecc-32`, `-ecc-64`, `-ecc-128`, `test-top-overflow`, `test-top-sync-burst`, `test-top-sync-loss`, `test-top-axi-stall`, `test-top-erasure`, `make coverage` |
+| M or rate change between jobs with codewords in flight | no codeword in flight corrupted | every record as the model under its own job, on the slot input and through the loopback, on the 25 seeds of the random mix in CI and the 18 other seeds of `make mix-seeds` | `test-top-jobs`, `-jobs-64`, `-jobs-abort`, `-jobs-flush`, `-jobs-gap`, `test-top-drop-order`, `test-top-mix-*`, `make mix-seeds` |
+| Each reset alone, in mid-traffic, and an access in the first cycle after it | as the interface specification gives | pass for the hard reset and the soft reset | `test-top-reset`, `test-top-resets`, `test-top-soft-reset` |
 | Build ranges | NZ_MAX 2 to 8, LLR_W 5 to 8, 4, 8 and 16 engines | every value passes | `make test`, `make sweep` |
 | One status record for every accepted codeword, in acceptance order | always | order and numbering proved by k-induction at small size and asserted in every simulation; that every codeword is eventually reported is not proved | `make formal` |
 | Line and branch coverage of the RTL | 90% each | 97.6% of lines (1,718 of 1,761) and 95.1% of branch arms (1,323 of 1,391), 9 exclusions; all 41 cover points of the test plan hit | `make coverage` |
+| Formal proofs | proved at small sizes, a bounded proof with its depth | all eight proof tasks pass by k-induction at depths 5 to 12, none left as a bounded check (Formal proofs, Results) | `make formal` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
-| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by the job manager, partial statistics, register block, ingest, DMA and encoder whole and by seven sub-modules of the large units (Layout, Results); not closed for the channel store, the outer SISO at four engines, the iteration controller, two inner SISO sub-modules and the four new group and join modules of the inner trees (known issues) | `make pnr` |
+| Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +257.8 ps worst setup after the design repair, -272.6 ps before it (see below) | `make synth` |
+| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by the job manager, iteration controller, partial statistics, register block, ingest, DMA and encoder whole and by ten sub-modules of the large units (Layout, Results); not closed for the channel store after three attempts, and not finished for the outer SISO at four engines, the inner SISO's lane datapath and the extrinsic tree's lane group and join (known issues) | `make pnr` |
 | Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the present RTL | `make gate-decode`, `make gate` |
-| CI time | about 30 minutes | 1,247 s (21 minutes) | `.ci/run` |
+| CI time | about 30 minutes | 1,332 s (22 minutes) | `.ci/run` |
 
 Synthesis of the whole block (`make synth`), flat, with every RAM wrapper
 mapped to the ASAP7 macros and timed at the slow corner (RVT, SS, 0.63 V,
@@ -121,30 +126,42 @@ in the same 17,664 cycles on both (Gate-level checks, Results).
 `syn/constraints.sdc` (separate minimum and maximum delays on every port), and
 `syn/pnr_check.tcl` fails it on an unrouted net, a router violation, a negative
 slack at WC or BC, or a missing or unparsed report line. Units under 40,000
-cells go through whole. The inner SISO (239,633 cells), the extrinsic memory
-(93,003) and the outer SISO (64,302) go through by their sub-modules, and the
+cells go through whole. The inner SISO (237,628 cells), the extrinsic memory
+(93,032) and the outer SISO (64,389) go through by their sub-modules, and the
 outer SISO also at four engines, because the flow needs about 18 GB at 60,000
 cells. The inner SISO's super-gamma and extrinsic trees are split into lane
 groups and a join, each under 40,000 cells (9,571 and 7,268 cells for the
 super-gamma group and join, 22,277 and 25,694 for the extrinsic group and
-join). The job manager, partial statistics, register block, ingest, DMA and
-encoder closed whole, and the inner SISO's recursion, LLR front and control,
-the outer SISO's recursion, one extrinsic-memory bank, its address generator
-and its crossbar closed as sub-modules, with every net routed, no router
-violation and no negative slack at WC or BC (worst setup +13.0 ps, worst hold
-+1.5 ps). The minimum port delays include a 60 ps clock insertion delay of
-the neighbouring block (Layout, Flow and constraints), and six of these
-units were laid out again under them. The units that have not closed are
-listed under Known issues.
+join). The job manager, iteration controller, partial statistics, register
+block, ingest, DMA and encoder closed whole, and the inner SISO's recursion,
+LLR front, control, channel fetch and both super-gamma modules, the outer
+SISO's recursion, one extrinsic-memory bank, its address generator and its
+crossbar closed as sub-modules, with every net routed, no router violation and
+no negative slack at WC or BC (worst setup +13.0 ps, worst hold +1.5 ps). The
+minimum port delays include a 60 ps clock insertion delay of the neighbouring
+block (Layout, Flow and constraints). Eleven of these units were laid out
+under them, and the partial statistics, register block, ingest, DMA, encoder
+and address generator under the earlier minimum delays. The units that have
+not closed are listed under Known issues.
 
 ## Using it
 
-The tools are Verilator 5, slang, Verible, Yosys with read_slang, SymbiYosys
-with Bitwuzla, eqy, gcc, flock, ccache and Python 3. `make synth` and `make pnr`
-also need the OpenROAD flow with its ASAP7 platform (`FLOW_HOME`), and `make
-gate` needs Icarus Verilog. The test command, which CI runs, is
+The tools are Verilator 5 with `verilator_coverage`, slang, Verible, Yosys
+with read_slang, SymbiYosys with Bitwuzla, eqy, gcc and g++, GNU make, flock,
+ccache and Python 3. `make synth` and `make pnr` also need the OpenROAD flow
+with its ASAP7 platform (`FLOW_HOME`). `make gate` and `make gate-decode` run
+on the netlist that `make synth` leaves in `build/syn/apz_scppm` and take the
+cell models from `FLOW_HOME`, and `make gate` also needs Icarus Verilog. The
+test command, which CI runs, is
 
     make lint test elab formal mutants coverage
+
+A plain `make` runs `lint`, `test` and `elab`. One test runs by its name, such
+as `make test-encoder` or `make test-top-smoke`, and prints its log. The unit
+tests are named in the features table above and the top-level tests in the
+Top-level test plan (Tests). Every top-level test runs one testbench binary,
+`build/top/Vtb_top`, which the first of them builds (about 380 s with other
+builds beside it). `make test-top-smoke` then runs in about 4 s.
 
 `make lint` runs Verilator -Wall and slang on every unit and on the top level
 and compares every file of the `rtl/` lists with the output of
@@ -169,39 +186,40 @@ the data. The report lists every cover point with its count (Top-level test
 plan, Coverage). `make analysis`, `make fer`, `make sweep`, `make mix-seeds`,
 `measure-core-throughput`, `make synth`, `make gate`, `make gate-decode` and
 `make pnr` run outside CI. `make mix-seeds` runs the random mix on seeds 100
-to 139 through the loopback and on the slot input, and all 80 runs passed on
-the present design (Top-level test plan, Random mix on further seeds).
+to 139 through the loopback and on the slot input. All 80 runs passed on the
+present design, each started as its own target, and `make mix-seeds` itself
+last ran before the ingest's restart-arm fix and the paced slot input (Top-level
+test plan, Random mix on further seeds).
 
 A plain `make` runs `JOBS` jobs at once (one a core unless set), and the
-Verilator builds and the mutant copies share these job slots. Each testbench
-is built once for each parameter set, as a prerequisite of the tests that run
-it, and every test leaves its log in `build/logs`. The generated C++ is
-compiled one file a unit at -O1, at which `test-core` runs as fast as at -O2
-and six times faster than at -O0. The top-level builds are compiled at -O1 too,
-except the file that holds the initial block of their testbench. With every
-test task inlined, that block is one coroutine of about 340,000 lines, which
-gcc compiles in reasonable time only at -O0. When ccache is installed it keeps
-the objects in `build/ccache` for the mutant copies, which differ from the tree
-in one line. `.ci/run` installs the distribution packages it needs and runs the
-test command with one job a core, or fewer where there is less than 2.5 GB of
-memory a job. On this 8-core machine `.ci/run` from a fresh clone with an
-empty HOME took 1,247 s (21 minutes), with the gate-level decode of the
-netlist running beside it. The steps run side by side: lint 53 s, elab 218 s,
-formal 123 s, test 1,125 s (136 passed, 0 failed, no known issue), coverage
-4 s and mutants 116 s (27 killed, 1 proved equivalent, 2 waived).
+Verilator builds and the mutant copies share these job slots. Each testbench is
+built once for each parameter set, as a prerequisite of the tests that run it,
+and every test that `make test` runs leaves its log in `build/logs`. The
+generated C++ is compiled one file a unit at -O1, at which `test-core` runs as
+fast as at -O2 and six times faster than at -O0. The top-level builds are
+compiled at -O1 too, except the file that holds the initial block of their
+testbench. With every test task inlined, that block is one coroutine of about
+390,000 lines, which gcc compiles in reasonable time only at -O0. When ccache
+is installed it keeps the objects in `build/ccache` for the mutant copies,
+which differ from the tree in one line. `.ci/run` installs the distribution
+packages it needs and runs the test command with one job a core, or fewer where
+there is less than 2.5 GB of memory a job. On this 8-core machine `.ci/run`
+from a fresh clone with an empty HOME took 1,332 s (22 minutes), with nothing
+else heavy beside it. The steps run side by side: lint 55 s, elab 210 s,
+formal 119 s, test 1,020 s (165 passed, 0 failed, no known issue), coverage
+6 s and mutants 312 s (27 killed, 1 proved equivalent, 2 waived).
 
-Build parameters are set with `+define+APZ_NZ_MAX=`, `APZ_LLR_W`, `APZ_SM_W`
-and `APZ_N_OUTER` (defaults 4, 7, 8 and 8). One build ships, with the
-defaults. The tests also build NZ_MAX 2 and 8, LLR_W 5 and 8, SM_W 5 and 10
-and 4 and 16 outer engines, and the decoder core runs at LLR_W 5 and 8 and at
-4 and 16 outer engines. The whole top is built twice more at the ends of the
-ranges (NZ_MAX 2, LLR_W 5 and 4 engines, and NZ_MAX 8, LLR_W 8 and 16 engines)
-for one decode each (`test-top-params-low`, `test-top-params-high`). `make
-sweep` builds the values between the range ends (the decoder core at LLR_W 6,
-the inner SISO at NZ_MAX 3, 5, 6 and 7, and the front end at every NZ_MAX from
-2 to 8). All six of its tests passed on the RTL with the
-extrinsic-memory write buffers and the register-file model of the RAM wrappers
-(`make sweep`, 2,530 s with two jobs).
+Build parameters are set with `+define+APZ_NZ_MAX=`, `APZ_LLR_W`, `APZ_SM_W`,
+`APZ_N_OUTER` and `APZ_WIN_LEN` (defaults 4, 7, 8, 8 and 32). One build ships,
+with the defaults. The tests also build NZ_MAX 2 and 8, LLR_W 5 and 8, SM_W 5
+and 10 and 4 and 16 outer engines, and the decoder core runs at LLR_W 5 and 8
+and at 4 and 16 outer engines. The whole top is built twice more at the ends of
+the ranges (NZ_MAX 2, LLR_W 5 and 4 engines, and NZ_MAX 8, LLR_W 8 and 16
+engines) for one decode each (`test-top-params-low`, `test-top-params-high`).
+`make sweep` builds the values between the range ends (the decoder core at
+LLR_W 6, the inner SISO at NZ_MAX 3, 5, 6 and 7, and the front end at every
+NZ_MAX from 2 to 8). All six of its tests pass on the present RTL (`make
+sweep`, 814 s with two jobs and other builds beside it).
 
 Jobs of different M can be queued back to back with no register write
 between them. Every PPM order has its own acquisition and lock thresholds
@@ -212,7 +230,7 @@ only `LOSS_COUNT`.
 
 ## Known issues
 
-- Layout (`make pnr`) has not closed for the channel store after two
+- Layout (`make pnr`) has not closed for the channel store after three
   attempts. Its 96 macros are spread over a 308 um core and their clock
   arrives 348 to 678 ps after the edge at BC, so hold at the macro pins
   misses by up to -174 ps from registers and -523 ps from the input ports,
@@ -220,22 +238,32 @@ only `LOSS_COUNT`.
   multiplexers alone. A compact floorplan, denser clock buffering and the
   clock-tree options of the Layout document brought the register paths to
   -92 ps but not the port paths, and a larger macro tiling would spread
-  further. A register between the ports and the macro pins (one more cycle
-  of read latency) has not been tried (Layout, Clock of the channel store).
-- Layout has not finished for the outer SISO at four engines (its second run
-  passed clock-tree synthesis and was stopped in global routing for time),
-  the iteration controller (1,027 router violations after the first pass
-  when the machine ran out of memory), the inner SISO's channel fetch and
-  lane datapath (stopped for time and for the whole-block synthesis), and the
-  four group and join modules of the split inner trees, which have not been
-  laid out. The extrinsic join misses 213.9 ps port to port from `i_mode` to
-  `o_valid` with the unit constraints and meets with the internal ones
-  (+206.1 ps). These are not failures of the design, but the layout target
-  is unmet until they close (Layout, Layouts that did not close).
-- The units synthesized alone (Layout, Synthesis of the units) were measured
-  before the last functional changes to their units, and the ingest's layout
-  predates its hold of the loopback encoder in SEARCH and its drop of an
-  unused correlator restart. The whole-block synthesis and the gate-level
+  further. A register in front of every macro pin, tried on a copy, removed
+  the port paths to the macros, but its clock tree reached the macros up to
+  1,217 ps after the edge and left -650 ps of hold at BC, so it was not kept
+  (Layout, Clock of the channel store).
+- Layout has not finished for the outer SISO at four engines (its second run,
+  under the earlier minimum port delays, passed clock-tree synthesis and was
+  stopped in global routing for time), the inner SISO's lane datapath
+  (stopped for time at the start of detailed routing) and the lane group and
+  join of the extrinsic tree, which have not been laid out. None of them was
+  started again for time, which says nothing of the design, but the layout
+  target is unmet until they close (Layout, Layouts that did not close).
+- The partial statistics, register block, ingest, DMA, encoder and the
+  extrinsic memory's address generator were laid out under the earlier
+  minimum port delays only, and the ingest's layout predates its hold of the
+  loopback encoder in SEARCH and its drop of an unused correlator restart. A
+  run of the register block under the present delays was stopped in detailed
+  routing to free the machine for CI.
+- Lock regain is measured from the first whole marker of clean input, as the
+  Performance analysis (Lock time) defines the target, and takes at worst
+  1.015 frame periods. Counted instead from the first clean beat, which can
+  fall one beat into a marker, the worst case measured is 2.002 frame periods
+  at M = 16 (2.008 by the analysis), just over two codewords, because sync
+  enters VERIFY at the end of a whole marker and locks at the next one.
+- The channel store synthesized alone (Layout, Synthesis of the units)
+  predates its last functional changes. Every other unit was synthesized
+  again on the present RTL, and the whole-block synthesis and the gate-level
   runs are of the present RTL.
 - The gate-level decode runs clean frames at M = 16, rate 1/2, which pass
   their CRC at the first iteration, in a two-state simulator. Later
