@@ -126,10 +126,9 @@ of its steps, both from ``/usr/bin/time -v``. The units ran one at a time
 with one thread under ``nice -n 19``, beside layout flows on the shared
 8-core machine.
 
-Every row but the channel store was measured on the RTL of commit
-``50e3c1c``. The channel store was not synthesized again because its RTL is
-being changed, so its row is of an earlier RTL, and its macros, run time and
-memory were not recorded.
+The channel store was synthesized on the present RTL. The other rows were
+measured on an earlier tree, and the layout run of the register block
+synthesized the same cell count from the present RTL.
 
 ==================  =======  ======  =================  =======  =======
 unit                cells    macros  worst slack (ps)   minutes  peak GB
@@ -144,14 +143,18 @@ unit                cells    macros  worst slack (ps)   minutes  peak GB
 ``apz_outer_siso``  64,389   19      +472.1             7.1      0.6
 ``apz_ileave``      93,032   64      +282.3             8.6      0.6
 ``apz_inner_siso``  237,628  8       +227.8             29.2     2.0
-``apz_chstore``     15,025           +106
+``apz_chstore``     14,965   96      +46.7              0.8      0.3
 ==================  =======  ======  =================  =======  =======
 
-No unit misses timing. The two tightest units are the inner SISO, whose
-worst path runs from the register ``fwd_j[2]`` into the forward recursion
-(``g_alpha[3].u_rec.o_metric``), and the iteration controller, whose worst
-path runs from the input ``i_wdog_cycles[0]`` to the register
-``o_out_desc[23]``. The worst path of the encoder starts and ends at one
+No unit misses timing. The tightest unit is the channel store, whose worst
+path runs from the input ``i_sym[25]`` through the check-bit encoder, a chain
+of ten cells, to the gathered code word ``code_r[0][0]``, and its worst path
+from a macro output to a register has +641.5 ps. Before the design repair
+the worst path is -689.0 ps, from ``i_sym_valid`` to the macro address pins.
+The next two are the inner SISO, whose worst path runs from the register
+``fwd_j[2]`` into the forward recursion (``g_alpha[3].u_rec.o_metric``), and
+the iteration controller, whose worst path runs from the input
+``i_wdog_cycles[0]`` to the register ``o_out_desc[23]``. The worst path of the encoder starts and ends at one
 write-data register (``u_coder.o_wr_data[3]``). Its output reaches 128
 write-data pins of the register-file macros, because the RAM wrapper repeats
 the write data in every lane of a packed macro word, and it takes 1,131 ps

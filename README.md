@@ -261,10 +261,6 @@ only `LOSS_COUNT`.
   fall one beat into a marker, the worst case measured is 2.002 frame periods
   at M = 16 (2.008 by the analysis), just over two codewords, because sync
   enters VERIFY at the end of a whole marker and locks at the next one.
-- The channel store synthesized alone (Layout, Synthesis of the units)
-  predates its last functional changes. Every other unit was synthesized
-  again on the present RTL, and the whole-block synthesis and the gate-level
-  runs are of the present RTL.
 - The gate-level decode runs clean frames at M = 16, rate 1/2, which pass
   their CRC at the first iteration, in a two-state simulator. Later
   iterations, the error paths and the other orders and rates are simulated on
