@@ -195,13 +195,15 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_iterctl``          whole        17,124 / 20,148  +177.2    +76.2    +20.1    0    97       9.4
 ``apz_inner_prep``       sub-module   5,419 / 6,410    +619.1    +18.9    +28.5    0    34       2.5
 ``apz_inner_fetch``      sub-module   14,716 / 15,407  +274.2    +15.6    +33.5    0    42       6.6
+``apz_regs``             whole        6,126 / 6,755    +161.3    +31.8    +49.9    0    20       3.0
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 
 With the present constraints the hold repair after clock-tree synthesis
 found no violation in the job manager, where with the earlier minimum delays
 of 30 ps and -10 ps it had buffered 119 endpoints with 134 buffers. In the
 LLR front it buffered 26 endpoints with 33 buffers, and the routed front has
-6,410 cells against 7,191 under the earlier delays.
+6,410 cells against 7,191 under the earlier delays. In the register block it
+buffered 4 endpoints with 4 buffers.
 
 In the iteration controller and the channel fetch the hold repair buffered
 many endpoints (1,381 with 1,297 buffers in the controller, 667 with 270 in
@@ -218,7 +220,6 @@ not been laid out to the end since:
 unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes
 =======================  ===========  ===============  ========  =======  =======  ===  =======
 ``apz_pstat``            whole        5,533 / 6,136    +327.0    +11.8    +14.4    0    98
-``apz_regs``             whole        5,944 / 6,714    +228.7    +20.4    +14.7    0    41
 ``apz_ingest``           whole        8,076 / 9,584    +289.1    +38.7    +22.4    0    99
 ``apz_dma``              whole        9,257 / 11,614   +331.2    +35.4    +18.3    0    114
 ``apz_encoder``          whole        8,788 / 9,974    +384.3    +68.0    +1.5     0    136
@@ -228,14 +229,12 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 The ingest was laid out before its hold of the loopback encoder gained a
 term for SEARCH, which adds one input to the gate that drives its hold.
 
-A run of the register block with the present constraints was stopped in the
-first pass of detailed routing after 16 minutes, so it is not finished. The
-partial statistics, the ingest, the DMA and the encoder were not laid out
-again with the present constraints, for time.
+The partial statistics, the ingest, the DMA and the encoder were not laid
+out again with the present constraints, for time.
 
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
-of the tree, with ``SYN_CORES=3`` for the partial statistics and the
-register block in the earlier runs, ``SYN_CORES=6`` for the iteration
+of the tree, with ``SYN_CORES=3`` for the partial statistics in the earlier
+run, ``SYN_CORES=6`` for the iteration
 controller and the channel fetch, which ran one after the other, and
 ``SYN_CORES=2`` for the rest. The file list is ``rtl/apz_ctrl.f`` for the
 job manager and the register block, ``rtl/apz_frontend.f`` for the partial
