@@ -127,8 +127,9 @@ with one thread under ``nice -n 19``, beside layout flows on the shared
 8-core machine.
 
 The channel store was synthesized on the present RTL. The other rows were
-measured on an earlier tree, and the layout run of the register block
-synthesized the same cell count from the present RTL.
+measured on an earlier tree, and the layout runs of the register block and
+the partial statistics synthesized the same cell counts from the present
+RTL.
 
 ==================  =======  ======  =================  =======  =======
 unit                cells    macros  worst slack (ps)   minutes  peak GB
@@ -196,6 +197,7 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_inner_prep``       sub-module   5,419 / 6,410    +619.1    +18.9    +28.5    0    34       2.5
 ``apz_inner_fetch``      sub-module   14,716 / 15,407  +274.2    +15.6    +33.5    0    42       6.6
 ``apz_regs``             whole        6,126 / 6,755    +161.3    +31.8    +49.9    0    20       3.0
+``apz_pstat``            whole        5,533 / 5,963    +317.3    +10.7    +31.4    0    25       2.5
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 
 With the present constraints the hold repair after clock-tree synthesis
@@ -203,7 +205,8 @@ found no violation in the job manager, where with the earlier minimum delays
 of 30 ps and -10 ps it had buffered 119 endpoints with 134 buffers. In the
 LLR front it buffered 26 endpoints with 33 buffers, and the routed front has
 6,410 cells against 7,191 under the earlier delays. In the register block it
-buffered 4 endpoints with 4 buffers.
+buffered 4 endpoints with 4 buffers, and in the partial statistics 63
+endpoints with 172 buffers.
 
 In the iteration controller and the channel fetch the hold repair buffered
 many endpoints (1,381 with 1,297 buffers in the controller, 667 with 270 in
@@ -219,7 +222,6 @@ not been laid out to the end since:
 =======================  ===========  ===============  ========  =======  =======  ===  =======
 unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes
 =======================  ===========  ===============  ========  =======  =======  ===  =======
-``apz_pstat``            whole        5,533 / 6,136    +327.0    +11.8    +14.4    0    98
 ``apz_ingest``           whole        8,076 / 9,584    +289.1    +38.7    +22.4    0    99
 ``apz_dma``              whole        9,257 / 11,614   +331.2    +35.4    +18.3    0    114
 ``apz_encoder``          whole        8,788 / 9,974    +384.3    +68.0    +1.5     0    136
@@ -229,21 +231,18 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 The ingest was laid out before its hold of the loopback encoder gained a
 term for SEARCH, which adds one input to the gate that drives its hold.
 
-The partial statistics, the ingest, the DMA and the encoder were not laid
-out again with the present constraints, for time.
+The ingest, the DMA and the encoder were not laid out again with the
+present constraints, for time.
 
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
-of the tree, with ``SYN_CORES=3`` for the partial statistics in the earlier
-run, ``SYN_CORES=6`` for the iteration
+of the tree, with ``SYN_CORES=6`` for the iteration
 controller and the channel fetch, which ran one after the other, and
 ``SYN_CORES=2`` for the rest. The file list is ``rtl/apz_ctrl.f`` for the
 job manager and the register block, ``rtl/apz_frontend.f`` for the partial
 statistics, the ingest and the channel store, and the unit's own list
 (``rtl/apz_dma.f``, ``rtl/apz_encoder.f``, ``rtl/apz_iterctl.f``,
 ``rtl/apz_inner_siso.f``, ``rtl/apz_ileave.f``, ``rtl/apz_outer_siso.f``)
-for the others. The flow of ``apz_pstat`` ran before the check was added to
-``make pnr``, and its check was run on the same flow output with ``make
-pnr-check`` and the same variables.
+for the others.
 
 The two trees of the inner SISO were synthesized alone with ``make synth
 UNIT=<tree> FLIST=rtl/apz_inner_siso.f``. The super-gamma tree has +314.9 ps

@@ -139,9 +139,9 @@ SISO's recursion, one extrinsic-memory bank, its address generator and its
 crossbar closed as sub-modules, with every net routed, no router violation and
 no negative slack at WC or BC (worst setup +13.0 ps, worst hold +1.5 ps). The
 minimum port delays include a 60 ps clock insertion delay of the neighbouring
-block (Layout, Flow and constraints). Twelve of these units were laid out
-under them, and the partial statistics, ingest, DMA, encoder and address
-generator under the earlier minimum delays. The units that have
+block (Layout, Flow and constraints). Thirteen of these units were laid out
+under them, and the ingest, DMA, encoder and address generator under the
+earlier minimum delays. The units that have
 not closed are listed under Known issues.
 
 ## Using it
@@ -249,10 +249,10 @@ only `LOSS_COUNT`.
   join of the extrinsic tree, which have not been laid out. None of them was
   started again for time, which says nothing of the design, but the layout
   target is unmet until they close (Layout, Layouts that did not close).
-- The partial statistics, ingest, DMA, encoder and the extrinsic memory's
-  address generator were laid out under the earlier minimum port delays only,
-  and the ingest's layout predates its hold of the loopback encoder in SEARCH
-  and its drop of an unused correlator restart.
+- The ingest, DMA, encoder and the extrinsic memory's address generator were
+  laid out under the earlier minimum port delays only, and the ingest's layout
+  predates its hold of the loopback encoder in SEARCH and its drop of an
+  unused correlator restart.
 - Lock regain is measured from the first whole marker of clean input, as the
   Performance analysis (Lock time) defines the target, and takes at worst
   1.015 frame periods. Counted instead from the first clean beat, which can
