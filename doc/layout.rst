@@ -70,8 +70,8 @@ Three units are too large to lay out whole in the time and memory the flow
 needs (about 18 GB at 60,000 cells). Each is taken through at a smaller size
 or by its sub-modules, as listed below. The super-gamma and extrinsic trees
 of the inner SISO are each split into a lane group and a join that are laid
-out alone. Of the four, the group and the join of the super-gamma tree
-have been laid out.
+out alone. Of the four, the group and the join of the super-gamma tree and
+the group of the extrinsic tree have been laid out.
 
 ================  =========  ======================================================
 unit              cells      split as
@@ -198,6 +198,7 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_inner_fetch``      sub-module   14,716 / 15,407  +274.2    +15.6    +33.5    0    42       6.6
 ``apz_regs``             whole        6,126 / 6,755    +161.3    +31.8    +49.9    0    20       3.0
 ``apz_pstat``            whole        5,533 / 5,963    +317.3    +10.7    +31.4    0    25       2.5
+``apz_inner_extgroup``   sub-module   22,277 / 23,997  +299.1    +37.9    +45.4    0    54       7.9
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 
 With the present constraints the hold repair after clock-tree synthesis
@@ -208,12 +209,14 @@ LLR front it buffered 26 endpoints with 33 buffers, and the routed front has
 buffered 4 endpoints with 4 buffers, and in the partial statistics 63
 endpoints with 172 buffers.
 
-In the iteration controller and the channel fetch the hold repair buffered
-many endpoints (1,381 with 1,297 buffers in the controller, 667 with 270 in
-the fetch), and detailed routing took most of the run and set the peak
-memory. The router counted 5,138, 637, 494, 7 and 0 violations in five
-passes of the controller (68 of its 97 minutes) and 3,830, 487, 233, 7 and 0
-in five passes of the fetch (25 of its 42 minutes).
+In the iteration controller, the channel fetch and the extrinsic lane group
+the hold repair buffered many endpoints (1,381 with 1,297 buffers in the
+controller, 667 with 270 in the fetch, 410 with 1,028 in the lane group),
+and detailed routing took most of the run and set the peak memory. The
+router counted 5,138, 637, 494, 7 and 0 violations in five passes of the
+controller (68 of its 97 minutes), 3,830, 487, 233, 7 and 0 in five passes
+of the fetch (25 of its 42 minutes) and 5,504, 554, 334, 20, 2, 2 and 0 in
+seven passes of the lane group (40 of its 54 minutes).
 
 These units were laid out with the earlier minimum port delays (30 ps at
 the inputs and -10 ps at the outputs) and the same maximum delays, and have
@@ -236,7 +239,8 @@ present constraints, for time.
 
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
 of the tree, with ``SYN_CORES=6`` for the iteration
-controller and the channel fetch, which ran one after the other, and
+controller, the channel fetch and the extrinsic lane group, which ran one
+after the other, and
 ``SYN_CORES=2`` for the rest. The file list is ``rtl/apz_ctrl.f`` for the
 job manager and the register block, ``rtl/apz_frontend.f`` for the partial
 statistics, the ingest and the channel store, and the unit's own list
@@ -401,9 +405,7 @@ nothing about the design. The figures are the best of every run so far.
 - ``apz_inner_lanes`` (25,246 cells) was stopped for time at the start of
   detailed routing, and a second run was not started, for time. It is not
   finished.
-- The lane group and the join of the extrinsic tree (``make pnr
-  UNIT=apz_inner_extgroup FLIST=rtl/apz_inner_siso.f``, 22,277 cells, and
-  ``make pnr UNIT=apz_inner_extjoin FLIST=rtl/apz_inner_siso.f
-  SDC=syn/internal.sdc``, 25,694 cells) have not been laid out. The join was
-  stopped after synthesis in an earlier run to leave the machine to another
-  job, and neither flow has been started since, for time.
+- The join of the extrinsic tree (``make pnr UNIT=apz_inner_extjoin
+  FLIST=rtl/apz_inner_siso.f SDC=syn/internal.sdc``, 25,694 cells) has not
+  been laid out to the end. A first run was stopped after synthesis to leave
+  the machine to another job.
