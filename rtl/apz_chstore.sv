@@ -4,7 +4,7 @@ module apz_chstore
     input logic i_clk,
     input logic i_rst_n,
 
-    // symbols from the compressor (ports owned by the front end)
+    // symbols from the compressor
     input logic                  i_cw_start,
     input logic                  i_sym_valid,
     input sym_t                  i_sym,
@@ -145,7 +145,7 @@ module apz_chstore
     end
   end
 
-  // symbols go to the oldest filling buffer, offers and takes to the oldest waiting or open one
+  // oldest filling, waiting and open buffers
   always_comb begin
     fill_oh  = oldest(is_fill, older_r);
     head_oh  = oldest(is_waiting, older_r);
@@ -290,7 +290,7 @@ module apz_chstore
     if (wr_last) ovf_r[fill_buf] <= i_sym_ovf_count;
   end
 
-  // one-port memories, the filling buffer writes and bound buffers read
+  // one-port buffer memories
   for (genvar b = 0; b < N_CHBUF; b++) begin : g_buf
     always_comb begin
       ram_we[b]   = wr_en && fill_oh[b];
@@ -389,7 +389,7 @@ module apz_chstore
     rdy_desc_q <= o_rdy_desc;
   end
 
-  // reads come only from buffers handed to the iteration controller, never from a filling one
+  // reads only from bound buffers
   a_read_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_rd_valid || ((i_rd_buf < chbuf_t'(N_CHBUF)) && (rd_buf_state == BUF_BOUND)))
@@ -433,7 +433,7 @@ module apz_chstore
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ev_discard || !open_committed)
   else $error("apz_chstore: discard of a committed codeword");
 
-  // one owner a buffer: symbols go to one filling buffer, offers come from a held one
+  // one owner a buffer
   a_fill_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (fill_oh & (fill_oh - 1'b1)) == '0)
   else $error("apz_chstore: symbols for two buffers");

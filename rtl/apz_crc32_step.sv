@@ -6,7 +6,7 @@ module apz_crc32_step #(
     output logic [    31:0] o_crc
 );
 
-  // bit-serial definition unrolled; synthesis flattens it to an xor network
+  // bit-serial update, unrolled into an xor network
   always_comb begin
     logic [31:0] crc;
     crc = i_crc;

@@ -39,7 +39,7 @@ module apz_decbuf
   localparam int unsigned ENG_W = (N_OUTER > 1) ? $clog2(N_OUTER) : 1;
   localparam int unsigned QDEPTH = 2;
 
-  // crc bits kept in the last window of the last engine: the check stops before the tail
+  // crc bits in the last window of the last engine, which stop before the tail
   localparam int unsigned CRCLEN12 = T_RATE12 - TAIL_BITS - (N_OUTER - 1) * L12 - WIN_LEN * (NWIN12 - 1);
   localparam int unsigned CRCLEN23 = T_RATE23 - TAIL_BITS - (N_OUTER - 1) * L23 - WIN_LEN * (NWIN23 - 1);
 
@@ -75,7 +75,7 @@ module apz_decbuf
   endfunction
 
   // each engine's segment is checked as if padded to whole windows with zeros, and the
-  // segments are joined by multiplying with x^L; the preset enters as one constant
+  // segments are joined by a multiply by x^L, with the preset folded into one constant
   localparam gf_matrix_t JOIN12 = xpow_matrix(L12);
   localparam gf_matrix_t JOIN23 = xpow_matrix(L23);
   localparam logic [31:0] PRESET12 = preset_term(N_OUTER * L12 + WIN_LEN * NWIN12 - L12);
@@ -229,7 +229,7 @@ module apz_decbuf
     end
   end
 
-  // write stage: the chunk lands in one or two 128-bit words, kept in even and odd halves
+  // write stage, one or two 128-bit words in the even and odd halves
   logic    wr_valid_r;
   chunk_t  wr_data_r;
   step_t   wr_start_r;
@@ -286,7 +286,7 @@ module apz_decbuf
     end
   end
 
-  // buffers in step order inside a word; the read side reverses each byte
+  // buffers in step order inside a word, each byte reversed on read
   logic    [N_DECBUF-1:0][1:0][DEC_WORD_W-1:0] ram_rdata;
   decbuf_t                                     rd_buf_r;
   logic                                        rd_odd_r;

@@ -484,7 +484,7 @@ module apz_dma
   // a drain sends at most W_AHEAD bursts of MAX_BURST beats, one address and one idle load
   localparam int unsigned DRAIN_LIMIT = W_AHEAD * MAX_BURST + 2;
 
-  // the slave holds back an offered address or beat; the drain counts the other cycles
+  // the drain counts the cycles in which the slave holds nothing back
   assign slave_stall = (o_m_awvalid && !i_m_awready) || (o_m_wvalid && !i_m_wready);
 
   always_ff @(posedge i_clk) begin

@@ -46,8 +46,8 @@ module apz_dma_resp #(
   logic                          timeout_hit;
   logic                          ev_timeout_r;
 
-  // Bready follows the hard reset alone, so it is high through every soft reset and already in the
-  // first cycle after the hard reset ends.
+  // bready follows the hard reset alone, so it stays high through a soft reset and is high in
+  // the first cycle after a hard reset
   assign o_m_bready = i_rst_n;
   assign b_done = i_m_bvalid && i_rst_n;
 
@@ -62,8 +62,8 @@ module apz_dma_resp #(
     else if (!i_wlast_done && b_done) due_nxt = due_r - 1'b1;
   end
 
-  // Responses still owed while the datapath is in reset belong to bursts of the old epoch. They
-  // are counted off as they arrive so that none of them completes a later frame.
+  // responses owed while the datapath is in reset belong to bursts of the old epoch and are
+  // counted off as they arrive, to keep them from completing a later frame
   always_comb begin
     stale_nxt = stale_r;
     if (!i_dp_rst_n) stale_nxt = owed_nxt;
@@ -111,10 +111,9 @@ module apz_dma_resp #(
     else cycle_r <= cycle_r + 1'b1;
   end
 
-  // A burst keeps the limit in force when its last beat is accepted, so a shorter limit written
-  // later can put a passed deadline behind a longer one. The head is therefore tested for having
-  // passed its deadline, with one more time bit than the limit so the sign of the difference
-  // holds over the whole range.
+  // the head is tested for a passed deadline, with one more time bit than the limit to keep the
+  // sign of the difference, because a shorter limit written later can queue a passed deadline
+  // behind a longer one
   assign deadline_in.checked = (i_cfg_bresp_timeout != '0);
   assign deadline_in.cycle   = cycle_r + TIME_W'(i_cfg_bresp_timeout);
 

@@ -144,8 +144,8 @@ module apz_dma_wr
 
   assign aw_done = awvalid_r && i_m_awready;
 
-  // A new address is loaded only while awvalid is low, so the burst queue and the response count
-  // seen here already include every accepted address.
+  // a new address is loaded only while awvalid is low, so the burst queue and the response count
+  // seen here already include every accepted address
   assign aw_head_pop = aw_head_valid && !awvalid_r && !i_drain &&
       (wq_count < WQ_CNT_W'(W_AHEAD)) && (i_owed < OWED_W'(OWED_MAX));
 
@@ -287,8 +287,8 @@ module apz_dma_wr
   logic                  w_load;
   logic                  w_load_last;
 
-  // A beat that is already offered stays as it is. Beats loaded while draining carry no strobes
-  // and do not wait for data.
+  // an offered beat stays as it is, and beats loaded while draining carry no strobes and do not
+  // wait for data
   assign w_free = !wvalid_r || i_m_wready;
   assign w_load = w_free && wq_valid && (i_drain || data_valid);
   assign w_load_last = (w_beat_r == wq_len);

@@ -308,13 +308,13 @@ module apz_ileave
 
       assign in_rd = (ir_a_slot == slot_id_t'(s)) && ir_bank_en[b];
       assign in_wr = (iw_a_slot == slot_id_t'(s)) && iw_bank_en[b];
-      // the bank blocks its RAM while in reset, when the stage registers may still hold
-      // power-up values
       assign re    = in_rd || ((or_a_slot == slot_id_t'(s)) && or_bank_en[b]);
       assign we    = in_wr || ((ow_a_slot == slot_id_t'(s)) && ow_bank_en[b]);
       assign raddr = in_rd ? ir_bank_addr[b] : or_bank_addr[b];
       assign wdata = in_wr ? iw_bank_data[b] : ow_bank_data[b];
 
+      // the bank blocks its RAM while in reset, when the stage registers may still hold
+      // power-up values
       apz_ileave_wbuf #(
           .WIDTH(CODE_W),
           .DEPTH(BANK_DEPTH),
@@ -420,7 +420,7 @@ module apz_ileave
     end
   end
 
-  // ecc events: one side reports per cycle, the other waits in its pending register
+  // ecc events, one side a cycle and the other pending
   logic     in_ev_sec;
   logic     in_ev_ded;
   logic     ol_ev_sec;

@@ -24,14 +24,14 @@ module apz_ileave_check
 
   localparam int unsigned IDLE_W = $clog2(WIN_LEN + 1);
 
-  // a pass starts at its first read (symbol 0 of segment 0, or outer step 0) and is checked
-  // from there. Writes from the other side without such a read start an unchecked pass, and so
-  // does a first inner pass, which reads nothing. The first write of an inner pass that reads
-  // comes while its reads go on, and a first pass has run the forward recursion over a whole
-  // window without reads before its first write, so a first write with no inner read of the
-  // slot in the last WIN_LEN cycles belongs to a first pass, even right after a pass that was
-  // cancelled before its first write.
-  // one flag per entry and slot; the wide clears below are meant
+  // a pass is checked from its first read, at symbol 0 of segment 0 or outer step 0, and
+  // writes from the other side without such a read start an unchecked pass, as does a first
+  // inner pass, which reads nothing
+  // a first inner pass runs the forward recursion over a whole window before its first write
+  // and a later one reads while it writes, so a first write with no inner read of the slot in
+  // the last WIN_LEN cycles belongs to a first pass, also right after a cancelled pass
+
+  // one flag per entry and slot, the wide clears below are intended
   /* verilator lint_off WIDTHCONCAT */
   logic [N_CODED-1:0] read_seen_r  [N_SLOT];
   logic [ N_SLOT-1:0] checking_r;

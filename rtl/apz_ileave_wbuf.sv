@@ -32,10 +32,10 @@ module apz_ileave_wbuf #(
         .i_wmask('1)
     );
   end else begin : g_held
-    // the macro leaves a read undefined while another entry of its word is written, so every
-    // write is parked here and reaches the macro in a later cycle whose read is in another word.
-    // PACK + 1 entries never overflow, because a cycle that writes nothing to the macro has
-    // every parked entry in the read's word.
+    // every write is parked here and reaches the macro in a later cycle whose read is in
+    // another word, because the macro leaves a read undefined while another entry of its word
+    // is written, and PACK + 1 entries never overflow, because a cycle that writes nothing to
+    // the macro has every parked entry in the read's word
     localparam int unsigned ENTRIES = PACK + 1;
 
     logic [ENTRIES-1:0]            valid_r;

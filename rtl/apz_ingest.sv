@@ -29,7 +29,7 @@ module apz_ingest
     // channel store has a buffer free for filling
     input logic i_buf_free,
 
-    // beats to the compressor (ports owned by the front end)
+    // beats to the compressor
     output logic                   o_fe_valid,
     output logic  [    BEAT_W-1:0] o_fe_data,
     output logic  [     LANES-1:0] o_fe_erased,
@@ -176,8 +176,8 @@ module apz_ingest
     beat_mask = BEAT_IDX_W'(mode_beats_per_symbol(mode_r) - 1);
   end
 
-  // in loopback the encoder is held before the first beat of a codeword until a buffer is free.
-  // SEARCH holds it too, because the beats behind a marker are already taken when its hit is seen.
+  // in loopback the encoder is held before the first beat of a codeword until a buffer is free,
+  // and in SEARCH as well, because the beats behind a marker are taken before its hit is seen
   always_comb begin
     pos_ahead = {1'b0, pos_r} + (FRAME_W + 1)'(inflight_r);
     if (pos_ahead >= {1'b0, frame_beats}) pos_ahead = pos_ahead - {1'b0, frame_beats};
@@ -338,7 +338,6 @@ module apz_ingest
       mode_nxt = i_desc.mode;
       if (provisional_r) discard_nxt = 1'b1;
     end else begin
-
       // a provisional codeword is dropped as soon as no job accepts it
       if (provisional_r && !i_desc_valid) begin
         discard_nxt = 1'b1;
@@ -347,7 +346,6 @@ module apz_ingest
       end
 
       if (beat_valid) begin
-
         // marker checks
         case (state_r)
           SYNC_SEARCH: begin
@@ -416,7 +414,7 @@ module apz_ingest
         endcase
 
         if (reacquire) begin
-          // this beat ends a marker at a new position; a codeword filling at the old one ends now
+          // this beat ends a marker at a new position, which ends a codeword filling at the old one
           lost_nxt = cw_active_nxt && cw_store_nxt;
           cw_active_nxt = 1'b0;
           cw_store_nxt = 1'b0;
@@ -425,7 +423,7 @@ module apz_ingest
           pos_nxt = FRAME_W'(1);
           miss_nxt = '0;
         end else if (revert) begin
-          // the expected marker is there after all: the provisional codeword goes
+          // the expected marker is there after all, and the provisional codeword goes
           discard_nxt = discard_nxt || provisional_nxt;
           provisional_nxt = 1'b0;
           cw_active_nxt = 1'b0;
@@ -482,8 +480,8 @@ module apz_ingest
       recheck_nxt = 1'b0;
       change_pending_nxt = 1'b0;
 
-      // an arm that no beat has used yet is dropped as well, because this restart clears the chain.
-      // Kept, it would override a later clear and count a beat taken before that change.
+      // an arm that no beat has used yet is dropped as well, because this restart clears the chain
+      // and a kept arm would override a later clear and count a beat taken before that change
       chain_armed_nxt = 1'b0;
     end
 
@@ -586,7 +584,6 @@ module apz_ingest
   if (!PARAMS_OK) begin : g_params
     $error("apz_ingest: build parameters out of range");
   end
-
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slot_tready)

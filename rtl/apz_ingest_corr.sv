@@ -30,7 +30,7 @@ module apz_ingest_corr
   localparam int unsigned FILL_W = $clog2(CHAIN_LEN + 1);
   localparam int unsigned NO_TAP = LANES;
 
-  // lane tapped at delay stage e for a mode, NO_TAP when the stage has none
+  // lane tapped at a delay stage for a mode, NO_TAP when the stage has none
   function automatic int unsigned tap_lane(input mode_e mode, input int unsigned stage);
     int unsigned beats_per_symbol;
     int unsigned marker_beats;
@@ -111,7 +111,7 @@ module apz_ingest_corr
     filled = (32'(fill_nxt) >= marker_beats_of(i_mode));
   end
 
-  // chain, no reset: the fill count masks it until it has been rewritten
+  // chain without reset, masked by the fill count until rewritten
   always_ff @(posedge i_clk) begin
     if (i_beat_valid) begin
       partial_r <= partial_nxt;

@@ -171,8 +171,8 @@ module apz_inner_ctrl
   assign o_fwd_arrive   = arrive_r[ARRIVE_LAT-1];
   assign o_fwd_arrive_j = arrive_j_r[ARRIVE_LAT-1];
 
-  // backward pass over the window the forward pass has just finished; a short last window
-  // finishes before the backward pass of the one ahead of it and waits once
+  // backward pass over the window the forward pass has just finished
+  // a short last window finishes before the backward pass of the one ahead and waits once
   logic                     bwd_active_r;
   logic                     bwd_half_r;
   seg_idx_t                 bwd_k_r;

@@ -142,8 +142,8 @@ module apz_inner_extjoin
     level6_r[3:1] <= level5_r[3:1];
   end
 
-  // extrinsic = P(1) - P(0) - prior, saturated, on the extrinsic memory lanes; the lane map of
-  // every mode is fixed at elaboration
+  // extrinsic P(1) - P(0) - prior per memory lane, the lane map of every mode fixed at
+  // elaboration
   for (genvar n = 0; n < IL_LANES; n++) begin : g_out
     tree_t [MODE_COUNT-1:0] mode_one;
     tree_t [MODE_COUNT-1:0] mode_zero;

@@ -72,8 +72,8 @@ module apz_iterctl
   localparam int unsigned N_CTX = 4;
   localparam int unsigned CTX_W = $clog2(N_CTX);
 
-  // a cancelled pass stops issuing and drains at most two windows of a 128-ary inner pass
-  // (two cycles a symbol) plus its pipelines, a few hundred cycles; 1,024 leaves margin
+  // a cancelled pass drains at most two windows of an inner pass at M = 128, two cycles a
+  // symbol, plus its pipelines, which is a few hundred cycles, and 1,024 leaves margin
   localparam int unsigned CANCEL_LIMIT = 1024;
   localparam int unsigned CANCEL_W = $clog2(CANCEL_LIMIT + 1);
 
@@ -350,7 +350,7 @@ module apz_iterctl
     end
 
     // pass ends
-    // a pass is cancelled only if the siso was told so; a later stop acts after it
+    // a pass is cancelled only if the siso was told so, and a later stop acts after it
     if (inner_active_r && i_in_done) begin
       if (ctx_nxt[inner_ctx_r].stop) begin
         ctx_nxt[inner_ctx_r].state    = CTX_DONE;
@@ -405,7 +405,7 @@ module apz_iterctl
 
     if (rel_any) ctx_nxt[rel_ctx].rel_pend = 1'b0;
 
-    // record hand-over; a buffer without decisions comes straight back
+    // record hand-over, a buffer without decisions comes straight back
     if (pop) begin
       if (ctx_r[head_r].bound && ctx_r[head_r].has_data) dec_dma_nxt[ctx_r[head_r].dec] = 1'b1;
       head_nxt  = head_r + 1'b1;
@@ -575,7 +575,7 @@ module apz_iterctl
   logic       [ N_CHBUF-1:0] chbuf_dup;
   logic                      rdy_buf_held;
 
-  // a siso ends a cancelled pass after its reads in flight; the bench checks ILV_RD_LAT + 4
+  // a siso ends a cancelled pass within ILV_RD_LAT + 4 cycles, after its reads in flight
   localparam int unsigned CANCEL_ACK = ILV_RD_LAT + 4;
 
   // array elements are read here, because yosys cannot read them inside an assertion

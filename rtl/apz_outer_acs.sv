@@ -10,9 +10,9 @@ module apz_outer_acs
 );
 
   // each new state n takes maxstar(x_n, y_n) with x_n = d(p_n) + gx_n and
-  // y_n = d(q_n) + gy_n. The result is picked from the four candidates
-  // x|y_n - x|y_0, whose branch parts are formed ahead of the loop, and the
-  // two corrections are added after the pick.
+  // y_n = d(q_n) + gy_n, picked from the four candidates x|y_n - x|y_0, whose
+  // branch parts are formed ahead of the loop, and the two corrections are
+  // added after the pick
 
   typedef enum logic [1:0] {
     KIND_ZERO,

@@ -139,9 +139,9 @@ module apz_ram_1p_tiled
   end
 
   // read select and hold
-  // the macros leave their outputs undefined after a cycle without a read, so the last read word
-  // is held in flops to keep the behavioral model's output. the wrapper has no reset, and rd_r
-  // only chooses between two words that are unknown until the first read.
+  // the last read word is held in flops to match the behavioral model, because the macros
+  // leave their outputs undefined after a cycle without a read, and rd_r needs no reset
+  // because it only chooses between two words that are unknown until the first read
   logic              rd_r;
   logic [TILE_W-1:0] tile_r;
   logic [ WIDTH-1:0] hold_r;

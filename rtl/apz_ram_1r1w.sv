@@ -13,7 +13,7 @@ module apz_ram_1r1w #(
     input  logic [WIDTH-1:0] i_wmask
 );
 
-  // register-file tiling in every build; simulation puts a model of each macro in its place, so
+  // register-file tiling in every build, with a model of each macro in simulation, so that
   // the packing of several entries into one word is the one that is taped out
   if (apz_ram_pkg::regfile_tiled(WIDTH, DEPTH)) begin : g_macros
     apz_ram_1r1w_tiled #(

@@ -200,7 +200,7 @@ module apz_regs
     $error("apz_regs: build parameters out of range");
   end
 
-  // apb phases, no wait states out of reset; an access phase in the hard reset waits for its end
+  // apb phases, no wait states except for an access that waits out the hard reset
   assign setup = i_apb_psel && !i_apb_penable;
   assign access = i_apb_psel && i_apb_penable && o_apb_pready;
   assign wr = access && i_apb_pwrite;
