@@ -34,7 +34,7 @@ module apz_chstore
     input  row_t                  i_rd_row,
     output sym_t   [ROW_SYMS-1:0] o_rd_sym,
 
-    // test error injection into the next row write
+    // test error injection
     input logic i_inj_arm,
     input logic i_inj_double,
 

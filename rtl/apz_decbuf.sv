@@ -4,7 +4,7 @@ module apz_decbuf
     input logic i_clk,
     input logic i_rst_n,
 
-    // decisions from the outer siso, rate of the codeword in its pass
+    // decisions from the outer siso
     input logic                  i_dec_valid,
     input decbuf_t               i_dec_buf,
     input step_t                 i_dec_step,
@@ -13,7 +13,7 @@ module apz_decbuf
     input rate_e                 i_rate,
     input logic                  i_pass_start,
 
-    // crc of the pass, after its last window is stored
+    // crc of the pass
     output logic    o_crc_valid,
     output logic    o_crc_ok,
     output decbuf_t o_crc_buf,
@@ -132,7 +132,7 @@ module apz_decbuf
     end
   end
 
-  // two-entry queue per engine, entry 0 is the older
+  // two-entry queue per engine
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       queue_valid_r <= '0;

@@ -5,7 +5,7 @@ module apz_dma
     input logic i_rst_n,
     input logic i_dp_rst_n,
 
-    // ring settings and software read index
+    // ring settings
     input  logic        i_cfg_enable,
     // the ring base is 2 KiB aligned, its low bits are ignored
     /* verilator lint_off UNUSEDSIGNAL */
@@ -27,7 +27,7 @@ module apz_dma
     output logic                        o_dec_free_valid,
     output decbuf_t                     o_dec_free_buf,
 
-    // soft reset sequencing with the job manager
+    // soft reset handshake
     input  logic i_soft_req,
     output logic o_drained,
     input  logic i_lost_valid,
@@ -238,7 +238,7 @@ module apz_dma
     end
   end
 
-  // every burst is 16 beats except the last of the frame
+  // 16-beat bursts, last one shorter
   assign burst_beats = (beats_left_r < BEATS_W'(MAX_BURST)) ? beats_left_r : BEATS_W'(MAX_BURST);
   assign burst_final = (burst_beats == beats_left_r);
 
@@ -492,7 +492,7 @@ module apz_dma
     else if (!slave_stall && drain_work_r != '1) drain_work_r <= drain_work_r + 1'b1;
   end
 
-  // previous-cycle values, all low after the hard reset
+  // previous-cycle values
   always_ff @(posedge i_clk) begin
     hard_q <= i_rst_n;
     if (!i_rst_n) begin
@@ -510,7 +510,7 @@ module apz_dma
     wr_idx_next_q <= wr_idx_next;
   end
 
-  // an entry is held from the space check to its commit
+  // reserved ring entry
   assign reserved = (state_r == ST_DATA) || (state_r == ST_DATA_RESP) || (state_r == ST_STATUS) ||
       (state_r == ST_STATUS_RESP);
 

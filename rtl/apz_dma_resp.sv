@@ -7,7 +7,7 @@ module apz_dma_resp #(
     input logic        i_dp_rst_n,
     input logic [31:0] i_cfg_bresp_timeout,
 
-    // handshakes seen on the address and data channels
+    // address and data handshakes
     input logic i_aw_done,
     input logic i_wlast_done,
 

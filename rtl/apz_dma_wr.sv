@@ -78,7 +78,7 @@ module apz_dma_wr
     logic [BEAT_BYTES-1:0]   strb;
   } tag_t;
 
-  // command split into the address and fetch queues
+  // address and fetch queues
   logic                  aw_push_ready;
   logic                  fetch_push_ready;
   logic                  aw_head_valid;
@@ -169,7 +169,7 @@ module apz_dma_wr
   assign o_m_awprot = AXI_PROT;
   assign o_aw_done = aw_done;
 
-  // data fetch with credit for the data queue
+  // data fetch
   logic    [     LEN_W-1:0] fetch_beat_r;
   logic                     fetch_issue;
   logic                     fetch_last;

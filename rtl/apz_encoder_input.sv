@@ -196,7 +196,7 @@ module apz_encoder_input
     else push_data = 8'd0;
   end
 
-  // crc over data bytes, then the fill bits
+  // crc of data and fill bits
   apz_crc32_step #(
       .BITS(8)
   ) u_crc_byte (

@@ -50,7 +50,7 @@ module apz_encoder_mapper
     SEQ_DATA   = 2'd2
   } seq_e;
 
-  // beat bundle between the symbol register, the skid and the output
+  // beat bundle
   typedef struct packed {
     logic [BEAT_W-1:0] data;
     logic              last;
@@ -271,7 +271,7 @@ module apz_encoder_mapper
     end
   end
 
-  // symbol register, one symbol spans 1 << mode beats
+  // symbol register
   always_ff @(posedge i_clk) begin
     if (!i_dp_rst_n) begin
       sym_valid_r <= 1'b0;

@@ -31,11 +31,11 @@ module apz_ileave
     input  logic     [N_OUTER-1:0][1:0] i_ol_wr_mask,
     input  llr_t     [N_OUTER-1:0][1:0] i_ol_wr_llr,
 
-    // test error injection into the next write
+    // test error injection
     input logic i_inj_arm,
     input logic i_inj_double,
 
-    // ecc events, one pulse per corrected or detected entry read
+    // ecc events
     output logic     o_ecc_sec,
     output logic     o_ecc_ded,
     output slot_id_t o_ecc_slot
@@ -49,7 +49,7 @@ module apz_ileave
   typedef logic [BANK_AW-1:0] addr_t;
   typedef logic [CODE_W-1:0] code_t;
 
-  // bank and address of an inner position
+  // bank and address split
   function automatic logic [BANK_AW+BANK_W-1:0] split_pos(input pos_t pos);
     logic [9:0] upper;
     logic [8:0] third;
@@ -66,7 +66,7 @@ module apz_ileave
     return pos_t'(addr) * pos_t'(N_BANK) + pos_t'(bank);
   endfunction
 
-  // stage a: lane positions, banks and codes
+  // stage a, positions and codes
   pos_t [IL_LANES-1:0] in_rd_pos;
   logic [IL_LANES-1:0] in_rd_used;
   pos_t [IL_LANES-1:0] in_wr_pos;
@@ -216,7 +216,7 @@ module apz_ileave
     end
   end
 
-  // stage b: bank crossbars and memory ports
+  // stage b, crossbars and banks
   localparam int unsigned WR_W = BANK_AW + CODE_W;
 
   logic [OL_LANES-1:0]              or_a_en;
@@ -294,7 +294,7 @@ module apz_ileave
       .o_conflict(ow_conflict)
   );
 
-  // one-read one-write banks per slot, a slot is served by one side at a time
+  // one-read one-write banks per slot
   code_t [N_SLOT-1:0][N_BANK-1:0] bank_rdata;
 
   for (genvar s = 0; s < N_SLOT; s++) begin : g_slot
@@ -369,7 +369,7 @@ module apz_ileave
     end
   end
 
-  // stage c: return crossbars and correction
+  // stage c, return and correction
   code_t [IL_LANES-1:0] ir_code;
   code_t [OL_LANES-1:0] or_code;
   llr_t  [IL_LANES-1:0] ir_llr;
@@ -566,7 +566,7 @@ module apz_ileave
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !ow_conflict)
   else $error("apz_ileave: two outer writes in one bank");
 
-  // the two sides never share a slot
+  // sides on separate slots
   a_side_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((|ir_a_en) || (|iw_a_en)) && ((|or_a_en) || (|ow_a_en)) |->

@@ -40,7 +40,7 @@ module apz_ileave_check
   logic [ N_SLOT-1:0] inner_recent;
   logic [ IDLE_W-1:0] inner_idle_r [N_SLOT];
 
-  // cycles since the last inner read of each slot
+  // inner read age per slot
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < N_SLOT; s++) begin
       if (!i_rst_n) inner_idle_r[s] <= IDLE_W'(WIN_LEN);
@@ -105,7 +105,7 @@ module apz_ileave_check
           if (i_ol_rd_en[n] && (i_ol_rd_slot == slot_id_t'(s))) seen[i_ol_rd_pos[n]] = 1'b1;
         end
 
-        // writes of entries not yet read in the pass
+        // writes before reads
         for (int n = 0; n < IL_LANES; n++) begin
           if (checking && i_in_wr_en[n] && (i_in_wr_slot == slot_id_t'(s))) begin
             a_inner_read_first :

@@ -7,7 +7,7 @@ module apz_ileave_lanes
     output logic     [IL_LANES-1:0] o_used
 );
 
-  // first inner position of each segment's symbol
+  // segment base positions
   pos_t [MAX_SEGS-1:0] seg_base;
 
   always_comb begin

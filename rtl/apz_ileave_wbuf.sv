@@ -91,7 +91,7 @@ module apz_ileave_wbuf #(
       parked(second, addr_r, data_r, second_addr, second_data);
     end
 
-    // the write to the macro, and reads of parked entries
+    // macro write and parked reads
     always_comb begin
       first_blocked = i_re && (first_addr >> LANE_BITS) == (i_raddr >> LANE_BITS);
       pick          = first_blocked ? second : first;
@@ -148,7 +148,7 @@ module apz_ileave_wbuf #(
         .i_wmask('1)
     );
 
-    // a read of a parked entry takes its data from here
+    // parked read data
     assign o_rdata = fwd_r ? fwd_data_r : ram_rdata;
 
 `ifndef SYNTHESIS

@@ -10,7 +10,7 @@ module apz_ingest
     input  logic [BEAT_W-1:0] i_slot_tdata,
     input  logic [ LANES-1:0] i_slot_tuser,
 
-    // loopback slot stream from the encoder
+    // loopback stream from the encoder
     input  logic              i_lb_tvalid,
     output logic              o_lb_tready,
     input  logic [BEAT_W-1:0] i_lb_tdata,
@@ -21,12 +21,12 @@ module apz_ingest
     input mode_thr_t              i_cfg_lock_thr,
     input logic      [LOSS_W-1:0] i_cfg_loss_count,
 
-    // descriptor of the next codeword, consumed on commit
+    // next codeword descriptor
     input  logic  i_desc_valid,
     input  desc_t i_desc,
     output logic  o_desc_take,
 
-    // channel store has a buffer free for filling
+    // free channel store buffer
     input logic i_buf_free,
 
     // beats to the compressor
@@ -42,7 +42,7 @@ module apz_ingest
     output logic                   o_fe_discard,
     output logic                   o_fe_lost,
 
-    // buffer reservation in the channel store
+    // channel store reservation
     output logic o_cw_start,
 
     // status and counter events
@@ -81,7 +81,7 @@ module apz_ingest
   logic                          hit_lock;
   logic                          clear;
 
-  // frame geometry of the sync order
+  // frame geometry
   logic        [    FRAME_W-1:0] frame_beats;
   logic        [    FRAME_W-1:0] cw_beats;
   logic        [ BEAT_IDX_W-1:0] beat_mask;
@@ -199,7 +199,7 @@ module apz_ingest
     end
   end
 
-  // beats between the input and the sync machine
+  // beats in flight
   always_comb begin
     inflight_nxt = inflight_r;
     if (in_valid && !beat_valid) inflight_nxt = inflight_r + 1'b1;
@@ -254,7 +254,7 @@ module apz_ingest
   assign desc_ok = i_desc_valid && (i_desc.mode == mode_r);
   assign data_index = pos_r[BEAT_IDX_W-1:0] - 1'b1;
 
-  // order change at the head job
+  // order change
   assign mode_change = i_desc_valid && (i_desc.mode != mode_r) && !change_pending_r;
   assign keep_filling = cw_active_r && cw_store_r && !provisional_r;
   assign switch_mode = mode_change && !keep_filling && !take_provisional_r && !take_locked_r;
@@ -434,7 +434,7 @@ module apz_ingest
         end else if (state_r != SYNC_SEARCH) begin
           pos_nxt = (pos_r == frame_beats - 1'b1) ? '0 : pos_r + 1'b1;
 
-          // codeword start at its first beat
+          // codeword start
           if (pos_r == FRAME_W'(1)) begin
             cw_active_nxt = 1'b1;
             if (!desc_ok) begin
@@ -467,7 +467,7 @@ module apz_ingest
       end
     end
 
-    // every restart searches from SEARCH with an empty codeword state
+    // restart from SEARCH
     if (restart) begin
       state_nxt = SYNC_SEARCH;
       corr_mode_nxt = mode_nxt;

@@ -178,7 +178,7 @@ module apz_ingest_corr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_hit_acq || o_hit_lock) |-> o_beat_valid)
   else $error("apz_ingest_corr: hit without a beat");
 
-  // a filled chain never sums past the marker length
+  // chain sum bound
   logic sum_over;
   assign sum_over = valid1_r && filled1_r && (32'(partial_r[0]) > MARKER_SYMS);
 

@@ -33,7 +33,7 @@ module apz_inner_ctrl
     output mode_e                o_port_mode,
     output logic  [IL_LANES-1:0] o_wr_mask,
 
-    // forward symbols: reserved and requested, then arriving with their priors
+    // forward symbols, reserved and requested, then arriving with their priors
     input  logic                    i_fetch_ready,
     output logic                    o_fwd_reserve,
     output logic                    o_fwd_arrive,
@@ -41,7 +41,7 @@ module apz_inner_ctrl
     output logic                    o_il_rd_valid,
     output sym_idx_t [MAX_SEGS-1:0] o_il_rd_sym,
 
-    // window completions of the forward loop stage
+    // forward window completions
     input logic                     i_win_done,
     input win_idx_t                 i_win_idx,
     input logic     [WIN_OFS_W-1:0] i_win_last,
@@ -141,7 +141,7 @@ module apz_inner_ctrl
   assign o_run       = state_r == ST_RUN && !i_cancel;
   assign o_wr_enable = state_r == ST_RUN;
 
-  // forward issue, one symbol of every segment a cycle (M = 128: every other cycle)
+  // forward issue, every other cycle at M = 128
   seg_idx_t                  fwd_j_r;
   logic                      fwd_gap_r;
   logic     [ARRIVE_LAT-1:0] arrive_r;
@@ -254,14 +254,14 @@ module apz_inner_ctrl
       o_mode
   ));
 
-  // done is a single pulse that ends the busy period
+  // done pulse
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done && !o_busy);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |=> o_busy);
 
-  // the port copies follow the mode through the pass
+  // port copies of the mode
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |-> o_port_mode == o_mode);
 
-  // window indices stay inside the segment
+  // window index range
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_win_done |-> int'(i_win_idx) <= int'(last_window(
       o_mode

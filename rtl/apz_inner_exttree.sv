@@ -17,7 +17,7 @@ module apz_inner_exttree
 
   ext_bits_t [GROUPS-1:0] level3;
 
-  // edge values and levels 1 to 3 of each group of 16 lanes
+  // group levels 1 to 3
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     apz_inner_extgroup #(
         .GROUP(g)
@@ -34,7 +34,7 @@ module apz_inner_exttree
     );
   end
 
-  // levels 4 to 6 across the groups and the extrinsic lanes
+  // levels 4 to 6 and extrinsics
   apz_inner_extjoin u_join (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),

@@ -21,7 +21,7 @@ module apz_inner_lanes
   logic    [SLOT_LANES-1:0][            1:0][NZ_MAX-1:0] match_r;
   logic    [SLOT_LANES-1:0][            1:0]             erased_r;
 
-  // pair products and prior sums per group
+  // pair products and prior sums
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     count_t [  NZ_MAX-1:0] count;
     llr_t   [MAX_BITS-1:0] prior;
@@ -83,7 +83,7 @@ module apz_inner_lanes
       end
     end
 
-    // channel metric and prior sum of both edges
+    // edge gammas
     always_ff @(posedge i_clk) begin
       for (int s = 0; s < 2; s++) begin
         metric_t metric;

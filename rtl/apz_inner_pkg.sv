@@ -55,7 +55,7 @@ package apz_inner_pkg;
     arg_t arg0;
   } rec_par_t;
 
-  // window store entry, all segments of one step
+  // window store entry
   typedef struct packed {
     sym_t [MAX_SEGS-1:0]     sym;
     llr_t [IL_LANES-1:0]     prior;
@@ -91,7 +91,7 @@ package apz_inner_pkg;
     endcase
   endfunction
 
-  // first data symbol of a segment
+  // first symbol of a segment
   function automatic sym_idx_t seg_start(input mode_e mode, input int unsigned seg);
     case (mode)
       MODE_M16: return sym_idx_t'(seg * LEN_M16);
@@ -113,7 +113,7 @@ package apz_inner_pkg;
   localparam int unsigned EXT_GROUP_LAT = 5;
   localparam int unsigned SG_GROUP_LAT = 3;
 
-  // segment of a group of 16 lanes
+  // segment of a lane group
   function automatic int unsigned group_seg(input mode_e mode, input int unsigned group);
     case (mode)
       MODE_M16: return group;
@@ -152,7 +152,7 @@ package apz_inner_pkg;
     m = mode_bits(mode);
     word = lane_word(mode, half, lane);
 
-    // accumulate from the most significant bit
+    // accumulator, msb first
     acc = '0;
     bit_r = 1'b0;
     for (int i = MAX_BITS - 1; i >= 0; i--) begin

@@ -20,7 +20,7 @@ module apz_inner_sggroup
     return 0;
   endfunction
 
-  // levels 1 to 3 by state and parity
+  // levels 1 to 3
   for (genvar s = 0; s < 2; s++) begin : g_state
     for (genvar p = 0; p < 2; p++) begin : g_parity
       tree_t [3:0] level1;

@@ -14,7 +14,7 @@ module apz_inner_sgtree
 
   sg_node_t [GROUPS-1:0] level3;
 
-  // levels 1 to 3 inside each group of 16 lanes
+  // levels 1 to 3 per group
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     apz_inner_sggroup u_group (
         .i_clk   (i_clk),
@@ -23,7 +23,7 @@ module apz_inner_sgtree
     );
   end
 
-  // levels 4 to 6 across the groups
+  // levels 4 to 6
   apz_inner_sgjoin u_join (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),

@@ -178,7 +178,7 @@ module apz_inner_siso
       .i_alpha_wr_data(alpha_metric)
   );
 
-  // alpha at the segment starts: state 0 known at the trellis start
+  // alpha at the segment starts, state 0 known at the trellis start
   sm_t [MAX_SEGS-1:0] alpha_init_r;
 
   always_ff @(posedge i_clk) begin
@@ -218,7 +218,7 @@ module apz_inner_siso
     end
   end
 
-  // forward gammas, super gammas and loop parameters
+  // forward gammas and loop parameters
   tree_t    [SLOT_LANES-1:0][1:0]      fwd_gamma;
   tree_t    [  MAX_SEGS-1:0][1:0][1:0] fwd_sg;
   logic                                fwd_sg_valid;
@@ -323,7 +323,7 @@ module apz_inner_siso
       .o_entry   (ws_entry)
   );
 
-  // backward read stage, then the loop stage
+  // backward read and loop stages
   logic                     b0_valid_r;
   logic                     b0_half_r;
   seg_idx_t                 b0_k_r;
@@ -464,12 +464,12 @@ module apz_inner_siso
   assign o_il_wr_llr   = ext_llr;
 
 `ifndef SYNTHESIS
-  // the tag pipelines agree with the datapath valids
+  // tag pipelines
   assert property (@(posedge i_clk) disable iff (!pipe_rst_n) fwd_step == fwd_par_valid);
   assert property (@(posedge i_clk) disable iff (!pipe_rst_n)
       ext_valid |-> btag_valid_r[TAG_LAT-1] && (mode != MODE_M128 || btag_half_r[TAG_LAT-1]));
 
-  // requests only while busy, and only inside the codeword
+  // request ranges
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !o_busy |-> !o_ch_rd_valid && !o_il_rd_valid && !o_il_wr_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -489,14 +489,14 @@ module apz_inner_siso
     )));
   end
 
-  // a write carries at least one lane
+  // nonempty writes
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_il_wr_valid |-> o_il_wr_mask != '0);
 
   // at M = 128 a new symbol never cuts off the second half of the one before
   assert property (@(posedge i_clk) disable iff (!pipe_rst_n)
       fwd_arrive |-> !f0_valid_r || mode != MODE_M128 || f0_half_r);
 
-  // the metrics never leave the symmetric range
+  // symmetric metric range
   for (genvar t = 0; t < MAX_SEGS; t++) begin : g_check
     assert property (@(posedge i_clk) disable iff (!pipe_rst_n)
         fwd_step |-> alpha_cur[t] != sm_t'(-SM_MAX - 1));

@@ -4,7 +4,7 @@ module apz_iterctl
     input logic i_clk,
     input logic i_rst_n,
 
-    // ready codewords from the channel store, in acceptance order
+    // ready codewords from the channel store
     input  logic                   i_rdy_valid,
     output logic                   o_rdy_ready,
     input  chbuf_t                 i_rdy_buf,
@@ -49,7 +49,7 @@ module apz_iterctl
     input logic    [N_OUTER-1:0] i_dec_bits,
     input logic    [N_OUTER-1:0] i_dec_use,
 
-    // completions to the output dma, in acceptance order
+    // completions to the output dma
     output logic                        o_cmp_valid,
     input  logic                        i_cmp_ready,
     output cw_result_t                  o_cmp,
@@ -68,7 +68,7 @@ module apz_iterctl
     output logic        o_idle
 );
 
-  // codewords from acceptance to their record: two decoding, the rest waiting in order
+  // codewords from acceptance to their record, two decoding and the rest waiting
   localparam int unsigned N_CTX = 4;
   localparam int unsigned CTX_W = $clog2(N_CTX);
 
@@ -167,7 +167,7 @@ module apz_iterctl
     end
   end
 
-  // errors, aborts and the watchdog of live codewords
+  // errors, aborts and watchdog
   logic [N_CTX-1:0] sec_now;
   logic [N_CTX-1:0] ded_now;
   logic [N_CTX-1:0] abort_now;
@@ -192,7 +192,7 @@ module apz_iterctl
     end
   end
 
-  // decision buffers and the crc of each outer pass
+  // decision buffers and crc
   logic    dec_idle;
   logic    crc_valid;
   logic    crc_ok;
@@ -287,7 +287,7 @@ module apz_iterctl
     o_cmp.decbuf = ctx_r[head_r].dec;
   end
 
-  // oldest waiting codeword for each siso
+  // oldest waiting codeword per siso
   always_comb begin
     start_inner     = 1'b0;
     start_inner_ctx = '0;
@@ -343,7 +343,7 @@ module apz_iterctl
       if (stopping[i] && live[i] && ctx_r[i].state != CTX_DONE) ctx_nxt[i].stop = 1'b1;
     end
 
-    // crc of the running outer pass
+    // crc of the outer pass
     if (crc_hit) begin
       crc_seen_nxt = 1'b1;
       crc_pass_nxt = crc_ok;
@@ -370,7 +370,7 @@ module apz_iterctl
       end
     end
 
-    // stop rules once the crc is known
+    // stop rules
     for (int i = 0; i < N_CTX; i++) begin
       if (live[i] && ctx_r[i].state == CTX_CHECK && crc_seen_r) begin
         iters               = ctx_r[i].iters + 1'b1;
@@ -387,7 +387,7 @@ module apz_iterctl
       end
     end
 
-    // stops between passes take effect at once
+    // stops between passes
     for (int i = 0; i < N_CTX; i++) begin
       if (live[i] && ctx_nxt[i].stop && (ctx_r[i].state == CTX_WAIT_INNER ||
                                          ctx_r[i].state == CTX_WAIT_OUTER)) begin
@@ -513,7 +513,7 @@ module apz_iterctl
     end
   end
 
-  // watchdog counters start when a slot is bound
+  // watchdog counters
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wdog_count_r <= '0;
@@ -604,7 +604,7 @@ module apz_iterctl
     end
   end
 
-  // channel buffers held from acceptance until their release has gone out
+  // channel buffers held
   always_comb begin
     chbuf_held = '0;
     chbuf_dup  = '0;
@@ -636,7 +636,7 @@ module apz_iterctl
     dec_free_buf_q <= i_dec_free_buf;
   end
 
-  // sequence numbers expected at the next acceptance and in the next record
+  // expected sequence numbers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) seq_known_r <= 1'b0;
     else if (take) seq_known_r <= 1'b1;
@@ -645,7 +645,7 @@ module apz_iterctl
     else if (take && !seq_known_r) rec_next_q <= i_rdy_desc.seq;
   end
 
-  // age of a stop on a running pass, and whether its siso overran the cancel bound
+  // stop age and late cancels
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_cancel_q    <= 1'b0;
@@ -676,7 +676,7 @@ module apz_iterctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_dup == '0)
   else $error("apz_iterctl: two codewords on one slot");
 
-  // every decision buffer is free, bound to one codeword or held by the dma
+  // decision buffer ownership
   a_dec_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_dup == '0)
   else $error("apz_iterctl: decision buffer with two owners");
@@ -739,7 +739,7 @@ module apz_iterctl
     !i_dec_valid || (outer_active_r && (i_dec_buf == o_out_dec)))
   else $error("apz_iterctl: decisions outside the outer pass");
 
-  // records leave in acceptance order, one for every codeword taken
+  // record order
   a_take_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(take && seq_known_r) || (i_rdy_desc.seq == acc_next_q))
@@ -777,7 +777,7 @@ module apz_iterctl
        !(outer_active_r && (o_out_slot == free_slot))))
   else $error("apz_iterctl: slot bound while a codeword or a pass holds it");
 
-  // a stopped pass ends within the cancel bound of its siso
+  // cancel bounds
   a_in_cancel_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !in_cancel_q || o_in_cancel || !i_in_busy)
   else $error("apz_iterctl: inner cancel dropped while the siso is busy");

@@ -27,7 +27,7 @@ module apz_jobmgr
     output logic o_abort,
     output job_t o_abort_job,
 
-    // soft reset handshake with the output dma
+    // soft reset handshake
     output logic o_soft_req,
     input  logic i_drained,
     output logic o_lost_valid,

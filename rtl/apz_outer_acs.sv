@@ -121,7 +121,7 @@ module apz_outer_acs
     end
   end
 
-  // candidate differences to the new state 0
+  // candidate differences
   always_comb begin
     for (int n = 1; n < 4; n++) begin
       for (int sx = 0; sx < 2; sx++) begin

@@ -304,7 +304,7 @@ module apz_outer_ctrl
   assign o_wr_punct      = (rate_r == RATE_2_3) && bt_pipe_r[WR_LAT].step[0];
 
 `ifndef SYNTHESIS
-  // counts of returned reads and forward steps in this pass
+  // returned reads and forward steps
   step_t returned_r;
   step_t forward_r;
 

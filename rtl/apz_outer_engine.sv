@@ -24,11 +24,11 @@ module apz_outer_engine
     input logic     i_bt_first,
     input metric_t  i_beta_init,
 
-    // metrics after the last step, for the boundary stores
+    // boundary metrics
     output metric_t o_alpha,
     output metric_t o_beta,
 
-    // extrinsics and decision of one step
+    // extrinsics and decision
     output llr_t [1:0] o_wr_llr,
     output pos_t [1:0] o_wr_pos,
     output logic       o_dec
@@ -230,7 +230,7 @@ module apz_outer_engine
     return ((a > b) ? a : b) + int'(maxstar_lut(d));
   endfunction
 
-  // the trees and the output differences never wrap
+  // no wrap in the trees
   for (genvar i = 0; i < 8; i++) begin : g_level1_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(level1[i]) == ref_tree_node(
         int'(edge_r[PAIR1_A[i]]), int'(edge_r[PAIR1_B[i]])

@@ -124,7 +124,7 @@ package apz_pkg;
   // every value of the mode type, for tables indexed by mode
   localparam int unsigned MODE_COUNT = 2 ** $bits(mode_e);
 
-  // marker thresholds of every ppm order, indexed by mode
+  // marker thresholds by mode
   typedef logic [MODE_COUNT-1:0][MARKER_SUM_W-1:0] mode_thr_t;
 
   typedef logic [COUNT_W-1:0] count_t;
@@ -166,7 +166,7 @@ package apz_pkg;
   localparam int unsigned SYM_ECC_W = secded_check_w(SYM_W);
   localparam int unsigned LLR_ECC_W = secded_check_w(LLR_W);
 
-  // per-codeword descriptor, carried from acceptance to the status record
+  // per-codeword descriptor
   typedef struct packed {
     seq_t   seq;
     job_t   job;
@@ -178,7 +178,7 @@ package apz_pkg;
     erase_t erase;
   } desc_t;
 
-  // outcome of one codeword, iteration controller to output DMA
+  // codeword outcome
   typedef struct packed {
     desc_t                desc;
     logic [ITER_W-1:0]    iters;

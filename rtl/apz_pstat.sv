@@ -4,7 +4,7 @@ module apz_pstat
     input logic i_clk,
     input logic i_rst_n,
 
-    // beats of stored codewords from the ingest
+    // beats from the ingest
     input logic                   i_fe_valid,
     input logic  [    BEAT_W-1:0] i_fe_data,
     input logic  [     LANES-1:0] i_fe_erased,
@@ -17,7 +17,7 @@ module apz_pstat
     input logic                   i_fe_discard,
     input logic                   i_fe_lost,
 
-    // compressed symbols to the channel store, codeword events kept in order
+    // symbols to the channel store
     output logic                  o_sym_valid,
     output sym_t                  o_sym,
     output logic                  o_sym_cw_last,
@@ -287,7 +287,7 @@ module apz_pstat
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_fe_commit && i_fe_discard))
   else $error("apz_pstat: commit and discard together");
 
-  // every stored pair is nonzero, descending, and unused pairs are zero
+  // pair order
   for (genvar n = 1; n < NZ_MAX; n++) begin : g_order
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_sym_valid |-> (o_sym.pairs[n].count < o_sym.pairs[n-1].count) ||

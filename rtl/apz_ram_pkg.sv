@@ -30,7 +30,7 @@ package apz_ram_pkg;
       16660
   };
 
-  // one-read one-write fakeregfile macros with a per-bit write mask
+  // one-read one-write fakeregfile macros
   localparam int unsigned N_REGFILE = 3;
   localparam int unsigned REGFILE_DEPTH[N_REGFILE] = '{32, 64, 128};
   localparam int unsigned REGFILE_WIDTH[N_REGFILE] = '{46, 64, 64};

@@ -52,7 +52,7 @@ module apz_regs
     input  logic              i_cmp_ready,
     input  cw_result_t        i_cmp,
 
-    // memories: error injection and ecc events
+    // error injection and ecc events
     output logic o_ch_inj_arm,
     output logic o_ch_inj_double,
     output logic o_il_inj_arm,
@@ -180,7 +180,7 @@ module apz_regs
   logic          [  N_COUNTERS-1:0] counter_clear;
   logic          [   COUNTER_W-1:0] counter_r        [N_COUNTERS];
 
-  // threshold registers, one byte a ppm order
+  // threshold register images
   function automatic sync_thr_reg_t thr_image(input mode_thr_t thr);
     sync_thr_reg_t image;
     for (int m = 0; m < $size(thr); m++) begin
@@ -210,7 +210,7 @@ module apz_regs
     else o_apb_pready <= 1'b1;
   end
 
-  // address decode, the two low address bits are ignored
+  // address decode
   assign word_addr = {i_apb_paddr[APB_AW-1:2], 2'b00};
   assign sel_ctrl = (word_addr == ADDR_CTRL);
   assign sel_irq_status = (word_addr == ADDR_IRQ_STATUS);
@@ -349,7 +349,7 @@ module apz_regs
 
   assign o_apb_prdata = (access && !i_apb_pwrite) ? rdata_r : '0;
 
-  // job commands act in the access cycle
+  // job commands
   assign limit_ok = (job_r.iter_limit != '0) && (job_r.iter_limit <= ITER_W'(ITER_LIMIT_MAX));
   assign push_req = wr && sel_job_cmd && cmd_data[JOB_CMD_PUSH_BIT];
   assign push_refused = push_req && !(i_job_push_ready && limit_ok);
@@ -447,7 +447,7 @@ module apz_regs
     end
   end
 
-  // error injection pulses, one cycle after the write
+  // error injection pulses
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ch_inj_arm_r <= 1'b0;

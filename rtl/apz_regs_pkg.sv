@@ -167,7 +167,7 @@ package apz_regs_pkg;
     END_SOFT  = 2'd3
   } job_end_e;
 
-  // one job as pushed by software
+  // job as pushed by software
   typedef struct packed {
     job_t                   job;
     mode_e                  mode;
@@ -179,7 +179,7 @@ package apz_regs_pkg;
     logic [JOB_COUNT_W-1:0] count;
   } job_cfg_t;
 
-  // job manager state seen by software
+  // job manager status
   typedef struct packed {
     logic [1:0]             count;
     job_t                   head_job;

@@ -159,7 +159,7 @@ module apz_scppm
   logic ch_ecc_ded;
   chbuf_t ch_ecc_buf;
 
-  // channel store rows to the inner siso
+  // channel store rows
   logic ch_rd_valid;
   chbuf_t ch_rd_buf;
   row_t ch_rd_row;
@@ -175,7 +175,7 @@ module apz_scppm
   logic in_busy;
   logic in_done;
 
-  // inner side of the extrinsic memory
+  // extrinsic memory, inner side
   logic in_rd_valid;
   slot_id_t in_rd_slot;
   mode_e in_rd_mode;
@@ -198,7 +198,7 @@ module apz_scppm
   logic out_busy;
   logic out_done;
 
-  // outer side of the extrinsic memory
+  // extrinsic memory, outer side
   logic ol_rd_valid;
   slot_id_t ol_rd_slot;
   rate_e ol_rd_rate;
