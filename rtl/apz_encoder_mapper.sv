@@ -308,7 +308,7 @@ module apz_encoder_mapper
     beat.len_err = sym_len_err_r;
   end
 
-  // skid, filled only while the output is stalled, and no new beat in a soft reset
+  // skid, filled only while the output is stalled, with no new beat loaded in a soft reset
   always_comb begin
     tx_space = !o_tx_tvalid || i_tx_tready;
     tx_load  = i_dp_rst_n && !i_soft_busy && tx_space && (skid_valid_r || beat_fire);

@@ -328,7 +328,7 @@ module apz_ingest
       else lost_nxt = cw_active_nxt && cw_store_nxt;
       if (i_desc_valid) mode_nxt = i_desc.mode;
     end else if (finish_change) begin
-      // the last accepted codeword of the old order has ended, its successor beats are in the new one
+      // the old order's last accepted codeword has ended, and the next beats are in the new one
       restart = 1'b1;
       clear = chain_armed_r;
       mode_nxt = corr_mode_r;
@@ -414,7 +414,7 @@ module apz_ingest
         endcase
 
         if (reacquire) begin
-          // this beat ends a marker at a new position, which ends a codeword filling at the old one
+          // a marker ends here at a new position, and a codeword filling at the old one is lost
           lost_nxt = cw_active_nxt && cw_store_nxt;
           cw_active_nxt = 1'b0;
           cw_store_nxt = 1'b0;
