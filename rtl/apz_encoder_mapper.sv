@@ -50,7 +50,7 @@ module apz_encoder_mapper
     SEQ_DATA   = 2'd2
   } seq_e;
 
-  // beat bundle between the symbol register, the skid and the output
+  // beat bundle
   typedef struct packed {
     logic [BEAT_W-1:0] data;
     logic              last;
@@ -271,7 +271,7 @@ module apz_encoder_mapper
     end
   end
 
-  // symbol register, one symbol spans 1 << mode beats
+  // symbol register
   always_ff @(posedge i_clk) begin
     if (!i_dp_rst_n) begin
       sym_valid_r <= 1'b0;
@@ -308,7 +308,7 @@ module apz_encoder_mapper
     beat.len_err = sym_len_err_r;
   end
 
-  // skid, filled only while the output register is stalled; a soft reset loads no new beat
+  // skid, filled only while the output is stalled, with no new beat loaded in a soft reset
   always_comb begin
     tx_space = !o_tx_tvalid || i_tx_tready;
     tx_load  = i_dp_rst_n && !i_soft_busy && tx_space && (skid_valid_r || beat_fire);

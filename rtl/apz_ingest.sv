@@ -10,7 +10,7 @@ module apz_ingest
     input  logic [BEAT_W-1:0] i_slot_tdata,
     input  logic [ LANES-1:0] i_slot_tuser,
 
-    // loopback slot stream from the encoder
+    // loopback stream from the encoder
     input  logic              i_lb_tvalid,
     output logic              o_lb_tready,
     input  logic [BEAT_W-1:0] i_lb_tdata,
@@ -21,15 +21,15 @@ module apz_ingest
     input mode_thr_t              i_cfg_lock_thr,
     input logic      [LOSS_W-1:0] i_cfg_loss_count,
 
-    // descriptor of the next codeword, consumed on commit
+    // next codeword descriptor
     input  logic  i_desc_valid,
     input  desc_t i_desc,
     output logic  o_desc_take,
 
-    // channel store has a buffer free for filling
+    // free channel store buffer
     input logic i_buf_free,
 
-    // beats to the compressor (ports owned by the front end)
+    // beats to the compressor
     output logic                   o_fe_valid,
     output logic  [    BEAT_W-1:0] o_fe_data,
     output logic  [     LANES-1:0] o_fe_erased,
@@ -42,7 +42,7 @@ module apz_ingest
     output logic                   o_fe_discard,
     output logic                   o_fe_lost,
 
-    // buffer reservation in the channel store
+    // channel store reservation
     output logic o_cw_start,
 
     // status and counter events
@@ -81,7 +81,7 @@ module apz_ingest
   logic                          hit_lock;
   logic                          clear;
 
-  // frame geometry of the sync order
+  // frame geometry
   logic        [    FRAME_W-1:0] frame_beats;
   logic        [    FRAME_W-1:0] cw_beats;
   logic        [ BEAT_IDX_W-1:0] beat_mask;
@@ -176,8 +176,8 @@ module apz_ingest
     beat_mask = BEAT_IDX_W'(mode_beats_per_symbol(mode_r) - 1);
   end
 
-  // in loopback the encoder is held before the first beat of a codeword until a buffer is free.
-  // SEARCH holds it too, because the beats behind a marker are already taken when its hit is seen.
+  // in loopback the encoder is held before the first beat of a codeword until a buffer is free,
+  // and in SEARCH as well, because the beats behind a marker are taken before its hit is seen
   always_comb begin
     pos_ahead = {1'b0, pos_r} + (FRAME_W + 1)'(inflight_r);
     if (pos_ahead >= {1'b0, frame_beats}) pos_ahead = pos_ahead - {1'b0, frame_beats};
@@ -199,7 +199,7 @@ module apz_ingest
     end
   end
 
-  // beats between the input and the sync machine
+  // beats in flight
   always_comb begin
     inflight_nxt = inflight_r;
     if (in_valid && !beat_valid) inflight_nxt = inflight_r + 1'b1;
@@ -254,7 +254,7 @@ module apz_ingest
   assign desc_ok = i_desc_valid && (i_desc.mode == mode_r);
   assign data_index = pos_r[BEAT_IDX_W-1:0] - 1'b1;
 
-  // order change at the head job
+  // order change
   assign mode_change = i_desc_valid && (i_desc.mode != mode_r) && !change_pending_r;
   assign keep_filling = cw_active_r && cw_store_r && !provisional_r;
   assign switch_mode = mode_change && !keep_filling && !take_provisional_r && !take_locked_r;
@@ -328,7 +328,7 @@ module apz_ingest
       else lost_nxt = cw_active_nxt && cw_store_nxt;
       if (i_desc_valid) mode_nxt = i_desc.mode;
     end else if (finish_change) begin
-      // the last accepted codeword of the old order has ended, its successor beats are in the new one
+      // the old order's last accepted codeword has ended, and the next beats are in the new one
       restart = 1'b1;
       clear = chain_armed_r;
       mode_nxt = corr_mode_r;
@@ -338,7 +338,6 @@ module apz_ingest
       mode_nxt = i_desc.mode;
       if (provisional_r) discard_nxt = 1'b1;
     end else begin
-
       // a provisional codeword is dropped as soon as no job accepts it
       if (provisional_r && !i_desc_valid) begin
         discard_nxt = 1'b1;
@@ -347,7 +346,6 @@ module apz_ingest
       end
 
       if (beat_valid) begin
-
         // marker checks
         case (state_r)
           SYNC_SEARCH: begin
@@ -416,7 +414,7 @@ module apz_ingest
         endcase
 
         if (reacquire) begin
-          // this beat ends a marker at a new position; a codeword filling at the old one ends now
+          // a marker ends here at a new position, and a codeword filling at the old one is lost
           lost_nxt = cw_active_nxt && cw_store_nxt;
           cw_active_nxt = 1'b0;
           cw_store_nxt = 1'b0;
@@ -425,7 +423,7 @@ module apz_ingest
           pos_nxt = FRAME_W'(1);
           miss_nxt = '0;
         end else if (revert) begin
-          // the expected marker is there after all: the provisional codeword goes
+          // the expected marker is there after all, and the provisional codeword goes
           discard_nxt = discard_nxt || provisional_nxt;
           provisional_nxt = 1'b0;
           cw_active_nxt = 1'b0;
@@ -436,7 +434,7 @@ module apz_ingest
         end else if (state_r != SYNC_SEARCH) begin
           pos_nxt = (pos_r == frame_beats - 1'b1) ? '0 : pos_r + 1'b1;
 
-          // codeword start at its first beat
+          // codeword start
           if (pos_r == FRAME_W'(1)) begin
             cw_active_nxt = 1'b1;
             if (!desc_ok) begin
@@ -469,7 +467,7 @@ module apz_ingest
       end
     end
 
-    // every restart searches from SEARCH with an empty codeword state
+    // restart from SEARCH
     if (restart) begin
       state_nxt = SYNC_SEARCH;
       corr_mode_nxt = mode_nxt;
@@ -482,8 +480,8 @@ module apz_ingest
       recheck_nxt = 1'b0;
       change_pending_nxt = 1'b0;
 
-      // an arm that no beat has used yet is dropped as well, because this restart clears the chain.
-      // Kept, it would override a later clear and count a beat taken before that change.
+      // an arm that no beat has used yet is dropped as well, because this restart clears the chain
+      // and a kept arm would override a later clear and count a beat taken before that change
       chain_armed_nxt = 1'b0;
     end
 
@@ -586,7 +584,6 @@ module apz_ingest
   if (!PARAMS_OK) begin : g_params
     $error("apz_ingest: build parameters out of range");
   end
-
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slot_tready)

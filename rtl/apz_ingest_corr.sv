@@ -30,7 +30,7 @@ module apz_ingest_corr
   localparam int unsigned FILL_W = $clog2(CHAIN_LEN + 1);
   localparam int unsigned NO_TAP = LANES;
 
-  // lane tapped at delay stage e for a mode, NO_TAP when the stage has none
+  // lane tapped at a delay stage for a mode, NO_TAP when the stage has none
   function automatic int unsigned tap_lane(input mode_e mode, input int unsigned stage);
     int unsigned beats_per_symbol;
     int unsigned marker_beats;
@@ -111,7 +111,7 @@ module apz_ingest_corr
     filled = (32'(fill_nxt) >= marker_beats_of(i_mode));
   end
 
-  // chain, no reset: the fill count masks it until it has been rewritten
+  // chain without reset, masked by the fill count until rewritten
   always_ff @(posedge i_clk) begin
     if (i_beat_valid) begin
       partial_r <= partial_nxt;
@@ -178,7 +178,7 @@ module apz_ingest_corr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_hit_acq || o_hit_lock) |-> o_beat_valid)
   else $error("apz_ingest_corr: hit without a beat");
 
-  // a filled chain never sums past the marker length
+  // chain sum bound
   logic sum_over;
   assign sum_over = valid1_r && filled1_r && (32'(partial_r[0]) > MARKER_SYMS);
 
