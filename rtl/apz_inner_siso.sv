@@ -42,10 +42,6 @@ module apz_inner_siso
   localparam int unsigned EXT_LAT = 9;
   localparam int unsigned TAG_LAT = LANE_LAT + EXT_LAT;
 
-  if (!PARAMS_OK) begin : g_params_check
-    $error("apz_inner_siso: build parameters out of range");
-  end
-
   // pass control
   logic                     init;
   logic                     run;
@@ -504,5 +500,9 @@ module apz_inner_siso
         bwd_step |-> beta_cur[t] != sm_t'(-SM_MAX - 1));
   end
 `endif
+
+  if (!PARAMS_OK) begin : g_params_check
+    $error("apz_inner_siso: build parameters out of range");
+  end
 
 endmodule

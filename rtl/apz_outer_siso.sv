@@ -40,14 +40,6 @@ module apz_outer_siso
     output logic    [N_OUTER-1:0] o_dec_use
 );
 
-  // build parameters
-  if (!PARAMS_OK) begin : g_params_bad
-    $error("apz_pkg build parameters out of range");
-  end
-  if (!GEOMETRY_OK) begin : g_geometry_bad
-    $error("outer engines do not share one window count");
-  end
-
   // pass control
   slot_id_t pass_slot;
   decbuf_t  pass_dec;
@@ -197,5 +189,13 @@ module apz_outer_siso
     else $error("engine %0d step %0d: memory use flags %b", e, ret_step, i_ol_rd_use[e]);
   end
 `endif
+
+  // build parameters
+  if (!PARAMS_OK) begin : g_params_bad
+    $error("apz_pkg build parameters out of range");
+  end
+  if (!GEOMETRY_OK) begin : g_geometry_bad
+    $error("outer engines do not share one window count");
+  end
 
 endmodule

@@ -196,10 +196,6 @@ module apz_regs
     return thr;
   endfunction
 
-  if (!PARAMS_OK) begin : g_params_check
-    $error("apz_regs: build parameters out of range");
-  end
-
   // apb phases, no wait states except for an access that waits out the hard reset
   assign setup = i_apb_psel && !i_apb_penable;
   assign access = i_apb_psel && i_apb_penable && o_apb_pready;
@@ -602,5 +598,9 @@ module apz_regs
   a_irq_follows_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == irq_pending_q);
 `endif
+
+  if (!PARAMS_OK) begin : g_params_check
+    $error("apz_regs: build parameters out of range");
+  end
 
 endmodule
