@@ -312,6 +312,24 @@ module apz_encoder_input
   no_accept_in_reset :
   assert property (@(posedge i_clk) (!i_rst_n || !i_dp_rst_n) |-> !o_data_tready);
 
+  // a beat offered and refused stays offered unchanged
+  logic        held_r;
+  logic [63:0] held_data_r;
+  logic [ 7:0] held_keep_r;
+  logic        held_last_r;
+
+  always_ff @(posedge i_clk) begin
+    held_r      <= i_rst_n && i_data_tvalid && !o_data_tready;
+    held_data_r <= i_data_tdata;
+    held_keep_r <= i_data_tkeep;
+    held_last_r <= i_data_tlast;
+  end
+
+  beat_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    held_r |-> i_data_tvalid && i_data_tdata == held_data_r && i_data_tkeep == held_keep_r &&
+      i_data_tlast == held_last_r);
+
   open_copy_agrees :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dp_open_r |-> frame_open_r);
 
