@@ -30,9 +30,9 @@ module apz_encoder
     output logic o_ev_len_err
 );
 
-  localparam int unsigned BANKS = 4;
-  localparam int unsigned ROW_AW = 6;
-  localparam int unsigned BIT_AW = 6;
+  localparam int unsigned BANKS = ENC_BANKS;
+  localparam int unsigned ROW_AW = ENC_ROW_AW;
+  localparam int unsigned BIT_AW = ENC_BIT_AW;
   localparam int unsigned BANK_W = 1 << BIT_AW;
   localparam int unsigned QUEUE_W = 24;
   localparam int unsigned QUEUE_CW = $clog2(QUEUE_W + 1);

@@ -1,10 +1,10 @@
 module apz_encoder_buffer
   import apz_pkg::*;
 #(
-    localparam int unsigned BANKS = 4,
+    localparam int unsigned BANKS = ENC_BANKS,
     localparam int unsigned HALVES = 2,
-    localparam int unsigned ROW_AW = 6,
-    localparam int unsigned BIT_AW = 6,
+    localparam int unsigned ROW_AW = ENC_ROW_AW,
+    localparam int unsigned BIT_AW = ENC_BIT_AW,
     localparam int unsigned BANK_W = 1 << BIT_AW,
     localparam int unsigned BANK_ROWS = 1 << ROW_AW
 ) (

@@ -2,9 +2,9 @@ module apz_encoder_coder
   import apz_pkg::*;
 #(
     parameter  int unsigned QUEUE_CW = 5,
-    localparam int unsigned BANKS    = 4,
-    localparam int unsigned ROW_AW   = 6,
-    localparam int unsigned BIT_AW   = 6
+    localparam int unsigned BANKS    = ENC_BANKS,
+    localparam int unsigned ROW_AW   = ENC_ROW_AW,
+    localparam int unsigned BIT_AW   = ENC_BIT_AW
 ) (
     input logic i_clk,
     input logic i_rst_n,

@@ -1,9 +1,9 @@
 module apz_encoder_mapper
   import apz_pkg::*;
 #(
-    localparam int unsigned BANKS  = 4,
-    localparam int unsigned ROW_AW = 6,
-    localparam int unsigned BANK_W = 64
+    localparam int unsigned BANKS  = ENC_BANKS,
+    localparam int unsigned ROW_AW = ENC_ROW_AW,
+    localparam int unsigned BANK_W = 1 << ENC_BIT_AW
 ) (
     input logic i_clk,
     input logic i_rst_n,

@@ -91,6 +91,11 @@ package apz_pkg;
   localparam int unsigned BANK_DEPTH = N_CODED / N_BANK;
   localparam int unsigned BANK_AW = $clog2(BANK_DEPTH);
 
+  // encoder code-bit buffer: banks of rows of bits
+  localparam int unsigned ENC_BANKS = 4;
+  localparam int unsigned ENC_ROW_AW = 6;
+  localparam int unsigned ENC_BIT_AW = 6;
+
   // metric ranges
   localparam int signed LLR_MAX = (1 <<< (LLR_W - 1)) - 1;
   localparam int signed SM_MAX = (1 <<< (SM_W - 1)) - 1;
