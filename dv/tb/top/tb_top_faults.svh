@@ -28,25 +28,6 @@
     end
   endfunction
 
-  // wait until software may send the next marker without a drop: the accepted codewords still
-  // held, and a provisional one ahead of it, at most two
-  task automatic fault_pace(input int provisional, input longint unsigned timeout,
-                            input string what);
-    logic [31:0] next_seq;
-    longint unsigned start;
-    start = cycle;
-    forever begin
-      reg_read(REG_NEXT_SEQ, next_seq);
-      if (int'(next_seq[15:0]) - int'(records_valid()) + provisional <= 2) break;
-      if (cycle - start >= timeout) begin
-        fail($sformatf("%s: %0d codewords still held after %0d cycles", what,
-                       int'(next_seq[15:0]) - int'(records_valid()), timeout));
-        break;
-      end
-      wait_cycles(50);
-    end
-  endtask
-
   task automatic fault_wait_fed(input longint unsigned timeout, input string what);
     longint unsigned start;
     start = cycle;
@@ -382,7 +363,8 @@
     for (int i = 0; i < FRAMES; i++) begin
       string what;
       what = $sformatf("frame %0d (%s)", i, mode_name(frames[i].mode, frames[i].rate));
-      fault_pace((i == OLD_CLEAN + 1 || i == NEW_FIRST + 1) ? 1 : 0, STALL_LIMIT + 200_000, what);
+      feed_pace((i == OLD_CLEAN + 1 || i == NEW_FIRST + 1) ? 1 : 2, STALL_LIMIT + 200_000, feed_on,
+                what);
       feed_frame(frames[i].h);
       $display("%0d: %s queued, %0d records", cycle, what, records_valid());
 
@@ -530,7 +512,7 @@
     for (int i = ERASED_FIRST + ERASED_COUNT; i < FRAMES; i++) begin
       fault_wait_fed(64'(FRAMES) * 64'(period) * 4, name);
       feed_wait_empty(2 * period);
-      fault_pace(0, 64'(FRAMES) * 64'(period) * 8, $sformatf("%s frame %0d", name, i));
+      feed_pace(2, 64'(FRAMES) * 64'(period) * 8, feed_on, $sformatf("%s frame %0d", name, i));
       feed_frame(frames[i].h);
     end
     feed_wait_empty(4 * period);

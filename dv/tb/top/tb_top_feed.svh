@@ -86,6 +86,27 @@
     while (u_slot_source.pending() != 0 || slot_tvalid) @(posedge clk);
   endtask
 
+  // the slot input has no back-pressure, so a frame waits until a buffer will be free for its
+  // codeword: at most held accepted codewords without a record (two, or one while the codeword
+  // ahead waits for VERIFY in the third buffer). Clearing run ends the wait early, and a time-out
+  // of 0 sets no limit.
+  task automatic feed_pace(input int held, input longint unsigned timeout, ref bit run,
+                           input string what);
+    logic     [31:0] next_seq;
+    longint unsigned start;
+    start = cycle;
+    forever begin
+      reg_read(REG_NEXT_SEQ, next_seq);
+      if (!run || int'(next_seq[15:0]) - int'(records_valid()) <= held) break;
+      if (timeout != 0 && cycle - start >= timeout) begin
+        fail($sformatf("%s: %0d codewords still held after %0d cycles", what,
+                       int'(next_seq[15:0]) - int'(records_valid()), timeout));
+        break;
+      end
+      wait_cycles(50);
+    end
+  endtask
+
   task automatic feed_wait_empty(input longint unsigned timeout);
     longint unsigned start;
     start = cycle;

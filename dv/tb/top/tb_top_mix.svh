@@ -178,21 +178,6 @@
     else while (mix_feed_on && feed_q.size() != 0) @(posedge clk);
   endtask
 
-  // the slot input has no back-pressure, so a frame waits until a buffer will be free for its
-  // codeword: at most two accepted codewords without a record, or one while the frame before
-  // waits for VERIFY in the third buffer. The valid gaps alone fall behind a slow job.
-  task automatic mix_wait_buffer();
-    logic [31:0] data;
-    int          allowed;
-    allowed = mix_provisional ? 1 : 2;
-    if (mix_sent.size() <= records_valid() + allowed) return;
-    forever begin
-      reg_read(REG_NEXT_SEQ, data);
-      if (!mix_feed_on || int'(data[15:0]) - int'(records_valid()) <= allowed) break;
-      wait_cycles(50);
-    end
-  endtask
-
   // each job's frames go out once it is pushed; ENC_CTRL is written after the last frame of the
   // job before has been taken, so it applies from the first frame of this one
   task automatic mix_feeder();
@@ -216,8 +201,13 @@
         top_frame frame;
         mix_wait_room();
         if (!mix_feed_on) break;
+        // the valid gaps alone fall behind a slow job, and the register read is left out while
+        // too few frames have been sent to fill the buffers
         if (!mix_loopback) begin
-          mix_wait_buffer();
+          int held;
+          held = mix_provisional ? 1 : 2;
+          if (mix_sent.size() > records_valid() + held)
+            feed_pace(held, 0, mix_feed_on, $sformatf("mix frame %0d", mix_sent.size()));
           if (!mix_feed_on) break;
         end
         frame = mix_new_frame(j, seed * 1000 + mix_sent.size() * 3 + 1);
