@@ -34,6 +34,20 @@ ifeq ($(COVERAGE),1)
 TOP_FLAGS += dv/cov/apz_cov_top.vlt
 endif
 
+# the tests share the binary, so its build is serialized when they run in parallel
+TOP_BINARY = @mkdir -p $(BUILD) && flock $(TOP_DIR).lock $(MAKE) --no-print-directory $(TOP_DIR)/Vtb_top
+
+# a test that runs the testbench test of the same name on seed 11. Make searches no pattern rule
+# for a phony target, and every test is phony, so each fragment instantiates this rule for its
+# list of names instead: $(eval $(call TOP_PLAIN_RULE,names))
+define TOP_PLAIN_RULE
+.PHONY: $(addprefix test-top-,$(1))
+$(addprefix test-top-,$(1)): test-top-%:
+	$$(TOP_BINARY)
+	$$(TOP_DIR)/Vtb_top +test=$$* +seed=11 +verilator+seed+11 +verilator+rand+reset+2 \
+		$$(call COV_RUN,$$@)
+endef
+
 $(TOP_DIR)/Vtb_top: $(TOP_TB) rtl/apz_pkg.sv rtl/apz_scppm.sv $(TOP_RTL) $(MODEL_SRCS) \
 		$(wildcard dv/cov/*.vlt)
 	mkdir -p $(TOP_DIR)

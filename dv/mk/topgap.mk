@@ -8,9 +8,4 @@ TOP_GAP_KNOWN_FAIL :=
 TESTS += $(addprefix test-top-,$(TOP_GAP_TESTS))
 KNOWN_FAIL += $(addprefix test-top-,$(TOP_GAP_KNOWN_FAIL))
 $(call RESULT,$(addprefix test-top-,$(TOP_GAP_TESTS))): $(TOP_DIR)/Vtb_top
-
-.PHONY: $(addprefix test-top-,$(TOP_GAP_TESTS))
-$(addprefix test-top-,$(TOP_GAP_TESTS)): test-top-%:
-	$(TOP_BINARY)
-	$(TOP_DIR)/Vtb_top +test=$* +seed=11 +verilator+seed+11 +verilator+rand+reset+2 \
-		$(call COV_RUN,$@)
+$(eval $(call TOP_PLAIN_RULE,$(TOP_GAP_TESTS)))

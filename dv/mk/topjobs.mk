@@ -7,12 +7,7 @@ TOP_JOBS_KNOWN_FAIL :=
 TESTS += $(addprefix test-top-,$(TOP_JOBS_TESTS))
 KNOWN_FAIL += $(addprefix test-top-,$(TOP_JOBS_KNOWN_FAIL))
 $(call RESULT,$(addprefix test-top-,$(TOP_JOBS_TESTS))): $(TOP_DIR)/Vtb_top
-
-.PHONY: $(addprefix test-top-,$(TOP_JOBS_TESTS))
-$(addprefix test-top-,$(TOP_JOBS_TESTS)): test-top-%:
-	$(TOP_BINARY)
-	$(TOP_DIR)/Vtb_top +test=$* +seed=11 +verilator+seed+11 +verilator+rand+reset+2 \
-		$(call COV_RUN,$@)
+$(eval $(call TOP_PLAIN_RULE,$(TOP_JOBS_TESTS)))
 
 # an abort meeting a codeword whose decode has ended while its record waits for the DMA, held on
 # its write responses and by a full ring, each on two seeds

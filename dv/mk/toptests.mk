@@ -32,18 +32,12 @@ $(foreach b,$(TOP_PARAM_BUILDS),$(call RESULT,test-top-params-$(b))): \
 
 $(TOP_DIR)/Vtb_top: $(wildcard dv/tb/top/tb_top_*.svh)
 
-# the tests share the binary, so its build is serialized when they run in parallel
-TOP_BINARY = @mkdir -p $(BUILD) && flock $(TOP_DIR).lock $(MAKE) --no-print-directory $(TOP_DIR)/Vtb_top
-
 .PHONY: $(addprefix test-top-,$(TOP_ALL)) test-top-modes
+$(eval $(call TOP_PLAIN_RULE,$(TOP_TESTS)))
+
 test-top-smoke:
 	$(TOP_BINARY)
 	$(TOP_DIR)/Vtb_top +test=smoke +verilator+seed+7 +verilator+rand+reset+2 $(call COV_RUN,$@)
-
-$(addprefix test-top-,$(TOP_TESTS)): test-top-%:
-	$(TOP_BINARY)
-	$(TOP_DIR)/Vtb_top +test=$* +seed=11 +verilator+seed+11 +verilator+rand+reset+2 \
-		$(call COV_RUN,$@)
 
 # the watchdog case of the cancel test at M = 128
 test-top-cancel-128:
@@ -93,9 +87,7 @@ KNOWN_FAIL += $(addprefix test-top-,$(TOP_RESET_KNOWN_FAIL))
 $(call RESULT,$(addprefix test-top-,$(TOP_RESET_ALL))): $(TOP_DIR)/Vtb_top
 
 .PHONY: $(addprefix test-top-,$(TOP_RESET_ALL))
-$(addprefix test-top-,$(TOP_RESET_TESTS)): test-top-%:
-	$(TOP_BINARY)
-	$(TOP_DIR)/Vtb_top +test=$* +seed=11 +verilator+seed+11 +verilator+rand+reset+2 $(call COV_RUN,$@)
+$(eval $(call TOP_PLAIN_RULE,$(TOP_RESET_TESTS)))
 
 test-top-soft-reset:
 	$(TOP_BINARY)
