@@ -4,7 +4,8 @@
 # one unit's netlist in place of its RTL. GATE_NETLIST picks another netlist, and GATE_MEMORY caps
 # each simulation process in bytes
 
-GATE_NETLIST ?= $(BUILD)/syn/apz_scppm/results/asap7/apz_scppm/base/1_2_yosys.v
+GATE_SYN_DIR := $(BUILD)/syn/apz_scppm
+GATE_NETLIST ?= $(GATE_SYN_DIR)/results/asap7/apz_scppm/base/1_2_yosys.v
 GATE_DIR := $(BUILD)/gate
 GATE_MEMORY ?= 6442450944
 GATE_TIMEOUT ?= 3600
@@ -20,10 +21,17 @@ GATE_LIMIT := prlimit --as=$(GATE_MEMORY)
 .PHONY: gate gate-check gate-decode gate-decode-rtl gate-decode-netlist gate-decode-unit \
 	gate-decode-unit-check
 
+# the checks stop make -n as well, which expands a recipe but runs none of its lines, and a rule
+# for the netlist gives the same message on any other path to it
+GATE_NO_NETLIST := $(if $(filter file,$(origin GATE_NETLIST)),$(GATE_SYN_DIR) has no netlist. \
+	Run make synth to make it,there is no netlist $(GATE_NETLIST))
+
 gate-check:
-	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
-	@test -f $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST), run make synth first"; \
-		exit 1; }
+	$(if $(FLOW_HOME),,$(error gate: FLOW_HOME is not set))
+	$(if $(wildcard $(GATE_NETLIST)),,$(error gate: $(GATE_NO_NETLIST)))
+
+$(GATE_NETLIST):
+	$(error gate: $(GATE_NO_NETLIST))
 
 # icarus prints "sorry" for cell timing paths it does not model; the netlist is simulated
 # with zero delay, so these lines are dropped from the shown log
@@ -149,10 +157,10 @@ $(GATE_UNIT_DIR)/Vtb_gate_decode: $(GATE_UNIT_DIR)/flat.v dv/gate/tb_gate_decode
 	@tail -n 1 $(GATE_UNIT_DIR).build.log
 
 gate-decode-unit-check:
-	@test -n "$(GATE_UNIT)" || { echo "gate-decode-unit: GATE_UNIT is not set"; exit 1; }
-	@test -f rtl/$(GATE_UNIT).sv || { echo "gate-decode-unit: no rtl/$(GATE_UNIT).sv"; exit 1; }
-	@test -f $(GATE_UNIT_NETLIST) || { echo "gate-decode-unit: no netlist $(GATE_UNIT_NETLIST)"; \
-		exit 1; }
+	$(if $(GATE_UNIT),,$(error gate-decode-unit: GATE_UNIT is not set))
+	$(if $(wildcard rtl/$(GATE_UNIT).sv),,$(error gate-decode-unit: no rtl/$(GATE_UNIT).sv))
+	$(if $(wildcard $(GATE_UNIT_NETLIST)),,$(error gate-decode-unit: no netlist \
+		$(GATE_UNIT_NETLIST). Run make synth UNIT=$(GATE_UNIT) to make it))
 	@for tool in $(YOSYS) $(VERILATOR); do \
 		command -v $$tool >/dev/null || { echo "gate-decode-unit: $$tool not found"; exit 1; }; \
 	done
