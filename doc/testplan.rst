@@ -1685,13 +1685,11 @@ A seed that fails here is added to ``TOP_MIX_SEEDS``, and so to CI on both
 paths, once it passes. A seed that still fails on a path is added to the suite
 as its own ``test-top-mix-<path>-<seed>`` target and listed as a known issue.
 
-The last run of ``make JOBS=3 mix-seeds`` took 2,583 s with three runs at
-once beside other builds. A run takes about 50 MB. Passing runs took 28 to
-64 s through the loopback and 61 to 123 s on the slot input, and a run that
-ends at the testbench's cycle watchdog took up to 337 s. That run was made
-before the ingest's drop of the unused correlator restart arm and before the
-mix test paced the slot input by the codewords still without a record, and
-its figures are below.
+The last run of ``make JOBS=2 mix-seeds`` took 1,447 s with two runs at
+once, beside two layout flows and other builds. It was made on the design with
+the ingest's drop of the unused correlator restart arm and with the mix test's
+slot input paced by the codewords still without a record. Every run passed
+with no extrinsic mismatch, and a run took 57 to 73 MB.
 
 .. list-table::
    :header-rows: 1
@@ -1700,16 +1698,26 @@ its figures are below.
      - seeds
      - passed
      - failed
+     - time a run
+     - cycles a run
    * - slot input
      - 40
-     - 19
-     - 21
+     - 40
+     - 0
+     - 25 to 57 s
+     - about 160,000 to 218,000
    * - loopback
      - 40
-     - 38
-     - 2
+     - 40
+     - 0
+     - 20 to 49 s
+     - about 134,000 to 203,000
 
-The failing seeds fall into three groups by their symptom.
+An earlier run, on the design before both changes, failed on 21 seeds on the
+slot input and on 2 through the loopback. The 22 seeds concerned passed on
+both paths as their own targets once the changes were made, and they are the
+seeds from 100 to 137 in ``TOP_MIX_SEEDS``. Their failures fell into three
+groups by symptom.
 
 .. list-table::
    :header-rows: 1
@@ -1728,13 +1736,6 @@ The failing seeds fall into three groups by their symptom.
    * - The ingest's assertion "correlator restart armed without an order
        change" stops the run.
      - slot input: 119, 127, 132, 134, 137; loopback: 104, 134
-
-On the design with both changes, the 22 seeds that had failed on either path
-were run again on both paths as their own targets (``make JOBS=3`` with their
-44 result files in ``build/logs``), and all 44 runs passed, in 20 to 48 s a
-run. These seeds have joined ``TOP_MIX_SEEDS``. The other 18 seeds of
-``make mix-seeds`` were then run the same way on both paths, and all 80
-runs passed. ``make mix-seeds`` itself has not been run again as one target.
 
 Parameter builds
 ****************
