@@ -61,6 +61,8 @@ module apz_iterctl
     input  decbuf_t                     i_dec_free_buf,
 
     // job control
+    input  logic        i_accept,
+    input  job_t        i_accept_job,
     input  logic        i_abort,
     input  job_t        i_abort_job,
     input  logic [31:0] i_wdog_cycles,
@@ -240,25 +242,71 @@ module apz_iterctl
   ctx_idx_t rel_ctx;
   logic     pop;
 
-  // codewords of an aborted job may still sit in the channel store, so the abort
-  // stays armed until a codeword of another job is offered
-  logic     abort_armed_r;
-  job_t     abort_job_r;
+  // accepted codewords not yet taken, oldest first
+  // an abort marks these by job id, because they are still in the front end or the channel
+  // store where the contexts cannot see them, and every one holds its own channel buffer
+  localparam int unsigned N_PEND = N_CHBUF;
+  localparam int unsigned PEND_W = $clog2(N_PEND + 1);
 
-  assign abort_hit = (i_abort && (i_rdy_desc.job == i_abort_job)) ||
-      (abort_armed_r && (i_rdy_desc.job == abort_job_r));
+  job_t              pend_job_r     [N_PEND];
+  job_t              pend_job_nxt   [N_PEND];
+  logic [N_PEND-1:0] pend_abort_r;
+  logic [N_PEND-1:0] pend_abort_nxt;
+  logic [PEND_W-1:0] pend_count_r;
+  logic [PEND_W-1:0] pend_count_nxt;
+
+  always_comb begin
+    logic [N_PEND-1:0] marked;
+    logic [PEND_W-1:0] tail;
+
+    // abort marks
+    for (int i = 0; i < N_PEND; i++) begin
+      marked[i] = pend_abort_r[i] ||
+          (i_abort && (PEND_W'(i) < pend_count_r) && (pend_job_r[i] == i_abort_job));
+    end
+
+    // take from the head
+    for (int i = 0; i < N_PEND; i++) begin
+      pend_job_nxt[i]   = pend_job_r[i];
+      pend_abort_nxt[i] = marked[i];
+    end
+    pend_count_nxt = pend_count_r;
+    if (take) begin
+      for (int i = 0; i < N_PEND - 1; i++) begin
+        pend_job_nxt[i]   = pend_job_r[i+1];
+        pend_abort_nxt[i] = marked[i+1];
+      end
+      pend_job_nxt[N_PEND-1]   = '0;
+      pend_abort_nxt[N_PEND-1] = 1'b0;
+      pend_count_nxt           = pend_count_r - 1'b1;
+    end
+
+    // a codeword accepted in the cycle of an abort came after it
+    tail = pend_count_nxt;
+    if (i_accept) begin
+      for (int i = 0; i < N_PEND; i++) begin
+        if (PEND_W'(i) == tail) begin
+          pend_job_nxt[i]   = i_accept_job;
+          pend_abort_nxt[i] = 1'b0;
+        end
+      end
+      pend_count_nxt = pend_count_nxt + 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      abort_armed_r <= 1'b0;
-      abort_job_r   <= '0;
-    end else if (i_abort) begin
-      abort_armed_r <= 1'b1;
-      abort_job_r   <= i_abort_job;
-    end else if (take && (i_rdy_desc.job != abort_job_r)) begin
-      abort_armed_r <= 1'b0;
+      for (int i = 0; i < N_PEND; i++) pend_job_r[i] <= '0;
+      pend_abort_r <= '0;
+      pend_count_r <= '0;
+    end else begin
+      for (int i = 0; i < N_PEND; i++) pend_job_r[i] <= pend_job_nxt[i];
+      pend_abort_r <= pend_abort_nxt;
+      pend_count_r <= pend_count_nxt;
     end
   end
+
+  assign abort_hit = pend_abort_r[0] || (i_abort && (i_rdy_desc.job == i_abort_job));
   assign take_direct = i_rdy_sync_lost || abort_hit;
   assign o_rdy_ready = (count_r < (CTX_W + 1)'(N_CTX)) &&
       (take_direct || (free_slot_any && free_dec_any));
@@ -574,6 +622,7 @@ module apz_iterctl
   logic       [ N_CHBUF-1:0] chbuf_held;
   logic       [ N_CHBUF-1:0] chbuf_dup;
   logic                      rdy_buf_held;
+  logic                      pend_clear;
 
   // a siso ends a cancelled pass within ILV_RD_LAT + 4 cycles, after its reads in flight
   localparam int unsigned CANCEL_ACK = ILV_RD_LAT + 4;
@@ -619,6 +668,14 @@ module apz_iterctl
       chbuf_held[o_rel_buf] = 1'b1;
     end
     rdy_buf_held = chbuf_held[i_rdy_buf];
+  end
+
+  // entries past the pending count
+  always_comb begin
+    pend_clear = 1'b1;
+    for (int i = 0; i < N_PEND; i++) begin
+      if (PEND_W'(i) >= pend_count_r && (pend_job_r[i] != '0 || pend_abort_r[i])) pend_clear = 1'b0;
+    end
   end
 
   // previous-cycle flags, reset so that a one-cycle reset leaves no stale antecedent
@@ -795,6 +852,20 @@ module apz_iterctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_late_r || (out_stop_age_r <= CANCEL_W'(CANCEL_ACK + 1)))
   else $error("apz_iterctl: stopped outer pass not ended within the cancel bound");
+
+  // pending acceptances
+  a_pend_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_accept && !take) || (pend_count_r < PEND_W'(N_PEND)))
+  else $error("apz_iterctl: codeword accepted while every channel buffer holds a pending one");
+
+  a_pend_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rdy_valid || (pend_count_r != '0))
+  else $error("apz_iterctl: codeword offered that was never accepted");
+
+  a_pend_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_clear)
+  else $error("apz_iterctl: stale entry past the pending count");
 
   a_free_slot_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

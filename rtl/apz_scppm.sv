@@ -606,6 +606,8 @@ module apz_scppm
       .o_dec_rd_data   (dec_rd_data),
       .i_dec_free_valid(dec_free_valid),
       .i_dec_free_buf  (dec_free_buf),
+      .i_accept        (desc_take),
+      .i_accept_job    (desc.job),
       .i_abort         (abort),
       .i_abort_job     (abort_job),
       .i_wdog_cycles   (cfg_wdog_cycles),

@@ -194,6 +194,8 @@ module apz_chbuf_formal
       .o_dec_rd_data   (dec_rd_data),
       .i_dec_free_valid(i_dec_free_valid),
       .i_dec_free_buf  (i_dec_free_buf),
+      .i_accept        (i_ev_commit),
+      .i_accept_job    (i_ev_desc.job),
       .i_abort         (i_abort),
       .i_abort_job     (i_abort_job),
       .i_wdog_cycles   (i_wdog_cycles),
@@ -294,6 +296,31 @@ module apz_chbuf_formal
     end
   end
 
+  // aborts as the specification gives them, an abort of the job id between the commit of a
+  // codeword and its take stops it
+  logic [N_CHBUF-1:0] ref_abort_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_abort_r <= '0;
+    end else begin
+      for (int b = 0; b < N_CHBUF; b++) begin
+        if (i_abort && committed_waiting[b] && u_ch.desc_r[b].job == i_abort_job)
+          ref_abort_r[b] <= 1'b1;
+      end
+      if (i_ev_commit) ref_abort_r[u_ch.open_buf] <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n && started_r) begin
+      if (take_rdy)
+        f_abort_exact :
+        assert (u_ctl.abort_hit == (ref_abort_r[rdy_buf] ||
+            (i_abort && rdy_desc.job == i_abort_job)));
+    end
+  end
+
   always_comb begin
     if (i_rst_n && started_r) begin
       // one owner a buffer: free, the front end (filling), the store (held) or the controller
@@ -318,6 +345,15 @@ module apz_chbuf_formal
       end
       f_row : assert (u_ch.row_r < row_t'(ROWS));
       f_commit_seq : assert (commit_seq_r == offer_seq_r + seq_t'(waiting_count));
+
+      // the controller's accepted codewords, in the order of the channel store
+      f_pend_count : assert (u_ctl.pend_count_r == waiting_count);
+      for (int b = 0; b < N_CHBUF; b++) begin
+        if (committed_waiting[b]) begin
+          assert (u_ctl.pend_job_r[waiting_older[b]] == u_ch.desc_r[b].job);
+          assert (u_ctl.pend_abort_r[waiting_older[b]] == ref_abort_r[b]);
+        end
+      end
 
       // controller, as in its own proof
       if (rel_valid) f_rel_range : assert (int'(rel_buf) < N_CHBUF);

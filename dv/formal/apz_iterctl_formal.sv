@@ -35,6 +35,8 @@ module apz_iterctl_formal
     input logic                     i_dec_free_valid,
     input decbuf_t                  i_dec_free_buf,
 
+    input logic        i_accept,
+    input job_t        i_accept_job,
     input logic        i_abort,
     input job_t        i_abort_job,
     input logic [31:0] i_wdog_cycles
@@ -129,6 +131,8 @@ module apz_iterctl_formal
       .o_dec_rd_data   (dec_rd_data),
       .i_dec_free_valid(i_dec_free_valid),
       .i_dec_free_buf  (i_dec_free_buf),
+      .i_accept        (i_accept),
+      .i_accept_job    (i_accept_job),
       .i_abort         (i_abort),
       .i_abort_job     (i_abort_job),
       .i_wdog_cycles   (i_wdog_cycles),
@@ -185,6 +189,10 @@ module apz_iterctl_formal
       if (i_dec_valid) assume (u_ctl.outer_active_r && i_dec_buf == out_dec);
       if (i_rdy_valid) assume (int'(i_rdy_buf) < N_CHBUF && !u_ctl.rdy_buf_held);
       if (i_rdy_valid && u_ctl.seq_known_r) assume (i_rdy_desc.seq == u_ctl.acc_next_q);
+
+      // every accepted codeword not yet taken holds its own channel buffer
+      if (i_rdy_valid) assume (u_ctl.pend_count_r != '0);
+      if (i_accept) assume (u_ctl.pend_count_r < 2'(N_CHBUF) || (i_rdy_valid && rdy_ready));
     end
   end
 

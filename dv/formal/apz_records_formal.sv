@@ -232,6 +232,8 @@ module apz_records_formal
       .o_dec_rd_data   (dec_rd_data),
       .i_dec_free_valid(dec_free_valid),
       .i_dec_free_buf  (dec_free_buf),
+      .i_accept        (i_desc_take),
+      .i_accept_job    (desc.job),
       .i_abort         (abort),
       .i_abort_job     (abort_job),
       .i_wdog_cycles   (i_wdog_cycles),
@@ -545,6 +547,7 @@ module apz_records_formal
         if (u_dma.state_r != ST_IDLE && u_dma.lost_r)
           f_lost_live : assert (u_dma.lost_have_r && u_dma.lost_upto_r != oldest);
         f_offer_count : assert (offer_seq_r == base_r + seq_t'(u_ctl.count_r));
+        f_pend_count : assert (seq_t'(u_ctl.pend_count_r) == front_count);
         if (u_ctl.seq_known_r) begin
           f_rec_next : assert (u_ctl.rec_next_q == base_r);
           f_acc_next : assert (u_ctl.acc_next_q == offer_seq_r);

@@ -66,6 +66,8 @@ module tb_iterctl;
   logic       [DEC_WORD_W-1:0] dec_rd_data;
   logic                        dec_free_valid;
   decbuf_t                     dec_free_buf;
+  logic                        accept;
+  job_t                        accept_job;
   logic                        abort;
   job_t                        abort_job;
   logic       [          31:0] wdog_cycles;
@@ -119,6 +121,8 @@ module tb_iterctl;
       .o_dec_rd_data   (dec_rd_data),
       .i_dec_free_valid(dec_free_valid),
       .i_dec_free_buf  (dec_free_buf),
+      .i_accept        (accept),
+      .i_accept_job    (accept_job),
       .i_abort         (abort),
       .i_abort_job     (abort_job),
       .i_wdog_cycles   (wdog_cycles),
@@ -151,7 +155,10 @@ module tb_iterctl;
     int sec_outer;  // outer pass with a corrected error
     bit expect_wdog;
     bit expect_abort;
+    bit hold;  // kept filling until cleared
     // observed
+    bit committed;
+    int ready_at;
     bit accepted;
     int chbuf;
     bit released;
@@ -172,6 +179,7 @@ module tb_iterctl;
   cw_t cws[MAX_CW];
   int n_cw;
   int offer_next;
+  int commit_next;
   int accept_order[$];
   int records;
   bit frame_bits[MAX_CW][MAX_T];
@@ -234,48 +242,55 @@ module tb_iterctl;
     return limit;
   endfunction
 
-  // channel store: three buffers, ready codewords offered in order
-  bit [N_CHBUF-1:0] chbuf_used;
-  int               offered;
+  // front end and channel store: a codeword is accepted when it starts filling one of three
+  // buffers, and the ready codewords are offered in order
+  bit   [N_CHBUF-1:0] chbuf_used;
+  int                 offered;
+
+  // abort requests, driven by the models so that their order against acceptance is exact
+  bit                 abort_req;
+  bit                 abort_req_on_accept;
+  job_t               abort_req_job;
+  bit                 abort_sent;
 
   // inner siso model
-  int               in_cw;
-  int               in_left;
-  int               in_cancel_left;
-  int               in_inject_at;
-  bit               in_cancelled;
-  bit               in_active;
-  bit               in_busy_tail;
+  int                 in_cw;
+  int                 in_left;
+  int                 in_cancel_left;
+  int                 in_inject_at;
+  bit                 in_cancelled;
+  bit                 in_active;
+  bit                 in_busy_tail;
 
   // outer siso model
-  int               out_cw;
-  int               out_w;
-  int               out_j;
-  int               out_nwin;
-  int               out_l;
-  bit               out_emitting;
-  int               out_tail;
-  int               out_inject_at;
-  int               out_count;
-  bit               out_cancelled;
-  bit               out_active;
-  bit               out_bits       [MAX_T];
-  bit               out_busy_tail;
+  int                 out_cw;
+  int                 out_w;
+  int                 out_j;
+  int                 out_nwin;
+  int                 out_l;
+  bit                 out_emitting;
+  int                 out_tail;
+  int                 out_inject_at;
+  int                 out_count;
+  bit                 out_cancelled;
+  bit                 out_active;
+  bit                 out_bits            [MAX_T];
+  bit                 out_busy_tail;
 
   // dma model
-  bit               dma_busy;
-  int               dma_cw;
-  int               dma_word;
-  int               dma_words;
-  int               dma_free_wait;
-  int               dma_rd_pipe    [    $];
-  int               dma_buf;
+  bit                 dma_busy;
+  int                 dma_cw;
+  int                 dma_word;
+  int                 dma_words;
+  int                 dma_free_wait;
+  int                 dma_rd_pipe         [    $];
+  int                 dma_buf;
 
   // statistics
-  int               overlap_cycles;
-  int               early_one;
-  int               lost;
-  bit               out_deaf;
+  int                 overlap_cycles;
+  int                 early_one;
+  int                 lost;
+  bit                 out_deaf;
 
   // decision word as the dma sees it, from the expected bits
   function automatic logic [DEC_WORD_W-1:0] expected_word(input int c, input int w);
@@ -382,21 +397,47 @@ module tb_iterctl;
       chbuf_used[rel_buf] = 1'b0;
     end
 
-    // offer the next ready codeword when a buffer is free
+    // offer the oldest codeword once it is filled
     if (!rdy_valid || (rdy_valid && rdy_ready)) begin
-      if (offer_next < n_cw && chbuf_used != '1 && $urandom_range(0, 3) == 0) begin
-        int b;
-        b = 0;
-        while (chbuf_used[b]) b++;
-        chbuf_used[b] = 1'b1;
+      if (offer_next < commit_next && !cws[offer_next].hold && cyc >= cws[offer_next].ready_at) begin
         offered = offer_next;
-        cws[offered].chbuf = b;
         rdy_valid     <= 1'b1;
-        rdy_buf       <= chbuf_t'(b);
+        rdy_buf       <= chbuf_t'(cws[offered].chbuf);
         rdy_desc      <= cws[offered].desc;
         rdy_ovf_count <= cws[offered].ovf;
         rdy_sync_lost <= cws[offered].sync_lost;
       end
+    end
+
+    // acceptance of the next planned codeword into a free buffer
+    accept <= 1'b0;
+    if (commit_next < n_cw && chbuf_used != '1 && $urandom_range(0, 3) == 0) begin
+      int b;
+      int c;
+      b = 0;
+      while (chbuf_used[b]) b++;
+      chbuf_used[b] = 1'b1;
+      c = commit_next;
+      commit_next++;
+      cws[c].chbuf     = b;
+      cws[c].committed = 1'b1;
+      cws[c].ready_at  = cyc + $urandom_range(1, 40);
+      accept     <= 1'b1;
+      accept_job <= cws[c].desc.job;
+      // an abort held for an acceptance goes out in the same cycle
+      if (abort_req) abort_req_on_accept = 1'b0;
+    end
+
+    // one-cycle aborts
+    if (abort_sent) begin
+      abort <= 1'b0;
+      abort_sent = 1'b0;
+    end
+    if (abort_req && !abort_req_on_accept) begin
+      abort     <= 1'b1;
+      abort_job <= abort_req_job;
+      abort_req  = 1'b0;
+      abort_sent = 1'b1;
     end
 
     ch_ecc_sec <= 1'b0;
@@ -615,6 +656,11 @@ module tb_iterctl;
     dma_rd_pipe.delete();
     accept_order.delete();
     chbuf_used = '0;
+    abort_req = 1'b0;
+    abort_req_on_accept = 1'b0;
+    abort_sent = 1'b0;
+    accept <= 1'b0;
+    abort <= 1'b0;
     in_busy <= 1'b0;
     out_busy <= 1'b0;
     in_done <= 1'b0;
@@ -624,6 +670,37 @@ module tb_iterctl;
     cmp_ready <= 1'b0;
     dec_rd_valid <= 1'b0;
     dec_free_valid <= 1'b0;
+  endtask
+
+  // one abort pulse, in the cycle of the next acceptance when on_accept is set
+  task automatic abort_request(input int job, input bit on_accept);
+    abort_req_job = job_t'(job);
+    abort_req_on_accept = on_accept;
+    abort_req = 1'b1;
+  endtask
+
+  task automatic abort_wait();
+    while (abort_req || abort_sent) @(posedge clk);
+  endtask
+
+  task automatic abort_pulse(input int job);
+    abort_request(job, 1'b0);
+    abort_wait();
+  endtask
+
+  task automatic wait_committed(input int c);
+    while (!cws[c].committed) @(posedge clk);
+  endtask
+
+  task automatic release_holds(input int first);
+    for (int c = first; c < n_cw; c++) cws[c].hold = 1'b0;
+  endtask
+
+  task automatic plan_held(input int job, input rate_e rate, input int limit, input bit early,
+                           input int pass_from, input bit aborted);
+    plan_cw(job, rate, limit, early, pass_from);
+    cws[n_cw-1].hold = 1'b1;
+    cws[n_cw-1].expect_abort = aborted;
   endtask
 
   task automatic wait_records(input int count, input string phase);
@@ -643,6 +720,10 @@ module tb_iterctl;
     cyc = 0;
     n_cw = 0;
     offer_next = 0;
+    commit_next = 0;
+    abort_req = 1'b0;
+    abort_req_on_accept = 1'b0;
+    abort_sent = 1'b0;
     records = 0;
     overlap_cycles = 0;
     early_one = 0;
@@ -684,6 +765,8 @@ module tb_iterctl;
     dec_rd_word = '0;
     dec_free_valid = 1'b0;
     dec_free_buf = '0;
+    accept = 1'b0;
+    accept_job = '0;
     abort = 1'b0;
     abort_job = '0;
     wdog_cycles = '0;
@@ -744,20 +827,79 @@ module tb_iterctl;
     plan_cw(3, RATE_2_3, 3, 1'b1, 2);
     wait_records(n_cw, "abort");
 
-    // a one-cycle abort while a codeword of the job is still filling in the channel store
+    // a one-cycle abort while the job has one codeword decoding and one still filling
     first = n_cw;
     plan_cw(6, RATE_1_2, 16, 1'b0, 0);
     cws[n_cw-1].expect_abort = 1'b1;
+    plan_held(6, RATE_2_3, 16, 1'b0, 0, 1'b1);
     while (!(cws[first].outer_started == 1 && out_active && out_cw == first)) @(posedge clk);
-    abort_job <= job_t'(6);
-    abort <= 1'b1;
-    @(posedge clk);
-    abort <= 1'b0;
+    check(cws[first+1].committed, "filling codeword accepted before the abort");
+    abort_pulse(6);
     repeat (50) @(posedge clk);
-    plan_cw(6, RATE_2_3, 16, 1'b0, 0);
-    cws[n_cw-1].expect_abort = 1'b1;
+    release_holds(first);
     plan_cw(7, RATE_1_2, 2, 1'b1, 0);
     wait_records(n_cw, "abort pulse before ready");
+
+    // a second abort before the codewords of the first one are offered
+    first = n_cw;
+    plan_held(10, RATE_1_2, 3, 1'b1, 0, 1'b1);
+    plan_held(11, RATE_2_3, 3, 1'b1, 0, 1'b1);
+    wait_committed(n_cw - 1);
+    abort_pulse(10);
+    repeat (5) @(posedge clk);
+    abort_pulse(11);
+    plan_cw(12, RATE_1_2, 2, 1'b1, 1);
+    repeat (20) @(posedge clk);
+    release_holds(first);
+    wait_records(n_cw, "two aborts in turn");
+
+    // an abort of a codeword waiting behind one of an older job, and of the oldest and newest
+    // of three waiting codewords
+    first = n_cw;
+    plan_held(20, RATE_1_2, 3, 1'b1, 2, 1'b0);
+    plan_held(21, RATE_2_3, 3, 1'b0, 0, 1'b1);
+    wait_committed(n_cw - 1);
+    abort_pulse(21);
+    release_holds(first);
+    wait_records(n_cw, "abort behind an older job");
+    first = n_cw;
+    plan_held(22, RATE_1_2, 4, 1'b0, 0, 1'b1);
+    plan_held(23, RATE_1_2, 2, 1'b1, 1, 1'b0);
+    plan_held(22, RATE_2_3, 4, 1'b0, 0, 1'b1);
+    wait_committed(n_cw - 1);
+    abort_pulse(22);
+    release_holds(first);
+    wait_records(n_cw, "abort of three waiting codewords");
+
+    // an abort of an id without codewords after the abort of a waiting codeword
+    first = n_cw;
+    plan_held(30, RATE_2_3, 3, 1'b1, 0, 1'b1);
+    wait_committed(n_cw - 1);
+    abort_pulse(30);
+    repeat (3) @(posedge clk);
+    abort_pulse(99);
+    plan_cw(31, RATE_1_2, 2, 1'b1, 1);
+    repeat (20) @(posedge clk);
+    release_holds(first);
+    wait_records(n_cw, "abort of an unused id");
+
+    // codewords accepted after an abort of their id, and in its cycle, keep decoding
+    first = n_cw;
+    plan_held(40, RATE_1_2, 3, 1'b1, 0, 1'b1);
+    wait_committed(n_cw - 1);
+    abort_pulse(40);
+    plan_cw(40, RATE_2_3, 2, 1'b1, 1);
+    repeat (20) @(posedge clk);
+    release_holds(first);
+    wait_records(n_cw, "id reused after an abort");
+    first = n_cw;
+    plan_held(50, RATE_1_2, 3, 1'b1, 0, 1'b1);
+    wait_committed(n_cw - 1);
+    abort_request(50, 1'b1);
+    plan_cw(50, RATE_1_2, 2, 1'b1, 1);
+    abort_wait();
+    release_holds(first);
+    wait_records(n_cw, "acceptance in the abort cycle");
 
     // watchdog on codewords that never pass
     first = n_cw;
@@ -801,7 +943,8 @@ module tb_iterctl;
         lost++;
       end
     end
-    offer_next = n_cw;
+    offer_next  = n_cw;
+    commit_next = n_cw;
     @(posedge clk);
     check(!wdog_stuck && idle, "reset clears the stuck flag and the codewords");
     plan_cw(7, RATE_2_3, 3, 1'b1, 2);
