@@ -629,10 +629,20 @@ The watchdog counts per slot from the binding of a codeword. A cancel that is
 not acknowledged within 1,024 cycles raises ``o_wdog_stuck``, which stays high
 until the next datapath reset.
 
-An abort stays armed after its pulse, because codewords of the aborted job
-may still wait in the channel store. Every codeword of that job offered while
-the abort is armed is taken without a decode and reported aborted. The abort
-is disarmed when the controller takes a codeword of another job.
+Codewords that are accepted but not yet taken sit in the ingest, the
+compressor or the channel store, where the contexts cannot see them. The
+controller therefore keeps a queue of its own with one entry for each of them,
+pushed from ``i_accept`` with the job id in the cycle of the descriptor take
+and popped when the codeword is taken. An abort marks every queued entry with
+its job id. A codeword accepted in the cycle of the abort pulse is pushed
+unmarked, because its descriptor was taken after the abort write. A codeword
+whose entry is marked, or which is taken in the cycle of an abort of its id,
+is taken without a decode and reported aborted. Codewords in a context are
+stopped by the job-id match on the context. The queue has three entries,
+because an accepted codeword holds a channel buffer from the start of its fill
+until the controller releases it after the take. Aborted ids with sequence
+boundaries would need an entry for every id that software aborts while a
+codeword waits, which is not bounded, so the marks are kept per codeword.
 
 Decision buffers and CRC
 ========================

@@ -4,7 +4,7 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported the
 faults they could show. A second reading of the plan against the requirements
-added the cases R1 to R6, and R7 to R14 were found later, by the tests, by a
+added the cases R1 to R6, and R7 to R15 were found later, by the tests, by a
 code review and by reading the units against the specification. Every fix below is part of the code and decoder
 specification or the interface specification, and the last column names the
 make target or run that covers it.
@@ -285,3 +285,19 @@ make target or run that covers it.
        is not found, so sync locks at the M = 32 frames after it); the
        ingest's assertion that an arm belongs to an order change, in every
        simulation
+   * - R15
+     - A codeword of an aborted job still waits in the channel store when a
+       second abort of another id, an abort of an id without codewords or
+       the take of an older job's codeword comes first. The single armed id
+       was replaced or disarmed, so the waiting codeword was decoded and
+       reported without ``ABORTED``. A codeword that reused the id and was
+       accepted after the abort was stopped.
+     - wrong status
+     - The controller keeps one entry for every accepted codeword it has not
+       yet taken, pushed at the descriptor take, and an abort marks the
+       entries of its id. Three entries suffice, because each of these
+       codewords holds a channel buffer.
+     - ``test-iterctl`` (two aborts in turn, an abort behind an older job's
+       codeword, an abort of an unused id, an id reused after an abort, an
+       acceptance in the abort cycle); ``f_abort_exact`` in the
+       channel-buffer proof (``make formal``)

@@ -96,8 +96,10 @@ after the start until the pass is complete, ``o_done`` in the first cycle with
 holds, that decisions arrive only during an outer pass and for its buffer,
 that a ready codeword is held until it is taken, and that the channel store
 offers only a buffer the controller does not hold, with consecutive sequence
-numbers. The last two are proved in the channel-buffer proof below. ECC
-events, aborts and the watchdog limit are free. The handshake of the SISOs is
+numbers. It also assumes that every offered codeword was accepted on
+``i_accept`` and that no more than three accepted codewords wait to be taken.
+These assumptions are proved in the channel-buffer proof below. ECC
+events, acceptances, aborts and the watchdog limit are free. The handshake of the SISOs is
 assumed in the environment module ``apz_siso_env``, which the channel-buffer
 and status-record proofs use as well. It also gives the wrappers the
 previous-cycle start and busy flags that their invariants need.
@@ -133,6 +135,9 @@ assertion                  meaning
                            SISO left the cancel unanswered for
                            ``CANCEL_ACK`` cycles
 ``a_ctx_count``            the codeword count never exceeds four
+``a_pend_room``,           an accepted codeword finds room in the queue of
+``a_pend_offer``,          accepted codewords, an offered one is in it, and
+``a_pend_clear``           entries past its count are empty
 ``a_cmp_stable``           a record is held until it is taken
 =========================  =================================================
 
@@ -158,9 +163,10 @@ memories and the SECDED decoders are cut, so the read data and every ECC
 event are free. The front end is free within the rules of the channel store:
 a codeword starts only with a free buffer, symbols arrive only with a filling
 buffer, a commit or discard acts only on an open codeword, a codeword ends by
-``ROWS`` rows, and commits carry consecutive sequence numbers. The inner SISO
-reads rows only while it is busy, from the buffer of its pass. The SISO and
-DMA assumptions are those of the controller proof.
+``ROWS`` rows, and commits carry consecutive sequence numbers. The commit
+also drives the controller's ``i_accept``, with the job id of the committed
+descriptor. The inner SISO reads rows only while it is busy, from the buffer
+of its pass. The SISO and DMA assumptions are those of the controller proof.
 
 =========================  =================================================
 assertion                  meaning
@@ -177,11 +183,18 @@ owner check, per buffer    a buffer is bound in the channel store exactly
 ``a_take_in_order``        the store offers codewords in commit order, so
                            with consecutive sequence numbers
 ``a_rdy_stable``           an offer is held until it is taken
+``f_abort_exact``          a codeword is taken as aborted exactly when an
+                           abort of its job id came after its commit, up to
+                           and including the cycle of the take
 =========================  =================================================
 
 The wrapper keeps the buffer age relation of the store a strict order among
 the live buffers and ties the sequence number of every committed, waiting
-buffer to its place in that order.
+buffer to its place in that order. For ``f_abort_exact`` it keeps a reference
+flag per buffer, set by an abort of the buffer's job id while the buffer is
+committed and waiting, and cleared by the commit. It ties the controller's
+queue entries, in order, to the job ids and reference flags of the committed,
+waiting buffers.
 
 Output DMA ring (``apz_dma``)
 *****************************
@@ -443,10 +456,11 @@ support.
      - ``f_in_active``, ``f_out_active``, ``f_inner_live``, ``f_seq_known``,
        ``f_seq_next``, ``f_offer_next``, ``f_commit_seq``, ``f_row``,
        ``f_rel_range``, the cancel counters (``f_in_cancel``, ``f_in_count``,
-       ``f_in_age`` and their ``f_out_`` pairs) and the unnamed context
-       checks
-     - the pass flags, contexts, sequence registers and cancel counters of
-       the controller and the buffer states of the channel store
+       ``f_in_age`` and their ``f_out_`` pairs), ``f_pend_count`` and the
+       unnamed context and queue checks
+     - the pass flags, contexts, sequence registers, cancel counters and
+       queue of accepted codewords of the controller and the buffer states
+       of the channel store
    * - DMA ring, soft reset, status records
      - ``f_slave_owed``, ``f_owed_room``, ``f_wq_room``, ``f_due``,
        ``f_data_room``, ``f_wr_range``, ``f_pending``, ``f_pending_idle``,
@@ -467,8 +481,9 @@ support.
      - ``f_front``, ``f_outstanding``, ``f_base``, ``f_offer``,
        ``f_hold_base``, ``f_base_upto``, ``f_base_lost``, ``f_base_dma``,
        ``f_lost_flags``, ``f_lost_range``, ``f_lost_pend``, ``f_live_pend``,
-       ``f_no_lost``, ``f_offer_count``, ``f_rec_next``, ``f_acc_next``,
-       ``f_dec_dma``, ``f_cmp_buf``, ``f_free_buf``, ``f_ctx_count``
+       ``f_no_lost``, ``f_offer_count``, ``f_pend_count``, ``f_rec_next``,
+       ``f_acc_next``, ``f_dec_dma``, ``f_cmp_buf``, ``f_free_buf``,
+       ``f_ctx_count``
      - the wrapper's in-order front end, the lost-to-reset range and the
        controller and DMA state that hold each unreported number
 

@@ -1277,12 +1277,19 @@ The top-level behaviour above relies on these rules between units.
   high, and the codeword takes the descriptor shown in that cycle. When
   ``i_desc_valid`` falls while a provisional codeword waits for VERIFY, that
   codeword is discarded without a record.
-* The iteration controller stops every codeword with job id ``i_abort_job``
-  accepted before the ``i_abort`` pulse whose decode has not ended, including
-  codewords still in the channel store. A codeword whose decode has ended
-  keeps its result while its record waits for the DMA. It measures the watchdog from the
-  binding of a codeword to a slot, treats ``i_wdog_cycles`` = 0 as
-  disabled, and raises ``o_wdog_stuck`` as described in `Jobs`_.
+* The iteration controller receives an ``i_accept`` pulse with the job id
+  (``i_accept_job``) in the cycle of every ``o_desc_take``. At most three
+  accepted codewords are not yet taken by the controller at any time, because
+  each holds a channel buffer, and every codeword offered to it was accepted.
+  The controller stops every codeword with job id ``i_abort_job`` accepted
+  before the ``i_abort`` pulse whose decode has not ended, including codewords
+  still in the front end or the channel store, whatever other aborts and
+  acceptances come between the pulse and the take. A codeword accepted in the
+  cycle of the pulse is not stopped by it. A codeword whose decode has ended
+  keeps its result while its record waits for the DMA. The controller measures
+  the watchdog from the binding of a codeword to a slot, treats
+  ``i_wdog_cycles`` = 0 as disabled, and raises ``o_wdog_stuck`` as described
+  in `Jobs`_.
 * The DMA reports drained only when no AWVALID is raised and no W beat is
   owed. It writes the lost-to-reset records from ``o_oldest_unreported`` up
   to ``i_lost_upto - 1`` after the ``i_lost_valid`` pulse, and its
