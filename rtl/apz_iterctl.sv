@@ -4,7 +4,7 @@ module apz_iterctl
     input logic i_clk,
     input logic i_rst_n,
 
-    // ready codewords from the channel store, in acceptance order
+    // ready codewords from the channel store
     input  logic                   i_rdy_valid,
     output logic                   o_rdy_ready,
     input  chbuf_t                 i_rdy_buf,
@@ -49,7 +49,7 @@ module apz_iterctl
     input logic    [N_OUTER-1:0] i_dec_bits,
     input logic    [N_OUTER-1:0] i_dec_use,
 
-    // completions to the output dma, in acceptance order
+    // completions to the output dma
     output logic                        o_cmp_valid,
     input  logic                        i_cmp_ready,
     output cw_result_t                  o_cmp,
@@ -61,6 +61,8 @@ module apz_iterctl
     input  decbuf_t                     i_dec_free_buf,
 
     // job control
+    input  logic        i_accept,
+    input  job_t        i_accept_job,
     input  logic        i_abort,
     input  job_t        i_abort_job,
     input  logic [31:0] i_wdog_cycles,
@@ -68,12 +70,12 @@ module apz_iterctl
     output logic        o_idle
 );
 
-  // codewords from acceptance to their record: two decoding, the rest waiting in order
+  // codewords from acceptance to their record, two decoding and the rest waiting
   localparam int unsigned N_CTX = 4;
   localparam int unsigned CTX_W = $clog2(N_CTX);
 
-  // a cancelled pass stops issuing and drains at most two windows of a 128-ary inner pass
-  // (two cycles a symbol) plus its pipelines, a few hundred cycles; 1,024 leaves margin
+  // a cancelled pass drains at most two windows of an inner pass at M = 128, two cycles a
+  // symbol, plus its pipelines, which is a few hundred cycles, and 1,024 leaves margin
   localparam int unsigned CANCEL_LIMIT = 1024;
   localparam int unsigned CANCEL_W = $clog2(CANCEL_LIMIT + 1);
 
@@ -167,7 +169,7 @@ module apz_iterctl
     end
   end
 
-  // errors, aborts and the watchdog of live codewords
+  // errors, aborts and watchdog
   logic [N_CTX-1:0] sec_now;
   logic [N_CTX-1:0] ded_now;
   logic [N_CTX-1:0] abort_now;
@@ -192,7 +194,7 @@ module apz_iterctl
     end
   end
 
-  // decision buffers and the crc of each outer pass
+  // decision buffers and crc
   logic    dec_idle;
   logic    crc_valid;
   logic    crc_ok;
@@ -240,25 +242,71 @@ module apz_iterctl
   ctx_idx_t rel_ctx;
   logic     pop;
 
-  // codewords of an aborted job may still sit in the channel store, so the abort
-  // stays armed until a codeword of another job is offered
-  logic     abort_armed_r;
-  job_t     abort_job_r;
+  // accepted codewords not yet taken, oldest first
+  // an abort marks these by job id, because they are still in the front end or the channel
+  // store where the contexts cannot see them, and every one holds its own channel buffer
+  localparam int unsigned N_PEND = N_CHBUF;
+  localparam int unsigned PEND_W = $clog2(N_PEND + 1);
 
-  assign abort_hit = (i_abort && (i_rdy_desc.job == i_abort_job)) ||
-      (abort_armed_r && (i_rdy_desc.job == abort_job_r));
+  job_t              pend_job_r     [N_PEND];
+  job_t              pend_job_nxt   [N_PEND];
+  logic [N_PEND-1:0] pend_abort_r;
+  logic [N_PEND-1:0] pend_abort_nxt;
+  logic [PEND_W-1:0] pend_count_r;
+  logic [PEND_W-1:0] pend_count_nxt;
+
+  always_comb begin
+    logic [N_PEND-1:0] marked;
+    logic [PEND_W-1:0] tail;
+
+    // abort marks
+    for (int i = 0; i < N_PEND; i++) begin
+      marked[i] = pend_abort_r[i] ||
+          (i_abort && (PEND_W'(i) < pend_count_r) && (pend_job_r[i] == i_abort_job));
+    end
+
+    // take from the head
+    for (int i = 0; i < N_PEND; i++) begin
+      pend_job_nxt[i]   = pend_job_r[i];
+      pend_abort_nxt[i] = marked[i];
+    end
+    pend_count_nxt = pend_count_r;
+    if (take) begin
+      for (int i = 0; i < N_PEND - 1; i++) begin
+        pend_job_nxt[i]   = pend_job_r[i+1];
+        pend_abort_nxt[i] = marked[i+1];
+      end
+      pend_job_nxt[N_PEND-1]   = '0;
+      pend_abort_nxt[N_PEND-1] = 1'b0;
+      pend_count_nxt           = pend_count_r - 1'b1;
+    end
+
+    // a codeword accepted in the cycle of an abort came after it
+    tail = pend_count_nxt;
+    if (i_accept) begin
+      for (int i = 0; i < N_PEND; i++) begin
+        if (PEND_W'(i) == tail) begin
+          pend_job_nxt[i]   = i_accept_job;
+          pend_abort_nxt[i] = 1'b0;
+        end
+      end
+      pend_count_nxt = pend_count_nxt + 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      abort_armed_r <= 1'b0;
-      abort_job_r   <= '0;
-    end else if (i_abort) begin
-      abort_armed_r <= 1'b1;
-      abort_job_r   <= i_abort_job;
-    end else if (take && (i_rdy_desc.job != abort_job_r)) begin
-      abort_armed_r <= 1'b0;
+      for (int i = 0; i < N_PEND; i++) pend_job_r[i] <= '0;
+      pend_abort_r <= '0;
+      pend_count_r <= '0;
+    end else begin
+      for (int i = 0; i < N_PEND; i++) pend_job_r[i] <= pend_job_nxt[i];
+      pend_abort_r <= pend_abort_nxt;
+      pend_count_r <= pend_count_nxt;
     end
   end
+
+  assign abort_hit = pend_abort_r[0] || (i_abort && (i_rdy_desc.job == i_abort_job));
   assign take_direct = i_rdy_sync_lost || abort_hit;
   assign o_rdy_ready = (count_r < (CTX_W + 1)'(N_CTX)) &&
       (take_direct || (free_slot_any && free_dec_any));
@@ -287,7 +335,7 @@ module apz_iterctl
     o_cmp.decbuf = ctx_r[head_r].dec;
   end
 
-  // oldest waiting codeword for each siso
+  // oldest waiting codeword per siso
   always_comb begin
     start_inner     = 1'b0;
     start_inner_ctx = '0;
@@ -343,14 +391,14 @@ module apz_iterctl
       if (stopping[i] && live[i] && ctx_r[i].state != CTX_DONE) ctx_nxt[i].stop = 1'b1;
     end
 
-    // crc of the running outer pass
+    // crc of the outer pass
     if (crc_hit) begin
       crc_seen_nxt = 1'b1;
       crc_pass_nxt = crc_ok;
     end
 
     // pass ends
-    // a pass is cancelled only if the siso was told so; a later stop acts after it
+    // a pass is cancelled only if the siso was told so, and a later stop acts after it
     if (inner_active_r && i_in_done) begin
       if (ctx_nxt[inner_ctx_r].stop) begin
         ctx_nxt[inner_ctx_r].state    = CTX_DONE;
@@ -370,7 +418,7 @@ module apz_iterctl
       end
     end
 
-    // stop rules once the crc is known
+    // stop rules
     for (int i = 0; i < N_CTX; i++) begin
       if (live[i] && ctx_r[i].state == CTX_CHECK && crc_seen_r) begin
         iters               = ctx_r[i].iters + 1'b1;
@@ -387,7 +435,7 @@ module apz_iterctl
       end
     end
 
-    // stops between passes take effect at once
+    // stops between passes
     for (int i = 0; i < N_CTX; i++) begin
       if (live[i] && ctx_nxt[i].stop && (ctx_r[i].state == CTX_WAIT_INNER ||
                                          ctx_r[i].state == CTX_WAIT_OUTER)) begin
@@ -405,7 +453,7 @@ module apz_iterctl
 
     if (rel_any) ctx_nxt[rel_ctx].rel_pend = 1'b0;
 
-    // record hand-over; a buffer without decisions comes straight back
+    // record hand-over, a buffer without decisions comes straight back
     if (pop) begin
       if (ctx_r[head_r].bound && ctx_r[head_r].has_data) dec_dma_nxt[ctx_r[head_r].dec] = 1'b1;
       head_nxt  = head_r + 1'b1;
@@ -513,7 +561,7 @@ module apz_iterctl
     end
   end
 
-  // watchdog counters start when a slot is bound
+  // watchdog counters
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wdog_count_r <= '0;
@@ -574,8 +622,9 @@ module apz_iterctl
   logic       [ N_CHBUF-1:0] chbuf_held;
   logic       [ N_CHBUF-1:0] chbuf_dup;
   logic                      rdy_buf_held;
+  logic                      pend_clear;
 
-  // a siso ends a cancelled pass after its reads in flight; the bench checks ILV_RD_LAT + 4
+  // a siso ends a cancelled pass within ILV_RD_LAT + 4 cycles, after its reads in flight
   localparam int unsigned CANCEL_ACK = ILV_RD_LAT + 4;
 
   // array elements are read here, because yosys cannot read them inside an assertion
@@ -604,7 +653,7 @@ module apz_iterctl
     end
   end
 
-  // channel buffers held from acceptance until their release has gone out
+  // channel buffers held
   always_comb begin
     chbuf_held = '0;
     chbuf_dup  = '0;
@@ -619,6 +668,14 @@ module apz_iterctl
       chbuf_held[o_rel_buf] = 1'b1;
     end
     rdy_buf_held = chbuf_held[i_rdy_buf];
+  end
+
+  // entries past the pending count
+  always_comb begin
+    pend_clear = 1'b1;
+    for (int i = 0; i < N_PEND; i++) begin
+      if (PEND_W'(i) >= pend_count_r && (pend_job_r[i] != '0 || pend_abort_r[i])) pend_clear = 1'b0;
+    end
   end
 
   // previous-cycle flags, reset so that a one-cycle reset leaves no stale antecedent
@@ -636,7 +693,7 @@ module apz_iterctl
     dec_free_buf_q <= i_dec_free_buf;
   end
 
-  // sequence numbers expected at the next acceptance and in the next record
+  // expected sequence numbers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) seq_known_r <= 1'b0;
     else if (take) seq_known_r <= 1'b1;
@@ -645,7 +702,7 @@ module apz_iterctl
     else if (take && !seq_known_r) rec_next_q <= i_rdy_desc.seq;
   end
 
-  // age of a stop on a running pass, and whether its siso overran the cancel bound
+  // stop age and late cancels
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_cancel_q    <= 1'b0;
@@ -676,7 +733,7 @@ module apz_iterctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_dup == '0)
   else $error("apz_iterctl: two codewords on one slot");
 
-  // every decision buffer is free, bound to one codeword or held by the dma
+  // decision buffer ownership
   a_dec_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_dup == '0)
   else $error("apz_iterctl: decision buffer with two owners");
@@ -739,7 +796,7 @@ module apz_iterctl
     !i_dec_valid || (outer_active_r && (i_dec_buf == o_out_dec)))
   else $error("apz_iterctl: decisions outside the outer pass");
 
-  // records leave in acceptance order, one for every codeword taken
+  // record order
   a_take_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(take && seq_known_r) || (i_rdy_desc.seq == acc_next_q))
@@ -777,7 +834,7 @@ module apz_iterctl
        !(outer_active_r && (o_out_slot == free_slot))))
   else $error("apz_iterctl: slot bound while a codeword or a pass holds it");
 
-  // a stopped pass ends within the cancel bound of its siso
+  // cancel bounds
   a_in_cancel_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !in_cancel_q || o_in_cancel || !i_in_busy)
   else $error("apz_iterctl: inner cancel dropped while the siso is busy");
@@ -795,6 +852,20 @@ module apz_iterctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_late_r || (out_stop_age_r <= CANCEL_W'(CANCEL_ACK + 1)))
   else $error("apz_iterctl: stopped outer pass not ended within the cancel bound");
+
+  // pending acceptances
+  a_pend_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_accept && !take) || (pend_count_r < PEND_W'(N_PEND)))
+  else $error("apz_iterctl: codeword accepted while every channel buffer holds a pending one");
+
+  a_pend_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rdy_valid || (pend_count_r != '0))
+  else $error("apz_iterctl: codeword offered that was never accepted");
+
+  a_pend_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_clear)
+  else $error("apz_iterctl: stale entry past the pending count");
 
   a_free_slot_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
