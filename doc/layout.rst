@@ -127,9 +127,9 @@ with one thread under ``nice -n 19``, beside layout flows on the shared
 8-core machine.
 
 The channel store was synthesized on the present RTL. The other rows were
-measured on an earlier tree, and the layout runs of the register block and
-the partial statistics synthesized the same cell counts from the present
-RTL.
+measured on an earlier tree, and the layout runs of the register block, the
+partial statistics and the ingest synthesized the same cell counts from the
+present RTL.
 
 ==================  =======  ======  =================  =======  =======
 unit                cells    macros  worst slack (ps)   minutes  peak GB
@@ -199,6 +199,7 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_regs``             whole        6,126 / 6,755    +161.3    +31.8    +49.9    0    20       3.0
 ``apz_pstat``            whole        5,533 / 5,963    +317.3    +10.7    +31.4    0    25       2.5
 ``apz_inner_extgroup``   sub-module   22,277 / 23,997  +299.1    +37.9    +45.4    0    54       7.9
+``apz_ingest``           whole        8,182 / 9,028    +360.1    +26.6    +44.5    0    21       3.3
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 
 With the present constraints the hold repair after clock-tree synthesis
@@ -206,8 +207,8 @@ found no violation in the job manager, where with the earlier minimum delays
 of 30 ps and -10 ps it had buffered 119 endpoints with 134 buffers. In the
 LLR front it buffered 26 endpoints with 33 buffers, and the routed front has
 6,410 cells against 7,191 under the earlier delays. In the register block it
-buffered 4 endpoints with 4 buffers, and in the partial statistics 63
-endpoints with 172 buffers.
+buffered 4 endpoints with 4 buffers, in the partial statistics 63 endpoints
+with 172 buffers and in the ingest 74 endpoints with 74 buffers.
 
 In the iteration controller, the channel fetch and the extrinsic lane group
 the hold repair buffered many endpoints (1,381 with 1,297 buffers in the
@@ -225,17 +226,13 @@ not been laid out to the end since:
 =======================  ===========  ===============  ========  =======  =======  ===  =======
 unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes
 =======================  ===========  ===============  ========  =======  =======  ===  =======
-``apz_ingest``           whole        8,076 / 9,584    +289.1    +38.7    +22.4    0    99
 ``apz_dma``              whole        9,257 / 11,614   +331.2    +35.4    +18.3    0    114
 ``apz_encoder``          whole        8,788 / 9,974    +384.3    +68.0    +1.5     0    136
 ``apz_ileave_qpp``       sub-module   10,380 / 10,216  +151.8    +36.6    +31.6    0    79
 =======================  ===========  ===============  ========  =======  =======  ===  =======
 
-The ingest was laid out before its hold of the loopback encoder gained a
-term for SEARCH, which adds one input to the gate that drives its hold.
-
-The ingest, the DMA and the encoder were not laid out again with the
-present constraints, for time.
+The DMA and the encoder were not laid out again with the present
+constraints, for time.
 
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
 of the tree, with ``SYN_CORES=6`` for the iteration

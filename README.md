@@ -139,9 +139,9 @@ extrinsic lane group, the outer SISO's recursion, one extrinsic-memory bank,
 its address generator and its crossbar closed as sub-modules, with every net routed, no router violation and
 no negative slack at WC or BC (worst setup +13.0 ps, worst hold +1.5 ps). The
 minimum port delays include a 60 ps clock insertion delay of the neighbouring
-block (Layout, Flow and constraints). Fourteen of these units were laid out
-under them, and the ingest, DMA, encoder and address generator under the
-earlier minimum delays. The units that have not closed are listed under Known
+block (Layout, Flow and constraints). Fifteen of these units were laid out
+under them, and the DMA, encoder and address generator under the earlier
+minimum delays. The units that have not closed are listed under Known
 issues.
 
 ## Using it
@@ -249,10 +249,8 @@ only `LOSS_COUNT`.
   extrinsic tree, which has not been laid out. A stop for time says nothing
   of the design, but the layout target is unmet until they close (Layout,
   Layouts that did not close).
-- The ingest, DMA, encoder and the extrinsic memory's address generator were
-  laid out under the earlier minimum port delays only, and the ingest's layout
-  predates its hold of the loopback encoder in SEARCH and its drop of an
-  unused correlator restart.
+- The DMA, encoder and the extrinsic memory's address generator were laid
+  out under the earlier minimum port delays only.
 - Lock regain is measured from the first whole marker of clean input, as the
   Performance analysis (Lock time) defines the target, and takes at worst
   1.015 frame periods. Counted instead from the first clean beat, which can
