@@ -126,7 +126,8 @@ of its steps, both from ``/usr/bin/time -v``. The units ran one at a time
 with one thread under ``nice -n 19``, beside layout flows on the shared
 8-core machine.
 
-The channel store was synthesized on the present RTL. The other rows were
+The channel store and the iteration controller were synthesized on the
+present RTL. The other rows were
 measured on an earlier tree, and the layout runs of the register block, the
 partial statistics and the ingest synthesized the same cell counts from the
 present RTL.
@@ -140,7 +141,7 @@ unit                cells    macros  worst slack (ps)   minutes  peak GB
 ``apz_ingest``      8,182    0       +421.3             0.8      0.3
 ``apz_dma``         9,257    0       +491.7             0.9      0.3
 ``apz_encoder``     8,859    8       +387.9             0.9      0.3
-``apz_iterctl``     17,124   12      +233.9             1.9      0.3
+``apz_iterctl``     17,723   12      +202.7             1.0      0.3
 ``apz_outer_siso``  64,389   19      +472.1             7.1      0.6
 ``apz_ileave``      93,032   64      +282.3             8.6      0.6
 ``apz_inner_siso``  237,628  8       +227.8             29.2     2.0
@@ -155,7 +156,7 @@ the worst path is -689.0 ps, from ``i_sym_valid`` to the macro address pins.
 The next two are the inner SISO, whose worst path runs from the register
 ``fwd_j[2]`` into the forward recursion (``g_alpha[3].u_rec.o_metric``), and
 the iteration controller, whose worst path runs from the input
-``i_wdog_cycles[0]`` to the register ``o_out_desc[23]``. The worst path of the encoder starts and ends at one
+``i_wdog_cycles[7]`` to the register ``o_out_desc[46]``. The worst path of the encoder starts and ends at one
 write-data register (``u_coder.o_wr_data[3]``). Its output reaches 128
 write-data pins of the register-file macros, because the RAM wrapper repeats
 the write data in every lane of a packed macro word, and it takes 1,131 ps
@@ -233,6 +234,10 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 
 The DMA and the encoder were not laid out again with the present
 constraints, for time.
+
+The iteration controller was laid out before it kept the job and abort flag
+of every codeword waiting in the channel store, which took it from 17,124
+to 17,723 cells in synthesis. It has not been laid out since.
 
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
 of the tree, with ``SYN_CORES=6`` for the iteration

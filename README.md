@@ -250,7 +250,9 @@ only `LOSS_COUNT`.
   of the design, but the layout target is unmet until they close (Layout,
   Layouts that did not close).
 - The DMA, encoder and the extrinsic memory's address generator were laid
-  out under the earlier minimum port delays only.
+  out under the earlier minimum port delays only, and the iteration
+  controller's layout predates its abort record of the codewords waiting in
+  the channel store (Layout, Results).
 - Lock regain is measured from the first whole marker of clean input, as the
   Performance analysis (Lock time) defines the target, and takes at worst
   1.015 frame periods. Counted instead from the first clean beat, which can
