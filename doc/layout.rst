@@ -240,15 +240,13 @@ of every codeword waiting in the channel store, which took it from 17,124
 to 17,723 cells in synthesis. It has not been laid out since.
 
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
-of the tree, with ``SYN_CORES=6`` for the iteration
-controller, the channel fetch and the extrinsic lane group, which ran one
-after the other, and
-``SYN_CORES=2`` for the rest. The file list is ``rtl/apz_ctrl.f`` for the
-job manager and the register block, ``rtl/apz_frontend.f`` for the partial
-statistics, the ingest and the channel store, and the unit's own list
-(``rtl/apz_dma.f``, ``rtl/apz_encoder.f``, ``rtl/apz_iterctl.f``,
-``rtl/apz_inner_siso.f``, ``rtl/apz_ileave.f``, ``rtl/apz_outer_siso.f``)
-for the others.
+of the tree, with ``SYN_CORES=6`` for the iteration controller, the channel
+fetch and the extrinsic lane group and ``SYN_CORES=2`` for the rest. The
+file list is ``rtl/apz_ctrl.f`` for the job manager and the register block,
+``rtl/apz_frontend.f`` for the partial statistics, the ingest and the channel
+store, and the unit's own list (``rtl/apz_dma.f``, ``rtl/apz_encoder.f``,
+``rtl/apz_iterctl.f``, ``rtl/apz_inner_siso.f``, ``rtl/apz_ileave.f``,
+``rtl/apz_outer_siso.f``) for the others.
 
 The two trees of the inner SISO were synthesized alone with ``make synth
 UNIT=<tree> FLIST=rtl/apz_inner_siso.f``. The super-gamma tree has +314.9 ps
