@@ -129,8 +129,8 @@ with one thread under ``nice -n 19``, beside layout flows on the shared
 The channel store and the iteration controller were synthesized on the
 present RTL. The other rows were
 measured on an earlier tree, and the layout runs of the register block, the
-partial statistics and the ingest synthesized the same cell counts from the
-present RTL.
+partial statistics, the ingest and the encoder synthesized the same cell
+counts from the present RTL.
 
 ==================  =======  ======  =================  =======  =======
 unit                cells    macros  worst slack (ps)   minutes  peak GB
@@ -179,7 +179,9 @@ global route overflow and no router violation, and no endpoint failed at
 either corner. The run time is the wall time of the flow on the shared
 8-core machine, with two to six threads a flow and other work running, and
 the peak memory is the largest resident size of any step, both as measured
-by ``/usr/bin/time -v`` around ``make pnr``.
+by ``/usr/bin/time -v`` around ``make pnr``. The flow of the encoder was
+held for 45 minutes while the whole block was synthesized, and its minutes
+leave out that pause (76 minutes by ``/usr/bin/time``).
 
 These units were laid out with the present constraints:
 
@@ -201,6 +203,7 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_pstat``            whole        5,533 / 5,963    +317.3    +10.7    +31.4    0    25       2.5
 ``apz_inner_extgroup``   sub-module   22,277 / 23,997  +299.1    +37.9    +45.4    0    54       7.9
 ``apz_ingest``           whole        8,182 / 9,028    +360.1    +26.6    +44.5    0    21       3.3
+``apz_encoder``          whole        8,859 / 9,572    +116.9    +39.1    +5.5     0    31       4.3
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 
 With the present constraints the hold repair after clock-tree synthesis
@@ -209,7 +212,10 @@ of 30 ps and -10 ps it had buffered 119 endpoints with 134 buffers. In the
 LLR front it buffered 26 endpoints with 33 buffers, and the routed front has
 6,410 cells against 7,191 under the earlier delays. In the register block it
 buffered 4 endpoints with 4 buffers, in the partial statistics 63 endpoints
-with 172 buffers and in the ingest 74 endpoints with 74 buffers.
+with 172 buffers, in the ingest 74 endpoints with 74 buffers and in the
+encoder 117 endpoints with 318 buffers. The encoder's worst hold at BC
+(+5.5 ps) and its worst setup at WC (+116.9 ps) are both at pins of its
+register-file macros.
 
 In the iteration controller, the channel fetch and the extrinsic lane group
 the hold repair buffered many endpoints (1,381 with 1,297 buffers in the
@@ -228,12 +234,10 @@ not been laid out to the end since:
 unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes
 =======================  ===========  ===============  ========  =======  =======  ===  =======
 ``apz_dma``              whole        9,257 / 11,614   +331.2    +35.4    +18.3    0    114
-``apz_encoder``          whole        8,788 / 9,974    +384.3    +68.0    +1.5     0    136
 ``apz_ileave_qpp``       sub-module   10,380 / 10,216  +151.8    +36.6    +31.6    0    79
 =======================  ===========  ===============  ========  =======  =======  ===  =======
 
-The DMA and the encoder were not laid out again with the present
-constraints, for time.
+The DMA was not laid out again with the present constraints, for time.
 
 The iteration controller was laid out before it kept the job and abort flag
 of every codeword waiting in the channel store, which took it from 17,124

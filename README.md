@@ -137,11 +137,11 @@ block, ingest, DMA and encoder closed whole, and the inner SISO's recursion,
 LLR front, control, channel fetch, both super-gamma modules and the
 extrinsic lane group, the outer SISO's recursion, one extrinsic-memory bank,
 its address generator and its crossbar closed as sub-modules, with every net routed, no router violation and
-no negative slack at WC or BC (worst setup +13.0 ps, worst hold +1.5 ps). The
+no negative slack at WC or BC (worst setup +13.0 ps, worst hold +5.5 ps). The
 minimum port delays include a 60 ps clock insertion delay of the neighbouring
-block (Layout, Flow and constraints). Fifteen of these units were laid out
-under them, and the DMA, encoder and address generator under the earlier
-minimum delays. The units that have not closed are listed under Known
+block (Layout, Flow and constraints). Sixteen of these units were laid out
+under them, and the DMA and address generator under the earlier minimum
+delays. The units that have not closed are listed under Known
 issues.
 
 ## Using it
@@ -249,8 +249,8 @@ only `LOSS_COUNT`.
   extrinsic tree, which has not been laid out. A stop for time says nothing
   of the design, but the layout target is unmet until they close (Layout,
   Layouts that did not close).
-- The DMA, encoder and the extrinsic memory's address generator were laid
-  out under the earlier minimum port delays only, and the iteration
+- The DMA and the extrinsic memory's address generator were laid out under
+  the earlier minimum port delays only, and the iteration
   controller's layout predates its abort record of the codewords waiting in
   the channel store (Layout, Results).
 - Lock regain is measured from the first whole marker of clean input, as the
