@@ -70,8 +70,7 @@ Three units are too large to lay out whole in the time and memory the flow
 needs (about 18 GB at 60,000 cells). Each is taken through at a smaller size
 or by its sub-modules, as listed below. The super-gamma and extrinsic trees
 of the inner SISO are each split into a lane group and a join that are laid
-out alone. Of the four, the group and the join of the super-gamma tree and
-the group of the extrinsic tree have been laid out.
+out alone. All four have been laid out.
 
 ================  =========  ======================================================
 unit              cells      split as
@@ -179,9 +178,10 @@ global route overflow and no router violation, and no endpoint failed at
 either corner. The run time is the wall time of the flow on the shared
 8-core machine, with two to six threads a flow and other work running, and
 the peak memory is the largest resident size of any step, both as measured
-by ``/usr/bin/time -v`` around ``make pnr``. The flow of the encoder was
-held for 45 minutes while the whole block was synthesized, and its minutes
-leave out that pause (76 minutes by ``/usr/bin/time``).
+by ``/usr/bin/time -v`` around ``make pnr``. The flows of the encoder and
+the extrinsic join were held for 45 minutes while the whole block was
+synthesized, and their minutes leave out that pause (76 and 92 minutes by
+``/usr/bin/time``).
 
 These units were laid out with the present constraints:
 
@@ -204,6 +204,7 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_inner_extgroup``   sub-module   22,277 / 23,997  +299.1    +37.9    +45.4    0    54       7.9
 ``apz_ingest``           whole        8,182 / 9,028    +360.1    +26.6    +44.5    0    21       3.3
 ``apz_encoder``          whole        8,859 / 9,572    +116.9    +39.1    +5.5     0    31       4.3
+``apz_inner_extjoin``    sub-module   25,694 / 30,459  +371.8    +46.6    +23.2    0    47       10.1
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 
 With the present constraints the hold repair after clock-tree synthesis
@@ -217,14 +218,16 @@ encoder 117 endpoints with 318 buffers. The encoder's worst hold at BC
 (+5.5 ps) and its worst setup at WC (+116.9 ps) are both at pins of its
 register-file macros.
 
-In the iteration controller, the channel fetch and the extrinsic lane group
-the hold repair buffered many endpoints (1,381 with 1,297 buffers in the
-controller, 667 with 270 in the fetch, 410 with 1,028 in the lane group),
-and detailed routing took most of the run and set the peak memory. The
-router counted 5,138, 637, 494, 7 and 0 violations in five passes of the
-controller (68 of its 97 minutes), 3,830, 487, 233, 7 and 0 in five passes
-of the fetch (25 of its 42 minutes) and 5,504, 554, 334, 20, 2, 2 and 0 in
-seven passes of the lane group (40 of its 54 minutes).
+In the iteration controller, the channel fetch and the lane group and join
+of the extrinsic tree the hold repair buffered many endpoints (1,381 with
+1,297 buffers in the controller, 667 with 270 in the fetch, 410 with 1,028
+in the lane group, 787 with 3,718 in the join), and detailed routing took
+most of the run and set the peak memory. The router counted 5,138, 637, 494,
+7 and 0 violations in five passes of the controller (68 of its 97 minutes),
+3,830, 487, 233, 7 and 0 in five passes of the fetch (25 of its 42
+minutes), 5,504, 554, 334, 20, 2, 2 and 0 in seven passes of the lane group
+(40 of its 54 minutes) and 7,500, 855, 533, 7, 1, 1 and 0 in seven passes of
+the join (30 of its 47 minutes).
 
 These units were laid out with the earlier minimum port delays (30 ps at
 the inputs and -10 ps at the outputs) and the same maximum delays, and have
@@ -245,7 +248,9 @@ to 17,723 cells in synthesis. It has not been laid out since.
 
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
 of the tree, with ``SYN_CORES=6`` for the iteration controller, the channel
-fetch and the extrinsic lane group and ``SYN_CORES=2`` for the rest. The
+fetch and the lane group and join of the extrinsic tree and ``SYN_CORES=2``
+for the rest. The extrinsic join ran with ``SDC=syn/internal.sdc``, as
+explained above. The
 file list is ``rtl/apz_ctrl.f`` for the job manager and the register block,
 ``rtl/apz_frontend.f`` for the partial statistics, the ingest and the channel
 store, and the unit's own list (``rtl/apz_dma.f``, ``rtl/apz_encoder.f``,
@@ -409,7 +414,3 @@ nothing about the design. The figures are the best of every run so far.
 - ``apz_inner_lanes`` (25,246 cells) was stopped for time at the start of
   detailed routing, and a second run was not started, for time. It is not
   finished.
-- The join of the extrinsic tree (``make pnr UNIT=apz_inner_extjoin
-  FLIST=rtl/apz_inner_siso.f SDC=syn/internal.sdc``, 25,694 cells) has not
-  been laid out to the end. A first run was stopped after synthesis to leave
-  the machine to another job.

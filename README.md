@@ -87,7 +87,7 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Formal proofs | proved at small sizes, a bounded proof with its depth | all eight proof tasks pass by k-induction at depths 5 to 12, none left as a bounded check (Formal proofs, Results) | `make formal` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 | Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +257.8 ps worst setup after the design repair, -272.6 ps before it (see below) | `make synth` |
-| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by the job manager, iteration controller, partial statistics, register block, ingest, DMA and encoder whole and by eleven sub-modules of the large units (Layout, Results); not closed for the channel store after three attempts, and not finished for the outer SISO at four engines, the inner SISO's lane datapath and the extrinsic tree's join (known issues) | `make pnr` |
+| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by the job manager, iteration controller, partial statistics, register block, ingest, DMA and encoder whole and by twelve sub-modules of the large units (Layout, Results); not closed for the channel store after three attempts, and not finished for the outer SISO at four engines and the inner SISO's lane datapath (known issues) | `make pnr` |
 | Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the present RTL | `make gate-decode`, `make gate` |
 | CI time | about 30 minutes | 1,332 s (22 minutes) | `.ci/run` |
 
@@ -134,15 +134,15 @@ groups and a join, each under 40,000 cells (9,571 and 7,268 cells for the
 super-gamma group and join, 22,277 and 25,694 for the extrinsic group and
 join). The job manager, iteration controller, partial statistics, register
 block, ingest, DMA and encoder closed whole, and the inner SISO's recursion,
-LLR front, control, channel fetch, both super-gamma modules and the
-extrinsic lane group, the outer SISO's recursion, one extrinsic-memory bank,
-its address generator and its crossbar closed as sub-modules, with every net routed, no router violation and
-no negative slack at WC or BC (worst setup +13.0 ps, worst hold +5.5 ps). The
-minimum port delays include a 60 ps clock insertion delay of the neighbouring
-block (Layout, Flow and constraints). Sixteen of these units were laid out
-under them, and the DMA and address generator under the earlier minimum
-delays. The units that have not closed are listed under Known
-issues.
+LLR front, control, channel fetch and the groups and joins of both trees,
+the outer SISO's recursion, one extrinsic-memory bank, its address generator
+and its crossbar closed as sub-modules, with every net routed, no router
+violation and no negative slack at WC or BC (worst setup +13.0 ps, worst
+hold +5.5 ps). The minimum port delays include a 60 ps clock insertion delay
+of the neighbouring block (Layout, Flow and constraints). Seventeen of these
+units were laid out under them, and the DMA and address generator under the
+earlier minimum delays. The units that have not closed are listed under
+Known issues.
 
 ## Using it
 
@@ -244,11 +244,10 @@ only `LOSS_COUNT`.
   (Layout, Clock of the channel store).
 - Layout has not finished for the outer SISO at four engines (its second run,
   under the earlier minimum port delays, passed clock-tree synthesis and was
-  stopped in global routing for time), the inner SISO's lane datapath
-  (stopped for time at the start of detailed routing) and the join of the
-  extrinsic tree, which has not been laid out. A stop for time says nothing
-  of the design, but the layout target is unmet until they close (Layout,
-  Layouts that did not close).
+  stopped in global routing for time) and the inner SISO's lane datapath
+  (stopped for time at the start of detailed routing). A stop for time says
+  nothing of the design, but the layout target is unmet until they close
+  (Layout, Layouts that did not close).
 - The DMA and the extrinsic memory's address generator were laid out under
   the earlier minimum port delays only, and the iteration
   controller's layout predates its abort record of the codewords waiting in
