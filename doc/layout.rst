@@ -205,6 +205,7 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_ingest``           whole        8,182 / 9,028    +360.1    +26.6    +44.5    0    21       3.3
 ``apz_encoder``          whole        8,859 / 9,572    +116.9    +39.1    +5.5     0    31       4.3
 ``apz_inner_extjoin``    sub-module   25,694 / 30,459  +371.8    +46.6    +23.2    0    47       10.1
+``apz_dma``              whole        9,336 / 10,469   +316.1    +25.7    +42.9    0    27       6.2
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 
 With the present constraints the hold repair after clock-tree synthesis
@@ -213,8 +214,9 @@ of 30 ps and -10 ps it had buffered 119 endpoints with 134 buffers. In the
 LLR front it buffered 26 endpoints with 33 buffers, and the routed front has
 6,410 cells against 7,191 under the earlier delays. In the register block it
 buffered 4 endpoints with 4 buffers, in the partial statistics 63 endpoints
-with 172 buffers, in the ingest 74 endpoints with 74 buffers and in the
-encoder 117 endpoints with 318 buffers. The encoder's worst hold at BC
+with 172 buffers, in the ingest 74 endpoints with 74 buffers, in the DMA 234
+endpoints with 333 buffers and in the encoder 117 endpoints with 318
+buffers. The encoder's worst hold at BC
 (+5.5 ps) and its worst setup at WC (+116.9 ps) are both at pins of its
 register-file macros.
 
@@ -229,18 +231,15 @@ minutes), 5,504, 554, 334, 20, 2, 2 and 0 in seven passes of the lane group
 (40 of its 54 minutes) and 7,500, 855, 533, 7, 1, 1 and 0 in seven passes of
 the join (30 of its 47 minutes).
 
-These units were laid out with the earlier minimum port delays (30 ps at
-the inputs and -10 ps at the outputs) and the same maximum delays, and have
-not been laid out to the end since:
+The address generator of the extrinsic memory was laid out with the earlier
+minimum port delays (30 ps at the inputs and -10 ps at the outputs) and the
+same maximum delays, and has not been laid out again, for time:
 
 =======================  ===========  ===============  ========  =======  =======  ===  =======
 unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes
 =======================  ===========  ===============  ========  =======  =======  ===  =======
-``apz_dma``              whole        9,257 / 11,614   +331.2    +35.4    +18.3    0    114
 ``apz_ileave_qpp``       sub-module   10,380 / 10,216  +151.8    +36.6    +31.6    0    79
 =======================  ===========  ===============  ========  =======  =======  ===  =======
-
-The DMA was not laid out again with the present constraints, for time.
 
 The iteration controller was laid out before it kept the job and abort flag
 of every codeword waiting in the channel store, which took it from 17,124
@@ -409,8 +408,14 @@ nothing about the design. The figures are the best of every run so far.
   weight at 0 (``RTLMP_BOUNDARY_WT = 0``) passed clock-tree synthesis and was
   stopped in global routing for time, so it is not finished. Both runs used
   the earlier minimum port delays, and no run with the present constraints
-  was started, for time. The boundary weight is not in ``syn/config.mk``,
+  has been started, for time. The boundary weight is not in ``syn/config.mk``,
   because it has not yet closed a unit.
-- ``apz_inner_lanes`` (25,246 cells) was stopped for time at the start of
-  detailed routing, and a second run was not started, for time. It is not
-  finished.
+- ``apz_inner_lanes`` (``make pnr UNIT=apz_inner_lanes
+  FLIST=rtl/apz_inner_siso.f``, 25,246 cells) has not finished in two runs,
+  both stopped for time in detailed routing. The first was stopped at the
+  start of detailed routing. The second, with the present constraints and
+  ``SYN_CORES=6``, passed clock-tree synthesis, where the hold repair
+  buffered 191 endpoints with 107 buffers and found no setup violation, and
+  global routing. It was stopped after 23 minutes, with 6,261 violations
+  left by the first pass of the detailed router and 9.6 GB at the peak up to
+  then. No figure of the routed design exists.

@@ -139,9 +139,9 @@ the outer SISO's recursion, one extrinsic-memory bank, its address generator
 and its crossbar closed as sub-modules, with every net routed, no router
 violation and no negative slack at WC or BC (worst setup +13.0 ps, worst
 hold +5.5 ps). The minimum port delays include a 60 ps clock insertion delay
-of the neighbouring block (Layout, Flow and constraints). Seventeen of these
-units were laid out under them, and the DMA and address generator under the
-earlier minimum delays. The units that have not closed are listed under
+of the neighbouring block (Layout, Flow and constraints). Eighteen of these
+units were laid out under them, and the address generator under the earlier
+minimum delays. The units that have not closed are listed under
 Known issues.
 
 ## Using it
@@ -242,16 +242,20 @@ only `LOSS_COUNT`.
   the port paths to the macros, but its clock tree reached the macros up to
   1,217 ps after the edge and left -650 ps of hold at BC, so it was not kept
   (Layout, Clock of the channel store).
-- Layout has not finished for the outer SISO at four engines (its second run,
-  under the earlier minimum port delays, passed clock-tree synthesis and was
-  stopped in global routing for time) and the inner SISO's lane datapath
-  (stopped for time at the start of detailed routing). A stop for time says
-  nothing of the design, but the layout target is unmet until they close
-  (Layout, Layouts that did not close).
-- The DMA and the extrinsic memory's address generator were laid out under
-  the earlier minimum port delays only, and the iteration
-  controller's layout predates its abort record of the codewords waiting in
-  the channel store (Layout, Results).
+- Layout has not finished for the outer SISO at four engines and the inner
+  SISO's lane datapath. The first run of the outer SISO failed in clock-tree
+  synthesis, where detailed placement could not place four hold buffers
+  (DPL-0036), and its second, with the macro placer's boundary weight at 0,
+  was stopped in global routing for time. Both ran under the earlier minimum
+  port delays, and no run under the present delays has been started. Both
+  runs of the lane datapath were stopped for time in detailed routing, the
+  second after the router's first pass. A stop for time says nothing of the
+  design, but the layout target is unmet until they close (Layout, Layouts
+  that did not close).
+- The extrinsic memory's address generator was laid out under the earlier
+  minimum port delays only, and the iteration controller's layout predates
+  its abort record of the codewords waiting in the channel store (Layout,
+  Results).
 - Lock regain is measured from the first whole marker of clean input, as the
   Performance analysis (Lock time) defines the target, and takes at worst
   1.015 frame periods. Counted instead from the first clean beat, which can
