@@ -57,8 +57,12 @@ module apz_cov_scppm
     input logic ev_enc_len_err
 );
 
+  localparam int OWED_W = 5;
+  localparam logic [OWED_W-1:0] BURST_LIMIT = OWED_W'(8);
+
   logic record;
   logic decoded;
+  logic [OWED_W-1:0] owed_r;
   logic ring_full;
   logic w_stalled;
   logic lost_r;
@@ -73,6 +77,12 @@ module apz_cov_scppm
   // the next ring entry is the one software has not read yet
   assign ring_full = cfg_enable && cfg_ring_entries != '0 &&
       ((ring_wr_idx + 1'b1 >= cfg_ring_entries) ? '0 : ring_wr_idx + 1'b1) == cfg_ring_rd_idx;
+
+  // write bursts outstanding at the port, from the address handshake to the response
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) owed_r <= '0;
+    else owed_r <= owed_r + OWED_W'(o_m_awvalid && i_m_awready) - OWED_W'(i_m_bvalid);
+  end
 
   // lock lost since the last lock, and the settings of the last job taken
   always_ff @(posedge i_clk) begin
@@ -200,6 +210,12 @@ module apz_cov_scppm
 
   cp_bresp_timeout :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) ev_timeout);
+
+  cp_bursts_at_limit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) owed_r == BURST_LIMIT);
+
+  cp_response_at_limit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) owed_r == BURST_LIMIT && i_m_bvalid);
 
   // cancels and job changes
   cp_abort :
