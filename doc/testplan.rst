@@ -104,7 +104,7 @@ Tests
      - Corner case: CRC pass at iteration 1
      - covered by test-top-modes at every M and rate, and by test-top-errors
    * - ``test-top-ecc``
-     - One job with a limit of 4, at M = 16 (``test-top-ecc``) and M = 128 (``test-top-ecc-128``). A single flip and then a double flip are armed into the channel store while a noisy codeword fills, and a single and a double flip into the extrinsic memory in the second inner pass of an all-erased codeword that decodes alone, armed 0.55 frame periods after its last beat, with the next codeword arriving at once behind each. A single flip leaves the record as the model with ECC_SEC added (GOOD is unaffected), and CNT_CH_SEC counts at least once per inner pass. The double flip in the channel store stops the codeword in its first inner pass (ITERS 0, ECC_DED, no data). The double flip in the extrinsic memory stops the codeword after at least one completed iteration, with the decisions of its last completed pass when it has data. Every other record matches the model, IRQ_STATUS.ECC_SEC and ECC_DED are set, the SEC and DED counters of both memories are nonzero and nothing is dropped.
+     - One job with a limit of 4, at M = 16 (``test-top-ecc``) and M = 128 (``test-top-ecc-128``). A single flip and then a double flip are armed into the channel store while a noisy codeword fills, and a single and a double flip into the extrinsic memory in the second inner pass of an all-erased codeword that decodes alone, armed 0.55 frame periods after its last beat, with the next codeword arriving at once behind each. A single flip leaves the record as the model with ECC_SEC added (GOOD is unaffected), and CNT_CH_SEC counts at least once per inner pass. The double flip in the channel store stops the codeword in its first inner pass (ITERS 0, ECC_DED, no data). The double flip in the extrinsic memory stops the codeword with ITERS 1, because the entry written in the second inner pass is read before the second outer pass completes, with the decisions of the first outer pass when it has data. ``CNT_EXT_SEC`` and ``CNT_EXT_DED`` read 0 before their arms and are then read back to back until they read nonzero. Each must first read nonzero after its arm and before the first address of its codeword's record, and the single flip must be counted after the first iteration of its codeword and before the last, where an iteration is taken as a quarter of the cycles from the codeword's last beat to its record's first address. ``CNT_EXT_SEC`` must not change after that record. Every other record matches the model, IRQ_STATUS.ECC_SEC and ECC_DED are set, the SEC and DED counters of both memories are nonzero and nothing is dropped.
      - Corner case: double-bit error mid-iteration; design review 8
      - passes at M = 16 and 128
    * - ``test-top-overflow``, ``-m32``, ``-nz2``, ``-nz8``
@@ -279,6 +279,10 @@ Tests
      - At M = 16 under random AXI back-pressure, three records go into a ring of four entries at the default base. Once the ring is empty and no record is pending, ``RING_BASE`` moves to 0x12_3456_8800 (above 4 GiB, with bits 10..0 written as ones and read back as 0) and ``RING_ENTRIES`` to 6. ``RING_WR_IDX`` keeps its value 3, every later burst lies inside the new ring, the next five records go into entries 3, 4, 5, 0 and 1 of it, and all eight records match the model.
      - ``RING_BASE`` and ``RING_ENTRIES`` changed while the ring is empty; ring above 4 GiB
      - passes (410 checks)
+   * - ``test-top-burst-limit``
+     - At M = 16, rate 2/3, a job takes three clean codewords, and the slave accepts every address and beat at once but holds every write response from the first frame burst of the second record on. That record's status burst must not be issued while its frame responses are held. Its five frame bursts are then outstanding and the next decoded codeword waits, because the DMA keeps one record in progress. Soft resets then follow each other with the responses still held. After each of them the DMA must raise the lost-to-reset record of SEQ 1 (a 2-beat burst at offset 0x7E0 of entry 1) within 2,000 cycles, one more outstanding burst each time, until exactly 8 are outstanding. A further soft reset at the limit must raise no address in the next 5,000 cycles. The owed responses then return one at a time, those of frame bursts alternately OKAY and SLVERR and those of status bursts DECERR. The first lets the waiting record's address out, which brings the count back to 8. None of them is counted or halts the DMA, and ``CNT_RECORDS``, ``RING_WR_IDX``, ``OLDEST_SEQ`` and ``IRQ_STATUS.RECORD`` do not move. An SLVERR on the record's own response then halts the DMA and counts once in ``CNT_AXI_ERR``, and no burst follows in 5,000 cycles. A last soft reset clears the halt, the lost-to-reset records of SEQ 1 and 2 are written, and the three codewords of a second job match the model. ``BRESP_TIMEOUT`` is 50,000, every response returns within it, and no timeout is raised. The testbench fails the run in any cycle that has 8 bursts outstanding and an address raised without a response in the same cycle.
+     - The limit of 8 outstanding write bursts; write responses owed across several soft resets
+     - passes (649 checks), with 8 bursts outstanding for 5,341 cycles and the waiting address raised 5 cycles after the first response
 
 Corner cases by order and rate
 ==============================
@@ -374,9 +378,6 @@ test. Where a unit testbench checks one, it is named.
   soft-reset write.
 * ``SYNC_ACQ`` and ``SYNC_LOCK`` written while a marker is checked
   (front-end testbench).
-* The 8-burst limit is checked in every test, but no test holds the
-  responses with enough bursts raised to reach it. The largest count in any
-  top-level test is 5.
 
 A user beat and a write response in the first cycle after the hard reset
 cannot occur. ``ENC_CTRL.ENABLE`` resets to 0, so ``o_data_tready`` is low
@@ -901,6 +902,10 @@ fixed seeds and do not change from run to run.
    * - ``test-top-ring-move``
      - 241,920
      - 8, 8
+     - 0
+   * - ``test-top-burst-limit``
+     - 181,440
+     - 6, 6
      - 0
    * - ``test-top-drop-order``
      - 695,520
@@ -1852,6 +1857,9 @@ the watchdog or by a double-bit error.
      - a record waiting at a full ring
    * - ``cp_axi_error``, ``cp_bresp_timeout``
      - an error response, and a response timeout
+   * - ``cp_bursts_at_limit``, ``cp_response_at_limit``
+     - 8 write bursts outstanding at the AXI port (from the address handshake
+       to the response), and a response returning with 8 outstanding
    * - ``cp_abort``, ``cp_abort_mid_decode``
      - a record with ABORTED, and one that also carries data
    * - ``cp_watchdog``

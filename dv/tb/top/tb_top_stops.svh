@@ -36,6 +36,40 @@
     end
   endtask
 
+  // a counter polled from now until it reads nonzero, a record count is reached or a frame has
+  // ended; the first nonzero read starts at first (0 when none) and the last zero read at zero
+  task automatic ecc_first_count(input logic [11:0] addr, input int unsigned records,
+                                 input int frame, output longint unsigned zero,
+                                 output longint unsigned first);
+    logic [31:0] data;
+    longint unsigned start;
+    zero = cycle;
+    first = 0;
+    while (records_valid() < records && frame_end_cycle.size() <= frame) begin
+      start = cycle;
+      reg_read(addr, data);
+      if (data != 0) begin
+        first = start;
+        break;
+      end
+      zero = start;
+    end
+  endtask
+
+  // cycle of the first address into a ring entry after a given cycle
+  function automatic longint unsigned ecc_entry_address(input int unsigned entry,
+                                                        input longint unsigned after,
+                                                        input longint unsigned offset);
+    longint unsigned base;
+    base = ring_base + longint'(entry) * ENTRY_BYTES;
+    foreach (u_memory.bursts[i]) begin
+      if (u_memory.bursts[i].addr >= base && u_memory.bursts[i].addr < base + ENTRY_BYTES &&
+          u_memory.bursts[i].aw_cycle + offset > after)
+        return u_memory.bursts[i].aw_cycle + offset;
+    end
+    return 0;
+  endfunction
+
   // single and double flips into the channel store and the extrinsic memory, each into one
   // codeword with nothing else in flight, and the codeword behind each arriving at once
   task automatic test_ecc();
@@ -50,12 +84,20 @@
     localparam int EXT_DED = 8;
     localparam int AFTER_EXT_DED = 9;
     localparam int FRAMES = 10;
-    top_frame    frames[$];
-    top_record   list  [$];
-    job_t        job;
-    int          mode;
-    int          period;
-    logic [31:0] data;
+    top_frame        frames[$];
+    top_record       list  [$];
+    job_t            job;
+    int              mode;
+    int              period;
+    logic     [31:0] data;
+    logic     [31:0] sec_at_record;
+    longint unsigned offset;
+    longint unsigned sec_arm;
+    longint unsigned sec_zero;
+    longint unsigned sec_first;
+    longint unsigned ded_arm;
+    longint unsigned ded_zero;
+    longint unsigned ded_first;
     mode = MODE_M16;
     void'($value$plusargs("mode=%d", mode));
     period = frame_beats(mode);
@@ -91,6 +133,8 @@
     foreach (frames[i]) feed_frame(frames[i].h);
     plan_frame_ends(frames, 0, FRAMES);
     feed_on = 1'b1;
+    @(negedge clk);
+    offset = cycle - u_memory.cycle;
 
     // channel store: armed while the codeword fills
     wait_frame_end(CH_SEC - 1);
@@ -106,13 +150,22 @@
     // The delay is a fixed fraction of the frame period because the passes scale with the order.
     // Only an arm from about 0.53 to 0.56 of a period reaches that pass at both M = 16 and 128.
     wait_frame_end(EXT_SEC);
-    wait_cycles(period * 11 / 20);
+    reg_check(REG_CNT_EXT_SEC, 32'hFFFF_FFFF, 0, "CNT_EXT_SEC before the single flip into the extrinsic memory");
+    while (cycle < frame_end_cycle[EXT_SEC] + period * 11 / 20) @(posedge clk);
     $display("%0d: single flip armed into the extrinsic memory", cycle);
+    sec_arm = cycle;
     reg_write(REG_INJ_CMD, INJ_EXTR);
+    ecc_first_count(REG_CNT_EXT_SEC, EXT_SEC + 1, EXT_DED, sec_zero, sec_first);
+    while (records_valid() <= EXT_SEC && frame_end_cycle.size() <= EXT_DED) @(posedge clk);
+    check(records_valid() > EXT_SEC, "testbench: single-flip codeword not reported before the double-flip codeword ended");
+    reg_read(REG_CNT_EXT_SEC, sec_at_record);
     wait_frame_end(EXT_DED);
-    wait_cycles(period * 11 / 20);
+    reg_check(REG_CNT_EXT_DED, 32'hFFFF_FFFF, 0, "CNT_EXT_DED before the double flip into the extrinsic memory");
+    while (cycle < frame_end_cycle[EXT_DED] + period * 11 / 20) @(posedge clk);
     $display("%0d: double flip armed into the extrinsic memory", cycle);
+    ded_arm = cycle;
     reg_write(REG_INJ_CMD, INJ_EXTR | INJ_DOUBLE);
+    ecc_first_count(REG_CNT_EXT_DED, EXT_DED + 1, FRAMES, ded_zero, ded_first);
 
     wait_records(FRAMES, longint'(FRAMES) * period * 2 + 200_000, "ecc");
     consumer_stop();
@@ -132,7 +185,8 @@
         end
         EXT_DED: begin
           check_stopped(list[i], frames[i], job, i, F_ECC_DED, "double flip in the extrinsic memory");
-          check(list[i].iters() >= 1, "double flip in the extrinsic memory: no pass completed before it");
+          check_eq(list[i].iters(), 1,
+                   "double flip in the extrinsic memory: ITERS (a flip written in the second inner pass is read before the second outer pass completes)");
         end
         default: check_decoded(list[i], frames[i], job, i, what);
       endcase
@@ -144,8 +198,37 @@
     check(data != 0, "CNT_CH_DED after the double flip in the channel store");
     reg_read(REG_CNT_EXT_SEC, data);
     check(data != 0, "CNT_EXT_SEC after the single flip in the extrinsic memory");
+    check_eq(data, sec_at_record, "CNT_EXT_SEC changed after the single-flip codeword's record");
     reg_read(REG_CNT_EXT_DED, data);
     check(data != 0, "CNT_EXT_DED after the double flip in the extrinsic memory");
+
+    // each extrinsic flip read while its own codeword decoded, after its first iteration and, for
+    // the single flip, before its last; a decode to the limit gives the length of an iteration
+    begin
+      longint unsigned start;
+      longint unsigned finish;
+      longint unsigned iteration;
+      start = frame_end_cycle[EXT_SEC];
+      finish = ecc_entry_address(EXT_SEC % ring_entries, start, offset);
+      iteration = (finish - start) / LIMIT;
+      $display("single flip: decode of seq %0d from %0d to %0d (%0d cycles an iteration), armed at +%0d, counted from +%0d to +%0d",
+               EXT_SEC, start, finish, iteration, sec_arm - start, sec_zero - start, sec_first - start);
+      check(finish > start, "single flip: no address of its codeword's record");
+      check(sec_arm > start && sec_arm + 8 < finish, "single flip: armed outside its codeword's decode");
+      check(sec_first != 0, "single flip: CNT_EXT_SEC still 0 at its codeword's record");
+      if (sec_first != 0 && finish > start) begin
+        check(sec_first > start + iteration, "single flip: counted in its codeword's first iteration");
+        check(sec_zero + iteration < finish, "single flip: counted in its codeword's last iteration");
+      end
+      start = frame_end_cycle[EXT_DED];
+      finish = ecc_entry_address(EXT_DED % ring_entries, start, offset);
+      $display("double flip: seq %0d stopped at %0d, %0d after its last beat, armed at +%0d, counted from +%0d to +%0d",
+               EXT_DED, finish, finish - start, ded_arm - start, ded_zero - start, ded_first - start);
+      check(finish > start, "double flip: no address of its codeword's record");
+      check(ded_arm > start && ded_arm + 8 < finish, "double flip: armed outside its codeword's decode");
+      check(ded_first != 0, "double flip: CNT_EXT_DED still 0 at its codeword's record");
+      check(ded_zero < finish, "double flip: counted only after its codeword's decode ended");
+    end
     reg_check(REG_IRQ_STATUS, 32'((1 << IRQ_ECC_SEC) | (1 << IRQ_ECC_DED)),
               32'((1 << IRQ_ECC_SEC) | (1 << IRQ_ECC_DED)), "IRQ_STATUS ECC_SEC and ECC_DED");
     reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
