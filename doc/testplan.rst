@@ -280,7 +280,7 @@ Tests
      - ``RING_BASE`` and ``RING_ENTRIES`` changed while the ring is empty; ring above 4 GiB
      - passes (410 checks)
    * - ``test-top-burst-limit``
-     - At M = 16, rate 2/3, a job takes three clean codewords, and the slave accepts every address and beat at once but holds every write response from the first frame burst of the second record on. That record's status burst must not be issued while its frame responses are held. Its five frame bursts are then outstanding and the next decoded codeword waits, because the DMA keeps one record in progress. Soft resets then follow each other with the responses still held. After each of them the DMA must raise the lost-to-reset record of SEQ 1 (a 2-beat burst at offset 0x7E0 of entry 1) within 2,000 cycles, one more outstanding burst each time, until exactly 8 are outstanding. A further soft reset at the limit must raise no address in the next 5,000 cycles. The owed responses then return one at a time, those of frame bursts alternately OKAY and SLVERR and those of status bursts DECERR. The first lets the waiting record's address out, which brings the count back to 8. None of them is counted or halts the DMA, and ``CNT_RECORDS``, ``RING_WR_IDX``, ``OLDEST_SEQ`` and ``IRQ_STATUS.RECORD`` do not move. An SLVERR on the record's own response then halts the DMA and counts once in ``CNT_AXI_ERR``, and no burst follows in 5,000 cycles. A last soft reset clears the halt, the lost-to-reset records of SEQ 1 and 2 are written, and the three codewords of a second job match the model. ``BRESP_TIMEOUT`` is 50,000, every response returns within it, and no timeout is raised. The testbench fails the run in any cycle that has 8 bursts outstanding and an address raised without a response in the same cycle.
+     - At M = 16, rate 2/3, a job takes three clean codewords, and the slave accepts every address and beat at once but holds every write response from the first frame burst of the second record on. That record's status burst must not be issued while its frame responses are held. Its five frame bursts are then outstanding and the next decoded codeword waits, because the DMA keeps one record in progress. Soft resets then follow each other with the responses still held. After each of them the DMA must raise the lost-to-reset record of SEQ 1 (a 2-beat burst at offset 0x7E0 of entry 1) within 2,000 cycles, a bound of the testbench because the specification gives none, one more outstanding burst each time, until exactly 8 are outstanding. A further soft reset at the limit must raise no address in the next 5,000 cycles. The owed responses then return one at a time, those of frame bursts alternately OKAY and SLVERR and those of status bursts DECERR. The first lets the waiting record's address out, which brings the count back to 8. None of them is counted or halts the DMA, and ``CNT_RECORDS``, ``RING_WR_IDX``, ``OLDEST_SEQ`` and ``IRQ_STATUS.RECORD`` do not move. An SLVERR on the record's own response then halts the DMA and counts once in ``CNT_AXI_ERR``, and no burst follows in 5,000 cycles. A last soft reset clears the halt, the lost-to-reset records of SEQ 1 and 2 are written, and the three codewords of a second job match the model. ``BRESP_TIMEOUT`` is 50,000, every response returns within it, and no timeout is raised. The testbench fails the run in any cycle that has 8 bursts outstanding and an address raised without a response in the same cycle.
      - The limit of 8 outstanding write bursts; write responses owed across several soft resets
      - passes (649 checks), with 8 bursts outstanding for 5,341 cycles and the waiting address raised 5 cycles after the first response
 
