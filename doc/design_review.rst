@@ -61,7 +61,8 @@ make target or run that covers it.
      - hang
      - Outstanding responses are counted outside the soft-reset domain and
        stale ones are discarded. A missing response needs the hard reset.
-     - ``test-dma`` (``soft_late``, ``timeout``)
+     - ``test-dma`` (``soft_late``, ``timeout``), ``test-top-burst-limit``
+       (responses owed through five soft resets, up to the limit of 8)
    * - 6
      - Soft reset with bursts accepted on AW and partly sent, and AWVALID
        raised for another: the slave is left waiting for data, or AWVALID
