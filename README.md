@@ -151,17 +151,20 @@ with read_slang, SymbiYosys with Bitwuzla, eqy, gcc and g++, GNU make, flock,
 ccache and Python 3. `make synth` and `make pnr` also need the OpenROAD flow
 with its ASAP7 platform (`FLOW_HOME`). `make gate` and `make gate-decode` run
 on the netlist that `make synth` leaves in `build/syn/apz_scppm` and take the
-cell models from `FLOW_HOME`, and `make gate` also needs Icarus Verilog. The
-test command, which CI runs, is
+cell models from `FLOW_HOME`. Both also need GNU time, and `make gate` needs
+Icarus Verilog. The test command, which CI runs, is
 
     make lint test elab formal mutants coverage
 
 A plain `make` runs `lint`, `test` and `elab`. One test runs by its name, such
 as `make test-encoder` or `make test-top-smoke`, and prints its log. The unit
 tests are named in the features table above and the top-level tests in the
-Top-level test plan (Tests). Every top-level test runs one testbench binary,
+Top-level test plan (Tests). The top-level tests run one testbench binary,
 `build/top/Vtb_top`, which the first of them builds (about 380 s with other
-builds beside it). `make test-top-smoke` then runs in about 4 s.
+builds beside it). `make test-top-smoke` then runs in about 4 s. Only
+`test-top-params-low`, `test-top-params-high`, `test-top-overflow-nz2` and
+`test-top-overflow-nz8` run two other builds of the top, at the ends of the
+parameter ranges.
 
 `make lint` runs Verilator -Wall and slang on every unit and on the top level
 and compares every file of the `rtl/` lists with the output of
@@ -184,8 +187,8 @@ exclusions of `dv/cov/exclusions.txt` (each with its reason) and fails below
 of the test plan (`dv/cov/apz_cov_scppm.sv`) was not hit or is missing from
 the data. The report lists every cover point with its count (Top-level test
 plan, Coverage). `make analysis`, `make fer`, `make sweep`, `make mix-seeds`,
-`measure-core-throughput`, `make synth`, `make gate`, `make gate-decode` and
-`make pnr` run outside CI. `make mix-seeds` runs the random mix on seeds 100
+`make measure-core-throughput`, `make test-frontend-acq-every`, `make synth`,
+`make gate`, `make gate-decode` and `make pnr` run outside CI. `make mix-seeds` runs the random mix on seeds 100
 to 139 through the loopback and on the slot input. All 80 runs passed on the
 present design, each started as its own target, and `make mix-seeds` itself
 last ran before the ingest's restart-arm fix and the paced slot input (Top-level
@@ -201,9 +204,11 @@ compiled at -O1 too, except the file that holds the initial block of their
 testbench. With every test task inlined, that block is one coroutine of about
 390,000 lines, which gcc compiles in reasonable time only at -O0. When ccache
 is installed it keeps the objects in `build/ccache` for the mutant copies,
-which differ from the tree in one line. `.ci/run` installs the distribution
-packages it needs and runs the test command with one job a core, or fewer where
-there is less than 2.5 GB of memory a job. On this 8-core machine `.ci/run`
+which differ from the tree in one line. `.ci/run` installs GNU make, gcc, g++,
+Python 3, coreutils, util-linux and ccache from the distribution when one of
+them is missing, stops when Verilator, slang, Yosys, eqy, SymbiYosys, Bitwuzla
+or Verible is not installed, and runs the test command with one job a core, or
+fewer where there is less than 2.5 GB of memory a job. On an 8-core machine `.ci/run`
 from a fresh clone with an empty HOME took 1,332 s (22 minutes), with nothing
 else heavy beside it. The steps run side by side: lint 55 s, elab 210 s,
 formal 119 s, test 1,020 s (165 passed, 0 failed, no known issue), coverage
