@@ -79,7 +79,7 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Interleaver | a bijection without bank conflicts | exhaustive at every M and rate, and the conflict assertions of the extrinsic memory never fire | `test-ilv-check`, `test-ileave`, `test-core` |
 | Alpha and beta metrics | never wrap | the range assertions of both recursions never fire in any simulation build | `make test` |
 | Corner cases: a codeword that passes its CRC at iteration 1, a double-bit error in the extrinsic memory mid-iteration, a symbol over NZ_MAX, a marker hit by an erasure burst, a stalled AXI write channel while the next codeword arrives, and an all-erased codeword | each reported as the interface specification and the C model give, no codeword released as good without its CRC, no hang | all pass at every order and rate (Top-level test plan, Corner cases by order and rate), also combined with a held write channel and an order change, and every cover point of these cases is hit | `test-top-faults-*`, `test-top-fault-mix`, `-16-128`, `test-top-fault-change`, `-64-32`, `test-top-erased-limit-128`, `test-top-errors`, `test-top-errors-128`, `-128-sync`, `-128-stall`, `test-top-ecc`, `-ecc-32`, `-ecc-64`, `-ecc-128`, `test-top-overflow`, `test-top-sync-burst`, `test-top-sync-loss`, `test-top-axi-stall`, `test-top-erasure`, `make coverage` |
-| M or rate change between jobs with codewords in flight | no codeword in flight corrupted | every record as the model under its own job, on the slot input and through the loopback, on the 25 seeds of the random mix in CI and the 18 other seeds of `make mix-seeds` | `test-top-jobs`, `-jobs-64`, `-jobs-abort`, `-jobs-flush`, `-jobs-gap`, `test-top-drop-order`, `test-top-mix-*`, `make mix-seeds` |
+| M or rate change between jobs with codewords in flight | no codeword in flight corrupted | every record as the model under its own job, on the slot input and through the loopback, on the 25 seeds of the random mix in CI and the 18 other seeds from 100 to 139, each run as its own target (`make mix-seeds` as one target last ran before two fixes, Top-level test plan, Random mix on further seeds) | `test-top-jobs`, `-jobs-64`, `-jobs-abort`, `-jobs-flush`, `-jobs-gap`, `test-top-drop-order`, `test-top-mix-<path>-<seed>` |
 | Each reset alone, in mid-traffic, and an access in the first cycle after it | as the interface specification gives | pass for the hard reset and the soft reset | `test-top-reset`, `test-top-resets`, `test-top-soft-reset` |
 | Build ranges | NZ_MAX 2 to 8, LLR_W 5 to 8, 4, 8 and 16 engines | every value passes | `make test`, `make sweep` |
 | One status record for every accepted codeword, in acceptance order | always | order and numbering proved by k-induction at small size and asserted in every simulation; that every codeword is eventually reported is not proved | `make formal` |
