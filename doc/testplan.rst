@@ -1756,8 +1756,8 @@ a testbench binary writes its own data file, named after its test and run, in
 ``build/coverage/dat``. ``make coverage`` merges these files with
 ``verilator_coverage`` and counts the points of the design files (``rtl/``)
 only, with the testbench excluded at build time. It fails when a test of the
-suite has left no data file, when a line or branch figure is below 90%, or
-when an exclusion is hit or matches no point. Tests listed as known issues are
+suite has left no data file, when a line or branch figure is below 90%, when
+an exclusion is hit or matches no point, or on a cover point as below. Tests listed as known issues are
 not required to leave data.
 
 The figures are counted as follows.
@@ -1799,8 +1799,9 @@ The corner cases of this plan are cover properties in ``apz_cov_scppm``,
 which is bound into ``apz_scppm`` in the top-level builds. Verilator counts
 each property in its user coverage, once for every cycle in which it holds,
 and ``make coverage`` sums the counts over every top-level run, lists each
-point with its count and names the points that were not hit. A point not hit
-is listed and does not fail the target. A record below is the status record of
+point with its count and names the points that were not hit. A point that was
+not hit, or that is declared in ``apz_cov_scppm`` and missing from the data,
+fails the target. A record below is the status record of
 one codeword at the handshake from the iteration controller to the output DMA,
 and a decoded record is one with data that was neither aborted nor stopped by
 the watchdog or by a double-bit error.
