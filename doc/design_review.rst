@@ -5,9 +5,12 @@ The architecture plan was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported the
 faults they could show. A second reading of the plan against the requirements
 added the cases R1 to R6, and R7 to R14 were found later, by the tests, by a
-code review and by reading the units against the specification. Every fix below is part of the code and decoder
-specification or the interface specification, and the last column names the
-make target or run that covers it.
+code review and by reading the units against the specification. Every fix below
+is part of the code and decoder specification or the interface specification.
+The last column names the make targets or runs that cover it and what they
+showed. Every test of ``make test`` named there passes on the present RTL.
+``make synth``, ``make fer`` and ``make mix-seeds`` run outside CI, and their
+results are those of the README and the documents it names.
 
 .. list-table::
    :header-rows: 1
@@ -17,7 +20,7 @@ make target or run that covers it.
      - failing case
      - severity
      - fix
-     - covered by
+     - covered by and result
    * - 1
      - The first codeword after reset is bound at its marker and its inner
        pass reads channel-store rows that the ingest writes thousands of
@@ -28,7 +31,10 @@ make target or run that covers it.
        ready codewords are bound.
      - Assertion in the channel store that no row is read from a buffer that
        is not bound (``test-frontend-drop``, ``test-frontend-sync``);
-       ``test-iterctl``; first codeword after reset in ``test-top-loopback``
+       ``test-iterctl``; ``test-top-first-cw`` (ten codewords from the first
+       cycle after reset, a buffer freed by an early CRC stop while the next
+       codeword fills). The assertion never fires and every record matches
+       the model.
    * - 2
      - Inner pass 2 at M = 16: segment 0's last window reads the beta at
        symbol 945, which segment 1 wrote earlier in the same pass, while the
@@ -39,13 +45,16 @@ make target or run that covers it.
        pass, for both SISOs.
      - ``test-inner`` (M = 16, 32, 64, 128, passes 1, 3, 5) and
        ``test-outer`` (4, 8 and 16 engines, passes 2, 4, 6), bit-exact
-       against the C model; ``model-selftest`` recomputes every boundary
+       against the C model, with no mismatch; ``model-selftest`` recomputes
+       every boundary and agrees
    * - 3
      - The encoder coded two bits a cycle, 7,560 cycles a codeword, longer
        than the frame at M = 16 and 32.
      - target miss
      - Four coded bits a cycle into four banks by inner position mod 4.
-     - ``test-encoder`` (frame period exact at every M and rate, no gap)
+     - ``test-encoder`` (frame period exact at every M and rate, no gap) and
+       ``test-top-encoder``: one frame every 3,812 cycles at M = 16 at both
+       rates
    * - 4
      - Erased slots were zeroed and looked like observed empty slots, so the
        decoder favoured a background photon over an erased pulse.
@@ -54,14 +63,19 @@ make target or run that covers it.
        never as pairs.
      - ``test-frontend-pstat`` (spans), ``test-inner`` with erasure bursts
        (bit-exact), ``model-selftest`` (all-erased codeword runs to the limit
-       and fails)
+       and fails) and ``test-top-erasure`` (bursts and an all-erased codeword,
+       every record as the model)
    * - 5
      - A write response never arrives and soft reset waits for it forever.
        Not waiting lets a late response count for the next frame.
      - hang
      - Outstanding responses are counted outside the soft-reset domain and
        stale ones are discarded. A missing response needs the hard reset.
-     - ``test-dma`` (``soft_late``, ``timeout``)
+     - ``test-dma`` (``soft_late``, ``timeout``); ``test-top-soft-reset``
+       (responses held 2,500 cycles across four soft resets, every record
+       issued after the responses of its own frame) and
+       ``test-top-bresp-timeout`` (halt on the withheld response, cleared by
+       the hard reset only)
    * - 6
      - Soft reset with bursts accepted on AW and partly sent, and AWVALID
        raised for another: the slave is left waiting for data, or AWVALID
@@ -70,7 +84,8 @@ make target or run that covers it.
      - A raised AWVALID is held until accepted and every owed W beat is sent
        with strobes cleared and WLAST in place.
      - ``test-dma`` (``soft``: 14 soft resets at random points under the
-       slave-side protocol checker)
+       slave-side protocol checker); ``test-top-soft-reset`` and
+       ``test-top-resets`` under the same checker, with no violation
    * - 7
      - An error response or a soft reset with codewords accepted and not
        reported: they vanish without records and sequence numbers restart.
@@ -78,7 +93,8 @@ make target or run that covers it.
      - Sequence counters live outside the soft-reset domain and the DMA
        writes a lost-to-reset record for every unreported number.
      - ``test-dma`` (``soft``, ``axi_err``); ``test-regs`` (soft-reset
-       sequence)
+       sequence); ``test-top-axi-err`` and ``test-top-soft-reset``: sequence
+       numbers contiguous, each in one record
    * - 8
      - The watchdog fires mid-pass at M = 128 and the channel buffer is
        refilled while the SISO still reads it.
@@ -87,22 +103,34 @@ make target or run that covers it.
        acknowledges.
      - ``test-iterctl`` (abort, watchdog and double-bit stops mid-pass,
        release only after done); cancel cases of ``test-inner`` and
-       ``test-outer``
+       ``test-outer``; ``test-top-cancel``, ``-cancel-128``,
+       ``test-top-cancel-late``, ``-cancel-late-128``, ``test-top-ecc`` and
+       ``-ecc-128``, in which the codeword behind every stop matches the
+       model. The wait for the acknowledgement is not visible at the ports.
+       ``test-iterctl`` and the ownership proof of the iteration controller
+       (``make formal``) check it.
    * - 9
      - After a burst the stream slips by one beat. The flywheel tested only
        the old position and lock took about five codewords.
      - target miss
      - The correlator keeps running in FLYWHEEL and a hit elsewhere starts
        VERIFY there.
-     - ``test-frontend-sync`` (slip of one beat after a burst, both ways)
+     - ``test-frontend-sync`` (slip of one beat after a burst, both ways);
+       ``test-top-sync-burst``: lock 1.010 frame periods from the first whole
+       marker after the burst and slip, 1.998 from the first clean beat
    * - 10
      - Clean input starting one beat into a marker locked after two frames
        and 31 beats.
      - target miss
      - The codeword after the first hit is taken provisionally and committed
        when VERIFY passes.
-     - ``test-frontend-acq`` (sampled start offsets at every M, at most two
-       codewords); every offset at M = 16 in ``test-frontend-acq-every``
+     - ``test-frontend-acq`` (sampled start offsets at every M) and
+       ``test-frontend-acq-every`` (all 3,812 start offsets at M = 16, outside
+       CI): at most two complete codewords of clean input before lock, and at
+       worst 2.015 and 2.008 frame periods from the first clean beat.
+       ``test-top-lock-time``, ``-m32``, ``-m64`` and ``-m128``: at worst
+       1.015 frame periods from the first whole marker and 2.002 from the
+       first clean beat, which the README lists as a known issue
    * - 11
      - The state-metric loop as four chained wide carry operations misses
        1.876 ns.
@@ -120,19 +148,26 @@ make target or run that covers it.
      - target condition
      - Overflow still fails the frame. The overflow probability against
        background is tabulated and the error-rate comparison runs below it.
-     - ``make analysis`` and ``make fer`` (the analysis document)
+     - ``make analysis``: with ``NZ_MAX`` 4 the overflow stays below 1e-3 a
+       codeword up to a background of 3.9e-3 photons a slot at M = 16 and
+       4.8e-4 at M = 128. ``make fer`` at a background of 1e-3: fixed point
+       within 0.017 dB of floating point (Performance analysis)
    * - 13
      - The maxstar table was given by a formula that gives 1 at d = 21.
      - model mismatch
      - The table is its 21 entries, 0 from d = 21.
-     - ``test-prim`` (RTL maxstar against the model over a range of inputs)
+     - ``test-prim`` (RTL maxstar against the model over a range of inputs,
+       no mismatch); ``model-selftest`` (the model's 21 entries and 0 from
+       d = 21)
    * - 14
      - The extrinsic and encoder banks need a read and a masked write each
        cycle, which the one-port macros lack.
      - rejected as stated
      - The register-file macros are one-read one-write with a bit mask, and
        the RAM wrappers map to them.
-     - RAM wrapper macro mapping (``make synth``)
+     - RAM wrapper macro mapping (``make synth``): the whole block maps to
+       207 macros (96 ``fakeram7_256x34``, 67 ``fakeregfile_128x64`` and 44
+       ``fakeregfile_64x64``)
    * - R1
      - Alpha and beta clipped at 15/8 relative to state 0: in a long run of
        ones the outer metrics saturate together and the c1 extrinsics are 0.

@@ -65,7 +65,7 @@ decodes (Top-level test plan, Extrinsic comparison).
 | figure | target | result | make target |
 | --- | --- | --- | --- |
 | Cycles per codeword, M = 16, rate 1/2, 8 iterations, continuous input | 12,000 or fewer | 8,833 at the top level, 8,136 in the decoder core | `test-top-throughput`, `measure-core-throughput` |
-| Lock regained from clean input | within 2 codewords | at worst 1.010 (M = 16), 1.011 (32), 1.013 (64) and 1.015 (128) frame periods from the first whole marker of clean input, which is how the Performance analysis (Lock time) counts the target, and 2.002, 2.001, 2.001 and 2.000 from the first clean beat, which may fall inside a marker. The first clean codeword is decoded. | `test-top-lock-time`, `test-top-lock-time-m32`, `-m64`, `-m128`, `test-frontend-acq` |
+| Lock regained from clean input | within 2 codewords | at worst 1.010 (M = 16), 1.011 (32), 1.013 (64) and 1.015 (128) frame periods from the first whole marker of clean input, which is how the Performance analysis (Lock time) counts the target, and 2.002, 2.001, 2.001 and 2.000 from the first clean beat at the start offsets of the top-level tests. From the first clean beat, which may fall inside a marker, at worst 2.008 frame periods at M = 16 over every start offset and 2.015 at M = 128 over sampled ones (known issues). The first clean codeword is decoded. | `test-top-lock-time`, `test-top-lock-time-m32`, `-m64`, `-m128`, `test-frontend-acq`, `test-frontend-acq-every` (M = 16) |
 | Lock regained after a slip of 1 or 3 beats either way in LOCK, no erasure, M = 16 and 128 | within 2 codewords | lock at most 1.015 frame periods from the first whole marker after the slip (1.948 at M = 16 and 1.943 at M = 128 from the slip), and the first complete codeword of clean input after it decoded | `test-top-slip-m16`, `test-top-slip-m128-early`, `-late`, `test-frontend-slip` |
 | Lock regained after erasure bursts over LOSS_COUNT markers, M = 32, 64 and 128 | within 2 codewords | 1.011 (M = 32), 1.013 (64) and 1.015 (128) frame periods from the first whole marker after the last burst, 1.994, 1.997 and 1.998 from its end | `test-top-sync-loss-m32`, `-m64`, `test-top-sync-loss` |
 | Fixed against floating point at FER 1e-2, M = 16 | within 0.2 dB | +0.015 dB (range -0.001 to +0.032); errors fixed/float 145/100 in 27,750 frames at -0.30 dB, 155/119 in 3,750 at -0.40 dB | `make -j3 fer FER_POINTS="16:-0.30:111 16:-0.40:15"` |
@@ -263,9 +263,12 @@ only `LOSS_COUNT`.
 - Lock regain is measured from the first whole marker of clean input, as the
   Performance analysis (Lock time) defines the target, and takes at worst
   1.015 frame periods. Counted instead from the first clean beat, which can
-  fall one beat into a marker, the worst case measured is 2.002 frame periods
-  at M = 16 (2.008 by the analysis), just over two codewords, because sync
-  enters VERIFY at the end of a whole marker and locks at the next one.
+  fall one beat into a marker, it takes up to two frame periods and one marker
+  less a beat, just over two codewords, because sync enters VERIFY at the end
+  of a whole marker and locks at the next one. The worst cases measured are
+  2.008 frame periods at M = 16 over every start offset
+  (`test-frontend-acq-every`) and 2.015 at M = 128 (`test-frontend-acq`), as
+  the analysis gives.
 - The channel store synthesized alone (Layout, Synthesis of the units)
   predates its last functional changes. Every other unit was synthesized
   again on the present RTL, and the whole-block synthesis and the gate-level
