@@ -25,7 +25,7 @@ top level `apz_scppm`, and passes its own tests and the top-level tests
 
 | unit | module | tested by |
 | --- | --- | --- |
-| Ingest and sync: marker correlator, SEARCH/VERIFY/LOCK/FLYWHEEL, provisional codeword, slips, drops, loopback hold, restarts on an input switch or an order change | `apz_ingest` | `test-frontend-acq`, `-sync`, `-slip`, `-drop`, `-input`, `-order`, `-order-gap` |
+| Ingest and sync: marker correlator, SEARCH/VERIFY/LOCK/FLYWHEEL, provisional codeword, slips, drops, loopback hold, restarts on an input switch or an order change | `apz_ingest` | `test-frontend-acq`, `-sync`, `-slip`, `-drop`, `-input`, `-order`, `-order-gap`, `-thr` |
 | Partial statistics: NZ_MAX largest counts, erasure span, overflow | `apz_pstat` | `test-frontend-pstat` |
 | Channel store: three buffers with SECDED, ownership, ready in acceptance order | `apz_chstore` | `test-frontend-drop`, `test-frontend-ecc` |
 | Inner SISO: 64 slot lanes, super gammas, windowed one-cycle recursion, M = 16 to 128 | `apz_inner_siso` | `test-inner`, bit-exact against the C model |
