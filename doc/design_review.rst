@@ -8,9 +8,11 @@ added the cases R1 to R6, and R7 to R14 were found later, by the tests, by a
 code review and by reading the units against the specification. Every fix below
 is part of the code and decoder specification or the interface specification.
 The last column names the make targets or runs that cover it and what they
-showed. Every test of ``make test`` named there passes on the present RTL.
-``make synth``, ``make fer`` and ``make mix-seeds`` run outside CI, and their
-results are those of the README and the documents it names.
+showed. Every test of ``make test`` named there passes on the present RTL,
+and so do ``make elab``, ``make formal``, ``make analysis`` and
+``test-frontend-acq-every``. The figures of ``make synth``, ``make fer`` and
+``make mix-seeds``, which run outside CI, are those of the README and the
+documents it names.
 
 .. list-table::
    :header-rows: 1
