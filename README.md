@@ -187,8 +187,9 @@ exclusions of `dv/cov/exclusions.txt` (each with its reason) and fails below
 of the test plan (`dv/cov/apz_cov_scppm.sv`) was not hit or is missing from
 the data. The report lists every cover point with its count (Top-level test
 plan, Coverage). `make analysis`, `make fer`, `make sweep`, `make mix-seeds`,
-`make measure-core-throughput`, `make test-frontend-acq-every`, `make synth`,
-`make gate`, `make gate-decode` and `make pnr` run outside CI. `make mix-seeds` runs the random mix on seeds 100
+`make measure-core-throughput`, `make test-frontend-acq-every`, `make
+formal-cover`, `make synth`, `make gate`, `make gate-decode`, `make
+gate-decode-unit` and `make pnr` run outside CI. `make mix-seeds` runs the random mix on seeds 100
 to 139 through the loopback and on the slot input. All 80 runs passed on the
 present design, each started as its own target, and `make mix-seeds` itself
 last ran before the ingest's restart-arm fix and the paced slot input (Top-level
