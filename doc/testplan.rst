@@ -1757,8 +1757,8 @@ a testbench binary writes its own data file, named after its test and run, in
 ``verilator_coverage`` and counts the points of the design files (``rtl/``)
 only, with the testbench excluded at build time. It fails when a test of the
 suite has left no data file, when a line or branch figure is below 90%, when
-an exclusion is hit or matches no point, or on a cover point as below. Tests listed as known issues are
-not required to leave data.
+an exclusion is hit or matches no point, or on a cover point as below. Tests
+listed as known issues are not required to leave data.
 
 The figures are counted as follows.
 

@@ -189,8 +189,8 @@ the data. The report lists every cover point with its count (Top-level test
 plan, Coverage). `make analysis`, `make fer`, `make sweep`, `make mix-seeds`,
 `make measure-core-throughput`, `make test-frontend-acq-every`, `make
 formal-cover`, `make synth`, `make gate`, `make gate-decode`, `make
-gate-decode-unit` and `make pnr` run outside CI. `make mix-seeds` runs the random mix on seeds 100
-to 139 through the loopback and on the slot input. All 80 runs passed on the
+gate-decode-unit` and `make pnr` run outside CI. `make mix-seeds` runs the
+random mix on seeds 100 to 139 through the loopback and on the slot input. All 80 runs passed on the
 present design, each started as its own target, and `make mix-seeds` itself
 last ran before the ingest's restart-arm fix and the paced slot input (Top-level
 test plan, Random mix on further seeds).
@@ -209,9 +209,9 @@ which differ from the tree in one line. `.ci/run` installs GNU make, gcc, g++,
 Python 3, coreutils, util-linux and ccache from the distribution when one of
 them is missing, stops when Verilator, slang, Yosys, eqy, SymbiYosys, Bitwuzla
 or Verible is not installed, and runs the test command with one job a core, or
-fewer where there is less than 2.5 GB of memory a job. On an 8-core machine `.ci/run`
-from a fresh clone with an empty HOME took 1,332 s (22 minutes), with nothing
-else heavy beside it. The steps run side by side: lint 55 s, elab 210 s,
+fewer where there is less than 2.5 GB of memory a job. On an 8-core machine
+`.ci/run` from a fresh clone with an empty HOME took 1,332 s (22 minutes), with
+nothing else heavy beside it. The steps run side by side: lint 55 s, elab 210 s,
 formal 119 s, test 1,020 s (165 passed, 0 failed, no known issue), coverage
 6 s and mutants 312 s (27 killed, 1 proved equivalent, 2 waived).
 
