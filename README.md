@@ -190,10 +190,10 @@ plan, Coverage). `make analysis`, `make fer`, `make sweep`, `make mix-seeds`,
 `make measure-core-throughput`, `make test-frontend-acq-every`, `make
 formal-cover`, `make synth`, `make gate`, `make gate-decode`, `make
 gate-decode-unit` and `make pnr` run outside CI. `make mix-seeds` runs the
-random mix on seeds 100 to 139 through the loopback and on the slot input. All 80 runs passed on the
-present design, each started as its own target, and `make mix-seeds` itself
-last ran before the ingest's restart-arm fix and the paced slot input (Top-level
-test plan, Random mix on further seeds).
+random mix on seeds 100 to 139 through the loopback and on the slot input.
+All 80 runs passed on the present design, each started as its own target, and
+`make mix-seeds` itself last ran before the ingest's restart-arm fix and the
+paced slot input (Top-level test plan, Random mix on further seeds).
 
 A plain `make` runs `JOBS` jobs at once (one a core unless set), and the
 Verilator builds and the mutant copies share these job slots. Each testbench is
