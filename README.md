@@ -199,8 +199,10 @@ A plain `make` runs `JOBS` jobs at once (one a core unless set), and the
 Verilator builds and the mutant copies share these job slots. Each testbench is
 built once for each parameter set, as a prerequisite of the tests that run it,
 and every test that `make test` runs leaves its log in `build/logs`. The
-generated C++ is compiled one file a unit at -O1, at which `test-core` runs as
-fast as at -O2 and six times faster than at -O0. The top-level builds are
+generated C++ is compiled one file a unit at -O1 (`VSIM_OPT`), at which
+`test-core` takes 18.6 s of processor time, the same as at -O2, against 79.8 s
+at -O0 (`make test-core VSIM_OPT=-O2` and `-O0`, each with its own `BUILD`
+folder). The top-level builds are
 compiled at -O1 too, except the file that holds the initial block of their
 testbench. With every test task inlined, that block is one coroutine of about
 390,000 lines, which gcc compiles in reasonable time only at -O0. When ccache
