@@ -294,6 +294,7 @@ module tb_top;
   `include "dv/tb/top/tb_top_rules.svh"
   `include "dv/tb/top/tb_top_faults.svh"
   `include "dv/tb/top/tb_top_burst.svh"
+  `include "dv/tb/top/tb_top_abort.svh"
 
   // extrinsics of every pass against the model, from the codeword the ingest forwarded
   bind apz_scppm apz_ext_check u_ext_check (
@@ -431,6 +432,9 @@ module tb_top;
       "ring-move": test_ring_move();
       "enable-commit": test_enable_commit();
       "burst-limit": test_burst_limit();
+      "abort-twice": test_abort_waiting(ABORT_TWICE);
+      "abort-behind": test_abort_waiting(ABORT_BEHIND);
+      "abort-other": test_abort_waiting(ABORT_OTHER);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     u_dut.u_ext_check.report();
