@@ -9,9 +9,4 @@ TOP_ABORT_KNOWN_FAIL :=
 TESTS += $(addprefix test-top-,$(TOP_ABORT_TESTS))
 KNOWN_FAIL += $(addprefix test-top-,$(TOP_ABORT_KNOWN_FAIL))
 $(call RESULT,$(addprefix test-top-,$(TOP_ABORT_TESTS))): $(TOP_DIR)/Vtb_top
-
-.PHONY: $(addprefix test-top-,$(TOP_ABORT_TESTS))
-$(addprefix test-top-,$(TOP_ABORT_TESTS)): test-top-%:
-	$(TOP_BINARY)
-	$(TOP_DIR)/Vtb_top +test=$* +seed=11 +verilator+seed+11 +verilator+rand+reset+2 \
-		$(call COV_RUN,$@)
+$(eval $(call TOP_PLAIN_RULE,$(TOP_ABORT_TESTS)))
