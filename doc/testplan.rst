@@ -82,15 +82,15 @@ Tests
    * - ``test-top-abort-twice``
      - At M = 16, a first job of three codewords whose first is weak (model: the limit of 16, CRC failing), so that the two clean ones behind it finish and wait for it, then a job of two clean codewords that is aborted 300 cycles after the last beat of its second codeword, while both wait in the channel store without a decode. The next job becomes the head, takes one codeword and is aborted 300 cycles after its last beat, before the first aborted job's last codeword has started a decode. Every codeword of both aborted ids is reported ABORTED without a decode (ITERS 0, no data), and the first job's codewords and two codewords of a last job, sent once the first job is reported, match the model. Where a codeword was at each abort is taken from its commit, the slot beats taken, its first inner pass start and its last outer pass end, and a codeword that starts or ends within 16 cycles of an abort may carry either outcome. Each record is printed with its job id, its place at each abort and its flags. ``NEXT_SEQ`` at each abort, ``JOB_STATUS`` after each abort and at the end, CNT_GOOD, CNT_FAILED, CNT_RECORDS and CNT_DROP_CW are checked.
      - Two aborts in turn with codewords of the first aborted job waiting in the channel store
-     - known issue
+     - passes
    * - ``test-top-abort-behind``
      - As ``test-top-abort-twice`` with a first job of four codewords, so that its clean last codeword waits in the channel store, and one codeword of the aborted job behind it. The abort, written 300 cycles after that codeword's last beat, is the only one. The first job's last codeword matches the model and the aborted job's codeword is reported ABORTED without a decode.
      - Abort of the head job with a codeword of the previous job waiting ahead of its own
-     - known issue
+     - passes
    * - ``test-top-abort-other``
      - As ``test-top-abort-twice``, with the abort written while the aborted job's second codeword is half received and an abort of id 0xEE, which no codeword carries, 300 cycles later. The second abort leaves ``JOB_STATUS`` unchanged. Both codewords of the aborted job are reported ABORTED without a decode, and two codewords of the next job, sent once the first job is reported, match the model.
      - Abort of an unused id after an abort
-     - known issue
+     - passes
    * - ``test-top-jobs-flush``
      - As ``test-top-jobs-64``, with the old job's count at 0 and ``JOB_CMD.FLUSH`` while its second codeword fills. The job ends by flush, the filling codeword is decoded normally and the new M is found directly behind it.
      - Flush in mid-job with a change of M

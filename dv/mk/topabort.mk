@@ -4,9 +4,7 @@
 # KNOWN_FAIL as well
 
 TOP_ABORT_TESTS := abort-twice abort-behind abort-other
-# the iteration controller keeps one armed abort id, which a second abort or a codeword of another
-# job taken first replaces, so a waiting codeword of the first aborted job is decoded
-TOP_ABORT_KNOWN_FAIL := abort-twice abort-behind abort-other
+TOP_ABORT_KNOWN_FAIL :=
 
 TESTS += $(addprefix test-top-,$(TOP_ABORT_TESTS))
 KNOWN_FAIL += $(addprefix test-top-,$(TOP_ABORT_KNOWN_FAIL))
