@@ -293,6 +293,7 @@ module tb_top;
   `include "dv/tb/top/tb_top_mix.svh"
   `include "dv/tb/top/tb_top_rules.svh"
   `include "dv/tb/top/tb_top_faults.svh"
+  `include "dv/tb/top/tb_top_collide.svh"
 
   // extrinsics of every pass against the model, from the codeword the ingest forwarded
   bind apz_scppm apz_ext_check u_ext_check (
@@ -429,6 +430,10 @@ module tb_top;
       "resp-drain": test_resp_drain();
       "ring-move": test_ring_move();
       "enable-commit": test_enable_commit();
+      "collide-jobs": test_collide_jobs();
+      "collide-soft": test_collide_soft();
+      "collide-inj": test_collide_inj();
+      "collide-ring": test_collide_ring();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     u_dut.u_ext_check.report();

@@ -1,0 +1,17 @@
+# requests that meet in one cycle on the top-level testbench binary: JOB_CMD and CTRL.SOFT_RESET
+# in the commit cycle of a codeword, INJ_CMD next to the end of a soft reset, and RING_RD_IDX while
+# the DMA waits on a full ring; a test that fails on the design stays in TESTS and is listed in
+# KNOWN_FAIL as well
+#
+# known failures:
+# collide-inj: an arm written in the last cycle of the datapath reset is not lost, and the next
+#   codewords take double flips in both memories
+# collide-ring: STATUS.BUSY reads 0 while a decoded codeword's record waits on a full ring
+
+TOP_COLLIDE_TESTS := collide-jobs collide-soft collide-inj collide-ring
+TOP_COLLIDE_KNOWN_FAIL := collide-inj collide-ring
+
+TESTS += $(addprefix test-top-,$(TOP_COLLIDE_TESTS))
+KNOWN_FAIL += $(addprefix test-top-,$(TOP_COLLIDE_KNOWN_FAIL))
+$(call RESULT,$(addprefix test-top-,$(TOP_COLLIDE_TESTS))): $(TOP_DIR)/Vtb_top
+$(eval $(call TOP_PLAIN_RULE,$(TOP_COLLIDE_TESTS)))
