@@ -1070,6 +1070,8 @@ ends (as an abort when ``ABORT_JOB`` is its id, else as a flush), and the
 codewords with id ``ABORT_JOB`` are stopped. ``FLUSH`` on an empty queue has no effect. A job
 that reaches its count in the cycle of an abort or flush write ends by count,
 with every codeword it accepted, and the abort still stops those codewords.
+The flush then has no further effect, so the waiting job becomes the head as
+after any count end.
 An abort during a soft reset reaches no codeword, because the datapath is
 discarded anyway.
 
@@ -1234,7 +1236,7 @@ Simultaneous requests
    * - abort and flush in one write
      - both act (see `Job queue`_)
    * - abort or flush and the head job's last codeword
-     - the job ends by count
+     - the job ends by count, and the flush does not reach the waiting job
    * - codeword commit in the cycle of an abort, flush or soft-reset write
      - the codeword is accepted by the head job (and then aborted or
        reported lost to reset)
