@@ -279,6 +279,22 @@ Tests
      - At M = 16 under random AXI back-pressure, three records go into a ring of four entries at the default base. Once the ring is empty and no record is pending, ``RING_BASE`` moves to 0x12_3456_8800 (above 4 GiB, with bits 10..0 written as ones and read back as 0) and ``RING_ENTRIES`` to 6. ``RING_WR_IDX`` keeps its value 3, every later burst lies inside the new ring, the next five records go into entries 3, 4, 5, 0 and 1 of it, and all eight records match the model.
      - ``RING_BASE`` and ``RING_ENTRIES`` changed while the ring is empty; ring above 4 GiB
      - passes (410 checks)
+   * - ``test-top-collide-jobs``
+     - At M = 16 on clean input, with the commit cycle found as in ``test-top-enable-commit``, ``JOB_CMD`` writes whose access phase falls in the commit cycle of a codeword. A push with two jobs held, in the cycle in which the head job takes its last codeword, is refused with PSLVERR and ``IRQ_STATUS.JOB_REJECT``, and a push one cycle after the next count end is taken. A flush in the commit cycle of a job without a count keeps that codeword in the job, which ends by flush. A flush in the cycle in which the head job takes its last codeword ends it by count and leaves the waiting job at the head. An abort of the head job in a commit cycle stops the codeword taken in that cycle (ABORTED, ITERS 0, no data) and the one before it, which is still decoding. ``JOB_STATUS`` and ``NEXT_SEQ`` are read after each write, a codeword that arrives with the queue empty is not accepted, and the 17 records match the model under their own jobs.
+     - Push, flush and abort in the cycle of a commit and of a count end
+     - passes (609 checks)
+   * - ``test-top-collide-soft``
+     - At M = 16 on clean input, a soft reset written in the commit cycle of the head job's last codeword, with a second job waiting. The codeword is accepted (``NEXT_SEQ`` read during the reset counts it, and its record is lost to reset), the job ends by count, and the waiting job stays and takes the codewords after the reset. A second soft reset written one cycle before a commit in LOCK leaves that codeword out, ends the head job by the soft reset and counts no drop. Only codewords in flight at a reset are lost to it, and every other record matches the model under its own job.
+     - Soft-reset write in the cycle of a commit and of a count end
+     - passes (519 checks)
+   * - ``test-top-collide-inj``
+     - At M = 16, clean codewords with the input and the DMA idle. The delay from the soft-reset write to the datapath reset is measured on a first soft reset and used to place the arms of the next two. A double arm of both memories whose access phase is in the last cycle of the datapath reset is lost (no ECC count, records as the model). A single arm of both memories one cycle after the first cycle of the release, when the soft reset is complete, acts (``ECC_SEC`` in the next record as the model, and both SEC counters raised). Each placement is checked at ``o_slot_tready``.
+     - Error-injection arm at the end of a soft reset
+     - known issue: the arm in the last cycle of the datapath reset acts, and the next two codewords are stopped by the double flips (ECC_DED from the channel store and from the extrinsic memory). The arm after the soft reset acts as specified.
+   * - ``test-top-collide-ring``
+     - At M = 16, a ring of two entries that software leaves full. With the next record held, a ``RING_RD_IDX`` write of the same index starts nothing. A write that frees an entry, and then one that wraps the read index to 0, each raise the record's first address one or two cycles after their access phase and none earlier. The DMA checks the ring in every cycle of the wait, so each write meets a check, but the first check of a record cannot be placed from the ports. The three records match the model.
+     - ``RING_RD_IDX`` write in the cycle of the DMA's full check
+     - known issue: ``STATUS.BUSY`` reads 0 while the third record waits on the full ring. The first address follows each write that frees an entry by 4 cycles, and no record starts earlier.
 
 Corner cases by order and rate
 ==============================
@@ -363,20 +379,27 @@ Interface rules without a top-level test
 The rules of the interface specification below are checked by no top-level
 test. Where a unit testbench checks one, it is named.
 
-* A ``RING_RD_IDX`` write in the cycle of the DMA's full check.
+* A ``RING_RD_IDX`` write in the first cycle in which the DMA finds the ring
+  full. ``test-top-collide-ring`` writes it in a later cycle of the wait.
 * ``IRQ_STATUS.WDOG_STUCK`` and its hold while the condition lasts, which
   needs a SISO that never acknowledges a cancel (iteration controller and
   register testbenches).
 * Counter saturation (register testbench, with the counters forced near the
   top).
-* A codeword committed in the cycle of an abort or flush write, and an abort
-  during a soft reset. The register testbench commits one in the cycle of a
-  soft-reset write.
+* An abort during a soft reset.
 * ``SYNC_ACQ`` and ``SYNC_LOCK`` written while a marker is checked
   (front-end testbench).
 * The 8-burst limit is checked in every test, but no test holds the
   responses with enough bursts raised to reach it. The largest count in any
   top-level test is 5.
+
+The interface specification gives no outcome for the following meetings, so
+no test checks them:
+
+* An ``INJ_CMD`` arm whose access phase is in the first cycle after the
+  datapath reset of a soft reset. The datapath is then out of reset, but the
+  soft reset is not yet complete.
+* A watchdog expiry in the cycle in which a decode pass completes.
 
 A user beat and a write response in the first cycle after the hard reset
 cannot occur. ``ENC_CTRL.ENABLE`` resets to 0, so ``o_data_tready`` is low
@@ -881,6 +904,22 @@ fixed seeds and do not change from run to run.
    * - ``test-top-enable-commit``
      - 332,640
      - 11, 11
+     - 0
+   * - ``test-top-collide-jobs``
+     - 453,600
+     - 16, 15
+     - 1
+   * - ``test-top-collide-soft``
+     - 302,400
+     - 10, 10
+     - 2
+   * - ``test-top-collide-inj``
+     - 120,960
+     - 4, 4
+     - 0
+   * - ``test-top-collide-ring``
+     - 90,720
+     - 3, 3
      - 0
    * - ``test-top-sync-reset``
      - 90,720
