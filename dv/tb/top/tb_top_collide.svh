@@ -367,6 +367,8 @@
     @(negedge clk);
     collide_settle(what);
     reg_wait(REG_CTRL, CTRL_SOFT_RESET, 0, 20_000, $sformatf("%s: CTRL.SOFT_RESET cleared", what));
+    $display("%0d: %s, access phase in cycle %0d, datapath released in cycle %0d", cycle, what,
+             collide_access, collide_release);
   endtask
 
   // INJ_CMD next to the end of a soft reset. An arm in the last cycle of the datapath reset is
