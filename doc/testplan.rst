@@ -295,6 +295,22 @@ Tests
      - At M = 16, rate 2/3, a job takes three clean codewords, and the slave accepts every address and beat at once but holds every write response from the first frame burst of the second record on. That record's status burst must not be issued while its frame responses are held. Its five frame bursts are then outstanding and the next decoded codeword waits, because the DMA keeps one record in progress. Soft resets then follow each other with the responses still held. After each of them the DMA must raise the lost-to-reset record of SEQ 1 (a 2-beat burst at offset 0x7E0 of entry 1) within 2,000 cycles, a bound of the testbench because the specification gives none, one more outstanding burst each time, until exactly 8 are outstanding. A further soft reset at the limit must raise no address in the next 5,000 cycles. The owed responses then return one at a time, those of frame bursts alternately OKAY and SLVERR and those of status bursts DECERR. The first lets the waiting record's address out, which brings the count back to 8. None of them is counted or halts the DMA, and ``CNT_RECORDS``, ``RING_WR_IDX``, ``OLDEST_SEQ`` and ``IRQ_STATUS.RECORD`` do not move. An SLVERR on the record's own response then halts the DMA and counts once in ``CNT_AXI_ERR``, and no burst follows in 5,000 cycles. A last soft reset clears the halt, the lost-to-reset records of SEQ 1 and 2 are written, and the three codewords of a second job match the model. ``BRESP_TIMEOUT`` is 50,000, every response returns within it, and no timeout is raised. The testbench fails the run in any cycle that has 8 bursts outstanding and an address raised without a response in the same cycle.
      - The limit of 8 outstanding write bursts; write responses owed across several soft resets
      - passes (649 checks), with 8 bursts outstanding for 5,341 cycles and the waiting address raised 5 cycles after the first response
+   * - ``test-top-collide-jobs``
+     - At M = 16 on clean input, with the commit cycle found as in ``test-top-enable-commit``, ``JOB_CMD`` writes whose access phase falls in the commit cycle of a codeword. A push with two jobs held, in the cycle in which the head job takes its last codeword, is refused with PSLVERR and ``IRQ_STATUS.JOB_REJECT``, and a push one cycle after the next count end is taken. A flush in the commit cycle of a job without a count keeps that codeword in the job, which ends by flush. A flush in the cycle in which the head job takes its last codeword ends it by count and leaves the waiting job at the head. An abort of the head job in a commit cycle stops the codeword taken in that cycle (ABORTED, ITERS 0, no data) and the one before it, which is still decoding. ``JOB_STATUS`` and ``NEXT_SEQ`` are read after each write, a codeword that arrives with the queue empty is not accepted, and the 17 records match the model under their own jobs.
+     - Push, flush and abort in the cycle of a commit and of a count end
+     - passes (609 checks)
+   * - ``test-top-collide-soft``
+     - At M = 16 on clean input, a soft reset written in the commit cycle of the head job's last codeword, with a second job waiting. The codeword is accepted (``NEXT_SEQ`` read during the reset counts it, and its record is lost to reset), the job ends by count, and the waiting job stays and takes the codewords after the reset. A second soft reset written one cycle before a commit in LOCK leaves that codeword out, ends the head job by the soft reset and counts no drop. Only codewords in flight at a reset are lost to it, and every other record matches the model under its own job.
+     - Soft-reset write in the cycle of a commit and of a count end
+     - passes (519 checks)
+   * - ``test-top-collide-inj``
+     - At M = 16, clean codewords with the input and the DMA idle. The delay from the soft-reset write to the datapath reset is measured on a first soft reset and used to place the arms of the next two. A double arm of both memories whose access phase is in the last cycle of the datapath reset is lost (no ECC count, records as the model). A single arm of both memories one cycle after the first cycle of the release, when the soft reset is complete, acts (``ECC_SEC`` in the next record as the model, and both SEC counters raised). Each placement is checked at ``o_slot_tready``.
+     - Error-injection arm at the end of a soft reset
+     - known issue (323 checks pass, 6 fail): the arm in the last cycle of the datapath reset acts, and the next two codewords are stopped by the double flips (ECC_DED from the channel store and from the extrinsic memory). The arm after the soft reset acts as specified.
+   * - ``test-top-collide-ring``
+     - At M = 16, a ring of two entries that software leaves full. With the next record held, a ``RING_RD_IDX`` write of the same index starts nothing. A write that frees an entry, and then one that wraps the read index to 0, each raise the record's first address the same number of cycles after their access phase, and none earlier. The DMA checks the ring in every cycle of the wait, so each write meets a check, but the first check of a record cannot be placed from the ports. The three records match the model.
+     - ``RING_RD_IDX`` write in the cycle of the DMA's full check
+     - known issue (108 checks pass, 1 fails): ``STATUS.BUSY`` reads 0 while the third record waits on the full ring. The first address follows each write that frees an entry by 4 cycles, and no record starts earlier.
 
 Corner cases by order and rate
 ==============================
@@ -379,17 +395,24 @@ Interface rules without a top-level test
 The rules of the interface specification below are checked by no top-level
 test. Where a unit testbench checks one, it is named.
 
-* A ``RING_RD_IDX`` write in the cycle of the DMA's full check.
+* A ``RING_RD_IDX`` write in the first cycle in which the DMA finds the ring
+  full. ``test-top-collide-ring`` writes it in a later cycle of the wait.
 * ``IRQ_STATUS.WDOG_STUCK`` and its hold while the condition lasts, which
   needs a SISO that never acknowledges a cancel (iteration controller and
   register testbenches).
 * Counter saturation (register testbench, with the counters forced near the
   top).
-* A codeword committed in the cycle of an abort or flush write, and an abort
-  during a soft reset. The register testbench commits one in the cycle of a
-  soft-reset write.
+* An abort during a soft reset.
 * ``SYNC_ACQ`` and ``SYNC_LOCK`` written while a marker is checked
   (front-end testbench).
+
+The interface specification gives no outcome for the following meetings, so
+no test checks them:
+
+* An ``INJ_CMD`` arm whose access phase is in the first cycle after the
+  datapath reset of a soft reset. The datapath is then out of reset, but the
+  soft reset is not yet complete.
+* A watchdog expiry in the cycle in which a decode pass completes.
 
 A user beat and a write response in the first cycle after the hard reset
 cannot occur. ``ENC_CTRL.ENABLE`` resets to 0, so ``o_data_tready`` is low
@@ -894,6 +917,22 @@ fixed seeds and do not change from run to run.
    * - ``test-top-enable-commit``
      - 332,640
      - 11, 11
+     - 0
+   * - ``test-top-collide-jobs``
+     - 453,600
+     - 16, 15
+     - 1
+   * - ``test-top-collide-soft``
+     - 302,400
+     - 10, 10
+     - 2
+   * - ``test-top-collide-inj``
+     - 120,960
+     - 4, 4
+     - 0
+   * - ``test-top-collide-ring``
+     - 90,720
+     - 3, 3
      - 0
    * - ``test-top-sync-reset``
      - 90,720

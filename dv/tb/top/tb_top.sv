@@ -295,6 +295,7 @@ module tb_top;
   `include "dv/tb/top/tb_top_faults.svh"
   `include "dv/tb/top/tb_top_burst.svh"
   `include "dv/tb/top/tb_top_abort.svh"
+  `include "dv/tb/top/tb_top_collide.svh"
 
   // extrinsics of every pass against the model, from the codeword the ingest forwarded
   bind apz_scppm apz_ext_check u_ext_check (
@@ -435,6 +436,10 @@ module tb_top;
       "abort-twice": test_abort_waiting(ABORT_TWICE);
       "abort-behind": test_abort_waiting(ABORT_BEHIND);
       "abort-other": test_abort_waiting(ABORT_OTHER);
+      "collide-jobs": test_collide_jobs();
+      "collide-soft": test_collide_soft();
+      "collide-inj": test_collide_inj();
+      "collide-ring": test_collide_ring();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     u_dut.u_ext_check.report();
