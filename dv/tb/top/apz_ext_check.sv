@@ -104,6 +104,9 @@ module apz_ext_check
   longint    skipped = 0;
   int        passes_checked[2] = '{0, 0};
   int        passes_cut = 0;
+  int        passes_left_out[string];
+  int        passes_unknown = 0;
+  string     run_reason[2];
   int        codewords_bound = 0;
   int        codewords_excluded = 0;
   int        errors = 0;
@@ -239,6 +242,7 @@ module apz_ext_check
     held[side].delete();
     held_more[side] = 0;
     known[side] = 1'b0;
+    run_reason[side] = "";
     run_pass[side] = 0;
     if (!codewords.exists(seq)) begin
       error($sformatf("%s pass of seq %0d, which was never bound", side_name(side), seq));
@@ -251,7 +255,11 @@ module apz_ext_check
       codewords[seq].outer_passes++;
       run_pass[side] = 2 * codewords[seq].outer_passes;
     end
-    if (codewords[seq].excluded_pass != 0 || codewords[seq].h < 0) return;
+    if (codewords[seq].excluded_pass != 0) begin
+      run_reason[side] = codewords[seq].excluded_why;
+      return;
+    end
+    if (codewords[seq].h < 0) return;
     if (run_pass[side] > MODEL_PASSES) begin
       error($sformatf("%s runs past %0d passes", pass_name(side), MODEL_PASSES));
       return;
@@ -275,10 +283,21 @@ module apz_ext_check
       end
       if (missing != 0)
         error($sformatf("%s: %0d positions not written exactly once", pass_name(side), missing));
-      passes_checked[side]++;
-      if (cancelled[side]) passes_cut++;
     end
+    count_pass(side, 1'b1);
     active[side] = 1'b0;
+  endfunction
+
+  // a pass cut by a datapath reset counts as cut short but not as checked, as its done never comes
+  function automatic void count_pass(input int side, input bit done);
+    if (known[side]) begin
+      if (done) passes_checked[side]++;
+      if (cancelled[side] || !done) passes_cut++;
+    end else if (run_reason[side] != "") begin
+      passes_left_out[run_reason[side]]++;
+    end else begin
+      passes_unknown++;
+    end
   endfunction
 
   // a double flip leaves its codeword out, as every later write can derive from the flipped value;
@@ -300,7 +319,10 @@ module apz_ext_check
     $display("extrinsics: seq %0d left out from pass %0d on: %s", seq,
              codewords[seq].excluded_pass, why);
     for (int side = INNER; side <= OUTER; side++) begin
-      if (active[side] && run_seq[side] == seq) known[side] = 1'b0;
+      if (active[side] && run_seq[side] == seq) begin
+        known[side]      = 1'b0;
+        run_reason[side] = why;
+      end
     end
   endfunction
 
@@ -451,7 +473,7 @@ module apz_ext_check
     buf_seq = '{default: -1};
     for (int side = INNER; side <= OUTER; side++) begin
       report_held(side);
-      if (active[side] && known[side]) passes_cut++;
+      if (active[side]) count_pass(side, 1'b0);
       active[side] = 1'b0;
     end
   endfunction
@@ -494,11 +516,23 @@ module apz_ext_check
 
   // counts of the run; none compared while the model decoded codewords fails the test
   function automatic void report();
-    for (int side = INNER; side <= OUTER; side++) report_held(side);
+    int left_out;
+    left_out = 0;
+    foreach (passes_left_out[why]) left_out += passes_left_out[why];
+    for (int side = INNER; side <= OUTER; side++) begin
+      report_held(side);
+      if (active[side])
+        $display("extrinsics: %s still runs at the end, %s", pass_name(side),
+                 known[side] ? "its writes so far compared" : "left out");
+    end
+    if (passes_unknown != 0)
+      error($sformatf("%0d passes of codewords whose expected values are unknown", passes_unknown));
     $display(
-        "extrinsics: %0d compared in %0d inner and %0d outer passes (%0d cut short) of %0d codewords, %0d writes of %0d codewords left out, %0d mismatches",
+        "extrinsics: %0d compared in %0d inner and %0d outer passes (%0d cut short) of %0d codewords, %0d passes and %0d writes of %0d codewords left out, %0d mismatches",
         compared, passes_checked[INNER], passes_checked[OUTER], passes_cut, codewords_bound,
-        skipped, codewords_excluded, errors);
+        left_out, skipped, codewords_excluded, errors);
+    foreach (passes_left_out[why])
+      $display("extrinsics: %s: %0d passes left out", why, passes_left_out[why]);
     if (compared == 0 && apz_m_decodes() != 0)
       fail($sformatf("extrinsics: none compared while the model decoded %0d codewords",
                      apz_m_decodes()));
