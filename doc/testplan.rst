@@ -423,8 +423,15 @@ A test fails on any of the following:
 
 A pass cancelled by an abort, the watchdog or an ECC stop, or cut short by a
 datapath reset, writes only part of its positions. Those are compared, and
-the rest are not required. Every test prints the line ``extrinsics: N
-compared in I inner and O outer passes`` before its result.
+the rest are not required.
+
+Every test prints the line ``extrinsics: N compared in I inner and O outer
+passes (C cut short) of K codewords, P passes and W writes of X codewords left
+out`` before its result, and one line for each cause of the passes left out,
+so that a pass that is not compared always shows in the log. A pass cut short
+by a datapath reset counts among the C passes but not among the inner and
+outer passes, because its end is never signalled. A pass still running when
+the test ends is named in a line of its own.
 
 A double flip leaves its codeword out of the comparison, because the SISO then
 works from a value that the SECDED code reports as wrong, for which the model
@@ -501,7 +508,7 @@ store).
      - double flip armed into the channel store
    * - ``test-top-fault-mix``
      - SEQ 1
-     - 4
+     - 3
      - double flip armed into the extrinsic memory
    * - ``test-top-fault-mix-16-128``
      - SEQ 1
@@ -533,10 +540,10 @@ store).
      - double flip armed into the extrinsic memory
 
 The table below gives the extrinsics that each top-level target of ``make
-test`` compares, with the passes whose writes were compared and those of them
-cut short by a cancel or a reset. A target with several runs gives one number
-for each run. The encoder tests decode no codeword. The counts follow from the
-fixed seeds and do not change from run to run.
+test`` compares, with the passes whose writes were compared and the passes cut
+short by a cancel or a reset, counted as above. A target with several runs
+gives one number for each run. The encoder tests decode no codeword. The
+counts follow from the fixed seeds and do not change from run to run.
 
 .. list-table::
    :header-rows: 1
@@ -1663,9 +1670,22 @@ simulation time in seconds, without the build.
 The faults, fault-mix, fault-change, erased-limit and sync-loss tests also
 passed on seeds 12, 13 and 14 (``+seed=`` and ``+verilator+seed+`` set alike)
 with their own make targets, and these seeds are not in the suite.
-``test-top-mix-slot-31`` compared 876,960 extrinsics in 29 passes of each
-SISO in this run, where an earlier run had recorded 1,118,880 in 37 with the
-same 3,792 checks. The cause was not established.
+
+``test-top-mix-slot-31`` compares 876,960 extrinsics in 29 passes of each
+SISO. The 1,118,880 in 37 passes recorded when the comparison was added came
+from the mix test before it paced the slot input, when the run made 4,182
+checks. The stimulus changed, not the checker. Both figures were reproduced
+with ``test-top-mix-slot-31`` on the testbench before and after the pacing. In
+both runs every pass of every codeword that the decoder took was compared,
+nothing was left out, and each codeword ran exactly the model's iteration
+count. Paced, the first frame of the M = 16 rate 2/3 job waits for the records
+of the codewords before it, and the soft reset comes with five frames sent and
+all five reported. That job is at the head without a codeword, so it ends at
+the reset and is not run again, and 11 codewords decode in 29 iterations.
+Unpaced, seven frames had been sent by the reset, one of them was lost, and
+the jobs from the M = 16 rate 2/3 one on were run again at the end, so 14
+codewords decoded in 37 iterations. Note that this seed therefore decodes no
+codeword at M = 16 and rate 2/3 on the slot input.
 
 Random mix on further seeds
 ***************************
