@@ -20,8 +20,6 @@
   // a start or end this close to an abort leaves its order against the abort open
   localparam int ABORT_MARGIN = 16;
 
-  localparam int unsigned END_BY_ABORT = 2;
-
   class abort_event;
     longint unsigned cycle;
     logic [7:0]      id;
