@@ -5,6 +5,13 @@
   localparam int unsigned STATUS_SOFT_BUSY = 6;
   localparam int unsigned SYNC_VERIFY = 1;
   localparam int unsigned MIX_COMBINATIONS = 8;
+  localparam int unsigned STATUS_BUSY = 4;
+  localparam int unsigned STATUS_ACTIVE = 7;
+  localparam int unsigned IRQ_JOB_REJECT = 2;
+  localparam logic [3:0] AWCACHE_VALUE = 4'b0011;
+  // events the mix never causes, and those every run must show
+  localparam logic [31:0] IRQ_NEVER_IN_MIX = 32'h17F4;
+  localparam logic [31:0] IRQ_ALWAYS_IN_MIX = 32'h080B;
 
   typedef struct {
     job_t job;
@@ -45,6 +52,35 @@
   logic     [31:0] mix_rng = 32'h1;
   logic     [31:0] mix_chaos_rng = 32'h1;
 
+  // what the port and register monitors below keep for the checks at the end
+  logic     [31:0] mix_irq_all = '0;
+  int unsigned     mix_job_end_sets = 0;
+  bit              mix_job_end_clear = 1'b1;
+  int              mix_end_kind[int];
+  int unsigned     mix_whole_sent[$];
+  int unsigned     mix_sandwiches = 0;
+  int unsigned     mix_idle_status = 0;
+  bit              mix_busy_read = 1'b0;
+  bit              mix_frame_reported[$];
+  longint unsigned mix_cycle = 0;
+  longint unsigned mix_soft_write = 0;
+  bit              mix_drain_on = 1'b0;
+  int unsigned     mix_dp_low = 0;
+  longint unsigned mix_dp_start_at[$];
+  longint unsigned mix_dp_release_at[$];
+  int unsigned     mix_drain_cleared = 0;
+  logic            mix_aw_wait_prev = 1'b0;
+  logic            mix_w_wait_prev = 1'b0;
+  bit              mix_w_in_burst = 1'b0;
+  longint unsigned mix_aw_raise[$];
+  logic     [39:0] mix_aw_raise_addr[$];
+  longint unsigned mix_w_first[$];
+  longint unsigned mix_aw_taken[$];
+  logic     [39:0] mix_aw_taken_addr[$];
+  logic     [ 7:0] mix_aw_taken_len[$];
+  longint unsigned mix_rd_write_at[$];
+  int unsigned     mix_rd_write_value[$];
+
   // o_irq against every IRQ_STATUS read: the read returns the setup-phase value, and o_irq in
   // the access phase follows IRQ_STATUS & IRQ_ENABLE of the setup phase
   always @(posedge clk) begin
@@ -54,6 +90,11 @@
       end else if (!pwrite && paddr == REG_IRQ_STATUS) begin
         mix_irq_reads++;
         if (irq) mix_irq_high++;
+        mix_irq_all |= prdata;
+        if (prdata[IRQ_JOB_END] && mix_job_end_clear) begin
+          mix_job_end_sets++;
+          mix_job_end_clear = 1'b0;
+        end
         check((prdata & ~IRQ_DEFINED) == 0, $sformatf("IRQ_STATUS reserved bits 0x%08h", prdata));
         check(irq == ((prdata & mix_irq_enable) != 0), $sformatf(
               "%0d: o_irq %0b with IRQ_STATUS 0x%04h and IRQ_ENABLE 0x%04h", cycle, irq, prdata,
@@ -65,7 +106,83 @@
         if (!mix_resetting)
           check(!prdata[STATUS_SOFT_BUSY], $sformatf("%0d: STATUS.SOFT_BUSY outside a soft reset",
                                                      cycle));
+      end else if (pwrite && paddr == REG_IRQ_STATUS && pwdata[IRQ_JOB_END]) begin
+        mix_job_end_clear = 1'b1;
+      end else if (!pwrite && paddr == REG_JOB_STATUS && prdata[26]) begin
+        int expected;
+        expected = mix_end_kind.exists(int'(prdata[23:16])) ? mix_end_kind[int'(prdata[23:16])] :
+            int'(END_BY_COUNT);
+        // -1 marks a job that may have ended by its count or at the soft reset
+        check(int'(prdata[25:24]) == expected ||
+              (expected < 0 && (prdata[25:24] == 2'(END_BY_COUNT) ||
+                                prdata[25:24] == 2'(END_SOFT_RESET))), $sformatf(
+              "%0d: JOB_STATUS 0x%08h: job 0x%02h ended with LAST_END %0d, expected %0d", cycle,
+              prdata, prdata[23:16], prdata[25:24], expected));
       end
+    end
+  end
+
+  // port rules through the run, with a cycle count of its own that matches the record cycles:
+  // constant address fields, the soft-reset drain and the datapath reset, and the bursts and
+  // ring index writes for the full-ring check at the end
+  always @(posedge clk) begin
+    mix_cycle++;
+    if (mix_watch && rst_n) begin
+      if (awvalid)
+        check(awid == 4'd0 && awcache == AWCACHE_VALUE && awprot == 3'd0, $sformatf(
+              "%0d: AWID %0d, AWCACHE 0x%01h, AWPROT %0d", mix_cycle, awid, awcache, awprot));
+
+      if (psel && penable && pready && pwrite && paddr == REG_RING_RD_IDX) begin
+        mix_rd_write_at.push_back(mix_cycle);
+        mix_rd_write_value.push_back(int'(pwdata[15:0]));
+      end
+      if (psel && penable && pready && pwrite && paddr == REG_CTRL && pwdata[2] && slot_tready &&
+          !mix_drain_on) begin
+        mix_drain_on = 1'b1;
+        mix_soft_write = mix_cycle;
+      end
+
+      // drain: no new burst, and every beat first offered goes out without strobes
+      if (mix_drain_on && slot_tready && mix_cycle >= mix_soft_write + DRAIN_START) begin
+        check(!awvalid || mix_aw_wait_prev, $sformatf(
+              "%0d: a new burst at 0x%0h started during the soft-reset drain", mix_cycle, awaddr));
+        if (wvalid && !mix_w_wait_prev) begin
+          check_eq(wstrb, 0, $sformatf(
+                   "%0d: a write beat first offered during the soft-reset drain with strobes set",
+                   mix_cycle));
+          mix_drain_cleared++;
+        end
+      end
+
+      // datapath reset, seen at o_slot_tready
+      if (!slot_tready) begin
+        if (mix_dp_low == 0) mix_dp_start_at.push_back(mix_cycle);
+        mix_dp_low++;
+        check(!awvalid && !wvalid && !data_tready, $sformatf(
+              "%0d: AWVALID %0b, WVALID %0b or o_data_tready %0b during the datapath reset",
+              mix_cycle, awvalid, wvalid, data_tready));
+      end else if (mix_dp_low != 0) begin
+        check_eq(mix_dp_low, DP_RESET_CYCLES, "cycles of the datapath reset at o_slot_tready");
+        mix_dp_release_at.push_back(mix_cycle);
+        mix_dp_low = 0;
+        mix_drain_on = 1'b0;
+      end
+
+      if (awvalid && !mix_aw_wait_prev) begin
+        mix_aw_raise.push_back(mix_cycle);
+        mix_aw_raise_addr.push_back(awaddr);
+      end
+      if (awvalid && awready) begin
+        mix_aw_taken.push_back(mix_cycle);
+        mix_aw_taken_addr.push_back(awaddr);
+        mix_aw_taken_len.push_back(awlen);
+      end
+      if (wvalid && wready) begin
+        if (!mix_w_in_burst) mix_w_first.push_back(mix_cycle);
+        mix_w_in_burst = !wlast;
+      end
+      mix_aw_wait_prev = awvalid && !awready;
+      mix_w_wait_prev = wvalid && !wready;
     end
   end
 
@@ -282,7 +399,38 @@
       reg_write(REG_IRQ_ENABLE, mix_rng & IRQ_DEFINED);
     end
     mix_rng = rng_next(mix_rng);
-    if (mix_rng % 4 == 0) reg_read(REG_STATUS, data);
+    if (mix_rng % 4 == 0) mix_status_sandwich();
+  endtask
+
+  // STATUS between two reads of NEXT_SEQ and OLDEST_SEQ, and JOB_STATUS between two of STATUS.
+  // Only this software pushes jobs, so equal JOB_ACTIVE bits on both sides hold throughout, and
+  // equal sequence numbers on both sides mean that no codeword was accepted or unreported.
+  task automatic mix_status_sandwich();
+    logic [31:0] next_before;
+    logic [31:0] oldest_before;
+    logic [31:0] status;
+    logic [31:0] queue;
+    logic [31:0] status_after;
+    logic [31:0] next_after;
+    logic [31:0] oldest_after;
+    reg_read(REG_NEXT_SEQ, next_before);
+    reg_read(REG_OLDEST_SEQ, oldest_before);
+    reg_read(REG_STATUS, status);
+    reg_read(REG_JOB_STATUS, queue);
+    reg_read(REG_STATUS, status_after);
+    reg_read(REG_NEXT_SEQ, next_after);
+    reg_read(REG_OLDEST_SEQ, oldest_after);
+    mix_sandwiches++;
+    if (status[STATUS_ACTIVE] == status_after[STATUS_ACTIVE])
+      check(status[STATUS_ACTIVE] == (queue[1:0] != 0), $sformatf(
+            "%0d: STATUS.JOB_ACTIVE %0b with JOB_STATUS.COUNT %0d", cycle, status[STATUS_ACTIVE],
+            queue[1:0]));
+    if (next_before == oldest_before && next_after == next_before && oldest_after == next_before) begin
+      mix_idle_status++;
+      check(!status[STATUS_BUSY] && !status_after[STATUS_BUSY], $sformatf(
+            "%0d: STATUS.BUSY with every accepted codeword reported (NEXT_SEQ %0d)", cycle,
+            next_before));
+    end
   endtask
 
   // woken by o_irq, or after a random interval when the interrupts of interest are masked
@@ -327,8 +475,13 @@
     longint unsigned start;
     logic     [31:0] data;
     logic     [31:0] seen;
+    logic     [31:0] queue_before;
+    logic     [31:0] status;
+    int unsigned     next_before;
     int unsigned     upto;
     int              j;
+    int              head;
+    int unsigned     releases;
     mix_push_on = 1'b0;
     mix_feed_on = 1'b0;
     while (mix_sw_busy || mix_feeder_busy) @(posedge clk);
@@ -338,20 +491,47 @@
       check(u_data_source.pending() == 0, "soft reset: user frames not taken");
     end else begin
       feed_stop();
+      mix_whole_sent.push_back(feed_items_done);
     end
     mix_rng = rng_next(mix_rng);
     wait_cycles(mix_rng % 6_000);
     mix_marks.push_back(mix_sent.size());
+
+    // the sequence number, then the interrupts acknowledged and the queue, just ahead of the write
+    reg_read(REG_NEXT_SEQ, data);
+    next_before = data[15:0];
+    reg_read(REG_IRQ_STATUS, seen);
+    if (seen != 0) reg_write(REG_IRQ_STATUS, seen);
+    reg_read(REG_JOB_STATUS, queue_before);
     mix_irq_seen = 0;
     mix_resetting = 1'b1;
-    $display("%0d: soft reset after %0d frames sent, %0d records, AWVALID %0b WVALID %0b", cycle,
-             mix_sent.size(), records_valid(), awvalid, wvalid);
+    $display("%0d: soft reset after %0d frames sent, %0d records, JOB_STATUS 0x%08h, AWVALID %0b WVALID %0b",
+             cycle, mix_sent.size(), records_valid(), queue_before, awvalid, wvalid);
     reg_write(REG_CTRL, CTRL_ENABLE | (mix_loopback ? CTRL_LOOPBACK : 32'h0) | CTRL_SOFT_RESET);
+    mix_busy_read = 1'b0;
+    releases = mix_dp_release_at.size();
+    fork
+      begin
+        logic [31:0] busy;
+        reg_read(REG_STATUS, busy);
+        // software may hold the bus for one access ahead of this read, so the read is judged
+        // only when it completed by the release, which the soft reset always outlasts
+        if (mix_dp_release_at.size() > releases && cycle > mix_dp_release_at[releases])
+          $display("%0d: STATUS read behind the soft-reset write completed after the release, not judged",
+                   cycle);
+        else
+          check(busy[STATUS_SOFT_BUSY], $sformatf(
+                "%0d: STATUS.SOFT_BUSY 0 in the read behind the soft-reset write (STATUS 0x%08h)",
+                cycle, busy));
+        mix_busy_read = 1'b1;
+      end
+    join_none
     start = cycle;
     while (slot_tready && cycle - start < 100_000) @(posedge clk);
     check(!slot_tready, "soft reset: datapath reset not seen at the slot input");
     while (!slot_tready && cycle - start < 100_000) @(posedge clk);
     mix_release.push_back(cycle);
+    while (!mix_busy_read) @(posedge clk);
     reg_wait(REG_CTRL, CTRL_SOFT_RESET, 0, 20_000, "CTRL.SOFT_RESET cleared");
     reg_check(REG_CTRL, 32'hFFFF_FFFF, CTRL_ENABLE | (mix_loopback ? CTRL_LOOPBACK : 32'h0),
               "CTRL after the soft reset");
@@ -359,12 +539,63 @@
     upto = data[15:0];
     mix_lost_upto.push_back(upto);
     mix_resetting = 1'b0;
+    if (mix_loopback) begin
+      reg_read(REG_CNT_ENC_FRAMES, data);
+      mix_whole_sent.push_back(data);
+    end
+
+    // no codeword accepted since the read ahead of the write means that no job ended by its count
+    // there, so the head job then ended at the reset. Otherwise the head may have ended by its
+    // count, and the job behind it at the reset.
+    head = (queue_before[1:0] != 0) ? mix_index_of(queue_before[15:8]) : -1;
+    if (head >= 0) begin
+      if (upto == next_before) begin
+        mix_end_kind[int'(queue_before[15:8])] = int'(END_SOFT_RESET);
+      end else begin
+        mix_end_kind[int'(queue_before[15:8])] = -1;
+        if (head + 1 < mix_plan.size()) mix_end_kind[int'(mix_plan[head+1].job.id)] = -1;
+      end
+    end
     reg_read(REG_IRQ_STATUS, seen);
     check(((seen | mix_irq_seen) & 32'(1 << IRQ_SOFT_DONE)) != 0,
           "IRQ_STATUS.SOFT_DONE after the soft reset");
 
     // the job that waited at the reset is the head now, and has accepted nothing
     reg_read(REG_JOB_STATUS, data);
+    reg_read(REG_STATUS, status);
+    check(status[STATUS_ACTIVE] == (data[1:0] != 0), $sformatf(
+          "STATUS.JOB_ACTIVE %0b after the soft reset with JOB_STATUS 0x%08h", status[STATUS_ACTIVE],
+          data));
+    if (upto == next_before) begin
+      if (queue_before[1:0] != 0)
+        check(data[26:16] == {1'b1, 2'(END_SOFT_RESET), queue_before[15:8]} &&
+              data[1:0] == queue_before[1:0] - 2'd1, $sformatf(
+              "JOB_STATUS 0x%08h after the soft reset, 0x%08h before it: the head job ends at the reset",
+              data, queue_before));
+      else
+        check(data == queue_before, $sformatf(
+              "JOB_STATUS 0x%08h after the soft reset with the queue empty, 0x%08h before it", data,
+              queue_before));
+      check((seen[IRQ_JOB_END] || mix_irq_seen[IRQ_JOB_END]) == (queue_before[1:0] != 0), $sformatf(
+            "IRQ_STATUS.JOB_END %0b after the soft reset, acknowledged before it, with %0d jobs queued",
+            seen[IRQ_JOB_END] || mix_irq_seen[IRQ_JOB_END], queue_before[1:0]));
+    end else if (queue_before[1:0] != 0) begin
+      bit head_at_reset;
+      bit next_at_reset;
+      bit count_only;
+      $display("%0d: NEXT_SEQ %0d before the soft-reset write and LOST_UPTO %0d: the head job may have ended by its count",
+               cycle, next_before, upto);
+      head_at_reset = data[26:16] == {1'b1, 2'(END_SOFT_RESET), queue_before[15:8]} &&
+          data[1:0] == queue_before[1:0] - 2'd1;
+      next_at_reset = queue_before[1:0] == 2 && head + 1 < mix_plan.size() &&
+          data[26:16] == {1'b1, 2'(END_SOFT_RESET), mix_plan[head+1].job.id} && data[1:0] == 0;
+      count_only = queue_before[1:0] == 1 &&
+          data[26:16] == {1'b1, 2'(END_BY_COUNT), queue_before[15:8]} && data[1:0] == 0;
+      check(head_at_reset || next_at_reset || count_only, $sformatf(
+            "JOB_STATUS 0x%08h after the soft reset, 0x%08h before it", data, queue_before));
+      check(seen[IRQ_JOB_END] || mix_irq_seen[IRQ_JOB_END],
+            "IRQ_STATUS.JOB_END after the soft reset with a job queued");
+    end
     check(data[1:0] <= 1, $sformatf("JOB_STATUS.COUNT %0d after the soft reset", data[1:0]));
     check(data[26], "JOB_STATUS.ENDED after the soft reset");
     if (data[1:0] != 0) begin
@@ -380,6 +611,7 @@
     // takes a codeword, or skipped when not yet pushed
     if (j < mix_plan.size() && mix_plan[j].job.count < 2) begin
       if (data[1:0] != 0) begin
+        mix_end_kind[int'(mix_plan[j].job.id)] = int'(END_BY_FLUSH);
         reg_write(REG_JOB_CMD, JOB_CMD_FLUSH);
         reg_check(REG_JOB_STATUS, 32'h07FF_FF03, {5'd0, 1'b1, 2'(END_BY_FLUSH),
                                                   mix_plan[j].job.id, 16'd0},
@@ -482,6 +714,8 @@
     next = 0;
     last_mode = -1;
     last_resets = 0;
+    mix_frame_reported.delete();
+    foreach (mix_sent[f]) mix_frame_reported.push_back(1'b0);
     foreach (list[i]) begin
       int    window;
       int    resets;
@@ -520,6 +754,7 @@
       check(g >= 0, $sformatf("%s: frame bytes match the model's decisions of no later frame sent",
                               what));
       if (g < 0) continue;
+      mix_frame_reported[g] = 1'b1;
       if (g != next)
         check(mix_is_mark(g), $sformatf(
               "%s: frames %0d to %0d have no record, and no soft reset came after them", what,
@@ -544,7 +779,109 @@
     check_eq(next, mix_sent.size(), "frames decoded, up to the last one sent");
   endfunction
 
+  // each soft reset against the records around it: the frames sent before it without a record
+  // are its lost-to-reset records, at most one provisional codeword and the frames not wholly
+  // taken by the ingest; the first bursts after the release are the status bursts of the lost
+  // records; and a record written twice into one entry had its first response discarded by a reset
+  function automatic void mix_check_resets(ref top_record list[$]);
+    check_eq(mix_dp_release_at.size(), mix_marks.size(), "datapath resets seen against soft resets");
+    check_eq(mix_whole_sent.size(), mix_marks.size(), "testbench: frames taken whole at each reset");
+    foreach (mix_marks[r]) begin
+      int unsigned     skipped;
+      int unsigned     lost;
+      int unsigned     partial;
+      int unsigned     first_after;
+      longint unsigned from;
+      longint unsigned upto;
+      if (r >= mix_dp_release_at.size() || r >= mix_whole_sent.size()) break;
+      from = mix_dp_release_at[r];
+      upto = (r + 1 < mix_dp_release_at.size()) ? mix_dp_release_at[r+1] : 64'hFFFF_FFFF_FFFF_FFFF;
+      skipped = 0;
+      for (int f = (r > 0) ? mix_marks[r-1] : 0; f < mix_marks[r]; f++)
+        if (!mix_frame_reported[f]) skipped++;
+      lost = 0;
+      foreach (list[i]) if (list[i].flag(F_LOST_RESET) && list[i].cycle >= from && list[i].cycle < upto) lost++;
+      check(mix_whole_sent[r] <= mix_marks[r], $sformatf(
+            "soft reset %0d: %0d frames taken whole with %0d sent", r, mix_whole_sent[r],
+            mix_marks[r]));
+      partial = (mix_marks[r] - mix_whole_sent[r]) - ((r > 0) ? mix_marks[r-1] - mix_whole_sent[r-1] : 0);
+      $display("soft reset %0d: %0d frames sent before it without a record, %0d lost-to-reset records, %0d frames not taken whole",
+               r, skipped, lost, partial);
+      check(lost <= skipped && skipped <= lost + 1 + partial, $sformatf(
+            "soft reset %0d: %0d frames without a record against %0d lost-to-reset records, one provisional codeword and %0d frames not taken whole",
+            r, skipped, lost, partial));
+
+      first_after = 0;
+      while (first_after < mix_aw_taken.size() && mix_aw_taken[first_after] < from) first_after++;
+      for (int k = 0; k < int'(lost); k++) begin
+        int unsigned b;
+        b = first_after + k;
+        if (b >= mix_aw_taken.size() || mix_aw_taken[b] >= upto) begin
+          fail($sformatf("soft reset %0d: burst %0d of the lost-to-reset records missing", r, k));
+          break;
+        end
+        check(mix_aw_taken_addr[b][10:0] == 11'(STATUS_OFFSET) && mix_aw_taken_len[b] == 8'd1,
+              $sformatf("soft reset %0d: burst %0d after the release at 0x%0h, %0d beats, is not a status burst of a lost-to-reset record",
+                        r, k, mix_aw_taken_addr[b], mix_aw_taken_len[b] + 1));
+      end
+    end
+
+    foreach (records[i]) begin
+      longint unsigned status_aw;
+      longint unsigned address;
+      bit              discarded;
+      if (!records[i].superseded) continue;
+      check(i + 1 < records.size() && records[i+1].flag(F_LOST_RESET) &&
+            records[i+1].seq() == records[i].seq(), $sformatf(
+            "entry %0d seq %0d: status written again, not by the lost-to-reset record of its seq",
+            records[i].entry, records[i].seq()));
+      address = ring_base + longint'(records[i].entry) * ENTRY_BYTES + STATUS_OFFSET;
+      status_aw = 0;
+      foreach (mix_aw_taken[k])
+        if (mix_aw_taken_addr[k] == 40'(address) && mix_aw_taken[k] < records[i].cycle)
+          status_aw = mix_aw_taken[k];
+      // the response is discarded when it returns after the release of the first reset behind
+      // its address
+      discarded = 1'b0;
+      foreach (mix_dp_start_at[r]) begin
+        if (mix_dp_start_at[r] > status_aw) begin
+          discarded = r < mix_dp_release_at.size() && records[i].cycle >= mix_dp_release_at[r];
+          break;
+        end
+      end
+      check(discarded, $sformatf(
+            "entry %0d seq %0d: status address at %0d and response at %0d, written again with no soft reset between",
+            records[i].entry, records[i].seq(), status_aw, records[i].cycle));
+    end
+  endfunction
+
+  // no burst into an entry, by its address or by a write beat ahead of it, while the ring is full
+  // under the RING_RD_IDX written before that cycle
+  function automatic void mix_check_ring_full();
+    int unsigned waits;
+    check_eq(mix_w_first.size(), mix_aw_raise.size(), "bursts with write data against addresses");
+    waits = 0;
+    foreach (mix_aw_raise[k]) begin
+      longint unsigned first;
+      int unsigned     entry;
+      int unsigned     read_index;
+      first = mix_aw_raise[k];
+      if (k < mix_w_first.size() && mix_w_first[k] < first) first = mix_w_first[k];
+      entry = int'((longint'(mix_aw_raise_addr[k]) - ring_base) / ENTRY_BYTES);
+      read_index = 0;
+      foreach (mix_rd_write_at[w]) if (mix_rd_write_at[w] < first) read_index = mix_rd_write_value[w];
+      if ((entry + 2) % ring_entries == read_index) waits++;
+      check((entry + 1) % ring_entries != read_index, $sformatf(
+            "%0d: burst at 0x%0h into entry %0d with RING_RD_IDX %0d, the ring full", first,
+            mix_aw_raise_addr[k], entry, read_index));
+    end
+    $display("mix: %0d bursts, %0d RING_RD_IDX writes, %0d bursts into the last free entry",
+             mix_aw_raise.size(), mix_rd_write_at.size(), waits);
+  endfunction
+
   task automatic test_mix();
+    localparam logic [11:0] REG_CNT_AXI_ERR = 12'h13C;
+    localparam logic [11:0] REG_CNT_BRESP_TIMEOUT = 12'h140;
     string           path;
     int              resets;
     int unsigned     reset_after[$];
@@ -635,6 +972,8 @@
 
     check_sequence(0, 0, count, list);
     mix_check_records(list, good, failed, lost, min_locks);
+    mix_check_resets(list);
+    mix_check_ring_full();
     crc_fail = 0;
     foreach (iter_hist[k]) iter_hist[k] = 0;
     foreach (mix_sent[f]) begin
@@ -678,6 +1017,31 @@
             good + failed, mix_sent.size()));
       check_eq(tx_beats_seen, 0, "tx beats offered in loopback");
     end
+    if (!mix_loopback) reg_check(REG_CNT_ENC_FRAMES, 32'hFFFF_FFFF, 0, "CNT_ENC_FRAMES on the slot input");
+
+    // overflows from the model: every record with data, and at most the frames without a record
+    begin
+      int unsigned reported;
+      int unsigned unreported;
+      reported = 0;
+      unreported = 0;
+      foreach (list[i]) if (!list[i].flag(F_LOST_RESET) && list[i].flag(F_OVERFLOW)) reported++;
+      foreach (mix_sent[f]) if (!mix_frame_reported[f] && mix_sent[f].ovf != 0) unreported++;
+      reg_read(REG_CNT_OVF_CW, data);
+      $display("mix: CNT_OVF_CW %0d, %0d records with overflows, %0d frames without a record overflowing in the model",
+               data, reported, unreported);
+      check(data >= reported && data <= reported + unreported, $sformatf(
+            "CNT_OVF_CW %0d outside %0d to %0d", data, reported, reported + unreported));
+    end
+
+    // no error of any kind in the mix: no injection, responses all OKAY and far inside the limits
+    reg_check(REG_CNT_CH_SEC, 32'hFFFF_FFFF, 0, "CNT_CH_SEC");
+    reg_check(REG_CNT_CH_DED, 32'hFFFF_FFFF, 0, "CNT_CH_DED");
+    reg_check(REG_CNT_EXT_SEC, 32'hFFFF_FFFF, 0, "CNT_EXT_SEC");
+    reg_check(REG_CNT_EXT_DED, 32'hFFFF_FFFF, 0, "CNT_EXT_DED");
+    reg_check(REG_CNT_WDOG_CW, 32'hFFFF_FFFF, 0, "CNT_WDOG");
+    reg_check(REG_CNT_AXI_ERR, 32'hFFFF_FFFF, 0, "CNT_AXI_ERR");
+    reg_check(REG_CNT_BRESP_TIMEOUT, 32'hFFFF_FFFF, 0, "CNT_BRESP_TIMEOUT");
     reg_check(REG_NEXT_SEQ, 32'hFFFF_FFFF, count, "NEXT_SEQ");
     reg_check(REG_OLDEST_SEQ, 32'hFFFF_FFFF, count, "OLDEST_SEQ");
     reg_check(REG_JOB_STATUS, 32'hFFFF_FFFF, {5'd0, 1'b1, 2'(END_BY_COUNT), mix_plan[$].job.id,
@@ -685,6 +1049,20 @@
     reg_check(REG_JOB_ACCEPTED, 32'hFFFF_FFFF, 0, "JOB_ACCEPTED with the queue empty");
     reg_check(REG_STATUS, 32'hFFFF_FFFF, SYNC_LOCK, "STATUS at the end");
     reg_read(REG_IRQ_STATUS, data);
+
+    // every IRQ_STATUS read of the run, the last included
+    $display("mix: IRQ_STATUS bits seen 0x%04h, JOB_END set %0d times after being acknowledged, %0d jobs pushed, %0d STATUS reads between sequence reads (%0d with nothing outstanding), %0d write beats offered in drains",
+             mix_irq_all, mix_job_end_sets, mix_pushed, mix_sandwiches, mix_idle_status,
+             mix_drain_cleared);
+    check((mix_irq_all & IRQ_NEVER_IN_MIX) == 0, $sformatf(
+          "IRQ_STATUS bits 0x%04h set in the run (JOB_REJECT, LOSS, DROP, ECC, AXI_ERR, TIMEOUT, WDOG_STUCK or ENC_LEN_ERR)",
+          mix_irq_all & IRQ_NEVER_IN_MIX));
+    check((mix_irq_all & IRQ_ALWAYS_IN_MIX) == IRQ_ALWAYS_IN_MIX, $sformatf(
+          "IRQ_STATUS bits 0x%04h never seen (RECORD, JOB_END, LOCK, SOFT_DONE)",
+          ~mix_irq_all & IRQ_ALWAYS_IN_MIX));
+    check(mix_job_end_sets >= 1 && mix_job_end_sets <= mix_pushed, $sformatf(
+          "IRQ_STATUS.JOB_END set %0d times after an acknowledgement with %0d jobs", mix_job_end_sets,
+          mix_pushed));
     free_frames(mix_sent);
   endtask
 
