@@ -187,8 +187,8 @@ plan, Coverage). `make analysis`, `make fer`, `make sweep`, `make mix-seeds`,
 `measure-core-throughput`, `make synth`, `make gate`, `make gate-decode` and
 `make pnr` run outside CI. `make mix-seeds` runs the random mix on seeds 100
 to 139 through the loopback and on the slot input. Its last run (`make JOBS=2
-mix-seeds`, 1,447 s) passed all 40 seeds on each path, in 25 to 57 s a run on
-the slot input and 20 to 49 s through the loopback (Top-level test plan,
+mix-seeds`, 1,058 s) passed all 40 seeds on each path, in 25 to 39 s a run on
+the slot input and 17 to 31 s through the loopback (Top-level test plan,
 Random mix on further seeds).
 
 A plain `make` runs `JOBS` jobs at once (one a core unless set), and the
