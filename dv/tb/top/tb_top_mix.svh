@@ -425,7 +425,8 @@
       check(status[STATUS_ACTIVE] == (queue[1:0] != 0), $sformatf(
             "%0d: STATUS.JOB_ACTIVE %0b with JOB_STATUS.COUNT %0d", cycle, status[STATUS_ACTIVE],
             queue[1:0]));
-    if (next_before == oldest_before && next_after == next_before && oldest_after == next_before) begin
+    if (next_before == oldest_before && next_after == next_before &&
+        oldest_after == next_before) begin
       mix_idle_status++;
       check(!status[STATUS_BUSY] && !status_after[STATUS_BUSY], $sformatf(
             "%0d: STATUS.BUSY with every accepted codeword reported (NEXT_SEQ %0d)", cycle,
@@ -800,11 +801,13 @@
       for (int f = (r > 0) ? mix_marks[r-1] : 0; f < mix_marks[r]; f++)
         if (!mix_frame_reported[f]) skipped++;
       lost = 0;
-      foreach (list[i]) if (list[i].flag(F_LOST_RESET) && list[i].cycle >= from && list[i].cycle < upto) lost++;
+      foreach (list[i])
+        if (list[i].flag(F_LOST_RESET) && list[i].cycle >= from && list[i].cycle < upto) lost++;
       check(mix_whole_sent[r] <= mix_marks[r], $sformatf(
             "soft reset %0d: %0d frames taken whole with %0d sent", r, mix_whole_sent[r],
             mix_marks[r]));
-      partial = (mix_marks[r] - mix_whole_sent[r]) - ((r > 0) ? mix_marks[r-1] - mix_whole_sent[r-1] : 0);
+      partial = (mix_marks[r] - mix_whole_sent[r]) -
+          ((r > 0) ? mix_marks[r-1] - mix_whole_sent[r-1] : 0);
       $display("soft reset %0d: %0d frames sent before it without a record, %0d lost-to-reset records, %0d frames not taken whole",
                r, skipped, lost, partial);
       check(lost <= skipped && skipped <= lost + 1 + partial, $sformatf(
@@ -869,7 +872,8 @@
       if (k < mix_w_first.size() && mix_w_first[k] < first) first = mix_w_first[k];
       entry = int'((longint'(mix_aw_raise_addr[k]) - ring_base) / ENTRY_BYTES);
       read_index = 0;
-      foreach (mix_rd_write_at[w]) if (mix_rd_write_at[w] < first) read_index = mix_rd_write_value[w];
+      foreach (mix_rd_write_at[w])
+        if (mix_rd_write_at[w] < first) read_index = mix_rd_write_value[w];
       if ((entry + 2) % ring_entries == read_index) waits++;
       check((entry + 1) % ring_entries != read_index, $sformatf(
             "%0d: burst at 0x%0h into entry %0d with RING_RD_IDX %0d, the ring full", first,
