@@ -4,7 +4,7 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported the
 faults they could show. A second reading of the plan against the requirements
-added the cases R1 to R6, and R7 to R15 were found later, by the tests, by a
+added the cases R1 to R6, and R7 to R17 were found later, by the tests, by a
 code review and by reading the units against the specification. Every fix below
 is part of the code and decoder specification or the interface specification.
 The last column names the make targets or runs that cover it and what they
@@ -338,4 +338,23 @@ documents it names.
      - ``test-iterctl`` (two aborts in turn, an abort behind an older job's
        codeword, an abort of an unused id, an id reused after an abort, an
        acceptance in the abort cycle); ``f_abort_exact`` in the
-       channel-buffer proof (``make formal``)
+       channel-buffer proof (``make formal``); ``test-top-abort-twice``,
+       ``-abort-behind`` and ``-abort-other``, which failed before the fix
+       and pass with it
+   * - R16
+     - An ``INJ_CMD`` arm written in the last cycle of the datapath reset of
+       a soft reset reached the memories after the reset had ended, so it
+       was not lost, and the next codewords took its flips.
+     - wrong status
+     - The register block drops an arm written while ``STATUS.SOFT_BUSY``
+       reads 1, which covers the whole datapath reset.
+     - ``test-top-collide-inj`` (failed before the fix, passes with it) and
+       ``test-top-inj-arm``
+   * - R17
+     - A decoded codeword whose record the DMA had taken but not yet written,
+       for example on a full ring, no longer set ``STATUS.BUSY``.
+     - wrong status
+     - ``STATUS.BUSY`` also reads 1 while the DMA holds a record, up to the
+       write response of its status record.
+     - ``test-top-collide-ring`` (failed before the fix, passes with it) and
+       ``test-top-busy-fill``

@@ -858,8 +858,9 @@ Fields
    * -
      - ``BUSY``
      - 4
-     - a codeword is being decoded or waits for the DMA. A codeword that
-       fills or waits in the channel store does not set it.
+     - a codeword is being decoded, or its record waits for the DMA or for
+       the write response of its status record. A codeword that fills or
+       waits in the channel store does not set it.
    * -
      - ``HALTED``
      - 5
@@ -1210,8 +1211,8 @@ when both are set). The armed memory flips one bit, or two bits when
 one symbol or entry of its next write, and then disarms. Which bits and which
 symbol or entry are chosen is not specified. A second arm before that write
 replaces the first. Arming one memory leaves the arm of the other, with its
-``DOUBLE`` setting, as it is. An arm written while the datapath is in reset is
-lost, and a soft reset disarms both memories. A single flip is corrected and
+``DOUBLE`` setting, as it is. An arm written during a soft reset, while
+``STATUS.SOFT_BUSY`` reads 1, is lost, and a soft reset disarms both memories. A single flip is corrected and
 counted on every read of that entry. A double flip is detected on read and
 stops the codeword that reads it.
 

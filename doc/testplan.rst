@@ -276,7 +276,7 @@ Tests
      - Each memory keeps its own injection arm
      - passes (245 checks)
    * - ``test-top-busy-fill``
-     - At M = 16, ``STATUS.BUSY`` is read back to back (over 1,000 reads in each window) while the first codeword of a job fills and waits for VERIFY up to four beats before the next marker ends, and while a codeword fills in LOCK with nothing else held, up to four beats before its last beat. Every read gives 0. ``STATUS.BUSY`` then reads 1 while the first and the third codeword decode and 0 once the records are written, and the three records match the model.
+     - At M = 16, ``STATUS.BUSY`` is read back to back (over 1,000 reads in each window) while the first codeword of a job fills and waits for VERIFY up to four beats before the next marker ends, and while a codeword fills in LOCK with nothing else held, up to four beats before its last beat. Every read gives 0. ``STATUS.BUSY`` then reads 1 while the first and the third codeword decode and 0 once ``CNT_RECORDS`` counts the records, and the three records match the model.
      - ``STATUS.BUSY`` of codewords in the channel store
      - passes (5,253 checks)
    * - ``test-top-enc-soft``
@@ -306,11 +306,11 @@ Tests
    * - ``test-top-collide-inj``
      - At M = 16, clean codewords with the input and the DMA idle. The delay from the soft-reset write to the datapath reset is measured on a first soft reset and used to place the arms of the next two. A double arm of both memories whose access phase is in the last cycle of the datapath reset is lost (no ECC count, records as the model). A single arm of both memories one cycle after the first cycle of the release, when the soft reset is complete, acts (``ECC_SEC`` in the next record as the model, and both SEC counters raised). Each placement is checked at ``o_slot_tready``.
      - Error-injection arm at the end of a soft reset
-     - known issue (323 checks pass, 6 fail): the arm in the last cycle of the datapath reset acts, and the next two codewords are stopped by the double flips (ECC_DED from the channel store and from the extrinsic memory). The arm after the soft reset acts as specified.
+     - passes (358 checks)
    * - ``test-top-collide-ring``
      - At M = 16, a ring of two entries that software leaves full. With the next record held, a ``RING_RD_IDX`` write of the same index starts nothing. A write that frees an entry, and then one that wraps the read index to 0, each raise the record's first address the same number of cycles after their access phase, and none earlier. The DMA checks the ring in every cycle of the wait, so each write meets a check, but the first check of a record cannot be placed from the ports. The three records match the model.
      - ``RING_RD_IDX`` write in the cycle of the DMA's full check
-     - known issue (108 checks pass, 1 fails): ``STATUS.BUSY`` reads 0 while the third record waits on the full ring. The first address follows each write that frees an entry by 4 cycles, and no record starts earlier.
+     - passes (109 checks). The first address follows each write that frees an entry by 4 cycles, and no record starts earlier.
 
 Corner cases by order and rate
 ==============================

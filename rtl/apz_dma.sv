@@ -55,6 +55,7 @@ module apz_dma
     input  logic [  3:0] i_m_bid,
 
     // status and interrupt events
+    output logic o_busy,
     output logic o_halted,
     output logic o_ev_record,
     output logic o_ev_axi_err,
@@ -372,6 +373,7 @@ module apz_dma
     if (commit) free_buf_r <= cmp_r.decbuf;
   end
 
+  assign o_busy = (state_r != ST_IDLE);
   assign o_halted = halted;
   assign o_ev_axi_err = ev_axi_err_r;
   assign o_ev_record = ev_record_r;

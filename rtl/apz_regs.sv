@@ -443,15 +443,15 @@ module apz_regs
     end
   end
 
-  // error injection pulses
+  // error injection pulses, an arm written during a soft reset is lost
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ch_inj_arm_r <= 1'b0;
       il_inj_arm_r <= 1'b0;
       inj_double_r <= 1'b0;
     end else begin
-      ch_inj_arm_r <= wr && sel_inj && cmd_data[INJ_CHSTORE_BIT];
-      il_inj_arm_r <= wr && sel_inj && cmd_data[INJ_EXTR_BIT];
+      ch_inj_arm_r <= wr && sel_inj && cmd_data[INJ_CHSTORE_BIT] && !i_job_status.soft_busy;
+      il_inj_arm_r <= wr && sel_inj && cmd_data[INJ_EXTR_BIT] && !i_job_status.soft_busy;
       if (wr && sel_inj) begin
         inj_double_r <= cmd_data[INJ_DOUBLE_BIT];
       end

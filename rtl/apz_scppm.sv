@@ -234,6 +234,8 @@ module apz_scppm
   decbuf_t dec_free_buf;
   logic wdog_stuck;
   logic idle;
+  logic core_idle;
+  logic dma_busy;
 
   // output dma status
   logic [apz_regs_pkg::RING_IDX_W-1:0] ring_wr_idx;
@@ -612,8 +614,11 @@ module apz_scppm
       .i_abort_job     (abort_job),
       .i_wdog_cycles   (cfg_wdog_cycles),
       .o_wdog_stuck    (wdog_stuck),
-      .o_idle          (idle)
+      .o_idle          (core_idle)
   );
+
+  // a record taken by the dma still counts as busy until it is written
+  assign idle = core_idle && !dma_busy;
 
   // output dma
   apz_dma u_dma (
@@ -658,6 +663,7 @@ module apz_scppm
       .o_m_bready         (o_m_bready),
       .i_m_bresp          (i_m_bresp),
       .i_m_bid            (i_m_bid),
+      .o_busy             (dma_busy),
       .o_halted           (halted),
       .o_ev_record        (ev_record),
       .o_ev_axi_err       (ev_axi_err),

@@ -304,6 +304,7 @@ module apz_records_formal
       .o_m_bready         (bready),
       .i_m_bresp          (i_m_bresp),
       .i_m_bid            (i_m_bid),
+      .o_busy             (),
       .o_halted           (halted),
       .o_ev_record        (ev_record),
       .o_ev_axi_err       (ev_axi_err),

@@ -2,14 +2,9 @@
 # in the commit cycle of a codeword, INJ_CMD next to the end of a soft reset, and RING_RD_IDX while
 # the DMA waits on a full ring; a test that fails on the design stays in TESTS and is listed in
 # KNOWN_FAIL as well
-#
-# known failures:
-# collide-inj: an arm written in the last cycle of the datapath reset is not lost, and the next
-#   codewords take double flips in both memories
-# collide-ring: STATUS.BUSY reads 0 while a decoded codeword's record waits on a full ring
 
 TOP_COLLIDE_TESTS := collide-jobs collide-soft collide-inj collide-ring
-TOP_COLLIDE_KNOWN_FAIL := collide-inj collide-ring
+TOP_COLLIDE_KNOWN_FAIL :=
 
 TESTS += $(addprefix test-top-,$(TOP_COLLIDE_TESTS))
 KNOWN_FAIL += $(addprefix test-top-,$(TOP_COLLIDE_KNOWN_FAIL))

@@ -100,6 +100,7 @@ module tb_dma;
       .o_m_bready         (bready),
       .i_m_bresp          (bresp),
       .i_m_bid            (bid),
+      .o_busy             (),
       .o_halted           (halted),
       .o_ev_record        (ev_record),
       .o_ev_axi_err       (ev_axi_err),

@@ -887,6 +887,7 @@
     feed_wait_empty(period);
     wait_records(3, 100_000, "busy-fill");
     consumer_stop();
+    reg_wait(REG_CNT_RECORDS, 32'hFFFF_FFFF, 3, 20_000, "CNT_RECORDS after three records");
     reg_check(REG_STATUS, 32'h10, 0, "STATUS.BUSY at the end");
 
     check_sequence(0, 0, FRAMES, list);

@@ -280,13 +280,6 @@ only `LOSS_COUNT`.
   their CRC at the first iteration, in a two-state simulator. Later
   iterations, the error paths and the other orders and rates are simulated on
   the RTL only, and unknown values are checked from reset only.
-- `test-top-collide-inj` fails. An `INJ_CMD` arm whose access phase falls in
-  the last cycle of the datapath reset of a soft reset is not lost, as the
-  interface specification requires (Error injection), and the next codewords
-  take double flips in both memories.
-- `test-top-collide-ring` fails. `STATUS.BUSY` reads 0 while a decoded
-  codeword's record waits on a full ring, where the interface specification
-  has it read 1.
 - The formal proofs assume what the neighbouring units and software do
   (Formal proofs, Method). The iteration controller assumes the SISO handshake of
   the interface specification and an answer to a cancel within 7 cycles; the
