@@ -57,6 +57,7 @@ module tb_top;
   localparam logic [31:0] INJ_DOUBLE = 32'h10;
   localparam int unsigned IRQ_RECORD = 0;
   localparam int unsigned IRQ_JOB_END = 1;
+  localparam int unsigned IRQ_JOB_REJECT = 2;
   localparam int unsigned IRQ_LOCK = 3;
   localparam int unsigned IRQ_LOSS = 4;
   localparam int unsigned IRQ_DROP = 5;

@@ -1,5 +1,3 @@
-  localparam int unsigned IRQ_JOB_REJECT = 2;
-
   // access phase of one write placed at a cycle, and the datapath reset around it, counted as
   // rules_cycle is
   longint unsigned collide_cycle = 0;

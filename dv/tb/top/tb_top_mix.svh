@@ -7,7 +7,6 @@
   localparam int unsigned MIX_COMBINATIONS = 8;
   localparam int unsigned STATUS_BUSY = 4;
   localparam int unsigned STATUS_ACTIVE = 7;
-  localparam int unsigned IRQ_JOB_REJECT = 2;
   localparam logic [3:0] AWCACHE_VALUE = 4'b0011;
   // events the mix never causes, and those every run must show
   localparam logic [31:0] IRQ_NEVER_IN_MIX = 32'h17F4;
