@@ -858,8 +858,9 @@ Fields
    * -
      - ``BUSY``
      - 4
-     - a codeword is being decoded or waits for the DMA. A codeword that
-       fills or waits in the channel store does not set it.
+     - a codeword is being decoded, or its record waits for the DMA or for
+       the write response of its status record. A codeword that fills or
+       waits in the channel store does not set it.
    * -
      - ``HALTED``
      - 5
@@ -1070,6 +1071,8 @@ ends (as an abort when ``ABORT_JOB`` is its id, else as a flush), and the
 codewords with id ``ABORT_JOB`` are stopped. ``FLUSH`` on an empty queue has no effect. A job
 that reaches its count in the cycle of an abort or flush write ends by count,
 with every codeword it accepted, and the abort still stops those codewords.
+The flush then has no further effect, so the waiting job becomes the head as
+after any count end.
 An abort during a soft reset reaches no codeword, because the datapath is
 discarded anyway.
 
@@ -1208,8 +1211,8 @@ when both are set). The armed memory flips one bit, or two bits when
 one symbol or entry of its next write, and then disarms. Which bits and which
 symbol or entry are chosen is not specified. A second arm before that write
 replaces the first. Arming one memory leaves the arm of the other, with its
-``DOUBLE`` setting, as it is. An arm written while the datapath is in reset is
-lost, and a soft reset disarms both memories. A single flip is corrected and
+``DOUBLE`` setting, as it is. An arm written during a soft reset, while
+``STATUS.SOFT_BUSY`` reads 1, is lost, and a soft reset disarms both memories. A single flip is corrected and
 counted on every read of that entry. A double flip is detected on read and
 stops the codeword that reads it.
 
@@ -1234,7 +1237,7 @@ Simultaneous requests
    * - abort and flush in one write
      - both act (see `Job queue`_)
    * - abort or flush and the head job's last codeword
-     - the job ends by count
+     - the job ends by count, and the flush does not reach the waiting job
    * - codeword commit in the cycle of an abort, flush or soft-reset write
      - the codeword is accepted by the head job (and then aborted or
        reported lost to reset)

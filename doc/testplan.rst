@@ -79,6 +79,18 @@ Tests
      - At M = 16, a job of clean codewords with a weak one third (model: the limit of 16, CRC failing) and a second job queued behind it. The DMA is held from the start, on its write responses (``+hold=bresp``) or by a ring of two entries that software leaves full (``+hold=ring``). ``JOB_CMD.ABORT`` of the first job's id is written 3,000 cycles after the weak codeword's last beat, while it decodes and the next codeword fills, and the DMA is released 2,000 cycles later. The two codewords whose decode ended before the abort, the second one's record still waiting for the DMA, carry the model's ITERS, CRC_OK and decisions, GOOD and no ABORTED. The weak codeword is reported ABORTED and not good with the decisions of its last completed pass, the filling one ABORTED without data, and the second job's codewords match the model. No codeword is dropped, and the counters and ``JOB_STATUS`` follow. The held responses run on seed 31 and the full ring on seed 32.
      - Abort while a decoded record waits for the DMA
      - passes
+   * - ``test-top-abort-twice``
+     - At M = 16, a first job of three codewords whose first is weak (model: the limit of 16, CRC failing), so that the two clean ones behind it finish and wait for it, then a job of two clean codewords that is aborted 300 cycles after the last beat of its second codeword, while both wait in the channel store without a decode. The next job becomes the head, takes one codeword and is aborted 300 cycles after its last beat, before the first aborted job's last codeword has started a decode. Every codeword of both aborted ids is reported ABORTED without a decode (ITERS 0, no data), and the first job's codewords and two codewords of a last job, sent once the first job is reported, match the model. Where a codeword was at each abort is taken from its commit, the slot beats taken, its first inner pass start and its last outer pass end, and a codeword that starts or ends within 16 cycles of an abort may carry either outcome. Each record is printed with its job id, its place at each abort and its flags. ``NEXT_SEQ`` at each abort, ``JOB_STATUS`` after each abort and at the end, CNT_GOOD, CNT_FAILED, CNT_RECORDS and CNT_DROP_CW are checked.
+     - Two aborts in turn with codewords of the first aborted job waiting in the channel store
+     - passes
+   * - ``test-top-abort-behind``
+     - As ``test-top-abort-twice`` with a first job of four codewords, so that its clean last codeword waits in the channel store, and one codeword of the aborted job behind it. The abort, written 300 cycles after that codeword's last beat, is the only one. The first job's last codeword matches the model and the aborted job's codeword is reported ABORTED without a decode.
+     - Abort of the head job with a codeword of the previous job waiting ahead of its own
+     - passes
+   * - ``test-top-abort-other``
+     - As ``test-top-abort-twice``, with the abort written while the aborted job's second codeword is half received and an abort of id 0xEE, which no codeword carries, 300 cycles later. The second abort leaves ``JOB_STATUS`` unchanged. Both codewords of the aborted job are reported ABORTED without a decode, and two codewords of the next job, sent once the first job is reported, match the model.
+     - Abort of an unused id after an abort
+     - passes
    * - ``test-top-jobs-flush``
      - As ``test-top-jobs-64``, with the old job's count at 0 and ``JOB_CMD.FLUSH`` while its second codeword fills. The job ends by flush, the filling codeword is decoded normally and the new M is found directly behind it.
      - Flush in mid-job with a change of M
@@ -104,7 +116,7 @@ Tests
      - Corner case: CRC pass at iteration 1
      - covered by test-top-modes at every M and rate, and by test-top-errors
    * - ``test-top-ecc``
-     - One job with a limit of 4, at M = 16 (``test-top-ecc``) and M = 128 (``test-top-ecc-128``). A single flip and then a double flip are armed into the channel store while a noisy codeword fills, and a single and a double flip into the extrinsic memory in the second inner pass of an all-erased codeword that decodes alone, armed 0.55 frame periods after its last beat, with the next codeword arriving at once behind each. A single flip leaves the record as the model with ECC_SEC added (GOOD is unaffected), and CNT_CH_SEC counts at least once per inner pass. The double flip in the channel store stops the codeword in its first inner pass (ITERS 0, ECC_DED, no data). The double flip in the extrinsic memory stops the codeword after at least one completed iteration, with the decisions of its last completed pass when it has data. Every other record matches the model, IRQ_STATUS.ECC_SEC and ECC_DED are set, the SEC and DED counters of both memories are nonzero and nothing is dropped.
+     - One job with a limit of 4, at M = 16 (``test-top-ecc``) and M = 128 (``test-top-ecc-128``). A single flip and then a double flip are armed into the channel store while a noisy codeword fills, and a single and a double flip into the extrinsic memory in the second inner pass of an all-erased codeword that decodes alone, armed 0.55 frame periods after its last beat, with the next codeword arriving at once behind each. A single flip leaves the record as the model with ECC_SEC added (GOOD is unaffected), and CNT_CH_SEC counts at least once per inner pass. The double flip in the channel store stops the codeword in its first inner pass (ITERS 0, ECC_DED, no data). The double flip in the extrinsic memory stops the codeword with ITERS 1, because the entry written in the second inner pass is read before the second outer pass completes, with the decisions of the first outer pass when it has data. ``CNT_EXT_SEC`` and ``CNT_EXT_DED`` read 0 before their arms and are then read back to back until they read nonzero. Each must first read nonzero after its arm and before the first address of its codeword's record, and the single flip must be counted after the first iteration of its codeword and before the last, where an iteration is taken as a quarter of the cycles from the codeword's last beat to its record's first address. ``CNT_EXT_SEC`` must not change after that record. Every other record matches the model, IRQ_STATUS.ECC_SEC and ECC_DED are set, the SEC and DED counters of both memories are nonzero and nothing is dropped.
      - Corner case: double-bit error mid-iteration; design review 8
      - passes at M = 16 and 128
    * - ``test-top-overflow``, ``-m32``, ``-nz2``, ``-nz8``
@@ -196,13 +208,13 @@ Tests
      - Simultaneous requests
      - passes
    * - ``test-top-mix-loopback-31``, ``-32``, ``-33`` and 22 seeds from 100 to 137
-     - A sequence of eight jobs, one for every PPM order and rate, drawn from the seed: the orders in random order, the two rates of an order one after the other, each job with its own iteration limit (1 to 4), early stopping, LLR scale (1.0 to 6.0), erasure metric and encoder pulse count (1 to 4). User frames go through the encoder and the loopback, with ``ENC_CTRL`` written for each job once the last frame of the job before has been taken, so M and rate change from one codeword to the next while the earlier ones decode. The first job of an order takes two codewords, because the first codeword after a sync restart is committed at the marker after it. Write data stalls of up to 8,000 cycles, response and address stalls and new ready rates and response delays come at random times. Software runs on ``o_irq``, or polls while the interrupts it needs are masked: it acknowledges ``IRQ_STATUS``, pushes the next job whenever the queue has room, writes the head job's thresholds into its order's fields of ``SYNC_ACQ`` and ``SYNC_LOCK``, reads the ring of 2 to 4 entries, and now and then writes a random ``IRQ_ENABLE`` and reads ``STATUS``. A soft reset comes at a random point once the input is idle, after three to six records with data. The job that waited at the reset then takes its frames from the first one (a job of one codeword is flushed or skipped there, so that a job of two follows the restart), and the jobs whose frames went unreported run again at the end. Every ``IRQ_STATUS`` read is checked against ``o_irq`` in its access phase, and every ``STATUS`` read for reserved bits, ``HALTED`` and ``SOFT_BUSY`` outside a reset. The records are contiguous and in ring order through the wraps, and software reads each once. Every record with data is the next frame sent, past only frames that a soft reset cut off, and matches the model under its own job byte for byte. Lost-to-reset records appear only below ``LOST_UPTO`` of a reset released before them. At the end ``CNT_RECORDS``, ``RING_WR_IDX``, ``NEXT_SEQ``, ``OLDEST_SEQ``, ``JOB_STATUS`` and ``STATUS`` are as the records give, nothing is dropped, no loss of lock is counted, ``CNT_LOCK`` lies between the locks the records need and the sync restarts, and ``CNT_GOOD``, ``CNT_FAILED`` and ``CNT_ENC_FRAMES`` lie within the bounds that the lost codewords leave.
+     - A sequence of eight jobs, one for every PPM order and rate, drawn from the seed: the orders in random order, the two rates of an order one after the other, each job with its own iteration limit (1 to 4), early stopping, LLR scale (1.0 to 6.0), erasure metric and encoder pulse count (1 to 4). User frames go through the encoder and the loopback, with ``ENC_CTRL`` written for each job once the last frame of the job before has been taken, so M and rate change from one codeword to the next while the earlier ones decode. The first job of an order takes two codewords, because the first codeword after a sync restart is committed at the marker after it. Write data stalls of up to 8,000 cycles, response and address stalls and new ready rates and response delays come at random times. Software runs on ``o_irq``, or polls while the interrupts it needs are masked: it acknowledges ``IRQ_STATUS``, pushes the next job whenever the queue has room, writes the head job's thresholds into its order's fields of ``SYNC_ACQ`` and ``SYNC_LOCK``, reads the ring of 2 to 4 entries, and now and then writes a random ``IRQ_ENABLE`` and reads ``STATUS``. A soft reset comes at a random point once the input is idle, after three to six records with data. The job that waited at the reset then takes its frames from the first one (a job of one codeword is flushed or skipped there, so that a job of two follows the restart), and the jobs whose frames went unreported run again at the end. Every ``IRQ_STATUS`` read is checked against ``o_irq`` in its access phase, and every ``STATUS`` read for reserved bits, ``HALTED`` and ``SOFT_BUSY`` outside a reset. The records are contiguous and in ring order through the wraps, and software reads each once. Every record with data is the next frame sent, past only frames that a soft reset cut off, and matches the model under its own job byte for byte. Lost-to-reset records appear only below ``LOST_UPTO`` of a reset released before them. At the end ``CNT_RECORDS``, ``RING_WR_IDX``, ``NEXT_SEQ``, ``OLDEST_SEQ``, ``JOB_STATUS`` and ``STATUS`` are as the records give, nothing is dropped, no loss of lock is counted, ``CNT_LOCK`` lies between the locks the records need and the sync restarts, and ``CNT_GOOD``, ``CNT_FAILED`` and ``CNT_ENC_FRAMES`` lie within the bounds that the lost codewords leave. ``CNT_OVF_CW`` lies between the records that carry ``OVERFLOW`` and those plus the frames without a record that overflow in the model. The four ECC counters, ``CNT_WDOG``, ``CNT_AXI_ERR`` and ``CNT_BRESP_TIMEOUT`` read 0, and so does ``CNT_ENC_FRAMES`` on the slot input. Over every ``IRQ_STATUS`` read of the run, the last one included, ``RECORD``, ``JOB_END``, ``LOCK`` and ``SOFT_DONE`` are seen, and ``JOB_REJECT``, ``LOSS``, ``DROP``, ``ECC_SEC``, ``ECC_DED``, ``AXI_ERR``, ``TIMEOUT``, ``WDOG_STUCK`` and ``ENC_LEN_ERR`` never are. ``JOB_END`` is found set after an acknowledgement at least once and no more often than jobs were pushed. Every address carries ``AWID`` 0, ``AWCACHE`` 0011 and ``AWPROT`` 0. No burst is raised into an entry, and no write beat of it is accepted ahead of its address, while the ring is full under the last ``RING_RD_IDX`` written before that cycle. From the fourth cycle after the soft-reset write no new burst starts and every write beat first offered has its strobes cleared. The datapath reset lasts 4 cycles with AWVALID, WVALID and ``o_data_tready`` low, and a ``STATUS`` read issued behind the write shows ``SOFT_BUSY``. The frames sent before the reset without a record are as many as its lost-to-reset records, plus at most one provisional codeword and the frames that the ingest did not take whole (cut by the stop of the slot input, or not yet counted in ``CNT_ENC_FRAMES`` through the loopback). The first bursts after the release are the 2-beat status bursts of the lost-to-reset records, one for each. A second status write into one entry is accepted only as the lost-to-reset record of the same ``SEQ``, behind a first write whose response returned after the release of the first reset following its address. Software acknowledges ``IRQ_STATUS`` and reads ``NEXT_SEQ`` and ``JOB_STATUS`` just ahead of the soft-reset write. When ``LOST_UPTO`` equals that ``NEXT_SEQ``, the head job ends at the reset (``LAST_END`` 3, ``LAST_JOB`` its id, one job fewer, ``JOB_END`` set), and with the queue empty ``JOB_STATUS`` keeps its value and ``JOB_END`` stays clear. Every ``JOB_STATUS`` read gives ``LAST_END`` 0 for a job that ended by its count, 1 for the flushed job and 3 for the job ended by the reset. Some ``STATUS`` reads are placed between reads of ``NEXT_SEQ`` and ``OLDEST_SEQ`` and around a ``JOB_STATUS`` read. ``JOB_ACTIVE`` must agree with ``JOB_STATUS.COUNT`` when both ``STATUS`` reads show the same bit, and ``BUSY`` must read 0 when the sequence numbers are equal and unchanged on both sides.
      - M or rate change between jobs with codewords in flight, under AXI stalls, interrupts, ring wrap and soft resets
-     - passes on seeds 31 to 33 (145,000 to 160,000 cycles a run) and on the 22 further seeds (Random mix on further seeds)
+     - passes on seeds 31 to 33 (145,000 to 161,000 cycles a run) and on the 22 further seeds (Random mix on further seeds). Over these and the other seeds of ``make mix-seeds``, write beats were first offered during the drain, with strobes cleared, on seeds 103, 112 and 135 only.
    * - ``test-top-mix-slot-31``, ``-32``, ``-33`` and 22 seeds from 100 to 137
      - As ``test-top-mix-loopback-*`` on the slot input, with frames from the model's Poisson channel (clean, decodable after several iterations, or failing at the limit, with clean markers) under the nominal SCALE and ERASE, limits of 3 or 4 (up to 5 at M = 64 and 128), stalls a quarter as long, and valid gaps of 45% of the cycles at M = 16 down to 15% at M = 128. The slot input is not back-pressured, so a frame also waits until ``NEXT_SEQ`` less the records written is at most two (one behind a codeword that waits for VERIFY), and no codeword is dropped.
      - M or rate change between jobs on the slot input, under AXI stalls, interrupts, ring wrap and soft resets
-     - passes on seeds 31 to 33 (166,000 to 185,000 cycles a run) and on the 22 further seeds (Random mix on further seeds)
+     - passes on seeds 31 to 33 (162,000 to 210,000 cycles a run) and on the 22 further seeds (Random mix on further seeds). No write beat was first offered during a drain on any of these seeds or the other seeds of ``make mix-seeds``.
    * - ``test-top-drop-order``
      - Two clean M = 64 frames of a job with a fixed 8 iterations, a 100-cycle input gap behind them, and two M = 32 frames of a job of two codewords. The first M = 32 codeword waits for VERIFY in the third channel buffer, so the second is dropped whole (``CNT_DROP_CW`` 1, ``CNT_DROP_BEAT`` one codeword, ``NEXT_SEQ`` 3). Once the M = 64 records are written, three M = 16 frames of a job of two codewords follow from the expected M = 32 position. The marker misses there, and FLYWHEEL takes the codeword at the old position for the M = 32 job, whose record matches the model's M = 32 decode of those beats and which ends that job. The M = 16 search starts behind that codeword, so the third M = 16 frame's codeword is provisional when the input ends: 20,000 cycles later there are four records, ``NEXT_SEQ`` 4, ``JOB_ACCEPTED`` 0 and ``STATUS.SYNC`` at VERIFY. A fourth M = 16 frame commits it, and both M = 16 records match the model. ``CNT_LOCK`` is 3 and no loss of lock is counted.
      - Codeword dropped before an order change, the last codeword of a stream, an input gap at an order change
@@ -264,7 +276,7 @@ Tests
      - Each memory keeps its own injection arm
      - passes (245 checks)
    * - ``test-top-busy-fill``
-     - At M = 16, ``STATUS.BUSY`` is read back to back (over 1,000 reads in each window) while the first codeword of a job fills and waits for VERIFY up to four beats before the next marker ends, and while a codeword fills in LOCK with nothing else held, up to four beats before its last beat. Every read gives 0. ``STATUS.BUSY`` then reads 1 while the first and the third codeword decode and 0 once the records are written, and the three records match the model.
+     - At M = 16, ``STATUS.BUSY`` is read back to back (over 1,000 reads in each window) while the first codeword of a job fills and waits for VERIFY up to four beats before the next marker ends, and while a codeword fills in LOCK with nothing else held, up to four beats before its last beat. Every read gives 0. ``STATUS.BUSY`` then reads 1 while the first and the third codeword decode and 0 once ``CNT_RECORDS`` counts the records, and the three records match the model.
      - ``STATUS.BUSY`` of codewords in the channel store
      - passes (5,253 checks)
    * - ``test-top-enc-soft``
@@ -279,6 +291,26 @@ Tests
      - At M = 16 under random AXI back-pressure, three records go into a ring of four entries at the default base. Once the ring is empty and no record is pending, ``RING_BASE`` moves to 0x12_3456_8800 (above 4 GiB, with bits 10..0 written as ones and read back as 0) and ``RING_ENTRIES`` to 6. ``RING_WR_IDX`` keeps its value 3, every later burst lies inside the new ring, the next five records go into entries 3, 4, 5, 0 and 1 of it, and all eight records match the model.
      - ``RING_BASE`` and ``RING_ENTRIES`` changed while the ring is empty; ring above 4 GiB
      - passes (410 checks)
+   * - ``test-top-burst-limit``
+     - At M = 16, rate 2/3, a job takes three clean codewords, and the slave accepts every address and beat at once but holds every write response from the first frame burst of the second record on. That record's status burst must not be issued while its frame responses are held. Its five frame bursts are then outstanding and the next decoded codeword waits, because the DMA keeps one record in progress. Soft resets then follow each other with the responses still held. After each of them the DMA must raise the lost-to-reset record of SEQ 1 (a 2-beat burst at offset 0x7E0 of entry 1) within 2,000 cycles, a bound of the testbench because the specification gives none, one more outstanding burst each time, until exactly 8 are outstanding. A further soft reset at the limit must raise no address in the next 5,000 cycles. The owed responses then return one at a time, those of frame bursts alternately OKAY and SLVERR and those of status bursts DECERR. The first lets the waiting record's address out, which brings the count back to 8. None of them is counted or halts the DMA, and ``CNT_RECORDS``, ``RING_WR_IDX``, ``OLDEST_SEQ`` and ``IRQ_STATUS.RECORD`` do not move. An SLVERR on the record's own response then halts the DMA and counts once in ``CNT_AXI_ERR``, and no burst follows in 5,000 cycles. A last soft reset clears the halt, the lost-to-reset records of SEQ 1 and 2 are written, and the three codewords of a second job match the model. ``BRESP_TIMEOUT`` is 50,000, every response returns within it, and no timeout is raised. The testbench fails the run in any cycle that has 8 bursts outstanding and an address raised without a response in the same cycle.
+     - The limit of 8 outstanding write bursts; write responses owed across several soft resets
+     - passes (649 checks), with 8 bursts outstanding for 5,341 cycles and the waiting address raised 5 cycles after the first response
+   * - ``test-top-collide-jobs``
+     - At M = 16 on clean input, with the commit cycle found as in ``test-top-enable-commit``, ``JOB_CMD`` writes whose access phase falls in the commit cycle of a codeword. A push with two jobs held, in the cycle in which the head job takes its last codeword, is refused with PSLVERR and ``IRQ_STATUS.JOB_REJECT``, and a push one cycle after the next count end is taken. A flush in the commit cycle of a job without a count keeps that codeword in the job, which ends by flush. A flush in the cycle in which the head job takes its last codeword ends it by count and leaves the waiting job at the head. An abort of the head job in a commit cycle stops the codeword taken in that cycle (ABORTED, ITERS 0, no data) and the one before it, which is still decoding. ``JOB_STATUS`` and ``NEXT_SEQ`` are read after each write, a codeword that arrives with the queue empty is not accepted, and the 17 records match the model under their own jobs.
+     - Push, flush and abort in the cycle of a commit and of a count end
+     - passes (609 checks)
+   * - ``test-top-collide-soft``
+     - At M = 16 on clean input, a soft reset written in the commit cycle of the head job's last codeword, with a second job waiting. The codeword is accepted (``NEXT_SEQ`` read during the reset counts it, and its record is lost to reset), the job ends by count, and the waiting job stays and takes the codewords after the reset. A second soft reset written one cycle before a commit in LOCK leaves that codeword out, ends the head job by the soft reset and counts no drop. Only codewords in flight at a reset are lost to it, and every other record matches the model under its own job.
+     - Soft-reset write in the cycle of a commit and of a count end
+     - passes (519 checks)
+   * - ``test-top-collide-inj``
+     - At M = 16, clean codewords with the input and the DMA idle. The delay from the soft-reset write to the datapath reset is measured on a first soft reset and used to place the arms of the next two. A double arm of both memories whose access phase is in the last cycle of the datapath reset is lost (no ECC count, records as the model). A single arm of both memories one cycle after the first cycle of the release, when the soft reset is complete, acts (``ECC_SEC`` in the next record as the model, and both SEC counters raised). Each placement is checked at ``o_slot_tready``.
+     - Error-injection arm at the end of a soft reset
+     - passes (358 checks)
+   * - ``test-top-collide-ring``
+     - At M = 16, a ring of two entries that software leaves full. With the next record held, a ``RING_RD_IDX`` write of the same index starts nothing. A write that frees an entry, and then one that wraps the read index to 0, each raise the record's first address the same number of cycles after their access phase, and none earlier. The DMA checks the ring in every cycle of the wait, so each write meets a check, but the first check of a record cannot be placed from the ports. The three records match the model.
+     - ``RING_RD_IDX`` write in the cycle of the DMA's full check
+     - passes (109 checks). The first address follows each write that frees an entry by 4 cycles, and no record starts earlier.
 
 Corner cases by order and rate
 ==============================
@@ -363,20 +395,24 @@ Interface rules without a top-level test
 The rules of the interface specification below are checked by no top-level
 test. Where a unit testbench checks one, it is named.
 
-* A ``RING_RD_IDX`` write in the cycle of the DMA's full check.
+* A ``RING_RD_IDX`` write in the first cycle in which the DMA finds the ring
+  full. ``test-top-collide-ring`` writes it in a later cycle of the wait.
 * ``IRQ_STATUS.WDOG_STUCK`` and its hold while the condition lasts, which
   needs a SISO that never acknowledges a cancel (iteration controller and
   register testbenches).
 * Counter saturation (register testbench, with the counters forced near the
   top).
-* A codeword committed in the cycle of an abort or flush write, and an abort
-  during a soft reset. The register testbench commits one in the cycle of a
-  soft-reset write.
+* An abort during a soft reset.
 * ``SYNC_ACQ`` and ``SYNC_LOCK`` written while a marker is checked
   (front-end testbench).
-* The 8-burst limit is checked in every test, but no test holds the
-  responses with enough bursts raised to reach it. The largest count in any
-  top-level test is 5.
+
+The interface specification gives no outcome for the following meetings, so
+no test checks them:
+
+* An ``INJ_CMD`` arm whose access phase is in the first cycle after the
+  datapath reset of a soft reset. The datapath is then out of reset, but the
+  soft reset is not yet complete.
+* A watchdog expiry in the cycle in which a decode pass completes.
 
 A user beat and a write response in the first cycle after the hard reset
 cannot occur. ``ENC_CTRL.ENABLE`` resets to 0, so ``o_data_tready`` is low
@@ -423,8 +459,15 @@ A test fails on any of the following:
 
 A pass cancelled by an abort, the watchdog or an ECC stop, or cut short by a
 datapath reset, writes only part of its positions. Those are compared, and
-the rest are not required. Every test prints the line ``extrinsics: N
-compared in I inner and O outer passes`` before its result.
+the rest are not required.
+
+Every test prints the line ``extrinsics: N compared in I inner and O outer
+passes (C cut short) of K codewords, P passes and W writes of X codewords left
+out`` before its result, and one line for each cause of the passes left out,
+so that a pass that is not compared always shows in the log. A pass cut short
+by a datapath reset counts among the C passes but not among the inner and
+outer passes, because its end is never signalled. A pass still running when
+the test ends is named in a line of its own.
 
 A double flip leaves its codeword out of the comparison, because the SISO then
 works from a value that the SECDED code reports as wrong, for which the model
@@ -501,7 +544,7 @@ store).
      - double flip armed into the channel store
    * - ``test-top-fault-mix``
      - SEQ 1
-     - 4
+     - 3
      - double flip armed into the extrinsic memory
    * - ``test-top-fault-mix-16-128``
      - SEQ 1
@@ -533,10 +576,10 @@ store).
      - double flip armed into the extrinsic memory
 
 The table below gives the extrinsics that each top-level target of ``make
-test`` compares, with the passes whose writes were compared and those of them
-cut short by a cancel or a reset. A target with several runs gives one number
-for each run. The encoder tests decode no codeword. The counts follow from the
-fixed seeds and do not change from run to run.
+test`` compares, with the passes whose writes were compared and the passes cut
+short by a cancel or a reset, counted as above. A target with several runs
+gives one number for each run. The encoder tests decode no codeword. The
+counts follow from the fixed seeds and do not change from run to run.
 
 .. list-table::
    :header-rows: 1
@@ -882,6 +925,22 @@ fixed seeds and do not change from run to run.
      - 332,640
      - 11, 11
      - 0
+   * - ``test-top-collide-jobs``
+     - 453,600
+     - 16, 15
+     - 1
+   * - ``test-top-collide-soft``
+     - 302,400
+     - 10, 10
+     - 2
+   * - ``test-top-collide-inj``
+     - 120,960
+     - 4, 4
+     - 0
+   * - ``test-top-collide-ring``
+     - 90,720
+     - 3, 3
+     - 0
    * - ``test-top-sync-reset``
      - 90,720
      - 3, 3
@@ -901,6 +960,10 @@ fixed seeds and do not change from run to run.
    * - ``test-top-ring-move``
      - 241,920
      - 8, 8
+     - 0
+   * - ``test-top-burst-limit``
+     - 181,440
+     - 6, 6
      - 0
    * - ``test-top-drop-order``
      - 695,520
@@ -1663,9 +1726,22 @@ simulation time in seconds, without the build.
 The faults, fault-mix, fault-change, erased-limit and sync-loss tests also
 passed on seeds 12, 13 and 14 (``+seed=`` and ``+verilator+seed+`` set alike)
 with their own make targets, and these seeds are not in the suite.
-``test-top-mix-slot-31`` compared 876,960 extrinsics in 29 passes of each
-SISO in this run, where an earlier run had recorded 1,118,880 in 37 with the
-same 3,792 checks. The cause was not established.
+
+``test-top-mix-slot-31`` compares 876,960 extrinsics in 29 passes of each
+SISO. The 1,118,880 in 37 passes recorded when the comparison was added came
+from the mix test before it paced the slot input, when the run made 4,182
+checks. The stimulus changed, not the checker. Both figures were reproduced
+with ``test-top-mix-slot-31`` on the testbench before and after the pacing. In
+both runs every pass of every codeword that the decoder took was compared,
+nothing was left out, and each codeword ran exactly the model's iteration
+count. Paced, the first frame of the M = 16 rate 2/3 job waits for the records
+of the codewords before it, and the soft reset comes with five frames sent and
+all five reported. That job is at the head without a codeword, so it ends at
+the reset and is not run again, and 11 codewords decode in 29 iterations.
+Unpaced, seven frames had been sent by the reset, one of them was lost, and
+the jobs from the M = 16 rate 2/3 one on were run again at the end, so 14
+codewords decoded in 37 iterations. Note that this seed therefore decodes no
+codeword at M = 16 and rate 2/3 on the slot input.
 
 Random mix on further seeds
 ***************************
@@ -1685,11 +1761,14 @@ A seed that fails here is added to ``TOP_MIX_SEEDS``, and so to CI on both
 paths, once it passes. A seed that still fails on a path is added to the suite
 as its own ``test-top-mix-<path>-<seed>`` target and listed as a known issue.
 
-The last run of ``make JOBS=2 mix-seeds`` took 1,447 s with two runs at
-once, beside two layout flows and other builds. It was made on the design with
-the ingest's drop of the unused correlator restart arm and with the mix test's
-slot input paced by the codewords still without a record. Every run passed
-with no extrinsic mismatch, and a run took 57 to 73 MB.
+The last run of ``make JOBS=2 mix-seeds`` took 1,058 s with two runs at
+once, beside two layout flows and other builds. It was made with the checks of
+interrupt bits, error counters, the soft-reset drain and job end, the ring and
+the lost-to-reset bursts that the test's row in `Tests`_ lists. Every run
+passed with no extrinsic mismatch, and a run took 57 to 75 MB. Write beats
+were first offered during the drain on three loopback seeds (103, 112 and 135)
+and on no slot-input seed, so the cleared strobes are checked in the mix on
+those three only.
 
 .. list-table::
    :header-rows: 1
@@ -1704,17 +1783,19 @@ with no extrinsic mismatch, and a run took 57 to 73 MB.
      - 40
      - 40
      - 0
-     - 25 to 57 s
-     - about 160,000 to 218,000
+     - 25 to 39 s
+     - about 167,000 to 227,000
    * - loopback
      - 40
      - 40
      - 0
-     - 20 to 49 s
-     - about 134,000 to 203,000
+     - 17 to 31 s
+     - about 134,000 to 206,000
 
-An earlier run, on the design before both changes, failed on 21 seeds on the
-slot input and on 2 through the loopback. The 22 seeds concerned passed on
+An earlier run, made before the ingest dropped the unused correlator restart
+arm and before the mix test's slot input was paced by the codewords still
+without a record, failed on 21 seeds on the slot input and on 2 through the
+loopback. The 22 seeds concerned passed on
 both paths as their own targets once the changes were made, and they are the
 seeds from 100 to 137 in ``TOP_MIX_SEEDS``. Their failures fell into three
 groups by symptom.
@@ -1757,9 +1838,9 @@ a testbench binary writes its own data file, named after its test and run, in
 ``build/coverage/dat``. ``make coverage`` merges these files with
 ``verilator_coverage`` and counts the points of the design files (``rtl/``)
 only, with the testbench excluded at build time. It fails when a test of the
-suite has left no data file, when a line or branch figure is below 90%, or
-when an exclusion is hit or matches no point. Tests listed as known issues are
-not required to leave data.
+suite has left no data file, when a line or branch figure is below 90%, when
+an exclusion is hit or matches no point, or on a cover point as below. Tests
+listed as known issues are not required to leave data.
 
 The figures are counted as follows.
 
@@ -1800,8 +1881,9 @@ The corner cases of this plan are cover properties in ``apz_cov_scppm``,
 which is bound into ``apz_scppm`` in the top-level builds. Verilator counts
 each property in its user coverage, once for every cycle in which it holds,
 and ``make coverage`` sums the counts over every top-level run, lists each
-point with its count and names the points that were not hit. A point not hit
-is listed and does not fail the target. A record below is the status record of
+point with its count and names the points that were not hit. A point that was
+not hit, or that is declared in ``apz_cov_scppm`` and missing from the data,
+fails the target. A record below is the status record of
 one codeword at the handshake from the iteration controller to the output DMA,
 and a decoded record is one with data that was neither aborted nor stopped by
 the watchdog or by a double-bit error.
@@ -1853,6 +1935,9 @@ the watchdog or by a double-bit error.
      - a record waiting at a full ring
    * - ``cp_axi_error``, ``cp_bresp_timeout``
      - an error response, and a response timeout
+   * - ``cp_bursts_at_limit``, ``cp_response_at_limit``
+     - 8 write bursts outstanding at the AXI port (from the address handshake
+       to the response), and a response returning with 8 outstanding
    * - ``cp_abort``, ``cp_abort_mid_decode``
      - a record with ABORTED, and one that also carries data
    * - ``cp_watchdog``

@@ -57,6 +57,7 @@ module tb_top;
   localparam logic [31:0] INJ_DOUBLE = 32'h10;
   localparam int unsigned IRQ_RECORD = 0;
   localparam int unsigned IRQ_JOB_END = 1;
+  localparam int unsigned IRQ_JOB_REJECT = 2;
   localparam int unsigned IRQ_LOCK = 3;
   localparam int unsigned IRQ_LOSS = 4;
   localparam int unsigned IRQ_DROP = 5;
@@ -64,6 +65,7 @@ module tb_top;
   localparam int unsigned IRQ_SOFT_DONE = 11;
   localparam int unsigned SYNC_SEARCH = 0;
   localparam int unsigned SYNC_LOCK = 2;
+  localparam int unsigned END_BY_ABORT = 2;
   localparam int unsigned END_SOFT_RESET = 3;
 
   // record flags
@@ -293,6 +295,9 @@ module tb_top;
   `include "dv/tb/top/tb_top_mix.svh"
   `include "dv/tb/top/tb_top_rules.svh"
   `include "dv/tb/top/tb_top_faults.svh"
+  `include "dv/tb/top/tb_top_burst.svh"
+  `include "dv/tb/top/tb_top_abort.svh"
+  `include "dv/tb/top/tb_top_collide.svh"
 
   // extrinsics of every pass against the model, from the codeword the ingest forwarded
   bind apz_scppm apz_ext_check u_ext_check (
@@ -429,6 +434,14 @@ module tb_top;
       "resp-drain": test_resp_drain();
       "ring-move": test_ring_move();
       "enable-commit": test_enable_commit();
+      "burst-limit": test_burst_limit();
+      "abort-twice": test_abort_waiting(ABORT_TWICE);
+      "abort-behind": test_abort_waiting(ABORT_BEHIND);
+      "abort-other": test_abort_waiting(ABORT_OTHER);
+      "collide-jobs": test_collide_jobs();
+      "collide-soft": test_collide_soft();
+      "collide-inj": test_collide_inj();
+      "collide-ring": test_collide_ring();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     u_dut.u_ext_check.report();

@@ -25,7 +25,7 @@ top level `apz_scppm`, and passes its own tests and the top-level tests
 
 | unit | module | tested by |
 | --- | --- | --- |
-| Ingest and sync: marker correlator, SEARCH/VERIFY/LOCK/FLYWHEEL, provisional codeword, slips, drops, loopback hold, restarts on an input switch or an order change | `apz_ingest` | `test-frontend-acq`, `-sync`, `-slip`, `-drop`, `-input`, `-order`, `-order-gap` |
+| Ingest and sync: marker correlator, SEARCH/VERIFY/LOCK/FLYWHEEL, provisional codeword, slips, drops, loopback hold, restarts on an input switch or an order change | `apz_ingest` | `test-frontend-acq`, `-sync`, `-slip`, `-drop`, `-input`, `-order`, `-order-gap`, `-thr` |
 | Partial statistics: NZ_MAX largest counts, erasure span, overflow | `apz_pstat` | `test-frontend-pstat` |
 | Channel store: three buffers with SECDED, ownership, ready in acceptance order | `apz_chstore` | `test-frontend-drop`, `test-frontend-ecc` |
 | Inner SISO: 64 slot lanes, super gammas, windowed one-cycle recursion, M = 16 to 128 | `apz_inner_siso` | `test-inner`, bit-exact against the C model |
@@ -65,7 +65,7 @@ decodes (Top-level test plan, Extrinsic comparison).
 | figure | target | result | make target |
 | --- | --- | --- | --- |
 | Cycles per codeword, M = 16, rate 1/2, 8 iterations, continuous input | 12,000 or fewer | 8,833 at the top level, 8,136 in the decoder core | `test-top-throughput`, `measure-core-throughput` |
-| Lock regained from clean input | within 2 codewords | at worst 1.010 (M = 16), 1.011 (32), 1.013 (64) and 1.015 (128) frame periods from the first whole marker of clean input, which is how the Performance analysis (Lock time) counts the target, and 2.002, 2.001, 2.001 and 2.000 from the first clean beat, which may fall inside a marker. The first clean codeword is decoded. | `test-top-lock-time`, `test-top-lock-time-m32`, `-m64`, `-m128`, `test-frontend-acq` |
+| Lock regained from clean input | within 2 codewords | at worst 1.010 (M = 16), 1.011 (32), 1.013 (64) and 1.015 (128) frame periods from the first whole marker of clean input, which is how the Performance analysis (Lock time) counts the target, and 2.002, 2.001, 2.001 and 2.000 from the first clean beat at the start offsets of the top-level tests. From the first clean beat, which may fall inside a marker, at worst 2.008 frame periods at M = 16 over every start offset and 2.015 at M = 128 over sampled ones (known issues). The first clean codeword is decoded. | `test-top-lock-time`, `test-top-lock-time-m32`, `-m64`, `-m128`, `test-frontend-acq`, `test-frontend-acq-every` (M = 16) |
 | Lock regained after a slip of 1 or 3 beats either way in LOCK, no erasure, M = 16 and 128 | within 2 codewords | lock at most 1.015 frame periods from the first whole marker after the slip (1.948 at M = 16 and 1.943 at M = 128 from the slip), and the first complete codeword of clean input after it decoded | `test-top-slip-m16`, `test-top-slip-m128-early`, `-late`, `test-frontend-slip` |
 | Lock regained after erasure bursts over LOSS_COUNT markers, M = 32, 64 and 128 | within 2 codewords | 1.011 (M = 32), 1.013 (64) and 1.015 (128) frame periods from the first whole marker after the last burst, 1.994, 1.997 and 1.998 from its end | `test-top-sync-loss-m32`, `-m64`, `test-top-sync-loss` |
 | Fixed against floating point at FER 1e-2, M = 16 | within 0.2 dB | +0.015 dB (range -0.001 to +0.032); errors fixed/float 145/100 in 27,750 frames at -0.30 dB, 155/119 in 3,750 at -0.40 dB | `make -j3 fer FER_POINTS="16:-0.30:111 16:-0.40:15"` |
@@ -79,7 +79,7 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Interleaver | a bijection without bank conflicts | exhaustive at every M and rate, and the conflict assertions of the extrinsic memory never fire | `test-ilv-check`, `test-ileave`, `test-core` |
 | Alpha and beta metrics | never wrap | the range assertions of both recursions never fire in any simulation build | `make test` |
 | Corner cases: a codeword that passes its CRC at iteration 1, a double-bit error in the extrinsic memory mid-iteration, a symbol over NZ_MAX, a marker hit by an erasure burst, a stalled AXI write channel while the next codeword arrives, and an all-erased codeword | each reported as the interface specification and the C model give, no codeword released as good without its CRC, no hang | all pass at every order and rate (Top-level test plan, Corner cases by order and rate), also combined with a held write channel and an order change, and every cover point of these cases is hit | `test-top-faults-*`, `test-top-fault-mix`, `-16-128`, `test-top-fault-change`, `-64-32`, `test-top-erased-limit-128`, `test-top-errors`, `test-top-errors-128`, `-128-sync`, `-128-stall`, `test-top-ecc`, `-ecc-32`, `-ecc-64`, `-ecc-128`, `test-top-overflow`, `test-top-sync-burst`, `test-top-sync-loss`, `test-top-axi-stall`, `test-top-erasure`, `make coverage` |
-| M or rate change between jobs with codewords in flight | no codeword in flight corrupted | every record as the model under its own job, on the slot input and through the loopback, on the 25 seeds of the random mix in CI and the 18 other seeds of `make mix-seeds` | `test-top-jobs`, `-jobs-64`, `-jobs-abort`, `-jobs-flush`, `-jobs-gap`, `test-top-drop-order`, `test-top-mix-*`, `make mix-seeds` |
+| M or rate change between jobs with codewords in flight | no codeword in flight corrupted | every record as the model under its own job, on the slot input and through the loopback, on the 25 seeds of the random mix in CI and on the 40 seeds from 100 to 139 of `make mix-seeds` (Top-level test plan, Random mix on further seeds) | `test-top-jobs`, `-jobs-64`, `-jobs-abort`, `-jobs-flush`, `-jobs-gap`, `test-top-drop-order`, `test-top-mix-*`, `make mix-seeds` |
 | Each reset alone, in mid-traffic, and an access in the first cycle after it | as the interface specification gives | pass for the hard reset and the soft reset | `test-top-reset`, `test-top-resets`, `test-top-soft-reset` |
 | Build ranges | NZ_MAX 2 to 8, LLR_W 5 to 8, 4, 8 and 16 engines | every value passes | `make test`, `make sweep` |
 | One status record for every accepted codeword, in acceptance order | always | order and numbering proved by k-induction at small size and asserted in every simulation; that every codeword is eventually reported is not proved | `make formal` |
@@ -151,17 +151,20 @@ with read_slang, SymbiYosys with Bitwuzla, eqy, gcc and g++, GNU make, flock,
 ccache and Python 3. `make synth` and `make pnr` also need the OpenROAD flow
 with its ASAP7 platform (`FLOW_HOME`). `make gate` and `make gate-decode` run
 on the netlist that `make synth` leaves in `build/syn/apz_scppm` and take the
-cell models from `FLOW_HOME`, and `make gate` also needs Icarus Verilog. The
-test command, which CI runs, is
+cell models from `FLOW_HOME`. Both also need GNU time, and `make gate` needs
+Icarus Verilog. The test command, which CI runs, is
 
     make lint test elab formal mutants coverage
 
 A plain `make` runs `lint`, `test` and `elab`. One test runs by its name, such
 as `make test-encoder` or `make test-top-smoke`, and prints its log. The unit
 tests are named in the features table above and the top-level tests in the
-Top-level test plan (Tests). Every top-level test runs one testbench binary,
+Top-level test plan (Tests). The top-level tests run one testbench binary,
 `build/top/Vtb_top`, which the first of them builds (about 380 s with other
-builds beside it). `make test-top-smoke` then runs in about 4 s.
+builds beside it). `make test-top-smoke` then runs in about 4 s. Only
+`test-top-params-low`, `test-top-params-high`, `test-top-overflow-nz2` and
+`test-top-overflow-nz8` run two other builds of the top, at the ends of the
+parameter ranges.
 
 `make lint` runs Verilator -Wall and slang on every unit and on the top level
 and compares every file of the `rtl/` lists with the output of
@@ -184,28 +187,33 @@ exclusions of `dv/cov/exclusions.txt` (each with its reason) and fails below
 of the test plan (`dv/cov/apz_cov_scppm.sv`) was not hit or is missing from
 the data. The report lists every cover point with its count (Top-level test
 plan, Coverage). `make analysis`, `make fer`, `make sweep`, `make mix-seeds`,
-`measure-core-throughput`, `make synth`, `make gate`, `make gate-decode` and
-`make pnr` run outside CI. `make mix-seeds` runs the random mix on seeds 100
-to 139 through the loopback and on the slot input. Its last run (`make JOBS=2
-mix-seeds`, 1,447 s) passed all 40 seeds on each path, in 25 to 57 s a run on
-the slot input and 20 to 49 s through the loopback (Top-level test plan,
-Random mix on further seeds).
+`make measure-core-throughput`, `make test-frontend-acq-every`, `make
+formal-cover`, `make synth`, `make gate`, `make gate-decode`, `make
+gate-decode-unit` and `make pnr` run outside CI. `make mix-seeds` runs the
+random mix on seeds 100 to 139 through the loopback and on the slot input. Its
+last run (`make JOBS=2 mix-seeds`, 1,058 s) passed all 40 seeds on each path,
+in 25 to 39 s a run on the slot input and 17 to 31 s through the loopback
+(Top-level test plan, Random mix on further seeds).
 
 A plain `make` runs `JOBS` jobs at once (one a core unless set), and the
 Verilator builds and the mutant copies share these job slots. Each testbench is
 built once for each parameter set, as a prerequisite of the tests that run it,
 and every test that `make test` runs leaves its log in `build/logs`. The
-generated C++ is compiled one file a unit at -O1, at which `test-core` runs as
-fast as at -O2 and six times faster than at -O0. The top-level builds are
+generated C++ is compiled one file a unit at -O1 (`VSIM_OPT`), at which
+`test-core` takes 18.6 s of processor time, the same as at -O2, against 79.8 s
+at -O0 (`make test-core VSIM_OPT=-O2` and `-O0`, each with its own `BUILD`
+folder). The top-level builds are
 compiled at -O1 too, except the file that holds the initial block of their
 testbench. With every test task inlined, that block is one coroutine of about
 390,000 lines, which gcc compiles in reasonable time only at -O0. When ccache
 is installed it keeps the objects in `build/ccache` for the mutant copies,
-which differ from the tree in one line. `.ci/run` installs the distribution
-packages it needs and runs the test command with one job a core, or fewer where
-there is less than 2.5 GB of memory a job. On this 8-core machine `.ci/run`
-from a fresh clone with an empty HOME took 1,332 s (22 minutes), with nothing
-else heavy beside it. The steps run side by side: lint 55 s, elab 210 s,
+which differ from the tree in one line. `.ci/run` installs GNU make, gcc, g++,
+Python 3, coreutils, util-linux and ccache from the distribution when one of
+them is missing, stops when Verilator, slang, Yosys, eqy, SymbiYosys, Bitwuzla
+or Verible is not installed, and runs the test command with one job a core, or
+fewer where there is less than 2.5 GB of memory a job. On an 8-core machine
+`.ci/run` from a fresh clone with an empty HOME took 1,332 s (22 minutes), with
+nothing else heavy beside it. The steps run side by side: lint 55 s, elab 210 s,
 formal 119 s, test 1,020 s (165 passed, 0 failed, no known issue), coverage
 6 s and mutants 312 s (27 killed, 1 proved equivalent, 2 waived).
 
@@ -259,9 +267,12 @@ only `LOSS_COUNT`.
 - Lock regain is measured from the first whole marker of clean input, as the
   Performance analysis (Lock time) defines the target, and takes at worst
   1.015 frame periods. Counted instead from the first clean beat, which can
-  fall one beat into a marker, the worst case measured is 2.002 frame periods
-  at M = 16 (2.008 by the analysis), just over two codewords, because sync
-  enters VERIFY at the end of a whole marker and locks at the next one.
+  fall one beat into a marker, it takes up to two frame periods and one marker
+  less a beat, just over two codewords, because sync enters VERIFY at the end
+  of a whole marker and locks at the next one. The worst cases measured are
+  2.008 frame periods at M = 16 over every start offset
+  (`test-frontend-acq-every`) and 2.015 at M = 128 (`test-frontend-acq`), as
+  the analysis gives.
 - The gate-level decode runs clean frames at M = 16, rate 1/2, which pass
   their CRC at the first iteration, in a two-state simulator. Later
   iterations, the error paths and the other orders and rates are simulated on
