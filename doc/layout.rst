@@ -125,20 +125,19 @@ of its steps, both from ``/usr/bin/time -v``. The units ran one at a time
 with one thread under ``nice -n 19``, beside layout flows on the shared
 8-core machine.
 
-The channel store and the iteration controller were synthesized on the
-present RTL. The other rows were
-measured on an earlier tree, and the layout runs of the register block, the
-partial statistics, the ingest and the encoder synthesized the same cell
-counts from the present RTL.
+The channel store, the iteration controller, the register block and the DMA
+were synthesized on the present RTL. The other rows were measured on an
+earlier tree, and the layout runs of the partial statistics, the ingest and
+the encoder synthesized the same cell counts from the present RTL.
 
 ==================  =======  ======  =================  =======  =======
 unit                cells    macros  worst slack (ps)   minutes  peak GB
 ==================  =======  ======  =================  =======  =======
 ``apz_jobmgr``      1,535    0       +645.8             0.6      0.3
-``apz_regs``        6,126    0       +410.8             0.9      0.3
+``apz_regs``        6,014    0       +390.3             0.6      0.3
 ``apz_pstat``       5,533    0       +458.9             1.2      0.3
 ``apz_ingest``      8,182    0       +421.3             0.8      0.3
-``apz_dma``         9,257    0       +491.7             0.9      0.3
+``apz_dma``         9,336    0       +478.1             0.6      0.3
 ``apz_encoder``     8,859    8       +387.9             0.9      0.3
 ``apz_iterctl``     17,723   12      +202.7             1.0      0.3
 ``apz_outer_siso``  64,389   19      +472.1             7.1      0.6
@@ -243,7 +242,10 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 
 The iteration controller was laid out before it kept the job and abort flag
 of every codeword waiting in the channel store, which took it from 17,124
-to 17,723 cells in synthesis. It has not been laid out since.
+to 17,723 cells in synthesis. The register block was laid out before an
+error-injection arm written during a soft reset was made to be lost, and it
+synthesizes to 6,014 cells now against 6,126. Neither has been laid out
+since.
 
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
 of the tree, with ``SYN_CORES=6`` for the iteration controller, the channel

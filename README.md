@@ -261,9 +261,10 @@ only `LOSS_COUNT`.
   design, but the layout target is unmet until they close (Layout, Layouts
   that did not close).
 - The extrinsic memory's address generator was laid out under the earlier
-  minimum port delays only, and the iteration controller's layout predates
-  its abort record of the codewords waiting in the channel store (Layout,
-  Results).
+  minimum port delays only. The layouts of the iteration controller and the
+  register block predate the controller's abort record of the codewords
+  waiting in the channel store and the register block's loss of an injection
+  arm written during a soft reset (Layout, Results).
 - Lock regain is measured from the first whole marker of clean input, as the
   Performance analysis (Lock time) defines the target, and takes at worst
   1.015 frame periods. Counted instead from the first clean beat, which can
