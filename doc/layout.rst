@@ -215,9 +215,8 @@ LLR front it buffered 26 endpoints with 33 buffers, and the routed front has
 buffered 4 endpoints with 4 buffers, in the partial statistics 63 endpoints
 with 172 buffers, in the ingest 74 endpoints with 74 buffers, in the DMA 234
 endpoints with 333 buffers and in the encoder 117 endpoints with 318
-buffers. The encoder's worst hold at BC
-(+5.5 ps) and its worst setup at WC (+116.9 ps) are both at pins of its
-register-file macros.
+buffers. The encoder's worst hold at BC (+5.5 ps) and its worst setup at WC
+(+116.9 ps) are both at pins of its register-file macros.
 
 In the iteration controller, the channel fetch and the lane group and join
 of the extrinsic tree the hold repair buffered many endpoints (1,381 with
@@ -251,12 +250,11 @@ Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
 of the tree, with ``SYN_CORES=6`` for the iteration controller, the channel
 fetch and the lane group and join of the extrinsic tree and ``SYN_CORES=2``
 for the rest. The extrinsic join ran with ``SDC=syn/internal.sdc``, as
-explained above. The
-file list is ``rtl/apz_ctrl.f`` for the job manager and the register block,
-``rtl/apz_frontend.f`` for the partial statistics, the ingest and the channel
-store, and the unit's own list (``rtl/apz_dma.f``, ``rtl/apz_encoder.f``,
-``rtl/apz_iterctl.f``, ``rtl/apz_inner_siso.f``, ``rtl/apz_ileave.f``,
-``rtl/apz_outer_siso.f``) for the others.
+explained above. The file list is ``rtl/apz_ctrl.f`` for the job manager and
+the register block, ``rtl/apz_frontend.f`` for the partial statistics, the
+ingest and the channel store, and the unit's own list (``rtl/apz_dma.f``,
+``rtl/apz_encoder.f``, ``rtl/apz_iterctl.f``, ``rtl/apz_inner_siso.f``,
+``rtl/apz_ileave.f``, ``rtl/apz_outer_siso.f``) for the others.
 
 The two trees of the inner SISO were synthesized alone with ``make synth
 UNIT=<tree> FLIST=rtl/apz_inner_siso.f``. The super-gamma tree has +314.9 ps
