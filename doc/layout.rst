@@ -70,8 +70,7 @@ Three units are too large to lay out whole in the time and memory the flow
 needs (about 18 GB at 60,000 cells). Each is taken through at a smaller size
 or by its sub-modules, as listed below. The super-gamma and extrinsic trees
 of the inner SISO are each split into a lane group and a join that are laid
-out alone. Of the four, the group and the join of the super-gamma tree
-have been laid out.
+out alone. All four have been laid out.
 
 ================  =========  ======================================================
 unit              cells      split as
@@ -126,32 +125,36 @@ of its steps, both from ``/usr/bin/time -v``. The units ran one at a time
 with one thread under ``nice -n 19``, beside layout flows on the shared
 8-core machine.
 
-Every row but the channel store was measured on the RTL of commit
-``50e3c1c``. The channel store was not synthesized again because its RTL is
-being changed, so its row is of an earlier RTL, and its macros, run time and
-memory were not recorded.
+The channel store, the iteration controller, the register block and the DMA
+were synthesized on the present RTL. The other rows were measured on an
+earlier tree, and the layout runs of the partial statistics, the ingest and
+the encoder synthesized the same cell counts from the present RTL.
 
 ==================  =======  ======  =================  =======  =======
 unit                cells    macros  worst slack (ps)   minutes  peak GB
 ==================  =======  ======  =================  =======  =======
 ``apz_jobmgr``      1,535    0       +645.8             0.6      0.3
-``apz_regs``        6,126    0       +410.8             0.9      0.3
+``apz_regs``        6,014    0       +390.3             0.6      0.3
 ``apz_pstat``       5,533    0       +458.9             1.2      0.3
 ``apz_ingest``      8,182    0       +421.3             0.8      0.3
-``apz_dma``         9,257    0       +491.7             0.9      0.3
+``apz_dma``         9,336    0       +478.1             0.6      0.3
 ``apz_encoder``     8,859    8       +387.9             0.9      0.3
-``apz_iterctl``     17,124   12      +233.9             1.9      0.3
+``apz_iterctl``     17,723   12      +202.7             1.0      0.3
 ``apz_outer_siso``  64,389   19      +472.1             7.1      0.6
 ``apz_ileave``      93,032   64      +282.3             8.6      0.6
 ``apz_inner_siso``  237,628  8       +227.8             29.2     2.0
-``apz_chstore``     15,025           +106
+``apz_chstore``     14,965   96      +46.7              0.8      0.3
 ==================  =======  ======  =================  =======  =======
 
-No unit misses timing. The two tightest units are the inner SISO, whose
-worst path runs from the register ``fwd_j[2]`` into the forward recursion
-(``g_alpha[3].u_rec.o_metric``), and the iteration controller, whose worst
-path runs from the input ``i_wdog_cycles[0]`` to the register
-``o_out_desc[23]``. The worst path of the encoder starts and ends at one
+No unit misses timing. The tightest unit is the channel store, whose worst
+path runs from the input ``i_sym[25]`` through the check-bit encoder, a chain
+of ten cells, to the gathered code word ``code_r[0][0]``, and its worst path
+from a macro output to a register has +641.5 ps. Before the design repair
+the worst path is -689.0 ps, from ``i_sym_valid`` to the macro address pins.
+The next two are the inner SISO, whose worst path runs from the register
+``fwd_j[2]`` into the forward recursion (``g_alpha[3].u_rec.o_metric``), and
+the iteration controller, whose worst path runs from the input
+``i_wdog_cycles[7]`` to the register ``o_out_desc[46]``. The worst path of the encoder starts and ends at one
 write-data register (``u_coder.o_wr_data[3]``). Its output reaches 128
 write-data pins of the register-file macros, because the RAM wrapper repeats
 the write data in every lane of a packed macro word, and it takes 1,131 ps
@@ -174,7 +177,10 @@ global route overflow and no router violation, and no endpoint failed at
 either corner. The run time is the wall time of the flow on the shared
 8-core machine, with two to six threads a flow and other work running, and
 the peak memory is the largest resident size of any step, both as measured
-by ``/usr/bin/time -v`` around ``make pnr``.
+by ``/usr/bin/time -v`` around ``make pnr``. The flows of the encoder and
+the extrinsic join were held for 45 minutes while the whole block was
+synthesized, and their minutes leave out that pause (76 and 92 minutes by
+``/usr/bin/time``).
 
 These units were laid out with the present constraints:
 
@@ -192,56 +198,63 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_iterctl``          whole        17,124 / 20,148  +177.2    +76.2    +20.1    0    97       9.4
 ``apz_inner_prep``       sub-module   5,419 / 6,410    +619.1    +18.9    +28.5    0    34       2.5
 ``apz_inner_fetch``      sub-module   14,716 / 15,407  +274.2    +15.6    +33.5    0    42       6.6
+``apz_regs``             whole        6,126 / 6,755    +161.3    +31.8    +49.9    0    20       3.0
+``apz_pstat``            whole        5,533 / 5,963    +317.3    +10.7    +31.4    0    25       2.5
+``apz_inner_extgroup``   sub-module   22,277 / 23,997  +299.1    +37.9    +45.4    0    54       7.9
+``apz_ingest``           whole        8,182 / 9,028    +360.1    +26.6    +44.5    0    21       3.3
+``apz_encoder``          whole        8,859 / 9,572    +116.9    +39.1    +5.5     0    31       4.3
+``apz_inner_extjoin``    sub-module   25,694 / 30,459  +371.8    +46.6    +23.2    0    47       10.1
+``apz_dma``              whole        9,336 / 10,469   +316.1    +25.7    +42.9    0    27       6.2
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 
 With the present constraints the hold repair after clock-tree synthesis
 found no violation in the job manager, where with the earlier minimum delays
 of 30 ps and -10 ps it had buffered 119 endpoints with 134 buffers. In the
 LLR front it buffered 26 endpoints with 33 buffers, and the routed front has
-6,410 cells against 7,191 under the earlier delays.
+6,410 cells against 7,191 under the earlier delays. In the register block it
+buffered 4 endpoints with 4 buffers, in the partial statistics 63 endpoints
+with 172 buffers, in the ingest 74 endpoints with 74 buffers, in the DMA 234
+endpoints with 333 buffers and in the encoder 117 endpoints with 318
+buffers. The encoder's worst hold at BC (+5.5 ps) and its worst setup at WC
+(+116.9 ps) are both at pins of its register-file macros.
 
-In the iteration controller and the channel fetch the hold repair buffered
-many endpoints (1,381 with 1,297 buffers in the controller, 667 with 270 in
-the fetch), and detailed routing took most of the run and set the peak
-memory. The router counted 5,138, 637, 494, 7 and 0 violations in five
-passes of the controller (68 of its 97 minutes) and 3,830, 487, 233, 7 and 0
-in five passes of the fetch (25 of its 42 minutes).
+In the iteration controller, the channel fetch and the lane group and join
+of the extrinsic tree the hold repair buffered many endpoints (1,381 with
+1,297 buffers in the controller, 667 with 270 in the fetch, 410 with 1,028
+in the lane group, 787 with 3,718 in the join), and detailed routing took
+most of the run and set the peak memory. The router counted 5,138, 637, 494,
+7 and 0 violations in five passes of the controller (68 of its 97 minutes),
+3,830, 487, 233, 7 and 0 in five passes of the fetch (25 of its 42
+minutes), 5,504, 554, 334, 20, 2, 2 and 0 in seven passes of the lane group
+(40 of its 54 minutes) and 7,500, 855, 533, 7, 1, 1 and 0 in seven passes of
+the join (30 of its 47 minutes).
 
-These units were laid out with the earlier minimum port delays (30 ps at
-the inputs and -10 ps at the outputs) and the same maximum delays, and have
-not been laid out to the end since:
+The address generator of the extrinsic memory was laid out with the earlier
+minimum port delays (30 ps at the inputs and -10 ps at the outputs) and the
+same maximum delays, and has not been laid out again, for time:
 
 =======================  ===========  ===============  ========  =======  =======  ===  =======
 unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes
 =======================  ===========  ===============  ========  =======  =======  ===  =======
-``apz_pstat``            whole        5,533 / 6,136    +327.0    +11.8    +14.4    0    98
-``apz_regs``             whole        5,944 / 6,714    +228.7    +20.4    +14.7    0    41
-``apz_ingest``           whole        8,076 / 9,584    +289.1    +38.7    +22.4    0    99
-``apz_dma``              whole        9,257 / 11,614   +331.2    +35.4    +18.3    0    114
-``apz_encoder``          whole        8,788 / 9,974    +384.3    +68.0    +1.5     0    136
 ``apz_ileave_qpp``       sub-module   10,380 / 10,216  +151.8    +36.6    +31.6    0    79
 =======================  ===========  ===============  ========  =======  =======  ===  =======
 
-The ingest was laid out before its hold of the loopback encoder gained a
-term for SEARCH, which adds one input to the gate that drives its hold.
-
-A run of the register block with the present constraints was stopped in the
-first pass of detailed routing after 16 minutes, so it is not finished. The
-partial statistics, the ingest, the DMA and the encoder were not laid out
-again with the present constraints, for time.
+The iteration controller was laid out before it kept the job and abort flag
+of every codeword waiting in the channel store, which took it from 17,124
+to 17,723 cells in synthesis. The register block was laid out before an
+error-injection arm written during a soft reset was made to be lost, and it
+synthesizes to 6,014 cells now against 6,126. Neither has been laid out
+since.
 
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
-of the tree, with ``SYN_CORES=3`` for the partial statistics and the
-register block in the earlier runs, ``SYN_CORES=6`` for the iteration
-controller and the channel fetch, which ran one after the other, and
-``SYN_CORES=2`` for the rest. The file list is ``rtl/apz_ctrl.f`` for the
-job manager and the register block, ``rtl/apz_frontend.f`` for the partial
-statistics, the ingest and the channel store, and the unit's own list
-(``rtl/apz_dma.f``, ``rtl/apz_encoder.f``, ``rtl/apz_iterctl.f``,
-``rtl/apz_inner_siso.f``, ``rtl/apz_ileave.f``, ``rtl/apz_outer_siso.f``)
-for the others. The flow of ``apz_pstat`` ran before the check was added to
-``make pnr``, and its check was run on the same flow output with ``make
-pnr-check`` and the same variables.
+of the tree, with ``SYN_CORES=6`` for the iteration controller, the channel
+fetch and the lane group and join of the extrinsic tree and ``SYN_CORES=2``
+for the rest. The extrinsic join ran with ``SDC=syn/internal.sdc``, as
+explained above. The file list is ``rtl/apz_ctrl.f`` for the job manager and
+the register block, ``rtl/apz_frontend.f`` for the partial statistics, the
+ingest and the channel store, and the unit's own list (``rtl/apz_dma.f``,
+``rtl/apz_encoder.f``, ``rtl/apz_iterctl.f``, ``rtl/apz_inner_siso.f``,
+``rtl/apz_ileave.f``, ``rtl/apz_outer_siso.f``) for the others.
 
 The two trees of the inner SISO were synthesized alone with ``make synth
 UNIT=<tree> FLIST=rtl/apz_inner_siso.f``. The super-gamma tree has +314.9 ps
@@ -395,14 +408,14 @@ nothing about the design. The figures are the best of every run so far.
   weight at 0 (``RTLMP_BOUNDARY_WT = 0``) passed clock-tree synthesis and was
   stopped in global routing for time, so it is not finished. Both runs used
   the earlier minimum port delays, and no run with the present constraints
-  was started, for time. The boundary weight is not in ``syn/config.mk``,
+  has been started, for time. The boundary weight is not in ``syn/config.mk``,
   because it has not yet closed a unit.
-- ``apz_inner_lanes`` (25,246 cells) was stopped for time at the start of
-  detailed routing, and a second run was not started, for time. It is not
-  finished.
-- The lane group and the join of the extrinsic tree (``make pnr
-  UNIT=apz_inner_extgroup FLIST=rtl/apz_inner_siso.f``, 22,277 cells, and
-  ``make pnr UNIT=apz_inner_extjoin FLIST=rtl/apz_inner_siso.f
-  SDC=syn/internal.sdc``, 25,694 cells) have not been laid out. The join was
-  stopped after synthesis in an earlier run to leave the machine to another
-  job, and neither flow has been started since, for time.
+- ``apz_inner_lanes`` (``make pnr UNIT=apz_inner_lanes
+  FLIST=rtl/apz_inner_siso.f``, 25,246 cells) has not finished in two runs,
+  both stopped for time in detailed routing. The first was stopped at the
+  start of detailed routing. The second, with the present constraints and
+  ``SYN_CORES=6``, passed clock-tree synthesis, where the hold repair
+  buffered 191 endpoints with 107 buffers and found no setup violation, and
+  global routing. It was stopped after 23 minutes, with 6,261 violations
+  left by the first pass of the detailed router and 9.6 GB at the peak up to
+  then. No figure of the routed design exists.

@@ -87,7 +87,7 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Formal proofs | proved at small sizes, a bounded proof with its depth | all eight proof tasks pass by k-induction at depths 5 to 12, none left as a bounded check (Formal proofs, Results) | `make formal` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 | Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +257.8 ps worst setup after the design repair, -272.6 ps before it (see below) | `make synth` |
-| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by the job manager, iteration controller, partial statistics, register block, ingest, DMA and encoder whole and by ten sub-modules of the large units (Layout, Results); not closed for the channel store after three attempts, and not finished for the outer SISO at four engines, the inner SISO's lane datapath and the extrinsic tree's lane group and join (known issues) | `make pnr` |
+| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by the job manager, iteration controller, partial statistics, register block, ingest, DMA and encoder whole and by twelve sub-modules of the large units (Layout, Results); not closed for the channel store after three attempts, and not finished for the outer SISO at four engines and the inner SISO's lane datapath (known issues) | `make pnr` |
 | Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the present RTL | `make gate-decode`, `make gate` |
 | CI time | about 30 minutes | 1,332 s (22 minutes) | `.ci/run` |
 
@@ -134,15 +134,15 @@ groups and a join, each under 40,000 cells (9,571 and 7,268 cells for the
 super-gamma group and join, 22,277 and 25,694 for the extrinsic group and
 join). The job manager, iteration controller, partial statistics, register
 block, ingest, DMA and encoder closed whole, and the inner SISO's recursion,
-LLR front, control, channel fetch and both super-gamma modules, the outer
-SISO's recursion, one extrinsic-memory bank, its address generator and its
-crossbar closed as sub-modules, with every net routed, no router violation and
-no negative slack at WC or BC (worst setup +13.0 ps, worst hold +1.5 ps). The
-minimum port delays include a 60 ps clock insertion delay of the neighbouring
-block (Layout, Flow and constraints). Eleven of these units were laid out
-under them, and the partial statistics, register block, ingest, DMA, encoder
-and address generator under the earlier minimum delays. The units that have
-not closed are listed under Known issues.
+LLR front, control, channel fetch and the groups and joins of both trees,
+the outer SISO's recursion, one extrinsic-memory bank, its address generator
+and its crossbar closed as sub-modules, with every net routed, no router
+violation and no negative slack at WC or BC (worst setup +13.0 ps, worst
+hold +5.5 ps). The minimum port delays include a 60 ps clock insertion delay
+of the neighbouring block (Layout, Flow and constraints). Eighteen of these
+units were laid out under them, and the address generator under the earlier
+minimum delays. The units that have not closed are listed under
+Known issues.
 
 ## Using it
 
@@ -250,19 +250,21 @@ only `LOSS_COUNT`.
   the port paths to the macros, but its clock tree reached the macros up to
   1,217 ps after the edge and left -650 ps of hold at BC, so it was not kept
   (Layout, Clock of the channel store).
-- Layout has not finished for the outer SISO at four engines (its second run,
-  under the earlier minimum port delays, passed clock-tree synthesis and was
-  stopped in global routing for time), the inner SISO's lane datapath
-  (stopped for time at the start of detailed routing) and the lane group and
-  join of the extrinsic tree, which have not been laid out. None of them was
-  started again for time, which says nothing of the design, but the layout
-  target is unmet until they close (Layout, Layouts that did not close).
-- The partial statistics, register block, ingest, DMA, encoder and the
-  extrinsic memory's address generator were laid out under the earlier
-  minimum port delays only, and the ingest's layout predates its hold of the
-  loopback encoder in SEARCH and its drop of an unused correlator restart. A
-  run of the register block under the present delays was stopped in detailed
-  routing to free the machine for CI.
+- Layout has not finished for the outer SISO at four engines and the inner
+  SISO's lane datapath. The first run of the outer SISO failed in clock-tree
+  synthesis, where detailed placement could not place four hold buffers
+  (DPL-0036), and its second, with the macro placer's boundary weight at 0,
+  was stopped in global routing for time. Both ran under the earlier minimum
+  port delays, and no run under the present delays has been started. Both
+  runs of the lane datapath were stopped for time in detailed routing, the
+  second after the router's first pass. A stop for time says nothing of the
+  design, but the layout target is unmet until they close (Layout, Layouts
+  that did not close).
+- The extrinsic memory's address generator was laid out under the earlier
+  minimum port delays only. The layouts of the iteration controller and the
+  register block predate the controller's abort record of the codewords
+  waiting in the channel store and the register block's loss of an injection
+  arm written during a soft reset (Layout, Results).
 - Lock regain is measured from the first whole marker of clean input, as the
   Performance analysis (Lock time) defines the target, and takes at worst
   1.015 frame periods. Counted instead from the first clean beat, which can
@@ -272,10 +274,6 @@ only `LOSS_COUNT`.
   2.008 frame periods at M = 16 over every start offset
   (`test-frontend-acq-every`) and 2.015 at M = 128 (`test-frontend-acq`), as
   the analysis gives.
-- The channel store synthesized alone (Layout, Synthesis of the units)
-  predates its last functional changes. Every other unit was synthesized
-  again on the present RTL, and the whole-block synthesis and the gate-level
-  runs are of the present RTL.
 - The gate-level decode runs clean frames at M = 16, rate 1/2, which pass
   their CRC at the first iteration, in a two-state simulator. Later
   iterations, the error paths and the other orders and rates are simulated on
