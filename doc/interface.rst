@@ -1105,7 +1105,9 @@ becomes nonzero and low in the cycle after it becomes zero.
      - sync entered LOCK from VERIFY
    * - 4
      - ``LOSS``
-     - sync dropped lock (LOSS_COUNT misses, or a re-acquisition)
+     - sync dropped lock (LOSS_COUNT misses, or a re-acquisition). A sync
+       restart for a new M, at a soft reset or at a switch of
+       ``CTRL.LOOPBACK`` does not set it.
    * - 5
      - ``DROP``
      - a codeword was dropped
