@@ -405,14 +405,21 @@ test. Where a unit testbench checks one, it is named.
 * An abort during a soft reset.
 * ``SYNC_ACQ`` and ``SYNC_LOCK`` written while a marker is checked
   (front-end testbench).
+* An ``INJ_CMD`` arm whose access phase is in the first cycle after the
+  datapath reset of a soft reset, which is lost because ``STATUS.SOFT_BUSY``
+  still reads 1.
 
 The interface specification gives no outcome for the following meetings, so
 no test checks them:
 
-* An ``INJ_CMD`` arm whose access phase is in the first cycle after the
-  datapath reset of a soft reset. The datapath is then out of reset, but the
-  soft reset is not yet complete.
 * A watchdog expiry in the cycle in which a decode pass completes.
+* An abort in the cycle in which the decode of a codeword of its job ends.
+* ``CTRL.ENABLE`` set in the cycle of a commit (clearing it is specified).
+* A switch of ``CTRL.LOOPBACK`` in the commit cycle of a provisional
+  codeword.
+* A ``BRESP_TIMEOUT`` write in the cycle in which a burst's last W beat is
+  accepted.
+* A ``WDOG_CYCLES`` write while codewords are in flight.
 
 A user beat and a write response in the first cycle after the hard reset
 cannot occur. ``ENC_CTRL.ENABLE`` resets to 0, so ``o_data_tready`` is low
