@@ -278,6 +278,22 @@ only `LOSS_COUNT`.
   their CRC at the first iteration, in a two-state simulator. Later
   iterations, the error paths and the other orders and rates are simulated on
   the RTL only, and unknown values are checked from reset only.
+- The interface specification gives no outcome for six meetings of requests
+  in one cycle, such as a watchdog expiry in the cycle a pass completes, so no
+  test checks them (Top-level test plan, Interface rules without a top-level
+  test).
+- The random mix re-runs after a soft reset only the jobs whose frames went
+  without a record, so a job that the reset ends before it takes a codeword
+  is not decoded, and a seed can leave out an order and rate (the slot input
+  on seed 31 decodes no codeword at M = 16, rate 2/3).
+- The limit of 8 outstanding write bursts is reached only with responses held
+  across soft resets (`test-top-burst-limit`). In normal traffic the DMA keeps
+  one record in progress, and at most 5 bursts were seen outstanding.
+- Parts of the RTL depart from the house style: several registered outputs
+  and the extrinsic memory's stage registers are named without `_r`, some
+  state types are declared inside their module rather than in a package, the
+  channel fetch keeps per-segment assertions inside its generate loop, and the
+  simulation-only interleaver checker `apz_ileave_check` is in `rtl/`.
 - The formal proofs assume what the neighbouring units and software do
   (Formal proofs, Method). The iteration controller assumes the SISO handshake of
   the interface specification and an answer to a cancel within 7 cycles; the
