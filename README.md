@@ -86,7 +86,7 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Line and branch coverage of the RTL | 90% each | 97.6% of lines (1,718 of 1,761) and 95.1% of branch arms (1,323 of 1,391), 9 exclusions; all 41 cover points of the test plan hit | `make coverage` |
 | Formal proofs | proved at small sizes, a bounded proof with its depth | all eight proof tasks pass by k-induction at depths 5 to 12, none left as a bounded check (Formal proofs, Results) | `make formal` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
-| Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +257.8 ps worst setup after the design repair, -272.6 ps before it (see below) | `make synth` |
+| Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +265.7 ps worst setup after the design repair, -259.4 ps before it (see below) | `make synth` |
 | Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by the job manager, iteration controller, partial statistics, register block, ingest, DMA and encoder whole and by twelve sub-modules of the large units (Layout, Results); not closed for the channel store after three attempts, and not finished for the outer SISO at four engines and the inner SISO's lane datapath (known issues) | `make pnr` |
 | Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the present RTL | `make gate-decode`, `make gate` |
 | CI time | about 30 minutes | 1,332 s (22 minutes) | `.ci/run` |
@@ -98,16 +98,16 @@ placement:
 
 | figure | result |
 | --- | --- |
-| cells | 456,520, of them 207 macros (96 fakeram7_256x34, 67 fakeregfile_128x64, 44 fakeregfile_64x64) |
-| area, cells and macros | 124,706 um2 |
-| worst setup slack | +257.8 ps, total negative slack 0 |
-| ten worst endpoints | +257.8 to +261.0 ps, all in the inner SISO's forward recursion (`fwd_j` to `g_alpha[*].u_rec.o_metric`) |
-| worst path between two units | +477.9 ps, 75% of the period (inner SISO mode register into the extrinsic memory's write code). No path between units takes more than 80% of the period, so none needed a register stage. |
-| run time and memory | 63 minutes, 3.6 GB peak resident size |
+| cells | 455,570, of them 207 macros (96 fakeram7_256x34, 67 fakeregfile_128x64, 44 fakeregfile_64x64) |
+| area, cells and macros | 124,452 um2 |
+| worst setup slack | +265.7 ps, total negative slack 0 |
+| ten worst endpoints | +265.7 to +290.6 ps, all in the inner SISO's forward recursion (`fwd_j` to `g_alpha[*].u_rec.o_metric`) |
+| worst path between two units | +522.9 ps, 72% of the period (inner SISO mode register into the extrinsic memory's write address). No path between units takes more than 80% of the period, so none needed a register stage. |
+| run time and memory | 45 minutes, 3.7 GB peak resident size, beside layout flows and then CI. A run alone on the RTL before the last two fixes took 37 minutes at 3.7 GB. |
 
 The slacks are taken after the design repair that the flow also runs after
 placement, which sizes and buffers the nets that synthesis leaves on one
-small driver. Before it, the worst path is -272.6 ps, on the unbuffered
+small driver. Before it, the worst path is -259.4 ps, on the unbuffered
 fan-out of the channel store's state register to its macro address pins.
 
 Each unit synthesized alone and the layout of the units are in the Layout
