@@ -260,6 +260,8 @@ only `LOSS_COUNT`.
   second after the router's first pass. A stop for time says nothing of the
   design, but the layout target is unmet until they close (Layout, Layouts
   that did not close).
+- No release is marked. A release also passes `make pnr` for every unit,
+  and the three layouts above have not closed or finished.
 - The extrinsic memory's address generator was laid out under the earlier
   minimum port delays only. The layouts of the iteration controller and the
   register block predate the controller's abort record of the codewords
