@@ -239,6 +239,8 @@ module tb_core;
       .o_dec_rd_data   (dec_rd_data),
       .i_dec_free_valid(dec_free_valid),
       .i_dec_free_buf  (dec_free_buf),
+      .i_accept        (accept_r),
+      .i_accept_job    (accept_job_r),
       .i_abort         (1'b0),
       .i_abort_job     ('0),
       .i_wdog_cycles   (32'(WDOG_LIMIT)),
@@ -424,6 +426,10 @@ module tb_core;
 
   assign rdy_sync_lost = 1'b0;
 
+  // acceptance of a codeword at the start of its fill, as the ingest's descriptor take
+  logic accept_r;
+  job_t accept_job_r;
+
   // siso tracking, written by the snoop block below
   int in_cw;
   int in_pass;
@@ -444,7 +450,10 @@ module tb_core;
       fill_wait <= 0;
       next_fill <= 0;
       next_offer <= 0;
+      accept_r <= 1'b0;
+      accept_job_r <= '0;
     end else begin
+      accept_r <= 1'b0;
       // acceptance
       if (rdy_valid && rdy_ready) begin
         buf_state[rdy_buf] <= BUF_HELD;
@@ -488,6 +497,8 @@ module tb_core;
         if (pick >= 0) begin
           make_codeword(next_fill);
           load_channel(pick, next_fill);
+          accept_r <= 1'b1;
+          accept_job_r <= cw_desc[next_fill].job;
           buf_cw[pick] <= next_fill;
           buf_state[pick] <= BUF_FILLING;
           filling <= pick;
