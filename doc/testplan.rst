@@ -659,9 +659,9 @@ counts follow from the fixed seeds and do not change from run to run.
    * - ``test-top-abort-decoded``
      - 196,096 + 196,144
      - 7, 6 + 7, 6
-     - 2
+     - 1 + 1
    * - ``test-top-mix-loopback-31``
-     - 664,944
+     - 665,088
      - 22, 21
      - 1
    * - ``test-top-mix-loopback-32``
@@ -669,12 +669,12 @@ counts follow from the fixed seeds and do not change from run to run.
      - 32, 32
      - 0
    * - ``test-top-mix-loopback-33``
-     - 1,009,856
+     - 1,010,000
      - 33, 33
      - 1
    * - ``test-top-mix-slot-31``
-     - 876,960
-     - 29, 29
+     - 937,440
+     - 31, 31
      - 0
    * - ``test-top-mix-slot-32``
      - 1,058,400
@@ -807,7 +807,7 @@ counts follow from the fixed seeds and do not change from run to run.
    * - ``test-top-init``
      - 90,720 + 90,720 + 90,720 + 90,720 + 90,720 + 90,720
      - 3, 3 + 3, 3 + 3, 3 + 3, 3 + 3, 3 + 3, 3
-     - 0
+     - 0 + 0 + 0 + 0 + 0 + 0
    * - ``test-top-params-low``
      - 544,320
      - 18, 18
@@ -831,9 +831,9 @@ counts follow from the fixed seeds and do not change from run to run.
    * - ``test-top-soft-reset``
      - 1,472,768 + 1,468,144 + 1,468,128
      - 50, 46 + 50, 46 + 50, 46
-     - 12
+     - 4 + 4 + 4
    * - ``test-top-ecc``
-     - 558,080
+     - 558,064
      - 18, 18
      - 0
    * - ``test-top-ecc-128``
@@ -913,11 +913,11 @@ counts follow from the fixed seeds and do not change from run to run.
      - 51, 51
      - 0
    * - ``test-top-ecc-32``
-     - 558,110
+     - 558,100
      - 18, 18
      - 0
    * - ``test-top-ecc-64``
-     - 559,332
+     - 559,326
      - 18, 18
      - 0
    * - ``test-top-fault-change``
@@ -941,8 +941,8 @@ counts follow from the fixed seeds and do not change from run to run.
      - 10, 10
      - 2
    * - ``test-top-collide-inj``
-     - 120,960
-     - 4, 4
+     - 181,440
+     - 6, 6
      - 0
    * - ``test-top-collide-ring``
      - 90,720
@@ -989,7 +989,7 @@ counts follow from the fixed seeds and do not change from run to run.
      - 24, 24
      - 0
    * - ``test-top-mix-loopback-101``
-     - 860,980
+     - 861,070
      - 28, 28
      - 1
    * - ``test-top-mix-loopback-103``
@@ -997,7 +997,7 @@ counts follow from the fixed seeds and do not change from run to run.
      - 21, 21
      - 0
    * - ``test-top-mix-loopback-104``
-     - 443,440
+     - 443,584
      - 15, 14
      - 1
    * - ``test-top-mix-loopback-107``
@@ -1013,11 +1013,11 @@ counts follow from the fixed seeds and do not change from run to run.
      - 25, 25
      - 0
    * - ``test-top-mix-loopback-111``
-     - 773,528
+     - 773,672
      - 26, 25
      - 1
    * - ``test-top-mix-loopback-114``
-     - 1,044,384
+     - 1,044,528
      - 35, 34
      - 1
    * - ``test-top-mix-loopback-115``
@@ -1025,7 +1025,7 @@ counts follow from the fixed seeds and do not change from run to run.
      - 15, 15
      - 0
    * - ``test-top-mix-loopback-119``
-     - 962,816
+     - 962,928
      - 32, 31
      - 1
    * - ``test-top-mix-loopback-120``
@@ -1033,7 +1033,7 @@ counts follow from the fixed seeds and do not change from run to run.
      - 15, 15
      - 0
    * - ``test-top-mix-loopback-121``
-     - 831,140
+     - 831,230
      - 27, 27
      - 1
    * - ``test-top-mix-loopback-122``
@@ -1041,7 +1041,7 @@ counts follow from the fixed seeds and do not change from run to run.
      - 22, 22
      - 0
    * - ``test-top-mix-loopback-126``
-     - 1,101,600
+     - 1,101,654
      - 36, 36
      - 1
    * - ``test-top-mix-loopback-127``
@@ -1053,15 +1053,15 @@ counts follow from the fixed seeds and do not change from run to run.
      - 23, 23
      - 0
    * - ``test-top-mix-loopback-132``
-     - 889,024
-     - 29, 29
-     - 1
+     - 786,240
+     - 26, 26
+     - 0
    * - ``test-top-mix-loopback-133``
-     - 1,168,944
+     - 1,169,088
      - 39, 38
      - 1
    * - ``test-top-mix-loopback-134``
-     - 646,896
+     - 647,040
      - 21, 21
      - 1
    * - ``test-top-mix-loopback-135``
@@ -1069,100 +1069,112 @@ counts follow from the fixed seeds and do not change from run to run.
      - 22, 22
      - 0
    * - ``test-top-mix-loopback-137``
-     - 1,133,010
+     - 1,133,064
      - 37, 37
      - 1
    * - ``test-top-mix-slot-100``
+     - 1,270,080
+     - 42, 42
+     - 0
+   * - ``test-top-mix-slot-101``
+     - 1,028,160
+     - 34, 34
+     - 0
+   * - ``test-top-mix-slot-103``
+     - 1,118,880
+     - 37, 37
+     - 0
+   * - ``test-top-mix-slot-104``
      - 1,149,120
      - 38, 38
      - 0
-   * - ``test-top-mix-slot-101``
-     - 1,058,400
-     - 35, 35
-     - 0
-   * - ``test-top-mix-slot-103``
-     - 1,028,160
-     - 34, 34
-     - 0
-   * - ``test-top-mix-slot-104``
-     - 1,229,200
-     - 41, 40
-     - 1
    * - ``test-top-mix-slot-107``
-     - 1,188,732
-     - 39, 39
+     - 1,220,904
+     - 40, 40
      - 1
    * - ``test-top-mix-slot-109``
-     - 1,202,016
-     - 40, 39
+     - 1,173,584
+     - 39, 38
      - 1
    * - ``test-top-mix-slot-110``
-     - 1,421,280
-     - 47, 47
+     - 1,602,720
+     - 53, 53
      - 0
    * - ``test-top-mix-slot-111``
-     - 997,920
-     - 33, 33
-     - 0
-   * - ``test-top-mix-slot-114``
-     - 1,118,880
-     - 37, 37
-     - 0
-   * - ``test-top-mix-slot-115``
-     - 1,295,808
-     - 43, 42
-     - 1
-   * - ``test-top-mix-slot-119``
-     - 1,118,880
-     - 37, 37
-     - 0
-   * - ``test-top-mix-slot-120``
      - 1,028,160
      - 34, 34
      - 0
-   * - ``test-top-mix-slot-121``
-     - 1,365,410
-     - 45, 45
+   * - ``test-top-mix-slot-114``
+     - 1,295,776
+     - 43, 42
      - 1
+   * - ``test-top-mix-slot-115``
+     - 1,016,448
+     - 34, 33
+     - 1
+   * - ``test-top-mix-slot-119``
+     - 1,149,120
+     - 38, 38
+     - 0
+   * - ``test-top-mix-slot-120``
+     - 1,088,640
+     - 36, 36
+     - 0
+   * - ``test-top-mix-slot-121``
+     - 1,149,120
+     - 38, 38
+     - 0
    * - ``test-top-mix-slot-122``
-     - 1,209,600
-     - 40, 40
+     - 1,149,120
+     - 38, 38
      - 0
    * - ``test-top-mix-slot-126``
-     - 1,330,560
-     - 44, 44
+     - 1,088,640
+     - 36, 36
      - 0
    * - ``test-top-mix-slot-127``
-     - 1,118,880
-     - 37, 37
+     - 1,088,640
+     - 36, 36
      - 0
    * - ``test-top-mix-slot-131``
      - 1,300,320
      - 43, 43
      - 0
    * - ``test-top-mix-slot-132``
-     - 1,115,952
-     - 37, 36
+     - 1,085,816
+     - 36, 35
      - 1
    * - ``test-top-mix-slot-133``
-     - 1,300,320
-     - 43, 43
+     - 1,179,360
+     - 39, 39
      - 0
    * - ``test-top-mix-slot-134``
-     - 846,720
-     - 28, 28
+     - 816,480
+     - 27, 27
      - 0
    * - ``test-top-mix-slot-135``
+     - 1,088,640
+     - 36, 36
+     - 0
+   * - ``test-top-mix-slot-137``
      - 1,239,840
      - 41, 41
      - 0
-   * - ``test-top-mix-slot-137``
-     - 1,430,856
-     - 47, 47
-     - 1
    * - ``test-top-mix-slot-33``
-     - 1,149,120
-     - 38, 38
+     - 1,270,080
+     - 42, 42
+     - 0
+   * - ``test-top-abort-behind``
+     - 635,040
+     - 21, 21
+     - 0
+   * - ``test-top-abort-other``
+     - 604,800
+     - 20, 20
+     - 0
+   * - ``test-top-abort-twice``
+     - 604,800
+     - 20, 20
      - 0
 
 
@@ -1188,19 +1200,19 @@ simulation time in seconds, without the build.
    * - ``test-top-overflow-m32``
      - passes
      - 119
-     - 6
+     - 7
    * - ``test-top-erasure``
      - passes
      - 143
-     - 5
+     - 7
    * - ``test-top-sync-burst``
      - passes
      - 9,911
-     - 7
+     - 8
    * - ``test-top-encoder``
      - passes
      - 70
-     - 8
+     - 11
    * - ``test-top-encoder-modes``
      - passes
      - 34
@@ -1212,31 +1224,31 @@ simulation time in seconds, without the build.
    * - ``test-top-overflow-nz8``
      - passes
      - 119
-     - 8
+     - 6
    * - ``test-top-drop-order``
      - passes
      - 1,167
-     - 18
+     - 17
    * - ``test-top-jobs-gap``
      - passes
      - 377
-     - 8
+     - 7
    * - ``test-top-errors-128``
      - passes
      - 119
-     - 10
+     - 11
    * - ``test-top-errors-128-sync``
      - passes
      - 134
-     - 14
+     - 15
    * - ``test-top-errors-128-stall``
      - passes
      - 1,250
-     - 26
+     - 23
    * - ``test-top-jobs``
      - passes
      - 376
-     - 7
+     - 8
    * - ``test-top-jobs-64``
      - passes
      - 838
@@ -1244,263 +1256,263 @@ simulation time in seconds, without the build.
    * - ``test-top-jobs-abort``
      - passes
      - 361
-     - 7
+     - 8
    * - ``test-top-jobs-flush``
      - passes
      - 842
      - 11
    * - ``test-top-abort-decoded``
      - passes
-     - 373 + 301
-     - 8
+     - 373, 301
+     - 9
    * - ``test-top-mix-loopback-31``
      - passes
-     - 2,506
-     - 20
+     - 3,807
+     - 23
    * - ``test-top-mix-loopback-32``
      - passes
-     - 2,608
-     - 22
+     - 7,395
+     - 26
    * - ``test-top-mix-loopback-33``
      - passes
-     - 2,402
-     - 23
+     - 4,966
+     - 26
    * - ``test-top-mix-loopback-100``
      - passes
-     - 2,261
+     - 3,904
      - 22
    * - ``test-top-mix-loopback-101``
      - passes
-     - 2,771
-     - 23
+     - 7,794
+     - 24
    * - ``test-top-mix-loopback-103``
      - passes
-     - 2,120
-     - 21
+     - 3,340
+     - 23
    * - ``test-top-mix-loopback-104``
      - passes
-     - 2,700
+     - 5,018
      - 21
    * - ``test-top-mix-loopback-107``
      - passes
-     - 2,229
+     - 4,716
      - 22
    * - ``test-top-mix-loopback-109``
      - passes
-     - 2,186
-     - 20
+     - 3,276
+     - 21
    * - ``test-top-mix-loopback-110``
      - passes
-     - 2,169
-     - 22
+     - 3,956
+     - 21
    * - ``test-top-mix-loopback-111``
      - passes
-     - 1,979
-     - 20
+     - 3,090
+     - 24
    * - ``test-top-mix-loopback-114``
      - passes
-     - 2,423
-     - 22
+     - 3,687
+     - 25
    * - ``test-top-mix-loopback-115``
      - passes
-     - 2,212
-     - 19
+     - 5,069
+     - 20
    * - ``test-top-mix-loopback-119``
      - passes
-     - 2,567
-     - 24
+     - 8,755
+     - 30
    * - ``test-top-mix-loopback-120``
      - passes
-     - 2,097
-     - 20
+     - 5,350
+     - 22
    * - ``test-top-mix-loopback-121``
      - passes
-     - 2,853
-     - 21
+     - 9,253
+     - 25
    * - ``test-top-mix-loopback-122``
      - passes
-     - 3,026
-     - 21
+     - 5,987
+     - 27
    * - ``test-top-mix-loopback-126``
      - passes
-     - 2,963
-     - 22
+     - 6,894
+     - 28
    * - ``test-top-mix-loopback-127``
      - passes
-     - 2,020
-     - 19
+     - 5,192
+     - 23
    * - ``test-top-mix-loopback-131``
      - passes
-     - 2,688
-     - 21
+     - 4,809
+     - 25
    * - ``test-top-mix-loopback-132``
      - passes
-     - 3,005
-     - 25
+     - 5,267
+     - 24
    * - ``test-top-mix-loopback-133``
      - passes
-     - 2,197
-     - 22
+     - 4,747
+     - 23
    * - ``test-top-mix-loopback-134``
      - passes
-     - 2,671
-     - 19
+     - 4,155
+     - 22
    * - ``test-top-mix-loopback-135``
      - passes
-     - 2,666
-     - 27
+     - 6,168
+     - 28
    * - ``test-top-mix-loopback-137``
      - passes
-     - 2,434
+     - 6,743
      - 28
    * - ``test-top-mix-slot-31``
      - passes
-     - 3,792
-     - 24
+     - 5,612
+     - 25
    * - ``test-top-mix-slot-32``
      - passes
-     - 4,018
-     - 27
+     - 6,430
+     - 32
    * - ``test-top-mix-slot-33``
      - passes
-     - 4,188
-     - 30
+     - 7,458
+     - 35
    * - ``test-top-mix-slot-100``
      - passes
-     - 4,671
-     - 30
+     - 7,612
+     - 37
    * - ``test-top-mix-slot-101``
      - passes
-     - 4,365
-     - 28
+     - 7,138
+     - 33
    * - ``test-top-mix-slot-103``
      - passes
-     - 4,164
-     - 28
+     - 6,569
+     - 31
    * - ``test-top-mix-slot-104``
      - passes
-     - 4,759
-     - 32
+     - 6,630
+     - 33
    * - ``test-top-mix-slot-107``
      - passes
-     - 4,296
-     - 27
+     - 6,924
+     - 37
    * - ``test-top-mix-slot-109``
      - passes
-     - 4,553
-     - 26
+     - 6,383
+     - 32
    * - ``test-top-mix-slot-110``
      - passes
-     - 4,814
-     - 34
+     - 7,405
+     - 40
    * - ``test-top-mix-slot-111``
      - passes
-     - 4,426
-     - 29
+     - 6,075
+     - 32
    * - ``test-top-mix-slot-114``
      - passes
-     - 3,793
-     - 24
+     - 6,540
+     - 35
    * - ``test-top-mix-slot-115``
      - passes
-     - 4,928
-     - 32
+     - 6,858
+     - 33
    * - ``test-top-mix-slot-119``
      - passes
-     - 4,284
-     - 26
+     - 6,798
+     - 35
    * - ``test-top-mix-slot-120``
      - passes
-     - 3,888
-     - 26
+     - 6,029
+     - 31
    * - ``test-top-mix-slot-121``
      - passes
-     - 4,764
-     - 29
+     - 6,945
+     - 34
    * - ``test-top-mix-slot-122``
      - passes
-     - 4,700
-     - 28
+     - 6,867
+     - 33
    * - ``test-top-mix-slot-126``
      - passes
-     - 4,751
-     - 32
+     - 7,875
+     - 38
    * - ``test-top-mix-slot-127``
      - passes
-     - 4,463
-     - 29
+     - 6,245
+     - 32
    * - ``test-top-mix-slot-131``
      - passes
-     - 4,643
-     - 27
+     - 7,449
+     - 37
    * - ``test-top-mix-slot-132``
      - passes
-     - 4,136
-     - 25
+     - 6,303
+     - 33
    * - ``test-top-mix-slot-133``
      - passes
-     - 4,282
-     - 27
+     - 7,165
+     - 34
    * - ``test-top-mix-slot-134``
      - passes
-     - 4,103
-     - 25
+     - 6,007
+     - 32
    * - ``test-top-mix-slot-135``
      - passes
-     - 4,261
-     - 27
+     - 6,725
+     - 34
    * - ``test-top-mix-slot-137``
      - passes
-     - 4,918
-     - 33
+     - 6,965
+     - 35
    * - ``test-top-slip-m16``
      - passes
      - 6,694
-     - 7
+     - 9
    * - ``test-top-slip-m128-early``
      - passes
      - 14,922
-     - 17
+     - 19
    * - ``test-top-slip-m128-late``
      - passes
      - 14,934
-     - 17
+     - 20
    * - ``test-top-loopback-switch``
      - passes
      - 1,860
-     - 9
+     - 12
    * - ``test-top-lock-time-m32``
      - passes
      - 913
-     - 13
+     - 18
    * - ``test-top-lock-time-m64``
      - passes
      - 1,249
-     - 22
+     - 26
    * - ``test-top-lock-time-m128``
      - passes
      - 1,461
-     - 29
+     - 31
    * - ``test-top-sync-loss``
      - passes
      - 29,247
-     - 23
+     - 26
    * - ``test-top-smoke``
      - passes
      - 86
-     - 2
+     - 3
    * - ``test-top-decode``
      - passes
      - 390
-     - 7
+     - 10
    * - ``test-top-axi-stall``
      - passes
      - 1,272
-     - 22
+     - 21
    * - ``test-top-resets``
      - passes
      - 1,143
-     - 13
+     - 16
    * - ``test-top-errors``
      - passes
      - 191
@@ -1508,83 +1520,83 @@ simulation time in seconds, without the build.
    * - ``test-top-lock-time``
      - passes
      - 1,063
-     - 17
+     - 20
    * - ``test-top-throughput``
      - passes
      - 783
-     - 12
+     - 15
    * - ``test-top-loopback``
      - passes
      - 497
-     - 4
+     - 7
    * - ``test-top-cancel``
      - passes
      - 547
-     - 6
+     - 9
    * - ``test-top-axi-err``
      - passes
      - 533
-     - 7
+     - 9
    * - ``test-top-bresp-timeout``
      - passes
      - 367
-     - 8
+     - 9
    * - ``test-top-ring-full``
      - passes
      - 289
-     - 8
+     - 10
    * - ``test-top-irq``
      - passes
      - 313
-     - 5
+     - 6
    * - ``test-top-loopback-stall``
      - passes
      - 604
-     - 11
+     - 12
    * - ``test-top-cancel-128``
      - passes
      - 394
-     - 8
+     - 11
    * - ``test-top-modes-slot-16``
      - passes
      - 501
-     - 4
+     - 6
    * - ``test-top-modes-slot-32``
      - passes
      - 913
-     - 11
+     - 14
    * - ``test-top-modes-slot-64``
      - passes
      - 1,381
-     - 20
+     - 21
    * - ``test-top-modes-slot-128``
      - passes
      - 2,216
-     - 26
+     - 28
    * - ``test-top-modes-loopback-16``
      - passes
      - 565
-     - 3
+     - 5
    * - ``test-top-modes-loopback-32``
      - passes
      - 943
-     - 9
+     - 11
    * - ``test-top-modes-loopback-64``
      - passes
      - 1,276
-     - 13
+     - 16
    * - ``test-top-modes-loopback-128``
      - passes
      - 1,879
-     - 25
+     - 23
    * - ``test-top-init``
      - passes
-     - 86 + 86 + 86 + 86 + 86 + 86
-     - 13
+     - 86, 86, 86, 86, 86, 86
+     - 15
    * - ``test-top-params-low``
      - passes
      - 752
-     - 7
+     - 8
    * - ``test-top-params-high``
      - passes
      - 655
@@ -1592,31 +1604,31 @@ simulation time in seconds, without the build.
    * - ``test-top-reset``
      - passes
      - 840
-     - 9
+     - 11
    * - ``test-top-first-cw``
      - passes
      - 1,427
-     - 17
+     - 20
    * - ``test-top-cancel-late``
      - passes
      - 995
-     - 9
+     - 8
    * - ``test-top-soft-reset``
      - passes
-     - 2,990 + 3,022 + 3,024
-     - 47
+     - 2,990, 3,022, 3,024
+     - 44
    * - ``test-top-ecc``
      - passes
-     - 481
-     - 7
+     - 1,257
+     - 9
    * - ``test-top-ecc-128``
      - passes
-     - 1,262
-     - 26
+     - 1,844
+     - 30
    * - ``test-top-cancel-late-128``
      - passes
      - 3,584
-     - 34
+     - 39
    * - ``test-top-faults-16-23``
      - passes
      - 491
@@ -1628,51 +1640,51 @@ simulation time in seconds, without the build.
    * - ``test-top-faults-32-23``
      - passes
      - 599
-     - 9
+     - 11
    * - ``test-top-faults-64-12``
      - passes
      - 762
-     - 17
+     - 18
    * - ``test-top-faults-64-23``
      - passes
      - 787
-     - 16
+     - 17
    * - ``test-top-faults-128-12``
      - passes
      - 1,121
-     - 27
+     - 26
    * - ``test-top-faults-128-23``
      - passes
      - 1,141
-     - 28
+     - 25
    * - ``test-top-sync-loss-m32``
      - passes
      - 10,462
-     - 9
+     - 11
    * - ``test-top-sync-loss-m64``
      - passes
      - 17,192
-     - 17
+     - 14
    * - ``test-top-fault-mix``
      - passes
      - 465
-     - 10
+     - 9
    * - ``test-top-fault-mix-16-128``
      - passes
      - 667
-     - 13
+     - 12
    * - ``test-top-erased-limit-128``
      - passes
      - 3,917
-     - 40
+     - 39
    * - ``test-top-ecc-32``
      - passes
-     - 613
-     - 11
+     - 1,630
+     - 12
    * - ``test-top-ecc-64``
      - passes
-     - 839
-     - 18
+     - 1,705
+     - 17
    * - ``test-top-fault-change``
      - passes
      - 476
@@ -1680,19 +1692,19 @@ simulation time in seconds, without the build.
    * - ``test-top-fault-change-64-32``
      - passes
      - 638
-     - 12
+     - 10
    * - ``test-top-busy-fill``
      - passes
-     - 5,253
-     - 2
+     - 5,257
+     - 4
    * - ``test-top-enable-commit``
      - passes
      - 457
-     - 9
+     - 10
    * - ``test-top-enable-pause``
      - passes
      - 451
-     - 8
+     - 9
    * - ``test-top-enc-soft``
      - passes
      - 48
@@ -1700,23 +1712,23 @@ simulation time in seconds, without the build.
    * - ``test-top-inj-arm``
      - passes
      - 615
-     - 7
+     - 9
    * - ``test-top-inj-own``
      - passes
      - 245
-     - 3
+     - 4
    * - ``test-top-late-error``
      - passes
      - 875
-     - 10
+     - 12
    * - ``test-top-loss-zero``
      - passes
      - 4,180
-     - 4
+     - 6
    * - ``test-top-resp-drain``
      - passes
      - 732
-     - 11
+     - 13
    * - ``test-top-ring-move``
      - passes
      - 410
@@ -1724,18 +1736,53 @@ simulation time in seconds, without the build.
    * - ``test-top-soft-stuck``
      - passes
      - 401
-     - 8
+     - 11
    * - ``test-top-sync-reset``
      - passes
      - 198
      - 6
+   * - ``test-top-abort-behind``
+     - passes
+     - 970
+     - 10
+   * - ``test-top-abort-other``
+     - passes
+     - 784
+     - 9
+   * - ``test-top-abort-twice``
+     - passes
+     - 801
+     - 9
+   * - ``test-top-burst-limit``
+     - passes
+     - 649
+     - 8
+   * - ``test-top-collide-inj``
+     - passes
+     - 358
+     - 6
+   * - ``test-top-collide-jobs``
+     - passes
+     - 609
+     - 13
+   * - ``test-top-collide-ring``
+     - passes
+     - 109
+     - 4
+   * - ``test-top-collide-soft``
+     - passes
+     - 519
+     - 11
 
 The faults, fault-mix, fault-change, erased-limit and sync-loss tests also
 passed on seeds 12, 13 and 14 (``+seed=`` and ``+verilator+seed+`` set alike)
 with their own make targets, and these seeds are not in the suite.
 
-``test-top-mix-slot-31`` compares 876,960 extrinsics in 29 passes of each
-SISO. The 1,118,880 in 37 passes recorded when the comparison was added came
+``test-top-mix-slot-31`` compared 876,960 extrinsics in 29 passes of each
+SISO before the mix test gained its checks of interrupts, counters and
+resets and before the last two fixes of the register block and the DMA, and
+937,440 in 31 passes in the last run of ``.ci/run``. What moved the two
+passes was not established. The 1,118,880 in 37 passes recorded when the comparison was added came
 from the mix test before it paced the slot input, when the run made 4,182
 checks. The stimulus changed, not the checker. Both figures were reproduced
 with ``test-top-mix-slot-31`` on the testbench before and after the pacing. In
@@ -1968,8 +2015,8 @@ Coverage results
 ================
 
 In the last run of ``.ci/run`` (``make test`` followed by ``make coverage``),
-with all 165 tests passing, 1,718 of 1,761 design lines (97.6%) and 1,323 of
-1,391 branch arms (95.1%) were hit, with the 9 exclusions applied, and all 41
+with all 173 tests passing, 1,736 of 1,779 design lines (97.6%) and 1,329 of
+1,397 branch arms (95.1%) were hit, with the 9 exclusions applied, and all 43
 cover points were hit.
 
 Most of the branch arms that were not hit are in two groups. In the first are
