@@ -203,12 +203,11 @@ quarter and the whole of them.
        (64 ``fakeregfile_128x64``) became 252,524 Yosys gates, 7,350 of them
        flip-flops (75 s, 1.2 GB). Build 430 s at 1.6 GB, run 37 s.
    * - ``make gate-decode``
-     - RTL run as above (run 3 s), then the netlist of the whole block,
-       456,520 cells (96 ``fakeram7_256x34``, 67 ``fakeregfile_128x64`` and
-       44 ``fakeregfile_64x64``), became 1,173,628 Yosys gates, 55,024 of
-       them flip-flops, in an 84 MB file (233 s, 5.8 GB). Verilator build
-       744 s at 6.3 GB. Pass, same cycles and records as the RTL, 17,664
-       cycles in 95 s (about 185 cycles a second).
+     - RTL run as above (run 5 s), then the netlist of the whole block,
+       455,570 cells (96 ``fakeram7_256x34``, 67 ``fakeregfile_128x64`` and
+       44 ``fakeregfile_64x64``), became 1,161,442 Yosys gates, 55,041 of
+       them flip-flops, in an 84 MB file (296 s, 5.7 GB). GATE_BUILD_LINE
+       Pass, same cycles and records as the RTL, 17,664 cycles in GATE_RUN_S s.
 
 .. list-table:: ``make gate`` on the full-size netlist
    :header-rows: 1
@@ -217,11 +216,11 @@ quarter and the whole of them.
    * - item
      - result
    * - netlist
-     - ``apz_scppm`` at full size, 456,520 cells, 79 MB
+     - ``apz_scppm`` at full size, 455,570 cells, 79 MB
    * - compile (Icarus 13)
-     - 78 s, 4.9 GB peak
+     - 66 s, 4.9 GB peak
    * - simulation
-     - 563 cycles in 120 s, 1.7 GB peak
+     - 563 cycles in 115 s, 1.7 GB peak
    * - control outputs, port levels, register accesses
      - pass. Every control output known in all 547 cycles out of reset,
        levels, values and errors as specified.
