@@ -206,8 +206,11 @@ quarter and the whole of them.
      - RTL run as above (run 5 s), then the netlist of the whole block,
        455,570 cells (96 ``fakeram7_256x34``, 67 ``fakeregfile_128x64`` and
        44 ``fakeregfile_64x64``), became 1,161,442 Yosys gates, 55,041 of
-       them flip-flops, in an 84 MB file (296 s, 5.7 GB). GATE_BUILD_LINE
-       Pass, same cycles and records as the RTL, 17,664 cycles in GATE_RUN_S s.
+       them flip-flops, in an 84 MB file (296 s, 5.7 GB). Verilator build 926 s at 6.2 GB, at
+       low priority beside a CI run. A first build beside CI was stopped by
+       the out-of-memory killer and was repeated from the same flattened
+       netlist. Pass, same cycles and records as the RTL, 17,664 cycles in
+       77 s (about 230 cycles a second).
 
 .. list-table:: ``make gate`` on the full-size netlist
    :header-rows: 1
