@@ -66,6 +66,7 @@ module tb_top;
   localparam int unsigned SYNC_SEARCH = 0;
   localparam int unsigned SYNC_LOCK = 2;
   localparam int unsigned END_BY_ABORT = 2;
+  localparam int unsigned AXI_MAX_BURSTS = 8;
   localparam int unsigned END_SOFT_RESET = 3;
 
   // record flags

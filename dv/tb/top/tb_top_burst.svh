@@ -1,6 +1,5 @@
   // write bursts outstanding at the AXI port, counted at each edge before its handshakes, and the
   // addresses raised while the limit is reached
-  localparam int unsigned BURST_LIMIT = 8;
   localparam logic [1:0] BURST_SLVERR = 2'b10;
   localparam logic [1:0] BURST_DECERR = 2'b11;
 
@@ -14,7 +13,7 @@
     if (!rst_n) begin
       burst_owed = 0;
     end else begin
-      if (burst_watch && burst_owed >= BURST_LIMIT) begin
+      if (burst_watch && burst_owed >= AXI_MAX_BURSTS) begin
         burst_limit_cycles++;
         if (awvalid && !(bvalid && bready)) begin
           if (burst_raised_at_limit == 0)
@@ -144,7 +143,7 @@
     // each soft reset leaves the owed responses and adds the lost-to-reset record of seq 1
     dp_watch = 1'b1;
     resets = 0;
-    while (burst_owed < BURST_LIMIT && resets < MAX_RESETS) begin
+    while (burst_owed < AXI_MAX_BURSTS && resets < MAX_RESETS) begin
       int unsigned owed_before;
       owed_before = burst_owed;
       soft_reset_now(upto);
@@ -159,8 +158,8 @@
       check_eq(u_memory.bursts[$].len, 1, $sformatf("soft reset %0d: AWLEN of the status burst", resets));
       wait_cycles(50);
     end
-    check_eq(burst_owed, BURST_LIMIT, "bursts outstanding after the soft resets (the limit not reached)");
-    check_eq(burst_owed_max, BURST_LIMIT, "largest count of bursts outstanding");
+    check_eq(burst_owed, AXI_MAX_BURSTS, "bursts outstanding after the soft resets (the limit not reached)");
+    check_eq(burst_owed_max, AXI_MAX_BURSTS, "largest count of bursts outstanding");
     burst_counters_unchanged(1, "at the limit");
 
     // a reset at the limit: the lost-to-reset record waits for a response
@@ -170,7 +169,7 @@
     stale = u_memory.bursts.size();
     wait_cycles(QUIET);
     check_eq(u_memory.bursts.size(), stale, "bursts accepted after a soft reset at the limit");
-    check_eq(burst_owed, BURST_LIMIT, "bursts outstanding after a soft reset at the limit");
+    check_eq(burst_owed, AXI_MAX_BURSTS, "bursts outstanding after a soft reset at the limit");
     check_eq(burst_raised_at_limit, 0, "cycles with an address raised while 8 bursts were outstanding");
     check(burst_limit_cycles > QUIET, "testbench: too few cycles at the limit");
     burst_counters_unchanged(1, "soft reset at the limit");
@@ -197,11 +196,11 @@
                "address of the burst after the first response at the limit");
     end
     wait_cycles(RELEASE_GAP);
-    check_eq(burst_owed, BURST_LIMIT, "bursts outstanding after the first response at the limit");
-    for (int k = 1; k < BURST_LIMIT; k++) begin
+    check_eq(burst_owed, AXI_MAX_BURSTS, "bursts outstanding after the first response at the limit");
+    for (int k = 1; k < AXI_MAX_BURSTS; k++) begin
       burst_release_one($sformatf("owed response %0d", k));
       wait_cycles(RELEASE_GAP);
-      check(burst_owed <= BURST_LIMIT - k, $sformatf(
+      check(burst_owed <= AXI_MAX_BURSTS - k, $sformatf(
             "%0d bursts outstanding after %0d more responses at the limit", burst_owed, k));
     end
     check_eq(burst_oldest_owed(), stale, "testbench: oldest burst owed after the stale responses");

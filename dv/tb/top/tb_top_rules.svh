@@ -660,7 +660,6 @@
   endtask
 
   // bursts outstanding on the AXI port, from the address handshake to the response, in every test
-  localparam int unsigned RULES_MAX_OUTSTANDING = 8;
   int unsigned rules_outstanding = 0;
   int unsigned rules_outstanding_max = 0;
   bit          rules_outstanding_failed = 1'b0;
@@ -675,7 +674,7 @@
         else rules_outstanding--;
       end
       if (rules_outstanding > rules_outstanding_max) rules_outstanding_max = rules_outstanding;
-      if (rules_outstanding > RULES_MAX_OUTSTANDING && !rules_outstanding_failed) begin
+      if (rules_outstanding > AXI_MAX_BURSTS && !rules_outstanding_failed) begin
         rules_outstanding_failed = 1'b1;
         fail($sformatf("axi: %0d bursts outstanding in cycle %0d", rules_outstanding, cycle));
       end
