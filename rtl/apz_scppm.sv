@@ -617,7 +617,7 @@ module apz_scppm
       .o_idle          (core_idle)
   );
 
-  // a record taken by the dma still counts as busy until it is written
+  // a record taken by the dma counts as busy until its status write is answered
   assign idle = core_idle && !dma_busy;
 
   // output dma
