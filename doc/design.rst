@@ -303,8 +303,7 @@ Inner SISO
 codeword is split into ``64 / M`` segments (four of 945 symbols at M = 16, two
 of 1,512 at 32, one of 2,520 at 64 and one of 2,160 at 128), and every segment
 advances one symbol a cycle in lockstep. At M = 128 a symbol takes two cycles,
-one for each half of its 128 input words. The unit is still being completed,
-and this section follows its current RTL.
+one for each half of its 128 input words.
 
 Forward path
 ============
@@ -393,10 +392,10 @@ Control and cancel
 A start is taken in IDLE. On a cancel the controller stops the reservations
 and reads in the same cycle, stops the extrinsic writes, resets the forward,
 backward and extrinsic pipelines one cycle later, and waits
-``ILV_RD_LAT + 1`` cycles for the reads in flight before it enters DONE. In
-the current RTL ``o_done`` is high in the DONE state, while ``o_busy`` is
-still high, and the next start is taken one cycle later, so the inner SISO
-acknowledges one cycle later than the pass-control rule above.
+``ILV_RD_LAT + 1`` cycles for the reads in flight before it enters DONE.
+``o_done`` is high in the DONE state, while ``o_busy`` is still high, and the
+next start is taken one cycle later, so the inner SISO acknowledges one cycle
+later than the pass-control rule above.
 
 Interfaces
 ==========
