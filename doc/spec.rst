@@ -213,8 +213,9 @@ threshold whose false-hit probability per frame is below 1e-6, counting random
 data and the positions that overlap the marker itself, at a background of 0.01
 photons per slot with a bright signal. ``LOCK_THR`` is the lowest whose
 false-hit probability at one position is below 1e-6. The detection
-probabilities are for a mean of one signal photon per pulse. The sync analysis
-gives the derivation and the figures at other backgrounds.
+probabilities are for a mean of one signal photon per pulse. The performance
+analysis (Marker correlation) gives the derivation and the figures at other
+backgrounds.
 
 .. list-table::
    :header-rows: 1
