@@ -32,7 +32,7 @@
 #define APZ_SYNC_LOCK          0x068u
 #define APZ_ENC_CTRL           0x070u
 
-/* error counters, read-only, any write clears */
+/* error counters, any write clears */
 #define APZ_CNT_DROP_CW        0x100u
 #define APZ_CNT_DROP_BEAT      0x104u
 #define APZ_CNT_LOCK           0x108u
