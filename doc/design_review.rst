@@ -142,8 +142,8 @@ documents it names.
        narrow loop adders.
      - ``make synth UNIT=apz_inner_rec FLIST=rtl/apz_inner_siso.f
        SDC=syn/internal.sdc`` (+638 ps) and ``make synth
-       UNIT=apz_outer_recursion FLIST=rtl/apz_outer_siso.f
-       SDC=syn/internal.sdc`` (+596 ps) at the slow corner, before placement,
+       UNIT=apz_outer_recursion FLIST=rtl/apz_outer_siso.f`` (+596 ps) at
+       the slow corner, before placement,
        and the whole block (``make synth``)
    * - 12
      - With NZ_MAX = 4 and a background of 0.01 at M = 64 nearly every
