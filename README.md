@@ -73,7 +73,7 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Background up to which overflow stays below 1e-3 a codeword, NZ_MAX = 4, Ks = 2 | | 3.9e-3 (M = 16), 1.9e-3 (32), 9.5e-4 (64), 4.8e-4 (128) photons a slot | `make analysis` |
 | Encoder frame period | continuous stream | exactly 3,812 / 6,112 / 10,208 / 17,536 beats | `test-encoder` |
 | Inner pass at M = 16 / outer pass at rate 1/2 with 8 engines | | 1,014 / 989 cycles | `test-inner`, `test-outer` |
-| State-metric recursion in one cycle at 1,876 ps | no negative slack | inner `apz_inner_rec` +638.2 ps synthesized alone and +119.7 ps after layout, outer `apz_outer_recursion` +595.6 ps and +251.4 ps | `make synth SDC=syn/internal.sdc` and `make pnr`, each with `UNIT=apz_inner_rec FLIST=rtl/apz_inner_siso.f` and with `UNIT=apz_outer_recursion FLIST=rtl/apz_outer_siso.f` |
+| State-metric recursion in one cycle at 1,876 ps | no negative slack | inner `apz_inner_rec` +638.2 ps synthesized alone and +119.7 ps after layout, outer `apz_outer_recursion` +595.6 ps and +251.4 ps | `make synth UNIT=apz_inner_rec FLIST=rtl/apz_inner_siso.f SDC=syn/internal.sdc`, `make synth UNIT=apz_outer_recursion FLIST=rtl/apz_outer_siso.f` and `make pnr` with each |
 | Extrinsics per half-iteration and decisions against the C model | bit for bit on every test codeword | no mismatch at every M and rate, in the extrinsics of every half-iteration of both SISOs alone, of the decoder core and of every top-level test that decodes (every written extrinsic, leaving out only codewords from a deliberate double-bit error on), and in the decisions and status records at the top level | `test-inner`, `test-outer`, `test-core`, `test-top-*` |
 | Encoder against the C encoder | bit for bit | no mismatch at every M and rate, with back-pressure and wrong-length frames | `test-encoder`, `test-top-encoder`, `test-top-encoder-modes` |
 | Interleaver | a bijection without bank conflicts | exhaustive at every M and rate, and the conflict assertions of the extrinsic memory never fire | `test-ilv-check`, `test-ileave`, `test-core` |
@@ -177,7 +177,7 @@ any divider or remainder cell left in the whole design after constant folding,
 `make formal` runs the SymbiYosys proofs of the Formal proofs document, and `make
 mutants` runs the faults of `dv/mutants/mutants.tsv` against their tests.
 These are deliberate test bugs, each applied to a copy of the tree, never to
-the product; a survivor must be proved equivalent by eqy
+the product. A survivor must be proved equivalent by eqy
 (`dv/mutants/equivalent.tsv`) or, at most twice, waived with its reason
 (`dv/mutants/waivers.tsv`). Every simulation build carries Verilator's line
 and user coverage (`COVERAGE=0` turns it off), each run writes its own data
