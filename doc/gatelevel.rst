@@ -237,4 +237,4 @@ checked only from reset, in Icarus. Both routes run with zero delay, and
 timing is left to static timing analysis. The three clean frames pass their
 CRC at the first iteration, so the gate-level decode runs one inner and one
 outer pass per codeword. Later iterations, the error paths, the other PPM
-orders and rate 2/3 are covered on the RTL only.
+orders and rate 2/3 are simulated on the RTL only.
