@@ -114,7 +114,7 @@ Tests
    * - no test of its own
      - A clean, strong codeword that passes its CRC after the first outer pass with early stopping on: ITERS is 1 and the record is good. With early stopping off it runs to the limit.
      - Corner case: CRC pass at iteration 1
-     - covered by test-top-modes at every M and rate, and by test-top-errors
+     - passes in ``test-top-modes`` at every M and rate and in ``test-top-errors``
    * - ``test-top-ecc``
      - One job with a limit of 4, at M = 16 (``test-top-ecc``) and M = 128 (``test-top-ecc-128``). A single flip and then a double flip are armed into the channel store while a noisy codeword fills, and a single and a double flip into the extrinsic memory in the second inner pass of an all-erased codeword that decodes alone, armed 0.55 frame periods after its last beat, with the next codeword arriving at once behind each. A single flip leaves the record as the model with ECC_SEC added (GOOD is unaffected), and CNT_CH_SEC counts at least once per inner pass. The double flip in the channel store stops the codeword in its first inner pass (ITERS 0, ECC_DED, no data). The double flip in the extrinsic memory stops the codeword with ITERS 1, because the entry written in the second inner pass is read before the second outer pass completes, with the decisions of the first outer pass when it has data. ``CNT_EXT_SEC`` and ``CNT_EXT_DED`` read 0 before their arms and are then read back to back until they read nonzero. Each must first read nonzero after its arm and before the first address of its codeword's record, and the single flip must be counted after the first iteration of its codeword and before the last, where an iteration is taken as a quarter of the cycles from the codeword's last beat to its record's first address. ``CNT_EXT_SEC`` must not change after that record. Every other record matches the model, IRQ_STATUS.ECC_SEC and ECC_DED are set, the SEC and DED counters of both memories are nonzero and nothing is dropped.
      - Corner case: double-bit error mid-iteration; design review 8
