@@ -278,7 +278,7 @@ Tests
    * - ``test-top-busy-fill``
      - At M = 16, ``STATUS.BUSY`` is read back to back (over 1,000 reads in each window) while the first codeword of a job fills and waits for VERIFY up to four beats before the next marker ends, and while a codeword fills in LOCK with nothing else held, up to four beats before its last beat. Every read gives 0. ``STATUS.BUSY`` then reads 1 while the first and the third codeword decode and 0 once ``CNT_RECORDS`` counts the records, and the three records match the model.
      - ``STATUS.BUSY`` of codewords in the channel store
-     - passes (5,253 checks)
+     - passes (5,257 checks)
    * - ``test-top-enc-soft``
      - Encoder alone at M = 16, rate 1/2. A soft reset is written just after a frame's TLAST is taken, and another while the codeword of a whole frame is on the encoded output (cut at beat 1,005). Each time the next frame is queued in the first cycle of the datapath reset. ``o_data_tready`` is low for the 4 cycles of the datapath reset and high in the first cycle after it, in which the new frame's first beat is taken. The frame before the reset never completes on the output, every beat sent of it matches the model, the frame after the reset is encoded whole as the model, and ``CNT_ENC_FRAMES`` counts only the frames after the resets.
      - Encoder at a soft reset; a user beat in the first cycle after the soft reset
