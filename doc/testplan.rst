@@ -1791,7 +1791,8 @@ nothing was left out, and each codeword ran exactly the model's iteration
 count. Paced, the first frame of the M = 16 rate 2/3 job waits for the records
 of the codewords before it, and the soft reset comes with five frames sent and
 all five reported. That job is at the head without a codeword, so it ends at
-the reset and is not run again, and 11 codewords decode in 29 iterations.
+the reset and is not run again, and 11 codewords decode in 31 iterations
+(29 in the earlier run).
 Unpaced, seven frames had been sent by the reset, one of them was lost, and
 the jobs from the M = 16 rate 2/3 one on were run again at the end, so 14
 codewords decoded in 37 iterations. Note that this seed therefore decodes no
