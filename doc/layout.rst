@@ -75,12 +75,12 @@ out alone. All four have been laid out.
 ================  =========  ======================================================
 unit              cells      split as
 ================  =========  ======================================================
-Outer SISO        64,302     the whole unit at four engines
+Outer SISO        64,389     the whole unit at four engines
                              (``DEFINES=APZ_N_OUTER=4``, 32,696 cells, inside the
                              supported range), which keeps the engine datapath
                              and all of the control, and the state-metric
                              recursion ``apz_outer_recursion`` alone
-Inner SISO        239,633    every distinct sub-module alone: the recursion
+Inner SISO        237,628    every distinct sub-module alone: the recursion
                              ``apz_inner_rec``, the LLR front ``apz_inner_prep``,
                              the control ``apz_inner_ctrl``, the channel fetch
                              ``apz_inner_fetch`` and the lane datapath
@@ -89,7 +89,7 @@ Inner SISO        239,633    every distinct sub-module alone: the recursion
                              ``apz_inner_sgjoin`` of 7,268 cells) and of the
                              extrinsic tree (``apz_inner_extgroup``,
                              ``apz_inner_extjoin`` of 25,694 cells)
-Extrinsic memory  93,003     one bank ``apz_ileave_wbuf`` with its two
+Extrinsic memory  93,032     one bank ``apz_ileave_wbuf`` with its two
                              register-file macros and the write buffer in front
                              of them, of which the unit has 32, the address
                              generator ``apz_ileave_qpp`` and the crossbar

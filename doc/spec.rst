@@ -212,44 +212,28 @@ pair of the order being searched or tracked. ``ACQ_THR`` is the lowest
 threshold whose false-hit probability per frame is below 1e-6, counting random
 data and the positions that overlap the marker itself, at a background of 0.01
 photons per slot with a bright signal. ``LOCK_THR`` is the lowest whose
-false-hit probability at one position is below 1e-6. The detection
-probabilities are for a mean of one signal photon per pulse. The performance
-analysis (Marker correlation) gives the derivation and the figures at other
-backgrounds.
+false-hit probability at one position is below 1e-6. The performance analysis
+(Marker correlation) gives the derivation, the false-hit and detection
+probabilities and the figures at other backgrounds.
 
 .. list-table::
    :header-rows: 1
 
    * - M
      - ``ACQ_THR``
-     - false hits per frame
-     - detection at ``ACQ_THR``
      - ``LOCK_THR``
-     - detection at ``LOCK_THR``
    * - 16
      - 16
-     - 3.7e-7
-     - 0.960
      - 13
-     - 0.998
    * - 32
      - 14
-     - 5.9e-8
-     - 0.993
      - 10
-     - > 0.999
    * - 64
      - 12
-     - 1.2e-7
-     - 0.999
      - 9
-     - > 0.999
    * - 128
      - 11
-     - 8.4e-8
-     - > 0.999
      - 8
-     - > 0.999
 
 ``LOSS_COUNT`` (reset value 3) consecutive misses at the expected position
 drop lock.
@@ -660,7 +644,7 @@ Parameters
      - 32
      - 32
 
-``LLR_W`` is 7 because with 6 bits the fixed-point decoder leaves a few wrong
-bits in codewords that the floating-point decoder corrects, mostly at rate
-2/3. One build ships, with the defaults. The build with ``N_OUTER = 16`` uses 48
+One build ships, with the defaults. The fixed-point loss of the performance
+analysis is measured at ``LLR_W`` = 7 only. The other widths are built and
+tested for bit exactness against the model, and their loss is not measured. The build with ``N_OUTER = 16`` uses 48
 banks of flops and is a test configuration.
