@@ -154,9 +154,12 @@ port. ``i_start`` is a one-cycle pulse with the slot, the channel or decision
 buffer, the descriptor and ``i_start_first``, which marks the codeword's first
 pass on that SISO so that its boundary values read 0. ``o_busy`` is high from
 the cycle after the start until the pass is complete. ``o_done`` pulses once,
-in the first cycle with ``o_busy`` low, when the last read has been made and
-the last extrinsic write (and, on the outer side, the last decision write)
-has been performed. A new start is accepted in that same cycle.
+when the last read has been made and the last extrinsic write (and, on the
+outer side, the last decision write) has been performed. The outer SISO
+raises it in the first cycle with ``o_busy`` low and accepts a new start in
+that same cycle. The inner SISO raises it in its last cycle with ``o_busy``
+high and accepts a new start from the next cycle. The iteration controller
+starts a pass only while ``o_busy`` is low, so it serves both.
 
 ``i_cancel`` may be a pulse or a level while the SISO is busy. A cancel stops
 the reads at once, drops the SISO's internal pipeline and makes no further

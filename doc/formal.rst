@@ -90,9 +90,10 @@ codeword contexts.
 The decision buffer unit (``apz_decbuf``) is cut from the proof. Its CRC
 result, its buffer number, its idle flag and its read data are free on every
 cycle, so every CRC outcome and every drain time is covered. The wrapper
-assumes the pass-control handshake of the SISOs (``o_busy`` from the cycle
-after the start until the pass is complete, ``o_done`` in the first cycle with
-``o_busy`` low), that the DMA reads and returns only decision buffers it
+assumes the pass-control handshake of the SISOs as their pass controllers
+drive it (``o_busy`` from the cycle after the start until the pass is
+complete, ``o_done`` of the outer SISO in the first cycle with ``o_busy`` low
+and that of the inner SISO in its last cycle with ``o_busy`` high), that the DMA reads and returns only decision buffers it
 holds, that decisions arrive only during an outer pass and for its buffer,
 that a ready codeword is held until it is taken, and that the channel store
 offers only a buffer the controller does not hold, with consecutive sequence

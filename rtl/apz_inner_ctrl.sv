@@ -256,6 +256,8 @@ module apz_inner_ctrl
 
   // done pulse
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done && !o_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> o_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy && !o_done |=> o_busy);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |=> o_busy);
 
   // port copies of the mode

@@ -227,6 +227,7 @@ module apz_chbuf_formal
 
   // siso pass control
   logic in_busy_q;
+  logic in_done_q;
   logic out_busy_q;
   logic in_start_q;
   logic out_start_q;
@@ -242,6 +243,7 @@ module apz_chbuf_formal
       .i_out_busy   (i_out_busy),
       .i_out_done   (i_out_done),
       .o_in_busy_q  (in_busy_q),
+      .o_in_done_q  (in_done_q),
       .o_out_busy_q (out_busy_q),
       .o_in_start_q (in_start_q),
       .o_out_start_q(out_start_q)
@@ -369,7 +371,8 @@ module apz_chbuf_formal
             assert (u_ctl.outer_active_r && u_ctl.outer_ctx_r == 2'(i));
         end
       end
-      f_in_active : assert (u_ctl.inner_active_r == (in_start || in_start_q || in_busy_q));
+      f_in_active :
+      assert (u_ctl.inner_active_r == (in_start || in_start_q || (in_busy_q && !in_done_q)));
       f_out_active : assert (u_ctl.outer_active_r == (out_start || out_start_q || out_busy_q));
       if (u_ctl.count_r != '0) f_seq_known : assert (u_ctl.seq_known_r);
       if (u_ctl.seq_known_r) begin

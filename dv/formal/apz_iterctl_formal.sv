@@ -154,6 +154,7 @@ module apz_iterctl_formal
 
   // siso pass control
   logic in_busy_q;
+  logic in_done_q;
   logic out_busy_q;
   logic in_start_q;
   logic out_start_q;
@@ -169,6 +170,7 @@ module apz_iterctl_formal
       .i_out_busy   (i_out_busy),
       .i_out_done   (i_out_done),
       .o_in_busy_q  (in_busy_q),
+      .o_in_done_q  (in_done_q),
       .o_out_busy_q (out_busy_q),
       .o_in_start_q (in_start_q),
       .o_out_start_q(out_start_q)
@@ -217,10 +219,11 @@ module apz_iterctl_formal
             assert (u_ctl.outer_active_r && u_ctl.outer_ctx_r == 2'(i));
         end
       end
-      f_in_active : assert (u_ctl.inner_active_r == (in_start || in_start_q || in_busy_q));
+      f_in_active :
+      assert (u_ctl.inner_active_r == (in_start || in_start_q || (in_busy_q && !in_done_q)));
       f_out_active : assert (u_ctl.outer_active_r == (out_start || out_start_q || out_busy_q));
       if (u_ctl.in_cancel_count_r != '0)
-        f_in_cancel : assert (u_ctl.in_cancel_q && u_ctl.inner_stop);
+        f_in_cancel : assert (u_ctl.in_cancel_q && (u_ctl.inner_stop || in_done_q));
       if (u_ctl.out_cancel_count_r != '0)
         f_out_cancel : assert (u_ctl.out_cancel_q && u_ctl.outer_stop);
       if (!u_ctl.in_late_r) begin

@@ -365,6 +365,7 @@ module apz_records_formal
 
   // siso pass control
   logic in_busy_q;
+  logic in_done_q;
   logic out_busy_q;
   logic in_start_q;
   logic out_start_q;
@@ -380,6 +381,7 @@ module apz_records_formal
       .i_out_busy   (i_out_busy),
       .i_out_done   (i_out_done),
       .o_in_busy_q  (in_busy_q),
+      .o_in_done_q  (in_done_q),
       .o_out_busy_q (out_busy_q),
       .o_in_start_q (in_start_q),
       .o_out_start_q(out_start_q)
@@ -574,7 +576,8 @@ module apz_records_formal
         f_dec_dma : assert (u_ctl.dec_dma_r == dma_holds);
         if (n_dma && u_dma.cmp_r.has_data) f_cmp_buf : assert (int'(u_dma.cmp_r.decbuf) < N_DECBUF);
         if (u_dma.free_valid_r) f_free_buf : assert (int'(u_dma.free_buf_r) < N_DECBUF);
-        f_in_active : assert (u_ctl.inner_active_r == (in_start || in_start_q || in_busy_q));
+        f_in_active :
+        assert (u_ctl.inner_active_r == (in_start || in_start_q || (in_busy_q && !in_done_q)));
         f_out_active : assert (u_ctl.outer_active_r == (out_start || out_start_q || out_busy_q));
         f_ctx_count : assert (u_ctl.count_r <= 3'(N_CTX));
       end
