@@ -397,8 +397,7 @@ and reads in the same cycle, stops the extrinsic writes, resets the forward,
 backward and extrinsic pipelines one cycle later, and waits
 ``ILV_RD_LAT + 1`` cycles for the reads in flight before it enters DONE.
 ``o_done`` is high in the DONE state, while ``o_busy`` is still high, and the
-next start is taken one cycle later, so the inner SISO acknowledges one cycle
-later than the pass-control rule above.
+next start is taken in IDLE one cycle later, as Pass control gives.
 
 Interfaces
 ==========
