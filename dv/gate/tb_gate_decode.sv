@@ -1,30 +1,20 @@
 module tb_gate_decode;
 
-  parameter integer FRAMES = 3;
-  parameter integer WATCHDOG_CYCLES = 150000;
+  // sizes of the vector arrays: 7 frames of 1,255 bytes, or 65,536 slot beats
+  localparam integer MAX_FRAMES = 7;
+  localparam integer MAX_USER_BEATS = (1255 + 7) / 8;
+  localparam integer MAX_INPUT = 65536;
+  localparam integer SETUP_WORDS = 8;
 
-  // frame and ring layout at M = 16, rate 1/2
-  localparam integer FRAME_BYTES = 940;
-  localparam integer FRAME_BEATS = (FRAME_BYTES + 7) / 8;
-  localparam integer RING_ENTRIES = 4;
+  // ring layout
+  localparam integer RING_ENTRIES = 8;
   localparam integer ENTRY_WORDS = 2048 / 16;
   localparam integer STATUS_WORD = 12'h7E0 / 16;
   localparam integer RING_WORDS = RING_ENTRIES * ENTRY_WORDS;
   localparam [39:0] RING_BASE = 40'h00_0010_0000;
 
-  // job, encoder and control settings
-  localparam [7:0] JOB_ID = 8'h5A;
-  localparam integer ITER_LIMIT = 8;
-  localparam integer EARLY_STOP = 1;
-  localparam integer SCALE = 16;
-  localparam integer ERASE = 40;
-  localparam integer PULSE = 2;
-  localparam [31:0] JOB_CFG = {
-    JOB_ID, 11'd0, 5'(ITER_LIMIT), 2'd0, 1'(EARLY_STOP), 1'b0, 2'd0, 2'd0
-  };
-  localparam [31:0] JOB_LLR = {4'd0, 12'(ERASE), 8'd0, 8'(SCALE)};
-  localparam [31:0] ENC_CTRL = {16'd0, 4'(PULSE), 3'd0, 1'b0, 2'd0, 2'd0, 3'd0, 1'b1};
-  localparam [31:0] CTRL_ENABLE_LOOPBACK = 32'h3;
+  localparam [31:0] CTRL_ENABLE = 32'h1;
+  localparam [31:0] CTRL_LOOPBACK = 32'h2;
   localparam [31:0] IRQ_RECORD = 32'h1;
   localparam [31:0] IRQ_JOB_END = 32'h2;
   localparam [31:0] IRQ_LOCK = 32'h8;
@@ -32,6 +22,23 @@ module tb_gate_decode;
   localparam [31:0] FLAG_CRC_OK = 32'h2;
   localparam [31:0] FLAG_OVERFLOW = 32'h4;
   localparam [31:0] FLAG_HAS_DATA = 32'h200;
+
+  // the case, as the vector generator writes it
+  reg     [ 31:0] params;
+  reg     [ 31:0] job_cfg;
+  reg     [ 31:0] job_llr;
+  reg             slot_input;
+  reg     [  3:0] pulse;
+  integer         frames;
+  integer         frame_beats;
+  integer         frame_bytes;
+  integer         user_beats;
+  reg     [  7:0] last_keep;
+  integer         input_words;
+  integer         cycle_limit = 32'h7FFF_FFFF;
+  reg     [ 31:0] expected   [0:MAX_FRAMES-1];
+  reg     [ 79:0] input_word [0:MAX_INPUT-1];
+  reg     [ 63:0] decided    [0:MAX_FRAMES*MAX_USER_BEATS-1];
 
   reg             clk = 1'b0;
   reg             rst_n = 1'b0;
@@ -43,6 +50,9 @@ module tb_gate_decode;
   reg     [ 31:0] apb_pwdata = 32'h0;
   reg     [  3:0] apb_pstrb = 4'h0;
 
+  reg             slot_tvalid = 1'b0;
+  reg     [ 63:0] slot_tdata = 64'h0;
+  reg     [ 15:0] slot_tuser = 16'h0;
   reg             data_tvalid = 1'b0;
   reg     [ 63:0] data_tdata = 64'h0;
   reg     [  7:0] data_tkeep = 8'h0;
@@ -82,10 +92,10 @@ module tb_gate_decode;
   apz_scppm u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
-      .i_slot_tvalid(1'b0),
+      .i_slot_tvalid(slot_tvalid),
       .o_slot_tready(slot_tready),
-      .i_slot_tdata (64'h0),
-      .i_slot_tuser (16'h0),
+      .i_slot_tdata (slot_tdata),
+      .i_slot_tuser (slot_tuser),
       .i_data_tvalid(data_tvalid),
       .o_data_tready(data_tready),
       .i_data_tdata (data_tdata),
@@ -126,11 +136,8 @@ module tb_gate_decode;
       .o_irq        (irq)
   );
 
-  // vectors from the c model
-  reg     [ 63:0] user_beat  [0:FRAMES*FRAME_BEATS-1];
-  reg     [ 31:0] expected   [0:FRAMES];
-  string          user_file;
-  string          expect_file;
+  string          vector_dir;
+  integer         records_seen = 0;
 
   task automatic fail(input string message);
     begin
@@ -142,7 +149,7 @@ module tb_gate_decode;
   // cycle watchdog
   always @(posedge clk) begin
     cycle = cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
+    if (cycle > cycle_limit) begin
       $display("gate-decode: FAIL, watchdog after %0d cycles with %0d errors", cycle, errors);
       $fatal(1, "gate-decode: watchdog");
     end
@@ -154,11 +161,11 @@ module tb_gate_decode;
 
   always @(posedge clk) begin
     if (data_tvalid && data_tready === 1'b1) beats_sent = beats_sent + 1;
-    if (source_on && beats_sent < FRAMES * FRAME_BEATS) begin
+    if (source_on && !slot_input && beats_sent < input_words) begin
       data_tvalid <= 1'b1;
-      data_tdata  <= user_beat[beats_sent];
-      if (beats_sent % FRAME_BEATS == FRAME_BEATS - 1) begin
-        data_tkeep <= 8'h0F;
+      data_tdata  <= input_word[beats_sent][63:0];
+      if (beats_sent % user_beats == user_beats - 1) begin
+        data_tkeep <= last_keep;
         data_tlast <= 1'b1;
       end else begin
         data_tkeep <= 8'hFF;
@@ -171,7 +178,27 @@ module tb_gate_decode;
       data_tlast  <= 1'b0;
     end
     if (rst_n && data_tready !== 1'b0 && data_tready !== 1'b1) fail("o_data_tready unknown");
-    if (rst_n && tx_tvalid !== 1'b0) fail("o_tx_tvalid not low in loopback");
+    if (rst_n && tx_tvalid !== 1'b0) fail("o_tx_tvalid not low");
+    if (source_on && slot_tready !== 1'b1) fail("o_slot_tready not high");
+  end
+
+  // received slot beats, driven at the falling edge, where the record count of the rising edge
+  // has settled. The slot input takes a beat in every valid cycle, so a frame starts only while
+  // at most two earlier codewords are held, to avoid a drop for want of a channel buffer.
+  integer slots_sent = 0;
+
+  always @(negedge clk) begin
+    if (slot_tvalid) slots_sent = slots_sent + 1;
+    if (source_on && slot_input && slots_sent < input_words
+        && slots_sent / frame_beats <= records_seen + 2) begin
+      slot_tvalid = 1'b1;
+      slot_tdata  = input_word[slots_sent][63:0];
+      slot_tuser  = input_word[slots_sent][79:64];
+    end else begin
+      slot_tvalid = 1'b0;
+      slot_tdata  = 64'h0;
+      slot_tuser  = 16'h0;
+    end
   end
 
   // axi4 memory over the ring: W beats are taken only for an accepted address
@@ -183,7 +210,6 @@ module tb_gate_decode;
   integer         burst_head = 0;
   integer         burst_beat = 0;
   integer         responses = 0;
-  integer         records_seen = 0;
   integer         k;
   integer         word;
   reg     [ 39:0] offset;
@@ -300,7 +326,7 @@ module tb_gate_decode;
     end
   endtask
 
-  // the ring entry of frame f holds the user bytes, the status record and nothing else
+  // the ring entry of frame f holds the model's decisions, the status record and nothing else
   reg [7:0] status[0:31];
   reg [7:0] expected_status[0:31];
 
@@ -312,7 +338,7 @@ module tb_gate_decode;
     integer wrong_status;
     reg [31:0] flags;
     reg [ 7:0] got;
-    reg [ 7:0] sent;
+    reg [ 7:0] model;
     reg        was_written;
     begin
       base = f * ENTRY_WORDS;
@@ -321,12 +347,13 @@ module tb_gate_decode;
       for (b = 0; b < STATUS_WORD * 16; b = b + 1) begin
         got = memory[base+b/16][8*(b%16)+:8];
         was_written = written[base+b/16][b%16];
-        sent = user_beat[f*FRAME_BEATS+b/8][8*(b%8)+:8];
-        if (b < FRAME_BYTES) begin
+        if (b < frame_bytes) begin
+          model = decided[f*user_beats+b/8][8*(b%8)+:8];
           if (!was_written) wrong_mask = wrong_mask + 1;
-          else if (got !== sent) begin
+          else if (got !== model) begin
             if (wrong_data < 4)
-              $display("gate-decode: frame %0d byte %0d is 0x%02h, sent 0x%02h", f, b, got, sent);
+              $display("gate-decode: frame %0d byte %0d is 0x%02h, the model decides 0x%02h", f,
+                       b, got, model);
             wrong_data = wrong_data + 1;
           end
         end else if (was_written) wrong_mask = wrong_mask + 1;
@@ -337,9 +364,9 @@ module tb_gate_decode;
 
       // status record as specified for the frame and its job
       flags = FLAG_HAS_DATA;
-      if (expected[f+1][8]) flags = flags | FLAG_CRC_OK;
-      if (expected[f+1][31:16] != 0) flags = flags | FLAG_OVERFLOW;
-      if (expected[f+1][8] && expected[f+1][31:16] == 0) flags = flags | FLAG_GOOD;
+      if (expected[f][8]) flags = flags | FLAG_CRC_OK;
+      if (expected[f][31:16] != 0) flags = flags | FLAG_OVERFLOW;
+      if (expected[f][8] && expected[f][31:16] == 0) flags = flags | FLAG_GOOD;
       for (b = 0; b < 32; b = b + 1) begin
         status[b] = memory[base+STATUS_WORD+b/16][8*(b%16)+:8];
         expected_status[b] = 8'h00;
@@ -348,21 +375,21 @@ module tb_gate_decode;
       end
       expected_status[0]  = f[7:0];
       expected_status[1]  = f[15:8];
-      expected_status[2]  = JOB_ID;
-      expected_status[3]  = 8'(EARLY_STOP << 5);
-      expected_status[4]  = expected[f+1][7:0];
-      expected_status[5]  = 8'(ITER_LIMIT);
-      expected_status[6]  = expected[f+1][23:16];
-      expected_status[7]  = expected[f+1][31:24];
+      expected_status[2]  = job_cfg[31:24];
+      expected_status[3]  = job_cfg[7:0] & 8'h33;
+      expected_status[4]  = expected[f][7:0];
+      expected_status[5]  = 8'(job_cfg[12:8]);
+      expected_status[6]  = expected[f][23:16];
+      expected_status[7]  = expected[f][31:24];
       expected_status[8]  = flags[7:0];
       expected_status[9]  = flags[15:8];
       expected_status[10] = flags[23:16];
       expected_status[11] = flags[31:24];
-      expected_status[12] = 8'(FRAME_BYTES);
-      expected_status[13] = 8'(FRAME_BYTES >> 8);
-      expected_status[14] = 8'(ERASE);
-      expected_status[15] = 8'(ERASE >> 8);
-      expected_status[16] = 8'(SCALE);
+      expected_status[12] = frame_bytes[7:0];
+      expected_status[13] = frame_bytes[15:8];
+      expected_status[14] = job_llr[23:16];
+      expected_status[15] = 8'(job_llr[27:24]);
+      expected_status[16] = job_llr[7:0];
       wrong_status = 0;
       for (b = 0; b < 32; b = b + 1) begin
         if (status[b] !== expected_status[b]) begin
@@ -373,34 +400,99 @@ module tb_gate_decode;
       end
       if (wrong_status != 0) fail($sformatf("frame %0d: %0d status bytes differ", f, wrong_status));
       else
-        $display("gate-decode: frame %0d decoded, %0d iterations, flags 0x%03h", f, status[4],
-                 {status[9], status[8]});
+        $display("gate-decode: frame %0d decoded, %0d iterations, %0d overflowed, flags 0x%03h",
+                 f, status[4], {status[7], status[6]}, {status[9], status[8]});
+    end
+  endtask
+
+  // vector files, each read up to its array size and checked for the word count of the case
+  integer vector_file;
+  integer vector_count;
+  reg [79:0] vector_value;
+
+  task automatic open_vectors(input string name);
+    begin
+      vector_file = $fopen({vector_dir, "/", name}, "r");
+      if (vector_file == 0) begin
+        $display("gate-decode: FAIL, cannot read %0s/%0s", vector_dir, name);
+        $fatal(1, "gate-decode: no vectors");
+      end
+      vector_count = 0;
+    end
+  endtask
+
+  task automatic check_count(input string name, input integer count);
+    begin
+      $fclose(vector_file);
+      if (vector_count != count) begin
+        $display("gate-decode: FAIL, %0s/%0s holds %0d words, expected %0d", vector_dir, name,
+                 vector_count, count);
+        $fatal(1, "gate-decode: vectors do not match their setup");
+      end
     end
   endtask
 
   integer f;
   integer w;
+  integer good;
+  integer overflowed;
+  reg [31:0] setup[0:SETUP_WORDS+MAX_FRAMES-1];
 
   initial begin
-    if (!$value$plusargs("user=%s", user_file) || !$value$plusargs("expect=%s", expect_file)) begin
-      $display("gate-decode: FAIL, +user= and +expect= name the vector files");
+    if (!$value$plusargs("vectors=%s", vector_dir)) begin
+      $display("gate-decode: FAIL, +vectors= names the folder of the vector files");
       $fatal(1, "gate-decode: no vectors");
     end
-    for (w = 0; w < FRAMES * FRAME_BEATS; w = w + 1) user_beat[w] = 64'hx;
-    for (w = 0; w <= FRAMES; w = w + 1) expected[w] = 32'hx;
-    $readmemh(user_file, user_beat);
-    $readmemh(expect_file, expected);
-    for (w = 0; w <= FRAMES; w = w + 1) begin
-      if (^expected[w] === 1'bx) begin
-        $display("gate-decode: FAIL, %0s has no word %0d", expect_file, w);
-        $fatal(1, "gate-decode: short vectors");
-      end
+
+    // the case and the model's results
+    open_vectors("setup.hex");
+    while (vector_count < SETUP_WORDS + MAX_FRAMES
+           && $fscanf(vector_file, "%h", vector_value) == 1) begin
+      setup[vector_count] = vector_value[31:0];
+      vector_count = vector_count + 1;
     end
-    if (^user_beat[FRAMES*FRAME_BEATS-1] === 1'bx) begin
-      $display("gate-decode: FAIL, %0s holds fewer than %0d beats", user_file,
-               FRAMES * FRAME_BEATS);
-      $fatal(1, "gate-decode: short vectors");
+    if (vector_count < SETUP_WORDS) check_count("setup.hex", SETUP_WORDS);
+    params = setup[0];
+    job_cfg = setup[1];
+    job_llr = setup[2];
+    slot_input = setup[3][31];
+    pulse = setup[3][19:16];
+    frames = setup[3][15:0];
+    frame_beats = setup[4];
+    frame_bytes = setup[5];
+    input_words = setup[6];
+    cycle_limit = setup[7];
+    user_beats = (frame_bytes + 7) / 8;
+    last_keep = frame_bytes % 8 == 0 ? 8'hFF : 8'((1 << (frame_bytes % 8)) - 1);
+    if (frames < 1 || frames > MAX_FRAMES || frame_bytes < 1 || user_beats > MAX_USER_BEATS
+        || input_words > MAX_INPUT || frame_beats < 1) begin
+      $display("gate-decode: FAIL, %0d frames of %0d bytes and %0d input words exceed the arrays",
+               frames, frame_bytes, input_words);
+      $fatal(1, "gate-decode: vectors too large");
     end
+    check_count("setup.hex", SETUP_WORDS + frames);
+    good = 0;
+    overflowed = 0;
+    for (f = 0; f < frames; f = f + 1) begin
+      expected[f] = setup[SETUP_WORDS+f];
+      if (expected[f][8] && expected[f][31:16] == 0) good = good + 1;
+      if (expected[f][31:16] != 0) overflowed = overflowed + 1;
+    end
+
+    open_vectors("input.hex");
+    while (vector_count < MAX_INPUT && $fscanf(vector_file, "%h", vector_value) == 1) begin
+      input_word[vector_count] = vector_value;
+      vector_count = vector_count + 1;
+    end
+    check_count("input.hex", input_words);
+    open_vectors("decided.hex");
+    while (vector_count < MAX_FRAMES * MAX_USER_BEATS
+           && $fscanf(vector_file, "%h", vector_value) == 1) begin
+      decided[vector_count] = vector_value[63:0];
+      vector_count = vector_count + 1;
+    end
+    check_count("decided.hex", frames * user_beats);
+
     for (w = 0; w < RING_WORDS; w = w + 1) begin
       memory[w]  = 128'h0;
       written[w] = 16'h0;
@@ -412,53 +504,72 @@ module tb_gate_decode;
 
     // the build the vectors were made for
     reg_check(12'h000, 32'hFFFF_FFFF, 32'h4150_5A01, "ID");
-    reg_check(12'h004, 32'hFFFF_FFFF, expected[0], "PARAMS");
+    reg_check(12'h004, 32'hFFFF_FFFF, params, "PARAMS");
     if (slot_tready !== 1'b1) fail("o_slot_tready not high after reset");
 
-    // ring, loopback job and encoder
+    // ring, job, and the encoder in loopback
     reg_write(12'h050, RING_BASE[31:0]);
     reg_write(12'h054, {24'h0, RING_BASE[39:32]});
     reg_write(12'h058, RING_ENTRIES);
     reg_write(12'h014, IRQ_RECORD);
-    reg_write(12'h020, JOB_CFG);
-    reg_write(12'h024, JOB_LLR);
-    reg_write(12'h028, FRAMES);
+    reg_write(12'h020, job_cfg);
+    reg_write(12'h024, job_llr);
+    reg_write(12'h028, frames);
     reg_write(12'h02C, 32'h1);
-    reg_check(12'h030, 32'hFFFF_FFFF, {16'h0, JOB_ID, 8'h01}, "JOB_STATUS after the push");
-    reg_write(12'h008, CTRL_ENABLE_LOOPBACK);
-    reg_write(12'h070, ENC_CTRL);
+    reg_check(12'h030, 32'hFFFF_FFFF, {16'h0, job_cfg[31:24], 8'h01}, "JOB_STATUS after the push");
+    if (slot_input) begin
+      reg_write(12'h008, CTRL_ENABLE);
+    end else begin
+      reg_write(12'h008, CTRL_ENABLE | CTRL_LOOPBACK);
+      reg_write(12'h070, {16'h0, pulse, 3'd0, job_cfg[4], 2'd0, job_cfg[1:0], 4'h1});
+    end
     source_on = 1'b1;
-    $display("gate-decode: %0d user frames offered in cycle %0d", FRAMES, cycle);
+    $display("gate-decode: %0d frames at M = %0d, rate %0s, offered on the %0s in cycle %0d",
+             frames, 16 << job_cfg[1:0], job_cfg[4] ? "2/3" : "1/2",
+             slot_input ? "slot input" : "user frame input", cycle);
 
-    reg_wait(12'h00C, 32'h3, 32'h2, 4 * 3812, "STATUS.SYNC LOCK");
-    reg_wait(12'h060, 32'hFFFF, FRAMES, WATCHDOG_CYCLES - cycle - 1000,
+    reg_wait(12'h00C, 32'h3, 32'h2, 4 * frame_beats, "STATUS.SYNC LOCK");
+    reg_wait(12'h060, 32'hFFFF, frames, cycle_limit - cycle - 1000,
              "RING_WR_IDX at the last record");
     repeat (200) @(negedge clk);
 
-    // frames, records and counters
-    if (beats_sent != FRAMES * FRAME_BEATS)
-      fail($sformatf("%0d user beats taken, %0d sent", beats_sent, FRAMES * FRAME_BEATS));
-    if (records_seen != FRAMES)
-      fail($sformatf("%0d status records written, expected %0d", records_seen, FRAMES));
+    // frames and records
+    if (slot_input && slots_sent != input_words)
+      fail($sformatf("%0d slot beats taken, %0d sent", slots_sent, input_words));
+    if (!slot_input && beats_sent != input_words)
+      fail($sformatf("%0d user beats taken, %0d sent", beats_sent, input_words));
+    if (records_seen != frames)
+      fail($sformatf("%0d status records written, expected %0d", records_seen, frames));
     if (bursts != 0 || responses != 0 || m_awvalid !== 1'b0 || m_wvalid !== 1'b0)
       fail("AXI traffic after the last record");
-    for (f = 0; f < FRAMES; f = f + 1) check_entry(f);
-    for (w = FRAMES * ENTRY_WORDS; w < RING_WORDS; w = w + 1) begin
+    for (f = 0; f < frames; f = f + 1) check_entry(f);
+    for (w = frames * ENTRY_WORDS; w < RING_WORDS; w = w + 1) begin
       if (written[w] != 0) fail($sformatf("ring word %0d written past the last record", w));
     end
-    reg_check(12'h060, 32'hFFFF_FFFF, FRAMES, "RING_WR_IDX");
-    reg_check(12'h038, 32'hFFFF_FFFF, FRAMES, "NEXT_SEQ");
-    reg_check(12'h03C, 32'hFFFF_FFFF, FRAMES, "OLDEST_SEQ");
-    reg_check(12'h030, 32'hFFFF_FFFF, {5'b0, 1'b1, 2'd0, JOB_ID, 16'h0}, "JOB_STATUS");
+
+    // indices, job, sync and counters
+    reg_check(12'h060, 32'hFFFF_FFFF, frames, "RING_WR_IDX");
+    reg_check(12'h038, 32'hFFFF_FFFF, frames, "NEXT_SEQ");
+    reg_check(12'h03C, 32'hFFFF_FFFF, frames, "OLDEST_SEQ");
+    reg_check(12'h030, 32'hFFFF_FFFF, {5'b0, 1'b1, 2'd0, job_cfg[31:24], 16'h0}, "JOB_STATUS");
     reg_check(12'h00C, 32'hFFFF_FFFF, 32'h2, "STATUS");
+    reg_check(12'h100, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
+    reg_check(12'h104, 32'hFFFF_FFFF, 0, "CNT_DROP_BEAT");
     reg_check(12'h108, 32'hFFFF_FFFF, 1, "CNT_LOCK");
     reg_check(12'h10C, 32'hFFFF_FFFF, 0, "CNT_LOCK_LOSS");
-    reg_check(12'h100, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
-    reg_check(12'h124, 32'hFFFF_FFFF, FRAMES, "CNT_GOOD");
-    reg_check(12'h128, 32'hFFFF_FFFF, 0, "CNT_FAILED");
-    reg_check(12'h130, 32'hFFFF_FFFF, FRAMES, "CNT_RECORDS");
-    reg_check(12'h134, 32'hFFFF_FFFF, FRAMES, "CNT_ENC_FRAMES");
+    reg_check(12'h110, 32'hFFFF_FFFF, 0, "CNT_CH_SEC");
+    reg_check(12'h114, 32'hFFFF_FFFF, 0, "CNT_CH_DED");
+    reg_check(12'h118, 32'hFFFF_FFFF, 0, "CNT_EXT_SEC");
+    reg_check(12'h11C, 32'hFFFF_FFFF, 0, "CNT_EXT_DED");
+    reg_check(12'h120, 32'hFFFF_FFFF, overflowed, "CNT_OVF_CW");
+    reg_check(12'h124, 32'hFFFF_FFFF, good, "CNT_GOOD");
+    reg_check(12'h128, 32'hFFFF_FFFF, frames - good, "CNT_FAILED");
+    reg_check(12'h12C, 32'hFFFF_FFFF, 0, "CNT_WDOG");
+    reg_check(12'h130, 32'hFFFF_FFFF, frames, "CNT_RECORDS");
+    reg_check(12'h134, 32'hFFFF_FFFF, slot_input ? 0 : frames, "CNT_ENC_FRAMES");
     reg_check(12'h138, 32'hFFFF_FFFF, 0, "CNT_ENC_LEN_ERR");
+    reg_check(12'h13C, 32'hFFFF_FFFF, 0, "CNT_AXI_ERR");
+    reg_check(12'h140, 32'hFFFF_FFFF, 0, "CNT_BRESP_TIMEOUT");
     reg_check(12'h010, 32'hFFFF_FFFF, IRQ_RECORD | IRQ_JOB_END | IRQ_LOCK, "IRQ_STATUS");
     if (irq !== 1'b1) fail("o_irq not high with IRQ_STATUS.RECORD enabled");
     reg_write(12'h010, 32'h1FFF);
@@ -466,7 +577,8 @@ module tb_gate_decode;
     if (irq !== 1'b0) fail("o_irq still high after the status was cleared");
 
     if (errors == 0) begin
-      $display("gate-decode: PASS, %0d frames decoded and recorded in %0d cycles", FRAMES, cycle);
+      $display("gate-decode: PASS, %0d frames decoded and recorded in %0d cycles, %0d good", frames,
+               cycle, good);
       $finish;
     end else begin
       $display("gate-decode: FAIL, %0d errors", errors);

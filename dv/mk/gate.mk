@@ -1,7 +1,7 @@
 # gate-level runs of the synthesized netlist, outside CI: make gate starts the netlist from unknown
-# state in Icarus and checks the reset, make gate-decode runs a loopback decode on the RTL and then
-# on the netlist in Verilator, and make gate-decode-unit GATE_UNIT=<module> runs the decode with
-# one unit's netlist in place of its RTL. GATE_NETLIST picks another netlist, and GATE_MEMORY caps
+# state in Icarus and checks the reset, make gate-decode runs the decode cases on the RTL and then
+# on the netlist in Verilator, and make gate-decode-unit GATE_UNIT=<module> runs them with one
+# unit's netlist in place of its RTL. GATE_NETLIST picks another netlist, and GATE_MEMORY caps
 # each simulation process in bytes
 
 GATE_SYN_DIR := $(BUILD)/syn/apz_scppm
@@ -53,17 +53,40 @@ gate: gate-check
 	@grep -q "^gate: PASS" $(GATE_DIR)/run.log || { echo "gate: no pass line in $(GATE_DIR)/run.log"; \
 		exit 1; }
 
-# loopback decode: GATE_FRAMES user frames from model seeds GATE_SEED onwards, and the default
-# build's parameters (NZ_MAX, LLR_W, SM_W, N_OUTER, WIN_LEN), which the testbench checks against
-# PARAMS before it uses the model's iteration counts
-GATE_FRAMES ?= 3
+# decode cases of the vector generator, from model seed GATE_SEED on: clean frames through the
+# loopback at M = 16, noisy frames on the slot input at M = 16 (iterations, a failure at the limit
+# and an overflow) and at M = 64, rate 2/3. The build parameters are the default build's (NZ_MAX,
+# LLR_W, SM_W, N_OUTER, WIN_LEN), which the testbench checks against PARAMS before it uses the
+# model's results. One build of the testbench runs every case, because it reads the case at run
+# time.
+GATE_CASES ?= clean noisy m64
 GATE_SEED ?= 1000
 GATE_BUILD_PARAMS := 4 7 8 8 32
 GATE_DECODE_TIMEOUT ?= 3600
 GATE_JOBS ?= 2
-GATE_VECTORS := $(GATE_DIR)/decode/user.hex $(GATE_DIR)/decode/expect.hex
-GATE_RUN_ARGS = +user=$(GATE_DIR)/decode/user.hex +expect=$(GATE_DIR)/decode/expect.hex \
-	+verilator+seed+7 +verilator+rand+reset+2
+GATE_RUN_ARGS := +verilator+seed+7 +verilator+rand+reset+2
+
+# runs the cases on one build: $(1) names the run, $(2) is the binary, $(3) the log prefix and
+# $(4) any further arguments. The vectors are written again for every run, so a new GATE_SEED
+# always takes effect, and a case that fails leaves the others to run before the target fails.
+define gate_run
+	@test -n "$(GATE_CASES)" || { echo "gate-decode: GATE_CASES is empty"; exit 1; }
+	@failed=""; \
+	for case in $(GATE_CASES); do \
+		mkdir -p $(GATE_DIR)/decode/$$case; \
+		$(GATE_DIR)/apz_gate_vectors $(GATE_DIR)/decode/$$case $$case $(GATE_SEED) \
+			$(GATE_BUILD_PARAMS) || { failed="$$failed $$case"; continue; }; \
+		/usr/bin/time -f "gate-decode: $(1) run of $$case %e s, %M kB" \
+			timeout $(GATE_DECODE_TIMEOUT) $(2) +vectors=$(GATE_DIR)/decode/$$case \
+			$(GATE_RUN_ARGS) $(4) 2>&1 | tee $(3).$$case.log; \
+		if [ $${PIPESTATUS[0]} -ne 0 ]; then \
+			echo "gate-decode: $(1) run of $$case failed or timed out"; failed="$$failed $$case"; \
+		elif ! grep -q "^gate-decode: PASS" $(3).$$case.log; then \
+			echo "gate-decode: no pass line in $(3).$$case.log"; failed="$$failed $$case"; \
+		fi; \
+	done; \
+	test -z "$$failed" || { echo "gate-decode: $(1) failed:$$failed"; exit 1; }
+endef
 
 # the standard cells become yosys gates through their liberty functions at the corner synthesis
 # used, and the macros stay instances for the testbench's models
@@ -84,30 +107,21 @@ $(GATE_DIR)/apz_gate_vectors: $(MODEL_SRCS) $(MODEL_HDRS) dv/gate/apz_gate_vecto
 	mkdir -p $(GATE_DIR)
 	$(CC) $(CFLAGS_MODEL) -I$(MODEL_INC) -o $@ $(MODEL_SRCS) dv/gate/apz_gate_vectors.c -lm
 
-$(GATE_VECTORS) &: $(GATE_DIR)/apz_gate_vectors
-	mkdir -p $(GATE_DIR)/decode
-	$< $(GATE_DIR)/decode $(GATE_FRAMES) $(GATE_SEED) 2 16 40 8 1 $(GATE_BUILD_PARAMS)
-
 $(GATE_DIR)/rtl/Vtb_gate_decode: dv/gate/tb_gate_decode.sv $(shell cat rtl/apz_scppm.f 2>/dev/null)
 	@command -v $(VERILATOR) >/dev/null || { echo "gate-decode: $(VERILATOR) not found"; exit 1; }
 	mkdir -p $(GATE_DIR)/rtl
 	$(VERILATOR) $(VSIM_FLAGS) --build-jobs $(GATE_JOBS) --top-module tb_gate_decode \
-		-GFRAMES=$(GATE_FRAMES) -Mdir $(GATE_DIR)/rtl -o Vtb_gate_decode -f rtl/apz_scppm.f \
+		-Mdir $(GATE_DIR)/rtl -o Vtb_gate_decode -f rtl/apz_scppm.f \
 		dv/gate/tb_gate_decode.sv >$(GATE_DIR)/rtl.build.log 2>&1 \
 		|| { tail -n 30 $(GATE_DIR)/rtl.build.log; exit 1; }
 
-# the rtl build has the suite's coverage, so its data file goes to the gate folder rather than
+# the rtl build has the suite's coverage, so its data files go to the gate folder rather than
 # the working directory or the suite's data
-GATE_RTL_COVERAGE := $(if $(filter 1,$(COVERAGE)), \
-	+verilator+coverage+file+$(GATE_DIR)/rtl.coverage.dat)
+GATE_RTL_COVERAGE = $(if $(filter 1,$(COVERAGE)), \
+	+verilator+coverage+file+$(GATE_DIR)/rtl.$$case.coverage.dat)
 
-gate-decode-rtl: $(GATE_DIR)/rtl/Vtb_gate_decode $(GATE_VECTORS)
-	@set -o pipefail; /usr/bin/time -f "gate-decode: rtl run %e s, %M kB" \
-		timeout $(GATE_DECODE_TIMEOUT) $< $(GATE_RUN_ARGS) $(GATE_RTL_COVERAGE) 2>&1 \
-		| tee $(GATE_DIR)/rtl.log \
-		|| { echo "gate-decode: rtl run failed or timed out"; exit 1; }
-	@grep -q "^gate-decode: PASS" $(GATE_DIR)/rtl.log \
-		|| { echo "gate-decode: no pass line in $(GATE_DIR)/rtl.log"; exit 1; }
+gate-decode-rtl: $(GATE_DIR)/rtl/Vtb_gate_decode $(GATE_DIR)/apz_gate_vectors
+	$(call gate_run,rtl,$<,$(GATE_DIR)/rtl,$(GATE_RTL_COVERAGE))
 
 $(GATE_FLAT): $(GATE_NETLIST) $(GATE_MACRO_PORTS)
 	@command -v $(YOSYS) >/dev/null || { echo "gate-decode: $(YOSYS) not found"; exit 1; }
@@ -119,18 +133,13 @@ $(GATE_FLAT): $(GATE_NETLIST) $(GATE_MACRO_PORTS)
 $(GATE_DIR)/netlist/Vtb_gate_decode: $(GATE_FLAT) dv/gate/tb_gate_decode.sv $(GATE_MACROS)
 	@command -v $(VERILATOR) >/dev/null || { echo "gate-decode: $(VERILATOR) not found"; exit 1; }
 	/usr/bin/time -f "gate-decode: netlist build %e s, %M kB" $(VERILATOR) $(GATE_VFLAGS) \
-		--top-module tb_gate_decode -GFRAMES=$(GATE_FRAMES) -Mdir $(GATE_DIR)/netlist \
+		--top-module tb_gate_decode -Mdir $(GATE_DIR)/netlist \
 		-o Vtb_gate_decode dv/gate/tb_gate_decode.sv $(GATE_MACROS) $(GATE_FLAT) \
 		>$(GATE_DIR)/netlist.build.log 2>&1 || { tail -n 30 $(GATE_DIR)/netlist.build.log; exit 1; }
 	@tail -n 1 $(GATE_DIR)/netlist.build.log
 
-gate-decode-netlist: gate-check $(GATE_DIR)/netlist/Vtb_gate_decode $(GATE_VECTORS)
-	@set -o pipefail; /usr/bin/time -f "gate-decode: netlist run %e s, %M kB" \
-		timeout $(GATE_DECODE_TIMEOUT) $(GATE_LIMIT) $(GATE_DIR)/netlist/Vtb_gate_decode \
-		$(GATE_RUN_ARGS) 2>&1 | tee $(GATE_DIR)/netlist.log \
-		|| { echo "gate-decode: netlist run failed or timed out"; exit 1; }
-	@grep -q "^gate-decode: PASS" $(GATE_DIR)/netlist.log \
-		|| { echo "gate-decode: no pass line in $(GATE_DIR)/netlist.log"; exit 1; }
+gate-decode-netlist: gate-check $(GATE_DIR)/netlist/Vtb_gate_decode $(GATE_DIR)/apz_gate_vectors
+	$(call gate_run,netlist,$(GATE_LIMIT) $(GATE_DIR)/netlist/Vtb_gate_decode,$(GATE_DIR)/netlist)
 
 # the rtl run checks the testbench before the netlist is built
 gate-decode: gate-check
@@ -151,7 +160,7 @@ $(GATE_UNIT_DIR)/flat.v: $(GATE_UNIT_NETLIST) $(GATE_MACRO_PORTS)
 
 $(GATE_UNIT_DIR)/Vtb_gate_decode: $(GATE_UNIT_DIR)/flat.v dv/gate/tb_gate_decode.sv $(GATE_MACROS)
 	/usr/bin/time -f "gate-decode: $(GATE_UNIT) build %e s, %M kB" $(VERILATOR) $(GATE_VFLAGS) \
-		--top-module tb_gate_decode -GFRAMES=$(GATE_FRAMES) -Mdir $(GATE_UNIT_DIR) \
+		--top-module tb_gate_decode -Mdir $(GATE_UNIT_DIR) \
 		-o Vtb_gate_decode $(GATE_UNIT_RTL) dv/gate/tb_gate_decode.sv $(GATE_MACROS) $< \
 		>$(GATE_UNIT_DIR).build.log 2>&1 || { tail -n 30 $(GATE_UNIT_DIR).build.log; exit 1; }
 	@tail -n 1 $(GATE_UNIT_DIR).build.log
@@ -166,10 +175,5 @@ gate-decode-unit-check:
 	done
 
 gate-decode-unit: gate-decode-unit-check
-	@$(MAKE) --no-print-directory $(GATE_UNIT_DIR)/Vtb_gate_decode $(GATE_VECTORS)
-	@set -o pipefail; /usr/bin/time -f "gate-decode: $(GATE_UNIT) run %e s, %M kB" \
-		timeout $(GATE_DECODE_TIMEOUT) $(GATE_LIMIT) $(GATE_UNIT_DIR)/Vtb_gate_decode \
-		$(GATE_RUN_ARGS) 2>&1 | tee $(GATE_UNIT_DIR).log \
-		|| { echo "gate-decode: $(GATE_UNIT) run failed or timed out"; exit 1; }
-	@grep -q "^gate-decode: PASS" $(GATE_UNIT_DIR).log \
-		|| { echo "gate-decode: no pass line in $(GATE_UNIT_DIR).log"; exit 1; }
+	@$(MAKE) --no-print-directory $(GATE_UNIT_DIR)/Vtb_gate_decode $(GATE_DIR)/apz_gate_vectors
+	$(call gate_run,$(GATE_UNIT),$(GATE_LIMIT) $(GATE_UNIT_DIR)/Vtb_gate_decode,$(GATE_UNIT_DIR))
