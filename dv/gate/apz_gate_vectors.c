@@ -32,11 +32,12 @@ struct gate_case {
   int burst_slots;
 };
 
-// the clean case keeps the job settings of the reset values (scale 16, erasure metric 40)
+// the clean cases keep the job settings of the reset values (scale 16, erasure metric 40)
 static const struct gate_case cases[] = {
     {"clean", 0, 4, 0, 8, "ccc", 2, 0, 0, 0, 0, 0},
     {"noisy", 1, 4, 0, 8, "nfon", 2, 1200, 10, 900, 0, 0},
     {"m64", 1, 6, 1, 8, "nn", 2, 2500, 1, 0, 400, 24},
+    {"m32", 0, 5, 1, 8, "cc", 2, 0, 0, 0, 0, 0},
 };
 
 static void usage(void) {

@@ -55,11 +55,12 @@ gate: gate-check
 
 # decode cases of the vector generator, from model seed GATE_SEED on: clean frames through the
 # loopback at M = 16, noisy frames on the slot input at M = 16 (iterations, a failure at the limit
-# and an overflow) and at M = 64, rate 2/3. The build parameters are the default build's (NZ_MAX,
+# and an overflow) and at M = 64, rate 2/3, and clean frames through the loopback at M = 32, rate
+# 2/3. The build parameters are the default build's (NZ_MAX,
 # LLR_W, SM_W, N_OUTER, WIN_LEN), which the testbench checks against PARAMS before it uses the
 # model's results. One build of the testbench runs every case, because it reads the case at run
 # time.
-GATE_CASES ?= clean noisy m64
+GATE_CASES ?= clean noisy m64 m32
 GATE_SEED ?= 1000
 GATE_BUILD_PARAMS := 4 7 8 8 32
 GATE_DECODE_TIMEOUT ?= 3600
