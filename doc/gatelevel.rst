@@ -4,8 +4,8 @@ Alpheratz-SCPPM gate-level checks
 Two checks run on the synthesized netlist of ``apz_scppm``, outside CI and
 after ``make synth``. ``make gate`` simulates the netlist in Icarus Verilog
 from unknown initial values and checks that it leaves reset with every control
-output known. ``make gate-decode`` runs a loopback decode of three user frames
-on the RTL and then on the netlist in Verilator. Both take the netlist that
+output known. ``make gate-decode`` runs four decode cases on the RTL and then
+on the netlist in Verilator. Both take the netlist that
 synthesis writes for the default unit, and ``GATE_NETLIST`` names another one.
 A target fails when the netlist, a tool, a cell model or the pass line of the
 simulation is missing, or when the simulation runs out of time.
@@ -107,14 +107,55 @@ Decode check
 The decode testbench is plain SystemVerilog without classes or DPI, so the
 same file runs on the RTL and on the netlist. It also compiles in Icarus, but
 a decode of the whole netlist there would take hours at the speed of the
-reset check. Its expected
-values come from the C reference model. A small generator built from the
-model writes the user frames and, for each frame, the iterations used, the CRC
-result and the overflow count of the bit-exact decoder as hex files, which the
-testbench reads with ``$readmemh``. The generator fails when a frame does not
-decode to its own bytes in the model, and the testbench fails when ``PARAMS``
-differs from the build parameters the generator was given (the default build:
-``NZ_MAX`` 4, ``LLR_W`` 7, ``SM_W`` 8, ``N_OUTER`` 8, ``WIN_LEN`` 32).
+reset check. Its expected values come from the C reference model. A small
+generator built from the model writes three hex files for each case: the job
+settings with the iterations used, the CRC result and the overflow count of
+the bit-exact decoder for every frame, the input of the block (user frames for
+the encoder, or received slot beats with their erasure masks), and the model's
+decisions of the last outer pass of every frame. The testbench reads them at
+run time, so one build runs every case (``+vectors=`` names the folder of a
+case). It fails when a file is missing or holds another number of words than
+its case gives, and when ``PARAMS`` differs from the build parameters the
+generator was given (the default build: ``NZ_MAX`` 4, ``LLR_W`` 7, ``SM_W``
+8, ``N_OUTER`` 8, ``WIN_LEN`` 32).
+
+.. list-table:: Decode cases
+   :header-rows: 1
+   :widths: 10 34 56
+
+   * - case
+     - input and job
+     - frames, as the model decodes them
+   * - ``clean``
+     - user frame input in loopback, M = 16, rate 1/2, pulse count 2, scale
+       16, erasure metric 40
+     - three clean frames, each passing its CRC at the first iteration
+   * - ``noisy``
+     - slot input, M = 16, rate 1/2, Poisson channel at Ks = 1.2 and
+       Kb = 0.01 photons a slot, scale 38, erasure metric 10
+     - a frame that passes after 5 iterations, a frame at Ks = 0.9 that runs
+       to the limit of 8 and fails its CRC, a frame with every slot of symbol
+       1,890 firing, which passes its CRC after 4 iterations but is reported
+       failed for the overflow, and a frame that passes after 4 iterations
+   * - ``m64``
+     - slot input, M = 64, rate 2/3, Poisson channel at Ks = 2.5 and
+       Kb = 0.001, erasure bursts of 24 slots starting in a beat with
+       probability 4e-4, scale 63, erasure metric 20
+     - two frames, each passing after 3 iterations
+   * - ``m32``
+     - user frame input in loopback, M = 32, rate 2/3, pulse count 2, scale
+       16, erasure metric 40
+     - two clean frames, each passing its CRC at the first iteration
+
+Every job has the iteration limit 8, early stopping and the id 0x5A, and
+takes as many codewords as its case has frames. The noisy frames keep clean
+marker beats, so sync locks on every frame. Each frame is taken from the first
+of the model seeds ``GATE_SEED`` + f, + f + 100, and so on (up to 8 tries) that
+gives it the decode its case asks for, and the generator fails when none does.
+The scales and erasure metrics of the noisy cases are the nominal ones of the
+model for their Ks and Kb. ``GATE_CASES`` selects cases (default all four)
+and ``GATE_SEED`` (1000) other frames. The vectors are written again before
+every run.
 
 After a 16-cycle reset the testbench programs the block over APB as the
 interface specification gives:
@@ -126,91 +167,125 @@ interface specification gives:
    * - register
      - value
    * - ``RING_BASE_LO``, ``RING_BASE_HI``, ``RING_ENTRIES``
-     - 0x0010_0000, 0, 4
+     - 0x0010_0000, 0, 8
    * - ``IRQ_ENABLE``
      - ``RECORD``
    * - ``JOB_CFG``, ``JOB_LLR``, ``JOB_COUNT``
-     - M = 16, rate 1/2, early stopping, limit 8, id 0x5A, scale 16, erasure
-       metric 40, 3 codewords, then ``JOB_CMD.PUSH``
+     - the job of the case, then ``JOB_CMD.PUSH``
    * - ``CTRL``
-     - ``ENABLE`` and ``LOOPBACK``
+     - ``ENABLE``, and ``LOOPBACK`` for the user frame input
    * - ``ENC_CTRL``
-     - enabled, M = 16, rate 1/2, pulse count 2
+     - for the user frame input only: enabled, the order and rate of the
+       job, pulse count 2
 
-It then offers three 940-byte user frames back to back on the user frame
-input (model seeds 1000 to 1002). The encoder's stream feeds the decoder, the
-ingest locks on the markers, and the DMA writes each frame and its status
-record into an AXI4 memory model in the testbench, which takes a W beat only
-for an accepted address and answers every burst with OKAY.
+In loopback the testbench then offers the user frames back to back (940
+bytes at rate 1/2, 1,255 at rate 2/3), the encoder's stream feeds the
+decoder, and the ingest locks on its markers. On the slot input it sends the
+received beats of every frame, marker first, and drives ``i_slot_tvalid`` low
+between frames while more than two earlier codewords are without a record.
+The slot input is never back-pressured, so this keeps a channel buffer free at
+every marker and no codeword is dropped. The DMA writes each frame and its
+status record into an AXI4 memory model in the testbench, which takes a W
+beat only for an accepted address and answers every burst with OKAY.
 
 The testbench fails on any of these:
 
-* a decoded byte that differs from the user byte sent, a frame byte missing,
-  or any write outside the frame bytes and the status record of an entry;
+* a frame byte in the ring that differs from the model's decision, a frame
+  byte missing, or any write outside the frame bytes and the status record of
+  an entry;
 * a status record that differs in any byte from the one the interface
-  specification gives for the frame: ``SEQ`` 0 to 2, ``JOB`` 0x5A, ``MODE``
-  0x20, ``ITERS`` as the model gives, ``ITER_LIMIT`` 8, ``OVF_COUNT`` 0,
-  ``FLAGS`` 0x203 (``GOOD``, ``CRC_OK``, ``HAS_DATA``), ``LENGTH`` 940,
-  ``ERASE`` 40, ``SCALE`` 16 and the reserved bytes 0;
-* a record missing, or more than three;
+  specification gives for the frame: ``SEQ`` in acceptance order, ``JOB``,
+  ``MODE``, ``ITER_LIMIT``, ``ERASE`` and ``SCALE`` of the job, ``ITERS`` and
+  ``OVF_COUNT`` as the model gives, ``FLAGS`` with ``HAS_DATA``, ``CRC_OK``
+  for a passing CRC, ``OVERFLOW`` for an overflowed symbol and ``GOOD`` for
+  both conditions met, ``LENGTH`` 940 or 1,255, and the reserved bytes 0;
+* a record missing, or more records than frames;
 * a burst outside the ring or its entry, an AW field other than the constants
   of the interface specification, or a misplaced ``WLAST``;
-* ``o_tx_tvalid`` high in loopback, ``o_m_bready`` low or a valid output
-  unknown out of reset;
+* ``o_tx_tvalid`` high, ``o_slot_tready`` low after the setup, ``o_m_bready``
+  low or a valid output unknown out of reset;
 * ``STATUS.SYNC`` not in LOCK within four frame periods of the first frame;
-* after the last record, ``RING_WR_IDX``, ``NEXT_SEQ`` and ``OLDEST_SEQ``
-  other than 3, ``JOB_STATUS`` other than the job ended by count,
-  ``CNT_LOCK`` other than 1, ``CNT_LOCK_LOSS``, ``CNT_DROP_CW``,
-  ``CNT_FAILED`` or ``CNT_ENC_LEN_ERR`` other than 0, ``CNT_GOOD``,
-  ``CNT_RECORDS`` or ``CNT_ENC_FRAMES`` other than 3, ``IRQ_STATUS`` other
-  than ``RECORD``, ``JOB_END`` and ``LOCK``, or ``o_irq`` not following it;
-* 150,000 cycles passing (the cycle watchdog).
+* after the last record, ``RING_WR_IDX``, ``NEXT_SEQ``, ``OLDEST_SEQ`` and
+  ``CNT_RECORDS`` other than the frame count, ``JOB_STATUS`` other than the
+  job ended by count, ``STATUS`` other than LOCK and idle, ``CNT_LOCK`` other
+  than 1, ``CNT_GOOD``, ``CNT_FAILED`` and ``CNT_OVF_CW`` other than the
+  model's results give, ``CNT_ENC_FRAMES`` other than the frames encoded,
+  any other error counter other than 0, ``IRQ_STATUS`` other than
+  ``RECORD``, ``JOB_END`` and ``LOCK``, or ``o_irq`` not following it;
+* the cycle watchdog of the case, (frames + 3) frame periods and 8,000 cycles
+  for every iteration the model used.
 
 It prints its pass line only after every check. ``make gate-decode`` first runs
 the testbench on the RTL, so a fault of the testbench shows up before the long
-netlist build, and then on the rewritten netlist. Verilator builds the
-netlist's C++ at ``-O0``, because gcc takes most of the build time at any
-higher level, with ``GATE_JOBS`` (2) compile jobs. Flip-flops and macro
-words start random (``+verilator+rand+reset+2``, seed 7). The netlist run is
-limited to ``GATE_MEMORY`` and to ``GATE_DECODE_TIMEOUT`` (one hour).
-``GATE_FRAMES`` and ``GATE_SEED`` choose other frames.
+netlist build, and then on the rewritten netlist. Each run goes through every
+case, and the target fails after the last one when any case failed or printed
+no pass line. Verilator builds the netlist's C++ at ``-O0``, because gcc takes
+most of the build time at any higher level, with ``GATE_JOBS`` (2) compile
+jobs. Flip-flops and macro words start random (``+verilator+rand+reset+2``,
+seed 7). Each netlist run is limited to ``GATE_MEMORY`` and to
+``GATE_DECODE_TIMEOUT`` (one hour).
 
 Results
 *******
 
-The netlist of these runs is the whole-block synthesis of the present RTL
-(``make synth``), with the per-order sync thresholds, the split inner trees
-and every earlier fix in it.
+Both checks ran on the whole-block synthesis (``make synth``) of the RTL of
+commit 2a909fb, which differs from the present RTL in one comment. The decode
+was run with ``make gate-decode``, first on the RTL and then on that netlist.
+Times are wall-clock times on a shared machine with the runs at low priority,
+beside other builds and layout flows.
 
-The decode was first run on the RTL and on the RTL with the interleaver
-(``apz_ileave``) replaced by its own synthesized netlist, and then on the
-netlist of the whole block. Times are wall-clock times on a shared machine
-with the runs at the lowest priority, so the processor time was between a
-quarter and the whole of them.
+The netlist of 455,570 cells (96 ``fakeram7_256x34``, 67
+``fakeregfile_128x64`` and 44 ``fakeregfile_64x64``) became 1,161,442 Yosys
+gates, 55,041 of them flip-flops, in an 84 MB file (252 s, 5.7 GB). The
+Verilator build of the netlist took 831 s at 6.2 GB. The RTL build took 41 s
+after a change of the testbench alone, because the compiler cache held the
+objects of the RTL. One build of each ran every case.
 
-.. list-table:: Decode runs
+.. list-table:: Decode runs (``make gate-decode``)
    :header-rows: 1
-   :widths: 28 72
+   :widths: 10 34 22 14 20
 
-   * - run
-     - result
-   * - ``make gate-decode-rtl``
-     - pass. Lock in cycle 7,700, last record in cycle 17,418, pass line in
-       cycle 17,664. Every frame decoded in 1 iteration, as the model gives,
-       with ``FLAGS`` 0x203. Build 410 s at 0.8 GB, run 9 s.
-   * - ``make gate-decode-unit GATE_UNIT=apz_ileave``
-     - pass, same cycles and records as the RTL. The netlist of 93,003 cells
-       (64 ``fakeregfile_128x64``) became 252,524 Yosys gates, 7,350 of them
-       flip-flops (75 s, 1.2 GB). Build 430 s at 1.6 GB, run 37 s.
-   * - ``make gate-decode``
-     - RTL run as above (run 5 s), then the netlist of the whole block,
-       455,570 cells (96 ``fakeram7_256x34``, 67 ``fakeregfile_128x64`` and
-       44 ``fakeregfile_64x64``), became 1,161,442 Yosys gates, 55,041 of
-       them flip-flops, in an 84 MB file (296 s, 5.7 GB). Verilator build 926 s at 6.2 GB, at
-       low priority beside a CI run. A first build beside CI was stopped by
-       the out-of-memory killer and was repeated from the same flattened
-       netlist. Pass, same cycles and records as the RTL, 17,664 cycles in
-       77 s (about 230 cycles a second).
+   * - case
+     - records, as the model gives
+     - cycles (lock, last record, pass line)
+     - RTL run
+     - netlist run
+   * - ``clean``
+     - 1, 1 and 1 iterations, ``FLAGS`` 0x203 each
+     - 7,700, 17,418, 17,691
+     - pass, 2.5 s
+     - pass, 23.2 s
+   * - ``noisy``
+     - 5 iterations 0x203, 8 iterations 0x200, 4 iterations with
+       ``OVF_COUNT`` 1 and 0x206, 4 iterations 0x203
+     - 3,945, 31,150, 31,423
+     - pass, 5.4 s
+     - pass, 45.0 s
+   * - ``m64``
+     - 3 and 3 iterations, 0x203 each
+     - 10,444, 32,624, 32,897
+     - pass, 5.0 s
+     - pass, 86.3 s
+   * - ``m32``
+     - 1 and 1 iterations, 0x203 each
+     - 10,045, 19,093, 19,366
+     - pass, 2.8 s
+     - pass, 55.7 s
+
+The netlist ran every case in the same cycles as the RTL, with the same
+records, frame bytes and counters. Each netlist run used 39 MB. The four
+netlist runs took 210 s for 101,377 cycles, and the whole target 227 s. The
+speed depends on the load of the machine. An earlier run of the first three
+cases on the same build, with more load beside it, took 74.7, 139.1 and
+132.2 s (346 s for 82,011 cycles, about 240 cycles a second), at which rate
+the four cases would take about 7 minutes.
+
+An earlier version of the testbench, with the clean case alone, also ran on
+the RTL with the interleaver (``apz_ileave``) replaced by its own synthesized
+netlist (``make gate-decode-unit GATE_UNIT=apz_ileave``) and passed in the
+same cycles and records as the RTL. That netlist of 93,003 cells (64
+``fakeregfile_128x64``) became 252,524 Yosys gates, 7,350 of them flip-flops.
+This run was not repeated with the present cases.
 
 .. list-table:: ``make gate`` on the full-size netlist
    :header-rows: 1
@@ -221,9 +296,9 @@ quarter and the whole of them.
    * - netlist
      - ``apz_scppm`` at full size, 455,570 cells, 79 MB
    * - compile (Icarus 13)
-     - 66 s, 4.9 GB peak
+     - 47 s, 4.9 GB peak
    * - simulation
-     - 563 cycles in 115 s, 1.7 GB peak
+     - 563 cycles in 82 s, 1.7 GB peak
    * - control outputs, port levels, register accesses
      - pass. Every control output known in all 547 cycles out of reset,
        levels, values and errors as specified.
@@ -234,7 +309,8 @@ Limits
 Verilator simulates two states, so on the netlist the decode shows the
 function of the gates and not the propagation of unknown values. That is
 checked only from reset, in Icarus. Both routes run with zero delay, and
-timing is left to static timing analysis. The three clean frames pass their
-CRC at the first iteration, so the gate-level decode runs one inner and one
-outer pass per codeword. Later iterations, the error paths, the other PPM
-orders and rate 2/3 are covered on the RTL only.
+timing is left to static timing analysis. The netlist decodes at M = 16, 32
+and 64, and of the error paths it runs only the iteration limit and the
+overflow. M = 128, rate 1/2 at M = 32 and 64, rate 2/3 at M = 16, erasures at
+M = 16, double-bit errors, the watchdog, aborts, resets in traffic, loss of
+sync and AXI errors are simulated on the RTL only.

@@ -88,7 +88,7 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 | Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +265.7 ps worst setup after the design repair, -259.4 ps before it (see below) | `make synth` |
 | Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by the job manager, iteration controller, partial statistics, register block, ingest, DMA and encoder whole and by twelve sub-modules of the large units (Layout, Results); not closed for the channel store after three attempts, and not finished for the outer SISO at four engines and the inner SISO's lane datapath (known issues) | `make pnr` |
-| Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the present RTL | `make gate-decode`, `make gate` |
+| Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the present RTL, the decode in four cases: clean frames through the loopback at M = 16, rate 1/2 and M = 32, rate 2/3, and noisy frames on the slot input at M = 16, rate 1/2 (up to 8 iterations, a failure at the limit, an overflow) and at M = 64, rate 2/3 | `make gate-decode`, `make gate` |
 | CI time | about 30 minutes | 1,432 s (24 minutes) | `.ci/run` |
 
 Synthesis of the whole block (`make synth`), flat, with every RAM wrapper
@@ -117,10 +117,15 @@ document (Synthesis of the units, Results).
 unknown state: after a 16-cycle reset every control output is known in all
 547 cycles checked, and the register reset values and access rules match the
 interface specification. `make gate-decode` rewrites the netlist into Yosys
-gates (1,161,442 of them) for Verilator and runs a loopback decode of three
-user frames at M = 16 on the RTL and on the netlist: frames, status records,
-AXI fields, counters and interrupts as the specification and the C model give,
-in the same 17,664 cycles on both (Gate-level checks, Results).
+gates (1,161,442 of them) for Verilator and runs four decode cases on the RTL
+and on the netlist, with the expected results from the C model: clean frames
+through the loopback at M = 16, rate 1/2 and at M = 32, rate 2/3, and frames
+from the model's Poisson channel on the slot input at M = 16, rate 1/2 (frames
+that pass after 4 and 5 iterations, one that fails at the limit of 8 and one
+with an overflowed symbol) and at M = 64, rate 2/3 with erasures (3 iterations
+each). Frames, status records, AXI fields, counters and interrupts are as the
+specification and the model give, in the same cycles on both, and the netlist
+ran the four cases (101,377 cycles) in 210 s (Gate-level checks, Results).
 
 `make pnr` takes one unit through the OpenROAD flow from `syn/config.mk` and
 `syn/constraints.sdc` (separate minimum and maximum delays on every port), and
@@ -277,10 +282,11 @@ only `LOSS_COUNT`.
   2.008 frame periods at M = 16 over every start offset
   (`test-frontend-acq-every`) and 2.015 at M = 128 (`test-frontend-acq`), as
   the analysis gives.
-- The gate-level decode runs clean frames at M = 16, rate 1/2, which pass
-  their CRC at the first iteration, in a two-state simulator. Later
-  iterations, the error paths and the other orders and rates are simulated on
-  the RTL only, and unknown values are checked from reset only.
+- The gate-level decode runs in a two-state simulator at M = 16, 32 and 64,
+  and of the error paths only the iteration limit and the overflow. M = 128,
+  double-bit errors, the watchdog, aborts, resets in traffic, loss of sync
+  and AXI errors are simulated on the RTL only, and unknown values are
+  checked from reset only.
 - The interface specification gives no outcome for six meetings of requests
   in one cycle, such as a watchdog expiry in the cycle a pass completes, so no
   test checks them (Top-level test plan, Interface rules without a top-level
