@@ -57,6 +57,9 @@ RESULT = $(addprefix $(BUILD)/logs/,$(addsuffix .result,$(1)))
 # sub-make, so a line that records results first checks DRY_RUN and then only runs the sub-make
 DRY_RUN = $(strip $(foreach flag,n q t,$(findstring $(flag),$(firstword -$(MAKEFLAGS)))))
 
+# the simulation-only interleaver checker, bound into apz_ileave by every testbench that holds it
+ILEAVE_CHECK := dv/tb/ileave/apz_ileave_check.sv dv/tb/ileave/apz_ileave_bind.sv
+
 # the model's fragment defines the sources the others link
 include dv/mk/model.mk
 include $(filter-out dv/mk/model.mk,$(sort $(wildcard dv/mk/*.mk)))

@@ -62,8 +62,7 @@ Outer SISO             ``apz_outer_siso.f``    ``apz_outer_siso``, ``apz_outer_c
                                                ``apz_outer_pkg``
 Extrinsic memory       ``apz_ileave.f``        ``apz_ileave``, ``apz_ileave_lanes``,
                                                ``apz_ileave_qpp``, ``apz_ileave_xbar``,
-                                               ``apz_ileave_wbuf``,
-                                               ``apz_ileave_check`` (simulation only)
+                                               ``apz_ileave_wbuf``
 Iteration controller   ``apz_iterctl.f``       ``apz_iterctl``, ``apz_decbuf``
 Encoder                ``apz_encoder.f``       ``apz_encoder``, ``apz_encoder_input``,
                                                ``apz_encoder_coder``, ``apz_encoder_buffer``,
@@ -540,8 +539,10 @@ waits in a pending register.
 The banking keeps every access set of one cycle in distinct banks, as the code
 and decoder specification shows in section "Extrinsic memory layout", and
 assertions check every crossbar for conflicts and that the two sides never use
-one slot at once. ``apz_ileave_check`` tracks in simulation that every entry
-is read in a pass before it is written. A first inner pass reads nothing, so
+one slot at once. The checker ``apz_ileave_check`` tracks in simulation that
+every entry is read in a pass before it is written. It is kept with the
+testbenches in ``dv/tb/ileave`` and bound into ``apz_ileave`` by every
+testbench that holds the extrinsic memory. A first inner pass reads nothing, so
 it is not checked. Its first write is told apart from that of a pass that
 reads by the inner reads of the slot. A pass that reads is still reading when
 it writes for the first time, while a first pass runs its forward recursion

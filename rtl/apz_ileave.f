@@ -8,5 +8,4 @@ rtl/apz_ileave_lanes.sv
 rtl/apz_ileave_qpp.sv
 rtl/apz_ileave_xbar.sv
 rtl/apz_ileave_wbuf.sv
-rtl/apz_ileave_check.sv
 rtl/apz_ileave.sv

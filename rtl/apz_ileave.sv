@@ -159,60 +159,60 @@ module apz_ileave
   end
 
   // stage a registers
-  logic                    ir_a_valid;
-  slot_id_t                ir_a_slot;
-  logic     [IL_LANES-1:0] ir_a_en;
-  bank_t    [IL_LANES-1:0] ir_a_bank;
-  addr_t    [IL_LANES-1:0] ir_a_addr;
-  slot_id_t                iw_a_slot;
-  logic     [IL_LANES-1:0] iw_a_en;
-  bank_t    [IL_LANES-1:0] iw_a_bank;
-  addr_t    [IL_LANES-1:0] iw_a_addr;
-  code_t    [IL_LANES-1:0] iw_a_code;
-  logic                    or_a_valid;
-  slot_id_t                or_a_slot;
-  logic     [OL_LANES-1:0] or_a_use;
-  bank_t    [OL_LANES-1:0] or_a_bank;
-  addr_t    [OL_LANES-1:0] or_a_addr;
-  slot_id_t                ow_a_slot;
-  logic     [OL_LANES-1:0] ow_a_en;
-  bank_t    [OL_LANES-1:0] ow_a_bank;
-  addr_t    [OL_LANES-1:0] ow_a_addr;
-  code_t    [OL_LANES-1:0] ow_a_code;
+  logic                    ir_a_valid_r;
+  slot_id_t                ir_a_slot_r;
+  logic     [IL_LANES-1:0] ir_a_en_r;
+  bank_t    [IL_LANES-1:0] ir_a_bank_r;
+  addr_t    [IL_LANES-1:0] ir_a_addr_r;
+  slot_id_t                iw_a_slot_r;
+  logic     [IL_LANES-1:0] iw_a_en_r;
+  bank_t    [IL_LANES-1:0] iw_a_bank_r;
+  addr_t    [IL_LANES-1:0] iw_a_addr_r;
+  code_t    [IL_LANES-1:0] iw_a_code_r;
+  logic                    or_a_valid_r;
+  slot_id_t                or_a_slot_r;
+  logic     [OL_LANES-1:0] or_a_use_r;
+  bank_t    [OL_LANES-1:0] or_a_bank_r;
+  addr_t    [OL_LANES-1:0] or_a_addr_r;
+  slot_id_t                ow_a_slot_r;
+  logic     [OL_LANES-1:0] ow_a_en_r;
+  bank_t    [OL_LANES-1:0] ow_a_bank_r;
+  addr_t    [OL_LANES-1:0] ow_a_addr_r;
+  code_t    [OL_LANES-1:0] ow_a_code_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ir_a_valid <= 1'b0;
-      ir_a_en    <= '0;
-      iw_a_en    <= '0;
-      or_a_valid <= 1'b0;
-      or_a_use   <= '0;
-      ow_a_en    <= '0;
+      ir_a_valid_r <= 1'b0;
+      ir_a_en_r    <= '0;
+      iw_a_en_r    <= '0;
+      or_a_valid_r <= 1'b0;
+      or_a_use_r   <= '0;
+      ow_a_en_r    <= '0;
     end else begin
-      ir_a_valid <= i_in_rd_valid;
-      ir_a_en    <= {IL_LANES{i_in_rd_valid}} & in_rd_used;
-      iw_a_en    <= in_wr_en;
-      or_a_valid <= i_ol_rd_valid;
-      or_a_use   <= ol_rd_use;
-      ow_a_en    <= ol_wr_en;
+      ir_a_valid_r <= i_in_rd_valid;
+      ir_a_en_r    <= {IL_LANES{i_in_rd_valid}} & in_rd_used;
+      iw_a_en_r    <= in_wr_en;
+      or_a_valid_r <= i_ol_rd_valid;
+      or_a_use_r   <= ol_rd_use;
+      ow_a_en_r    <= ol_wr_en;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    ir_a_slot <= i_in_rd_slot;
-    iw_a_slot <= i_in_wr_slot;
-    or_a_slot <= i_ol_rd_slot;
-    ow_a_slot <= i_ol_wr_slot;
+    ir_a_slot_r <= i_in_rd_slot;
+    iw_a_slot_r <= i_in_wr_slot;
+    or_a_slot_r <= i_ol_rd_slot;
+    ow_a_slot_r <= i_ol_wr_slot;
     for (int n = 0; n < IL_LANES; n++) begin
-      {ir_a_addr[n], ir_a_bank[n]} <= split_pos(in_rd_pos[n]);
-      {iw_a_addr[n], iw_a_bank[n]} <= split_pos(in_wr_pos[n]);
-      iw_a_code[n] <= in_wr_code[n] ^ (in_inj[n] ? inj_flip : '0);
+      {ir_a_addr_r[n], ir_a_bank_r[n]} <= split_pos(in_rd_pos[n]);
+      {iw_a_addr_r[n], iw_a_bank_r[n]} <= split_pos(in_wr_pos[n]);
+      iw_a_code_r[n] <= in_wr_code[n] ^ (in_inj[n] ? inj_flip : '0);
     end
     for (int n = 0; n < OL_LANES; n++) begin
-      or_a_bank[n] <= ol_rd_bank[n/2][n%2];
-      or_a_addr[n] <= ol_rd_addr[n/2][n%2];
-      {ow_a_addr[n], ow_a_bank[n]} <= split_pos(i_ol_wr_pos[n/2][n%2]);
-      ow_a_code[n] <= ol_wr_code[n] ^ (ol_inj[n] ? inj_flip : '0);
+      or_a_bank_r[n] <= ol_rd_bank[n/2][n%2];
+      or_a_addr_r[n] <= ol_rd_addr[n/2][n%2];
+      {ow_a_addr_r[n], ow_a_bank_r[n]} <= split_pos(i_ol_wr_pos[n/2][n%2]);
+      ow_a_code_r[n] <= ol_wr_code[n] ^ (ol_inj[n] ? inj_flip : '0);
     end
   end
 
@@ -235,11 +235,11 @@ module apz_ileave
   logic                             or_conflict;
   logic                             ow_conflict;
 
-  assign or_a_en = {OL_LANES{or_a_valid}} & or_a_use;
+  assign or_a_en = {OL_LANES{or_a_valid_r}} & or_a_use_r;
 
   always_comb begin
-    for (int n = 0; n < IL_LANES; n++) iw_a_data[n] = {iw_a_addr[n], iw_a_code[n]};
-    for (int n = 0; n < OL_LANES; n++) ow_a_data[n] = {ow_a_addr[n], ow_a_code[n]};
+    for (int n = 0; n < IL_LANES; n++) iw_a_data[n] = {iw_a_addr_r[n], iw_a_code_r[n]};
+    for (int n = 0; n < OL_LANES; n++) ow_a_data[n] = {ow_a_addr_r[n], ow_a_code_r[n]};
   end
 
   apz_ileave_xbar #(
@@ -247,9 +247,9 @@ module apz_ileave
       .BANKS (N_BANK),
       .DATA_W(BANK_AW)
   ) u_ir_xbar (
-      .i_en      (ir_a_en),
-      .i_bank    (ir_a_bank),
-      .i_data    (ir_a_addr),
+      .i_en      (ir_a_en_r),
+      .i_bank    (ir_a_bank_r),
+      .i_data    (ir_a_addr_r),
       .o_en      (ir_bank_en),
       .o_data    (ir_bank_addr),
       .o_conflict(ir_conflict)
@@ -260,8 +260,8 @@ module apz_ileave
       .BANKS (N_BANK),
       .DATA_W(WR_W)
   ) u_iw_xbar (
-      .i_en      (iw_a_en),
-      .i_bank    (iw_a_bank),
+      .i_en      (iw_a_en_r),
+      .i_bank    (iw_a_bank_r),
       .i_data    (iw_a_data),
       .o_en      (iw_bank_en),
       .o_data    (iw_bank_data),
@@ -274,8 +274,8 @@ module apz_ileave
       .DATA_W(BANK_AW)
   ) u_or_xbar (
       .i_en      (or_a_en),
-      .i_bank    (or_a_bank),
-      .i_data    (or_a_addr),
+      .i_bank    (or_a_bank_r),
+      .i_data    (or_a_addr_r),
       .o_en      (or_bank_en),
       .o_data    (or_bank_addr),
       .o_conflict(or_conflict)
@@ -286,8 +286,8 @@ module apz_ileave
       .BANKS (N_BANK),
       .DATA_W(WR_W)
   ) u_ow_xbar (
-      .i_en      (ow_a_en),
-      .i_bank    (ow_a_bank),
+      .i_en      (ow_a_en_r),
+      .i_bank    (ow_a_bank_r),
       .i_data    (ow_a_data),
       .o_en      (ow_bank_en),
       .o_data    (ow_bank_data),
@@ -306,10 +306,10 @@ module apz_ileave
       addr_t            raddr;
       logic  [WR_W-1:0] wdata;
 
-      assign in_rd = (ir_a_slot == slot_id_t'(s)) && ir_bank_en[b];
-      assign in_wr = (iw_a_slot == slot_id_t'(s)) && iw_bank_en[b];
-      assign re    = in_rd || ((or_a_slot == slot_id_t'(s)) && or_bank_en[b]);
-      assign we    = in_wr || ((ow_a_slot == slot_id_t'(s)) && ow_bank_en[b]);
+      assign in_rd = (ir_a_slot_r == slot_id_t'(s)) && ir_bank_en[b];
+      assign in_wr = (iw_a_slot_r == slot_id_t'(s)) && iw_bank_en[b];
+      assign re    = in_rd || ((or_a_slot_r == slot_id_t'(s)) && or_bank_en[b]);
+      assign we    = in_wr || ((ow_a_slot_r == slot_id_t'(s)) && ow_bank_en[b]);
       assign raddr = in_rd ? ir_bank_addr[b] : or_bank_addr[b];
       assign wdata = in_wr ? iw_bank_data[b] : ow_bank_data[b];
 
@@ -333,39 +333,39 @@ module apz_ileave
   end
 
   // stage b registers
-  logic                    ir_b_valid;
-  slot_id_t                ir_b_slot;
-  logic     [IL_LANES-1:0] ir_b_en;
-  bank_t    [IL_LANES-1:0] ir_b_bank;
-  logic                    or_b_valid;
-  slot_id_t                or_b_slot;
-  logic     [OL_LANES-1:0] or_b_use;
-  bank_t    [OL_LANES-1:0] or_b_bank;
-  pos_t     [OL_LANES-1:0] or_b_pos;
+  logic                    ir_b_valid_r;
+  slot_id_t                ir_b_slot_r;
+  logic     [IL_LANES-1:0] ir_b_en_r;
+  bank_t    [IL_LANES-1:0] ir_b_bank_r;
+  logic                    or_b_valid_r;
+  slot_id_t                or_b_slot_r;
+  logic     [OL_LANES-1:0] or_b_use_r;
+  bank_t    [OL_LANES-1:0] or_b_bank_r;
+  pos_t     [OL_LANES-1:0] or_b_pos_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ir_b_valid <= 1'b0;
-      ir_b_en    <= '0;
-      or_b_valid <= 1'b0;
-      or_b_use   <= '0;
+      ir_b_valid_r <= 1'b0;
+      ir_b_en_r    <= '0;
+      or_b_valid_r <= 1'b0;
+      or_b_use_r   <= '0;
     end else begin
-      ir_b_valid <= ir_a_valid;
-      ir_b_en    <= ir_a_en;
-      or_b_valid <= or_a_valid;
-      or_b_use   <= or_a_use;
+      ir_b_valid_r <= ir_a_valid_r;
+      ir_b_en_r    <= ir_a_en_r;
+      or_b_valid_r <= or_a_valid_r;
+      or_b_use_r   <= or_a_use_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    ir_b_slot <= ir_a_slot;
-    or_b_slot <= or_a_slot;
+    ir_b_slot_r <= ir_a_slot_r;
+    or_b_slot_r <= or_a_slot_r;
     for (int n = 0; n < IL_LANES; n++) begin
-      ir_b_bank[n] <= ir_a_bank[n];
+      ir_b_bank_r[n] <= ir_a_bank_r[n];
     end
     for (int n = 0; n < OL_LANES; n++) begin
-      or_b_bank[n] <= or_a_bank[n];
-      or_b_pos[n]  <= join_pos(or_a_addr[n], or_a_bank[n]);
+      or_b_bank_r[n] <= or_a_bank_r[n];
+      or_b_pos_r[n]  <= join_pos(or_a_addr_r[n], or_a_bank_r[n]);
     end
   end
 
@@ -380,11 +380,11 @@ module apz_ileave
   logic  [OL_LANES-1:0] or_ded;
   logic  [OL_LANES-1:0] or_b_en;
 
-  assign or_b_en = {OL_LANES{or_b_valid}} & or_b_use;
+  assign or_b_en = {OL_LANES{or_b_valid_r}} & or_b_use_r;
 
   always_comb begin
-    for (int n = 0; n < IL_LANES; n++) ir_code[n] = bank_rdata[ir_b_slot][ir_b_bank[n]];
-    for (int n = 0; n < OL_LANES; n++) or_code[n] = bank_rdata[or_b_slot][or_b_bank[n]];
+    for (int n = 0; n < IL_LANES; n++) ir_code[n] = bank_rdata[ir_b_slot_r][ir_b_bank_r[n]];
+    for (int n = 0; n < OL_LANES; n++) or_code[n] = bank_rdata[or_b_slot_r][or_b_bank_r[n]];
   end
 
   for (genvar n = 0; n < IL_LANES; n++) begin : g_in_dec
@@ -409,16 +409,26 @@ module apz_ileave
     );
   end
 
+  llr_t [IL_LANES-1:0] in_rd_llr_r;
+  llr_t [N_OUTER-1:0][1:0] ol_rd_llr_r;
+  pos_t [N_OUTER-1:0][1:0] ol_rd_pos_r;
+  logic [N_OUTER-1:0][1:0] ol_rd_use_r;
+
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < IL_LANES; n++) begin
-      o_in_rd_llr[n] <= ir_b_en[n] ? ir_llr[n] : '0;
+      in_rd_llr_r[n] <= ir_b_en_r[n] ? ir_llr[n] : '0;
     end
     for (int n = 0; n < OL_LANES; n++) begin
-      o_ol_rd_llr[n/2][n%2] <= or_b_en[n] ? or_llr[n] : '0;
-      o_ol_rd_pos[n/2][n%2] <= or_b_pos[n];
-      o_ol_rd_use[n/2][n%2] <= or_b_use[n];
+      ol_rd_llr_r[n/2][n%2] <= or_b_en[n] ? or_llr[n] : '0;
+      ol_rd_pos_r[n/2][n%2] <= or_b_pos_r[n];
+      ol_rd_use_r[n/2][n%2] <= or_b_use_r[n];
     end
   end
+
+  assign o_in_rd_llr = in_rd_llr_r;
+  assign o_ol_rd_llr = ol_rd_llr_r;
+  assign o_ol_rd_pos = ol_rd_pos_r;
+  assign o_ol_rd_use = ol_rd_use_r;
 
   // ecc events, one side a cycle and the other pending
   logic     in_ev_sec;
@@ -440,16 +450,16 @@ module apz_ileave
   logic     grant_ol;
   logic     last_ol_r;
 
-  assign in_ev_sec   = ir_b_valid && |(ir_b_en & ir_sec);
-  assign in_ev_ded   = ir_b_valid && |(ir_b_en & ir_ded);
-  assign ol_ev_sec   = or_b_valid && |(or_b_en & or_sec);
-  assign ol_ev_ded   = or_b_valid && |(or_b_en & or_ded);
+  assign in_ev_sec   = ir_b_valid_r && |(ir_b_en_r & ir_sec);
+  assign in_ev_ded   = ir_b_valid_r && |(ir_b_en_r & ir_ded);
+  assign ol_ev_sec   = or_b_valid_r && |(or_b_en & or_sec);
+  assign ol_ev_ded   = or_b_valid_r && |(or_b_en & or_ded);
   assign in_cur_sec  = in_ev_sec || in_pend_sec_r;
   assign in_cur_ded  = in_ev_ded || in_pend_ded_r;
-  assign in_cur_slot = (in_ev_sec || in_ev_ded) ? ir_b_slot : in_pend_slot_r;
+  assign in_cur_slot = (in_ev_sec || in_ev_ded) ? ir_b_slot_r : in_pend_slot_r;
   assign ol_cur_sec  = ol_ev_sec || ol_pend_sec_r;
   assign ol_cur_ded  = ol_ev_ded || ol_pend_ded_r;
-  assign ol_cur_slot = (ol_ev_sec || ol_ev_ded) ? or_b_slot : ol_pend_slot_r;
+  assign ol_cur_slot = (ol_ev_sec || ol_ev_ded) ? or_b_slot_r : ol_pend_slot_r;
 
   // alternate when both sides have an event
   always_comb begin
@@ -457,11 +467,15 @@ module apz_ileave
     else grant_ol = ol_cur_sec || ol_cur_ded;
   end
 
+  logic ecc_sec_r;
+  logic ecc_ded_r;
+  slot_id_t ecc_slot_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_ecc_sec      <= 1'b0;
-      o_ecc_ded      <= 1'b0;
-      o_ecc_slot     <= '0;
+      ecc_sec_r      <= 1'b0;
+      ecc_ded_r      <= 1'b0;
+      ecc_slot_r     <= '0;
       in_pend_sec_r  <= 1'b0;
       in_pend_ded_r  <= 1'b0;
       in_pend_slot_r <= '0;
@@ -471,18 +485,18 @@ module apz_ileave
       last_ol_r      <= 1'b0;
     end else begin
       if (grant_ol) begin
-        o_ecc_sec      <= ol_cur_sec;
-        o_ecc_ded      <= ol_cur_ded;
-        o_ecc_slot     <= ol_cur_slot;
+        ecc_sec_r      <= ol_cur_sec;
+        ecc_ded_r      <= ol_cur_ded;
+        ecc_slot_r     <= ol_cur_slot;
         ol_pend_sec_r  <= 1'b0;
         ol_pend_ded_r  <= 1'b0;
         in_pend_sec_r  <= in_cur_sec;
         in_pend_ded_r  <= in_cur_ded;
         in_pend_slot_r <= in_cur_slot;
       end else begin
-        o_ecc_sec      <= in_cur_sec;
-        o_ecc_ded      <= in_cur_ded;
-        o_ecc_slot     <= in_cur_slot;
+        ecc_sec_r      <= in_cur_sec;
+        ecc_ded_r      <= in_cur_ded;
+        ecc_slot_r     <= in_cur_slot;
         in_pend_sec_r  <= 1'b0;
         in_pend_ded_r  <= 1'b0;
         ol_pend_sec_r  <= ol_cur_sec;
@@ -493,24 +507,30 @@ module apz_ileave
     end
   end
 
+  assign o_ecc_sec  = ecc_sec_r;
+  assign o_ecc_ded  = ecc_ded_r;
+  assign o_ecc_slot = ecc_slot_r;
+
 `ifndef SYNTHESIS
-  // read-before-write tracking per entry, simulation only
+  // read-before-write tracking per entry, simulation only, read by the checker that the
+  // testbenches bind here, so lint sees it unread
+  /* verilator lint_off UNUSEDSIGNAL */
   pos_t [IL_LANES-1:0] in_rd_pos_a;
   pos_t [IL_LANES-1:0] in_wr_pos_a;
   pos_t [OL_LANES-1:0] ol_rd_pos_a;
   pos_t [OL_LANES-1:0] ol_wr_pos_a;
-  logic                ir_a_first;
-  logic                or_a_first;
+  logic                ir_a_first_r;
+  logic                or_a_first_r;
   logic                ol_wr_range;
 
   always_comb begin
     for (int n = 0; n < IL_LANES; n++) begin
-      in_rd_pos_a[n] = join_pos(ir_a_addr[n], ir_a_bank[n]);
-      in_wr_pos_a[n] = join_pos(iw_a_addr[n], iw_a_bank[n]);
+      in_rd_pos_a[n] = join_pos(ir_a_addr_r[n], ir_a_bank_r[n]);
+      in_wr_pos_a[n] = join_pos(iw_a_addr_r[n], iw_a_bank_r[n]);
     end
     for (int n = 0; n < OL_LANES; n++) begin
-      ol_rd_pos_a[n] = join_pos(or_a_addr[n], or_a_bank[n]);
-      ol_wr_pos_a[n] = join_pos(ow_a_addr[n], ow_a_bank[n]);
+      ol_rd_pos_a[n] = join_pos(or_a_addr_r[n], or_a_bank_r[n]);
+      ol_wr_pos_a[n] = join_pos(ow_a_addr_r[n], ow_a_bank_r[n]);
     end
     ol_wr_range = 1'b1;
     for (int n = 0; n < OL_LANES; n++) begin
@@ -519,35 +539,14 @@ module apz_ileave
   end
 
   // the first write of an inner pass is the end of window 0 of segment 0
-  logic iw_a_first;
+  logic iw_a_first_r;
 
   always_ff @(posedge i_clk) begin
-    iw_a_first <= i_in_wr_valid && (i_in_wr_sym[0] == sym_idx_t'(WIN_LEN - 1));
-    ir_a_first <= i_in_rd_valid && (i_in_rd_sym[0] == '0);
-    or_a_first <= i_ol_rd_valid && (i_ol_rd_step == '0);
+    iw_a_first_r <= i_in_wr_valid && (i_in_wr_sym[0] == sym_idx_t'(WIN_LEN - 1));
+    ir_a_first_r <= i_in_rd_valid && (i_in_rd_sym[0] == '0);
+    or_a_first_r <= i_ol_rd_valid && (i_ol_rd_step == '0);
   end
-
-  apz_ileave_check #(
-      .OL_LANES(OL_LANES)
-  ) u_check (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_in_rd_en  (ir_a_en),
-      .i_in_rd_slot(ir_a_slot),
-      .i_in_rd_pos (in_rd_pos_a),
-      .i_in_rd_new (ir_a_first),
-      .i_in_wr_en  (iw_a_en),
-      .i_in_wr_new (iw_a_first),
-      .i_in_wr_slot(iw_a_slot),
-      .i_in_wr_pos (in_wr_pos_a),
-      .i_ol_rd_en  (or_a_en),
-      .i_ol_rd_slot(or_a_slot),
-      .i_ol_rd_pos (ol_rd_pos_a),
-      .i_ol_rd_new (or_a_first),
-      .i_ol_wr_en  (ow_a_en),
-      .i_ol_wr_slot(ow_a_slot),
-      .i_ol_wr_pos (ol_wr_pos_a)
-  );
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // bank conflicts
   a_inner_read_banks :
@@ -569,18 +568,18 @@ module apz_ileave
   // sides on separate slots
   a_side_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((|ir_a_en) || (|iw_a_en)) && ((|or_a_en) || (|ow_a_en)) |->
-      ((|ir_a_en) ? ir_a_slot : iw_a_slot) != ((|or_a_en) ? or_a_slot : ow_a_slot))
+    ((|ir_a_en_r) || (|iw_a_en_r)) && ((|or_a_en) || (|ow_a_en_r)) |->
+      ((|ir_a_en_r) ? ir_a_slot_r : iw_a_slot_r) != ((|or_a_en) ? or_a_slot_r : ow_a_slot_r))
   else $error("apz_ileave: inner and outer sides on one slot");
 
   a_side_slots_inner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (|ir_a_en) && (|iw_a_en) |-> ir_a_slot == iw_a_slot)
+    (|ir_a_en_r) && (|iw_a_en_r) |-> ir_a_slot_r == iw_a_slot_r)
   else $error("apz_ileave: inner reads and writes on different slots");
 
   a_side_slots_outer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (|or_a_en) && (|ow_a_en) |-> or_a_slot == ow_a_slot)
+    (|or_a_en) && (|ow_a_en_r) |-> or_a_slot_r == ow_a_slot_r)
   else $error("apz_ileave: outer reads and writes on different slots");
 
   a_write_positions :

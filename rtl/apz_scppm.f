@@ -39,7 +39,6 @@ rtl/apz_ileave_lanes.sv
 rtl/apz_ileave_qpp.sv
 rtl/apz_ileave_xbar.sv
 rtl/apz_ileave_wbuf.sv
-rtl/apz_ileave_check.sv
 rtl/apz_ileave.sv
 rtl/apz_decbuf.sv
 rtl/apz_iterctl.sv

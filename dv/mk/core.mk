@@ -6,7 +6,7 @@ CORE_DIR := $(BUILD)/core
 CORE_LIST := dv/tb/core/core.f
 CORE_UNIT_LISTS := rtl/apz_prim.f rtl/apz_inner_siso.f rtl/apz_outer_siso.f rtl/apz_ileave.f \
 	rtl/apz_iterctl.f
-CORE_TB := dv/tb/apz_model_pkg.sv dv/tb/core/tb_core.sv
+CORE_TB := dv/tb/apz_model_pkg.sv dv/tb/core/tb_core.sv $(ILEAVE_CHECK)
 CORE_RUN := +verilator+seed+7 +verilator+rand+reset+2
 
 # parameter builds, the range ends in the suite and the values between them in the sweep

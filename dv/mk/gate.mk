@@ -88,12 +88,13 @@ $(GATE_VECTORS) &: $(GATE_DIR)/apz_gate_vectors
 	mkdir -p $(GATE_DIR)/decode
 	$< $(GATE_DIR)/decode $(GATE_FRAMES) $(GATE_SEED) 2 16 40 8 1 $(GATE_BUILD_PARAMS)
 
-$(GATE_DIR)/rtl/Vtb_gate_decode: dv/gate/tb_gate_decode.sv $(shell cat rtl/apz_scppm.f 2>/dev/null)
+$(GATE_DIR)/rtl/Vtb_gate_decode: dv/gate/tb_gate_decode.sv $(shell cat rtl/apz_scppm.f 2>/dev/null) \
+		$(ILEAVE_CHECK)
 	@command -v $(VERILATOR) >/dev/null || { echo "gate-decode: $(VERILATOR) not found"; exit 1; }
 	mkdir -p $(GATE_DIR)/rtl
 	$(VERILATOR) $(VSIM_FLAGS) --build-jobs $(GATE_JOBS) --top-module tb_gate_decode \
 		-GFRAMES=$(GATE_FRAMES) -Mdir $(GATE_DIR)/rtl -o Vtb_gate_decode -f rtl/apz_scppm.f \
-		dv/gate/tb_gate_decode.sv >$(GATE_DIR)/rtl.build.log 2>&1 \
+		dv/gate/tb_gate_decode.sv $(ILEAVE_CHECK) >$(GATE_DIR)/rtl.build.log 2>&1 \
 		|| { tail -n 30 $(GATE_DIR)/rtl.build.log; exit 1; }
 
 # the rtl build has the suite's coverage, so its data file goes to the gate folder rather than

@@ -13,11 +13,11 @@ ILEAVE_DEFINES_n4 := +define+APZ_N_OUTER=4
 ILEAVE_DEFINES_n16 := +define+APZ_N_OUTER=16
 
 $(ILEAVE_DIR)/%/Vtb_ileave: rtl/apz_ileave.f $(shell cat rtl/apz_ileave.f) dv/tb/ileave/tb_ileave.sv \
-		dv/tb/apz_model_pkg.sv $(MODEL_SRCS)
+		$(ILEAVE_CHECK) dv/tb/apz_model_pkg.sv $(MODEL_SRCS)
 	mkdir -p $(ILEAVE_DIR)/$*
 	$(VERILATOR) $(VSIM_FLAGS) $(ILEAVE_DEFINES_$*) --top-module tb_ileave -Mdir $(ILEAVE_DIR)/$* \
 		-o Vtb_ileave -f rtl/apz_ileave.f dv/tb/apz_model_pkg.sv dv/tb/ileave/tb_ileave.sv \
-		$(abspath $(MODEL_SRCS)) -CFLAGS "-I$(abspath $(MODEL_INC))" >$(ILEAVE_DIR)/$*.build.log 2>&1 \
+		$(ILEAVE_CHECK) $(abspath $(MODEL_SRCS)) -CFLAGS "-I$(abspath $(MODEL_INC))" >$(ILEAVE_DIR)/$*.build.log 2>&1 \
 		|| (tail -n 30 $(ILEAVE_DIR)/$*.build.log; false)
 
 $(call RESULT,test-ileave): $(foreach v,$(ILEAVE_VARIANTS),$(ILEAVE_DIR)/$(v)/Vtb_ileave)
