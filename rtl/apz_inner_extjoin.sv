@@ -142,6 +142,8 @@ module apz_inner_extjoin
     level6_r[3:1] <= level5_r[3:1];
   end
 
+  llr_t [IL_LANES-1:0] ext_r;
+
   // extrinsic P(1) - P(0) - prior per memory lane, the lane map of every mode fixed at
   // elaboration
   for (genvar n = 0; n < IL_LANES; n++) begin : g_out
@@ -171,9 +173,11 @@ module apz_inner_extjoin
     end
 
     always_ff @(posedge i_clk) begin
-      o_ext[n] <= mode_used[i_mode] ? sat_llr(app) : '0;
+      ext_r[n] <= mode_used[i_mode] ? sat_llr(app) : '0;
     end
   end
+
+  assign o_ext   = ext_r;
 
   assign o_valid = valid_r[LAT-1] && (i_mode != MODE_M128 || half_r[LAT-1]);
 

@@ -124,25 +124,6 @@ module apz_inner_fetch
     assign o_sym[t] = rows_r[rd_ptr_r][head_r];
     assign ready_seg[t] = !seg_active(i_mode, t) || (credit_r != '0);
 
-`ifndef SYNTHESIS
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reserve && seg_active(
-        i_mode, t
-    ) |-> credit_r != '0);
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        credit_r <= credit_t'(Q_ROWS * ROW_SYMS));
-    logic [OCC_W-1:0] stored_r;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || i_start) stored_r <= '0;
-      else stored_r <= stored_r + OCC_W'(push) - OCC_W'(row_done);
-    end
-
-    // a popped symbol has arrived
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop && seg_active(
-        i_mode, t
-    ) |-> stored_r != '0);
-`endif
-
   end
 
   // the selected segment's row
@@ -156,23 +137,51 @@ module apz_inner_fetch
 
   assign issue_seg = rr_r;
 
+  logic   ch_rd_valid_r;
+  chbuf_t ch_rd_buf_r;
+  row_t   ch_rd_row_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_ch_rd_valid <= 1'b0;
+      ch_rd_valid_r <= 1'b0;
       pend_valid_r  <= '0;
     end else begin
-      o_ch_rd_valid <= |fetch_any;
+      ch_rd_valid_r <= |fetch_any;
       pend_valid_r  <= {pend_valid_r[RD_LAT-2:0], |fetch_any};
     end
-    o_ch_rd_buf <= i_buf;
-    o_ch_rd_row <= fetch_row[issue_seg];
+    ch_rd_buf_r <= i_buf;
+    ch_rd_row_r <= fetch_row[issue_seg];
     pend_seg_r  <= {pend_seg_r[RD_LAT-2:0], issue_seg};
   end
+
+  assign o_ch_rd_valid = ch_rd_valid_r;
+  assign o_ch_rd_buf = ch_rd_buf_r;
+  assign o_ch_rd_row = ch_rd_row_r;
 
   assign o_ready = &ready_seg;
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(fetch_any));
+
+  for (genvar t = 0; t < MAX_SEGS; t++) begin : g_seg_check
+    logic [OCC_W-1:0] stored_r;
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reserve && seg_active(
+        i_mode, t
+    ) |-> g_seg[t].credit_r != '0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_seg[t].credit_r <= credit_t'(Q_ROWS * ROW_SYMS));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_start) stored_r <= '0;
+      else stored_r <= stored_r + OCC_W'(g_seg[t].push) - OCC_W'(g_seg[t].row_done);
+    end
+
+    // a popped symbol has arrived
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop && seg_active(
+        i_mode, t
+    ) |-> stored_r != '0);
+  end
 `endif
 
 endmodule

@@ -58,6 +58,8 @@ module apz_inner_lanes
     end
   end
 
+  tree_t [SLOT_LANES-1:0][1:0] gamma_r;
+
   // slot matches per lane
   for (genvar l = 0; l < SLOT_LANES; l++) begin : g_lane
     localparam int unsigned G = l / GROUP_LANES;
@@ -92,10 +94,12 @@ module apz_inner_lanes
           if (match_r[l][s][n]) metric = metric | product_r[G][n];
         end
         if (erased_r[l][s]) metric = metric_t'(i_erase);
-        o_gamma[l][s] <= tree_t'(metric) + tree_t'(psum_r[G][l%GROUP_LANES]);
+        gamma_r[l][s] <= tree_t'(metric) + tree_t'(psum_r[G][l%GROUP_LANES]);
       end
     end
   end
+
+  assign o_gamma = gamma_r;
 
 `ifndef SYNTHESIS
   logic valid_r;

@@ -41,6 +41,9 @@ module apz_inner_prep
     return sum_t'(x);
   endfunction
 
+  rec_par_t [MAX_SEGS-1:0] alpha_par_r;
+  rec_par_t [MAX_SEGS-1:0] beta_par_r;
+
   // an argument past ARG_LIM moves its excess into the offset, which is exact because
   // F(x) = x above 21 and 0 below -21 for every metric in range
   for (genvar t = 0; t < MAX_SEGS; t++) begin : g_seg
@@ -62,16 +65,19 @@ module apz_inner_prep
       raw_r <= diff_r[1:0];
 
       // alpha: sg01 - sg00 + F(d + sg11 - sg01) - F(d + sg10 - sg00)
-      o_alpha_par[t].ofs <= clamp_ofs(ofs_t'(raw_r[0]) + ofs_t'(excess_r[2]) - ofs_t'(excess_r[1]));
-      o_alpha_par[t].arg1 <= arg_r[2];
-      o_alpha_par[t].arg0 <= arg_r[1];
+      alpha_par_r[t].ofs <= clamp_ofs(ofs_t'(raw_r[0]) + ofs_t'(excess_r[2]) - ofs_t'(excess_r[1]));
+      alpha_par_r[t].arg1 <= arg_r[2];
+      alpha_par_r[t].arg0 <= arg_r[1];
 
       // beta: sg10 - sg00 + F(d + sg11 - sg10) - F(d + sg01 - sg00)
-      o_beta_par[t].ofs <= clamp_ofs(ofs_t'(raw_r[1]) + ofs_t'(excess_r[3]) - ofs_t'(excess_r[0]));
-      o_beta_par[t].arg1 <= arg_r[3];
-      o_beta_par[t].arg0 <= arg_r[0];
+      beta_par_r[t].ofs <= clamp_ofs(ofs_t'(raw_r[1]) + ofs_t'(excess_r[3]) - ofs_t'(excess_r[0]));
+      beta_par_r[t].arg1 <= arg_r[3];
+      beta_par_r[t].arg0 <= arg_r[0];
     end
   end
+
+  assign o_alpha_par = alpha_par_r;
+  assign o_beta_par  = beta_par_r;
 
 `ifndef SYNTHESIS
   // super gammas stay well inside the tree width, so the differences never wrap

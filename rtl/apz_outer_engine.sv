@@ -216,12 +216,20 @@ module apz_outer_engine
   assign app_c1 = app_t'(level2_r[2]) - app_t'(level2_r[3]) - app_t'(level2_prior_r[1]);
   assign app_u  = app_t'(level2_r[4]) - app_t'(level2_r[5]);
 
+  logic dec_r;
+  llr_t [1:0] wr_llr_r;
+  pos_t [1:0] wr_pos_r;
+
   always_ff @(posedge i_clk) begin
-    o_wr_llr[0] <= saturate_llr(app_c0);
-    o_wr_llr[1] <= saturate_llr(app_c1);
-    o_wr_pos    <= level2_pos_r;
-    o_dec       <= app_u > 0;
+    wr_llr_r[0] <= saturate_llr(app_c0);
+    wr_llr_r[1] <= saturate_llr(app_c1);
+    wr_pos_r    <= level2_pos_r;
+    dec_r       <= app_u > 0;
   end
+
+  assign o_dec = dec_r;
+  assign o_wr_llr = wr_llr_r;
+  assign o_wr_pos = wr_pos_r;
 
 `ifndef SYNTHESIS
   function automatic int ref_tree_node(input int a, input int b);

@@ -28,24 +28,30 @@ module apz_ram_1p #(
     );
   end else begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
 
     always_ff @(posedge i_clk) begin
       if (i_en) begin
         if (i_we) mem_r[i_addr] <= i_wdata;
-        else o_rdata <= mem_r[i_addr];
+        else rdata_r <= mem_r[i_addr];
       end
     end
+
+    assign o_rdata = rdata_r;
   end
 `else
   // behavioral model, also the flop mapping below 4,096 bits
   logic [WIDTH-1:0] mem_r[DEPTH];
+  logic [WIDTH-1:0] rdata_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       if (i_we) mem_r[i_addr] <= i_wdata;
-      else o_rdata <= mem_r[i_addr];
+      else rdata_r <= mem_r[i_addr];
     end
   end
+
+  assign o_rdata = rdata_r;
 `endif
 
 `ifndef SYNTHESIS

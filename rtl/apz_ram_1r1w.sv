@@ -32,14 +32,17 @@ module apz_ram_1r1w #(
     );
   end else begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
 
     always_ff @(posedge i_clk) begin
       if (i_we) mem_r[i_waddr] <= (mem_r[i_waddr] & ~i_wmask) | (i_wdata & i_wmask);
     end
 
     always_ff @(posedge i_clk) begin
-      if (i_re) o_rdata <= mem_r[i_raddr];
+      if (i_re) rdata_r <= mem_r[i_raddr];
     end
+
+    assign o_rdata = rdata_r;
   end
 
 `ifndef SYNTHESIS

@@ -196,15 +196,19 @@ module apz_regs
     return thr;
   endfunction
 
+  logic apb_pready_r;
+
   // apb phases, no wait states except for an access that waits out the hard reset
   assign setup = i_apb_psel && !i_apb_penable;
-  assign access = i_apb_psel && i_apb_penable && o_apb_pready;
+  assign access = i_apb_psel && i_apb_penable && apb_pready_r;
   assign wr = access && i_apb_pwrite;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) o_apb_pready <= 1'b0;
-    else o_apb_pready <= 1'b1;
+    if (!i_rst_n) apb_pready_r <= 1'b0;
+    else apb_pready_r <= 1'b1;
   end
+
+  assign o_apb_pready = apb_pready_r;
 
   // address decode
   assign word_addr = {i_apb_paddr[APB_AW-1:2], 2'b00};
@@ -338,7 +342,7 @@ module apz_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rdata_r <= '0;
-    end else if (setup || !o_apb_pready) begin
+    end else if (setup || !apb_pready_r) begin
       rdata_r <= rdata;
     end
   end
@@ -578,7 +582,7 @@ module apz_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> access);
   a_access_after_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> setup_q || $past(
-      i_apb_psel && i_apb_penable && !o_apb_pready
+      i_apb_psel && i_apb_penable && !apb_pready_r
   ));
   a_stable_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
