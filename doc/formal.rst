@@ -496,21 +496,17 @@ record checks of the top-level tests.
 State encodings
 ***************
 
-The wrappers compare internal state registers with copies of the state
-encodings of ``apz_jobmgr`` (``SOFT_*``), ``apz_dma`` (``ST_*``),
-``apz_iterctl`` (``CTX_*``) and ``apz_chstore`` (``BUF_*``), whose enum types
-are local to those modules. The Yosys front end cannot read an enum item of
-another module through the hierarchy, so each wrapper binds a parameter-only
-module (``apz_formal_codes``) into the unit, whose parameter is the list of
-the unit's own enum items, and asserts that its copies equal that parameter
-(``f_soft_codes``, ``f_state_codes``, ``f_ctx_codes``, ``f_buf_codes``).
-A renumbered state therefore fails the proof in its first cycle, and a
-renamed or removed state fails elaboration. Swapping two codes of the job
-manager in a copy of the design made both soft-reset tasks fail on
-``f_soft_codes``.
+The wrappers compare internal state registers with the state types of the
+units, which are declared in the packages: ``dma_state_e`` of ``apz_dma``
+(``DMA_*``), ``ctx_state_e`` of ``apz_iterctl`` (``CTX_*``) and
+``buf_state_e`` of ``apz_chstore`` (``BUF_*``) in ``apz_pkg``, and
+``soft_state_e`` of ``apz_jobmgr`` (``SOFT_*``) in ``apz_regs_pkg``. Each
+wrapper imports these packages and names the states by their enum items, so a
+renumbered state is seen by the proofs directly and a renamed or removed state
+fails elaboration.
 
-Sizes are checked the same way, except that a local parameter of another
-module can be read through the hierarchy directly. ``f_sizes`` asserts that
+Sizes are read through the hierarchy, where a local parameter of another
+module can be reached directly. ``f_sizes`` asserts that
 the wrapper's ``OWED_MAX``, ``W_AHEAD`` and ``MAX_BURST`` equal those of
 ``apz_dma`` and its ``N_CTX`` that of ``apz_iterctl``, and that the datapath
 reset of ``apz_jobmgr`` lasts the 4 cycles that the job-manager invariants

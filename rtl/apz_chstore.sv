@@ -52,13 +52,6 @@ module apz_chstore
   localparam int unsigned INJ_BIT_A = 3;
   localparam int unsigned INJ_BIT_B = 5;
 
-  typedef enum logic [1:0] {
-    BUF_FREE  = 2'd0,
-    BUF_FILL  = 2'd1,
-    BUF_HELD  = 2'd2,
-    BUF_BOUND = 2'd3
-  } buf_state_e;
-
   // buffer bookkeeping
   buf_state_e                  state_r       [   N_CHBUF];
   buf_state_e                  state_nxt     [   N_CHBUF];

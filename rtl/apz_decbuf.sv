@@ -86,15 +86,6 @@ module apz_decbuf
   endfunction
 
   // window accumulation, steps arrive descending inside a window
-  typedef struct packed {
-    chunk_t  data;
-    step_t   start;
-    logic    first;
-    logic    last;
-    rate_e   rate;
-    decbuf_t buf_id;
-  } chunk_entry_t;
-
   chunk_t       [     N_OUTER-1:0]             acc_r;
   chunk_entry_t [     N_OUTER-1:0][QDEPTH-1:0] queue_r;
   logic         [     N_OUTER-1:0][QDEPTH-1:0] queue_valid_r;
@@ -215,19 +206,27 @@ module apz_decbuf
     if (sel_valid && sel_entry.last) join_r <= join_next;
   end
 
+  decbuf_t crc_buf_r;
+  logic crc_ok_r;
+  logic crc_valid_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_crc_valid <= 1'b0;
-      o_crc_ok    <= 1'b0;
-      o_crc_buf   <= '0;
+      crc_valid_r <= 1'b0;
+      crc_ok_r    <= 1'b0;
+      crc_buf_r   <= '0;
     end else begin
-      o_crc_valid <= sel_valid && sel_entry.last && last_engine;
+      crc_valid_r <= sel_valid && sel_entry.last && last_engine;
       if (sel_valid && sel_entry.last && last_engine) begin
-        o_crc_ok  <= join_next == ((sel_entry.rate == RATE_2_3) ? PRESET23 : PRESET12);
-        o_crc_buf <= sel_entry.buf_id;
+        crc_ok_r  <= join_next == ((sel_entry.rate == RATE_2_3) ? PRESET23 : PRESET12);
+        crc_buf_r <= sel_entry.buf_id;
       end
     end
   end
+
+  assign o_crc_buf = crc_buf_r;
+  assign o_crc_ok = crc_ok_r;
+  assign o_crc_valid = crc_valid_r;
 
   // write stage, one or two 128-bit words in the even and odd halves
   logic    wr_valid_r;
@@ -326,11 +325,15 @@ module apz_decbuf
     );
   end
 
+  logic [DEC_WORD_W-1:0] rd_data_r;
+
   always_ff @(posedge i_clk) begin
     rd_buf_r <= i_rd_buf;
     rd_odd_r <= i_rd_word[0];
-    for (int s = 0; s < DEC_WORD_W; s++) o_rd_data[s^7] <= ram_rdata[rd_buf_r][rd_odd_r][s];
+    for (int s = 0; s < DEC_WORD_W; s++) rd_data_r[s^7] <= ram_rdata[rd_buf_r][rd_odd_r][s];
   end
+
+  assign o_rd_data = rd_data_r;
 
   assign o_idle = (queue_valid_r == '0) && !wr_valid_r;
 

@@ -78,15 +78,6 @@ module apz_dma
   localparam logic [3:0] AXI_CACHE = 4'b0011;
   localparam logic [2:0] AXI_PROT = 3'b000;
 
-  typedef enum logic [2:0] {
-    ST_IDLE        = 3'd0,
-    ST_SPACE       = 3'd1,
-    ST_DATA        = 3'd2,
-    ST_DATA_RESP   = 3'd3,
-    ST_STATUS      = 3'd4,
-    ST_STATUS_RESP = 3'd5
-  } state_e;
-
   logic dp_rst_n;
   assign dp_rst_n = i_rst_n && i_dp_rst_n;
 
@@ -104,20 +95,6 @@ module apz_dma
   localparam int unsigned REC_ERASE = 112;
   localparam int unsigned REC_SCALE = 128;
   localparam int unsigned REC_W = STATUS_BEATS * DEC_WORD_W;
-
-  typedef struct packed {
-    logic [21:0] reserved;
-    logic        has_data;
-    logic        lost_reset;
-    logic        sync_lost;
-    logic        aborted;
-    logic        watchdog;
-    logic        ecc_ded;
-    logic        ecc_sec;
-    logic        overflow;
-    logic        crc_ok;
-    logic        good;
-  } rec_flags_t;
 
   // the decision buffer number is not part of the record
   /* verilator lint_off UNUSEDSIGNAL */
@@ -178,7 +155,7 @@ module apz_dma
   logic                                          lost_done;
 
   // datapath state
-  state_e                                        state_r;
+  dma_state_e                                    state_r;
   cw_result_t                                    cmp_r;
   logic                                          lost_r;
   logic                                          lost_have_r;
@@ -252,8 +229,8 @@ module apz_dma
     cmd_word = word_r;
     cmd_last_strb = burst_final ? frame_last_strb : '1;
     if (!drain) begin
-      if (state_r == ST_DATA) cmd_valid = 1'b1;
-      if (state_r == ST_STATUS) begin
+      if (state_r == DMA_DATA) cmd_valid = 1'b1;
+      if (state_r == DMA_STATUS) begin
         cmd_valid = 1'b1;
         cmd_addr = status_addr_r;
         cmd_len = 4'(STATUS_BEATS - 1);
@@ -270,16 +247,16 @@ module apz_dma
   logic start_lost;
   logic take_cmp;
 
-  assign lost_done = (state_r == ST_IDLE) && lost_pend_r && lost_have_r && (oldest_r == lost_upto_r);
-  assign start_lost = (state_r == ST_IDLE) && lost_pend_r && lost_have_r && (oldest_r != lost_upto_r) &&
+  assign lost_done = (state_r == DMA_IDLE) && lost_pend_r && lost_have_r && (oldest_r == lost_upto_r);
+  assign start_lost = (state_r == DMA_IDLE) && lost_pend_r && lost_have_r && (oldest_r != lost_upto_r) &&
       i_cfg_enable && !drain;
   assign take_cmp = i_cmp_valid && o_cmp_ready;
-  assign o_cmp_ready = dp_rst_n && (state_r == ST_IDLE) && !lost_pend_r && i_cfg_enable && !drain;
-  assign commit = (state_r == ST_STATUS_RESP) && (pending_r == '0) && !halted;
+  assign o_cmp_ready = dp_rst_n && (state_r == DMA_IDLE) && !lost_pend_r && i_cfg_enable && !drain;
+  assign commit = (state_r == DMA_STATUS_RESP) && (pending_r == '0) && !halted;
 
   always_ff @(posedge i_clk) begin
     if (!dp_rst_n) begin
-      state_r <= ST_IDLE;
+      state_r <= DMA_IDLE;
       lost_r <= 1'b0;
       pending_r <= '0;
       beats_left_r <= '0;
@@ -289,39 +266,39 @@ module apz_dma
       else if (!cmd_done && resp_valid) pending_r <= pending_r - 1'b1;
 
       case (state_r)
-        ST_IDLE: begin
+        DMA_IDLE: begin
           if (take_cmp) begin
             lost_r  <= 1'b0;
-            state_r <= ST_SPACE;
+            state_r <= DMA_SPACE;
           end else if (start_lost) begin
             lost_r  <= 1'b1;
-            state_r <= ST_SPACE;
+            state_r <= DMA_SPACE;
           end
         end
-        ST_SPACE: begin
+        DMA_SPACE: begin
           if (ring_space && !drain && i_cfg_enable) begin
-            state_r <= (!lost_r && cmp_r.has_data) ? ST_DATA : ST_STATUS;
+            state_r <= (!lost_r && cmp_r.has_data) ? DMA_DATA : DMA_STATUS;
           end
           beats_left_r <= frame_beats;
           word_r <= '0;
         end
-        ST_DATA: begin
+        DMA_DATA: begin
           if (cmd_done) begin
             beats_left_r <= beats_left_r - burst_beats;
             word_r <= word_r + DEC_ADDR_W'(burst_beats);
-            if (burst_final) state_r <= ST_DATA_RESP;
+            if (burst_final) state_r <= DMA_DATA_RESP;
           end
         end
-        ST_DATA_RESP: begin
-          if ((pending_r == '0) && !halted) state_r <= ST_STATUS;
+        DMA_DATA_RESP: begin
+          if ((pending_r == '0) && !halted) state_r <= DMA_STATUS;
         end
-        ST_STATUS: begin
-          if (cmd_done) state_r <= ST_STATUS_RESP;
+        DMA_STATUS: begin
+          if (cmd_done) state_r <= DMA_STATUS_RESP;
         end
-        ST_STATUS_RESP: begin
-          if (commit) state_r <= ST_IDLE;
+        DMA_STATUS_RESP: begin
+          if (commit) state_r <= DMA_IDLE;
         end
-        default: state_r <= ST_IDLE;
+        default: state_r <= DMA_IDLE;
       endcase
     end
   end
@@ -330,10 +307,10 @@ module apz_dma
   always_ff @(posedge i_clk) begin
     entry_addr_r <= {i_cfg_ring_base[ADDR_W-1:ENTRY_SHIFT], ENTRY_SHIFT'(0)} +
         ADDR_W'({wr_idx_r, ENTRY_SHIFT'(0)});
-    if (state_r == ST_SPACE) begin
+    if (state_r == DMA_SPACE) begin
       burst_addr_r  <= entry_addr_r + ADDR_W'(FRAME_OFFSET);
       status_addr_r <= entry_addr_r + ADDR_W'(STATUS_OFFSET);
-    end else if ((state_r == ST_DATA) && cmd_done) begin
+    end else if ((state_r == DMA_DATA) && cmd_done) begin
       burst_addr_r <= burst_addr_r + ADDR_W'({burst_beats, 4'd0});
     end
   end
@@ -341,7 +318,7 @@ module apz_dma
   // completion and status record
   always_ff @(posedge i_clk) begin
     if (take_cmp) cmp_r <= i_cmp;
-    if (state_r == ST_SPACE) status_r <= lost_r ? lost_image(oldest_r) : status_image(cmp_r);
+    if (state_r == DMA_SPACE) status_r <= lost_r ? lost_image(oldest_r) : status_image(cmp_r);
   end
 
   // lost-to-reset range
@@ -373,7 +350,7 @@ module apz_dma
     if (commit) free_buf_r <= cmp_r.decbuf;
   end
 
-  assign o_busy = (state_r != ST_IDLE);
+  assign o_busy = (state_r != DMA_IDLE);
   assign o_halted = halted;
   assign o_ev_axi_err = ev_axi_err_r;
   assign o_ev_record = ev_record_r;
@@ -513,8 +490,8 @@ module apz_dma
   end
 
   // reserved ring entry
-  assign reserved = (state_r == ST_DATA) || (state_r == ST_DATA_RESP) || (state_r == ST_STATUS) ||
-      (state_r == ST_STATUS_RESP);
+  assign reserved = (state_r == DMA_DATA) || (state_r == DMA_DATA_RESP) || (state_r == DMA_STATUS) ||
+      (state_r == DMA_STATUS_RESP);
 
   a_cmp_order :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n) !take_cmp || (i_cmp.desc.seq == oldest_r))
@@ -550,7 +527,7 @@ module apz_dma
   else $error("apz_dma: drain longer than its bound of unstalled cycles");
 
   a_status_after_frame :
-  assert property (@(posedge i_clk) disable iff (!dp_rst_n) (state_r != ST_STATUS) || (pending_r == '0))
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n) (state_r != DMA_STATUS) || (pending_r == '0))
   else $error("apz_dma: status record started with frame responses outstanding");
 
   // ring index

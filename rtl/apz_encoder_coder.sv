@@ -36,12 +36,6 @@ module apz_encoder_coder
 
   typedef logic [ENTRY_W-1:0] entry_t;
 
-  typedef enum logic [1:0] {
-    ST_IDLE = 2'd0,
-    ST_RUN  = 2'd1,
-    ST_END  = 2'd2
-  } state_e;
-
   function automatic int unsigned qpp(input int unsigned x);
     return (QPP_F1 * x + QPP_F2 * x * x) % N_CODED;
   endfunction
@@ -73,34 +67,34 @@ module apz_encoder_coder
     return wrapped[ENTRY_W] ? sum[ENTRY_W-1:0] : wrapped[ENTRY_W-1:0];
   endfunction
 
-  state_e               state_r;
-  logic   [CYCLE_W-1:0] cycle_r;
-  logic   [        1:0] phase_r;
-  logic                 leftover_r;
-  logic                 prev1_r;
-  logic                 prev2_r;
-  entry_t [  BANKS-1:0] entry_r;
-  entry_t [  BANKS-1:0] delta_r;
+  coder_state_e               state_r;
+  logic         [CYCLE_W-1:0] cycle_r;
+  logic         [        1:0] phase_r;
+  logic                       leftover_r;
+  logic                       prev1_r;
+  logic                       prev2_r;
+  entry_t       [  BANKS-1:0] entry_r;
+  entry_t       [  BANKS-1:0] delta_r;
 
-  logic                 three_steps;
-  logic                 go;
-  logic                 last_cycle;
-  logic                 u_a;
-  logic                 u_b;
-  logic                 u_c;
-  logic                 c0_a;
-  logic                 c1_a;
-  logic                 c0_b;
-  logic                 c1_b;
-  logic                 c0_c;
-  logic                 c1_c;
-  logic   [  BANKS-1:0] lane_bit;
-  logic                 leftover_nxt;
+  logic                       three_steps;
+  logic                       go;
+  logic                       last_cycle;
+  logic                       u_a;
+  logic                       u_b;
+  logic                       u_c;
+  logic                       c0_a;
+  logic                       c1_a;
+  logic                       c0_b;
+  logic                       c1_b;
+  logic                       c0_c;
+  logic                       c1_c;
+  logic         [  BANKS-1:0] lane_bit;
+  logic                       leftover_nxt;
 
   // (5,7) steps and puncturing
   always_comb begin
     three_steps = (i_frame_rate == RATE_2_3) && (phase_r != 2'd1);
-    go = (state_r == ST_RUN) && (i_bits_count >= (three_steps ? QUEUE_CW'(3) : QUEUE_CW'(2)));
+    go = (state_r == CODER_RUN) && (i_bits_count >= (three_steps ? QUEUE_CW'(3) : QUEUE_CW'(2)));
     last_cycle = (cycle_r == CYCLE_W'(CYCLES - 1));
     o_bits_pop = go ? (three_steps ? 2'd3 : 2'd2) : 2'd0;
 
@@ -131,7 +125,7 @@ module apz_encoder_coder
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= ST_IDLE;
+      state_r <= CODER_IDLE;
       cycle_r <= '0;
       phase_r <= '0;
       leftover_r <= 1'b0;
@@ -141,7 +135,7 @@ module apz_encoder_coder
       delta_r <= DELTA_INIT;
     end else begin
       case (state_r)
-        ST_IDLE: begin
+        CODER_IDLE: begin
           cycle_r <= '0;
           phase_r <= '0;
           leftover_r <= 1'b0;
@@ -149,9 +143,9 @@ module apz_encoder_coder
           prev2_r <= 1'b0;
           entry_r <= ENTRY_INIT;
           delta_r <= DELTA_INIT;
-          if (i_frame_valid && i_wr_free) state_r <= ST_RUN;
+          if (i_frame_valid && i_wr_free) state_r <= CODER_RUN;
         end
-        ST_RUN: begin
+        CODER_RUN: begin
           if (go) begin
             cycle_r <= cycle_r + CYCLE_W'(1);
             if (i_frame_rate == RATE_2_3) begin
@@ -164,36 +158,48 @@ module apz_encoder_coder
               entry_r[j] <= entry_add(entry_r[j], delta_r[j]);
               delta_r[j] <= entry_add(delta_r[j], DELTA_STEP);
             end
-            if (last_cycle) state_r <= ST_END;
+            if (last_cycle) state_r <= CODER_END;
           end
         end
         default: begin
-          if (i_frame_end) state_r <= ST_IDLE;
+          if (i_frame_end) state_r <= CODER_IDLE;
         end
       endcase
     end
   end
 
-  assign o_frame_done = (state_r == ST_END) && i_frame_end;
+  assign o_frame_done = (state_r == CODER_END) && i_frame_end;
+
+  logic wr_valid_r;
 
   // bank writes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_wr_valid <= 1'b0;
+      wr_valid_r <= 1'b0;
     end else begin
-      o_wr_valid <= go;
+      wr_valid_r <= go;
     end
   end
+
+  assign o_wr_valid = wr_valid_r;
+
+  logic [BANKS-1:0][BIT_AW-1:0] wr_bit_r;
+  logic [BANKS-1:0] wr_data_r;
+  logic [BANKS-1:0][ROW_AW-1:0] wr_row_r;
 
   always_ff @(posedge i_clk) begin
     if (go) begin
       for (int j = 0; j < BANKS; j++) begin
-        o_wr_row[j] <= entry_r[j][ENTRY_W-1-:ROW_AW];
-        o_wr_bit[j] <= entry_r[j][BIT_AW-1:0];
+        wr_row_r[j] <= entry_r[j][ENTRY_W-1-:ROW_AW];
+        wr_bit_r[j] <= entry_r[j][BIT_AW-1:0];
       end
-      o_wr_data <= lane_bit;
+      wr_data_r <= lane_bit;
     end
   end
+
+  assign o_wr_bit  = wr_bit_r;
+  assign o_wr_data = wr_data_r;
+  assign o_wr_row  = wr_row_r;
 
   // assertions
 `ifndef SYNTHESIS
@@ -203,14 +209,14 @@ module apz_encoder_coder
 
   cycle_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_RUN) |-> (cycle_r < CYCLE_W'(CYCLES)));
+    (state_r == CODER_RUN) |-> (cycle_r < CYCLE_W'(CYCLES)));
 
   phase_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r < 2'(PHASES));
 
   phase_fixed_at_half_rate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_RUN && i_frame_rate == RATE_1_2) |-> (phase_r == 2'd0));
+    (state_r == CODER_RUN && i_frame_rate == RATE_1_2) |-> (phase_r == 2'd0));
 
   entries_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -221,11 +227,11 @@ module apz_encoder_coder
   assert property (@(posedge i_clk) disable iff (!i_rst_n) go |-> i_wr_free);
 
   frame_held_while_coding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r != ST_IDLE) |-> i_frame_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r != CODER_IDLE) |-> i_frame_valid);
 
   rate_stable_while_coding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == ST_RUN) && $past(
-      state_r == ST_RUN
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == CODER_RUN) && $past(
+      state_r == CODER_RUN
   ) |-> $stable(
       i_frame_rate
   ));

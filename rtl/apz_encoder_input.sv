@@ -40,14 +40,6 @@ module apz_encoder_input
   localparam int unsigned BYTE_CW = 11;
   localparam int unsigned TRAILER_BYTES = 5;
 
-  typedef enum logic [2:0] {
-    ST_IDLE    = 3'd0,
-    ST_DATA    = 3'd1,
-    ST_FILL    = 3'd2,
-    ST_TRAILER = 3'd3,
-    ST_END     = 3'd4
-  } state_e;
-
   // a beat gives the bytes before its first cleared keep bit, so a sparse keep drops the rest
   function automatic logic [3:0] keep_bytes(input logic [7:0] keep);
     logic [3:0] bytes;
@@ -62,55 +54,55 @@ module apz_encoder_input
   endfunction
 
   // input frame tracking
-  logic                  frame_open_r;
-  logic                  dp_open_r;
-  logic                  discard;
-  logic                  accept;
-  logic                  take_beat;
+  logic                        frame_open_r;
+  logic                        dp_open_r;
+  logic                        discard;
+  logic                        accept;
+  logic                        take_beat;
 
   // beat register
-  logic                  beat_valid_r;
-  logic   [        63:0] beat_data_r;
-  logic   [         3:0] beat_bytes_r;
-  logic   [         3:0] beat_index_r;
-  logic                  beat_last_r;
-  mode_e                 beat_mode_r;
-  rate_e                 beat_rate_r;
-  count_t                beat_pulse_r;
-  logic                  beat_release;
+  logic                        beat_valid_r;
+  logic         [        63:0] beat_data_r;
+  logic         [         3:0] beat_bytes_r;
+  logic         [         3:0] beat_index_r;
+  logic                        beat_last_r;
+  mode_e                       beat_mode_r;
+  rate_e                       beat_rate_r;
+  count_t                      beat_pulse_r;
+  logic                        beat_release;
 
   // frame state
-  state_e                state_r;
-  state_e                state_nxt;
-  mode_e                 frame_mode_r;
-  rate_e                 frame_rate_r;
-  count_t                frame_pulse_r;
-  logic   [ BYTE_CW-1:0] data_count_r;
-  logic   [ BYTE_CW-1:0] data_len;
-  logic                  data_full;
-  logic                  input_done_r;
-  logic                  long_r;
-  logic                  short_r;
-  logic   [         2:0] trailer_index_r;
-  logic   [        31:0] crc_r;
-  logic   [        31:0] crc_byte;
-  logic   [        31:0] crc_fill;
+  input_state_e                state_r;
+  input_state_e                state_nxt;
+  mode_e                       frame_mode_r;
+  rate_e                       frame_rate_r;
+  count_t                      frame_pulse_r;
+  logic         [ BYTE_CW-1:0] data_count_r;
+  logic         [ BYTE_CW-1:0] data_len;
+  logic                        data_full;
+  logic                        input_done_r;
+  logic                        long_r;
+  logic                        short_r;
+  logic         [         2:0] trailer_index_r;
+  logic         [        31:0] crc_r;
+  logic         [        31:0] crc_byte;
+  logic         [        31:0] crc_fill;
 
   // byte push
-  logic                  space;
-  logic                  take_byte;
-  logic                  pad_byte;
-  logic                  trailer_byte;
-  logic                  push;
-  logic   [         7:0] push_data;
-  logic   [         7:0] beat_byte;
-  logic   [         7:0] trailer_data;
+  logic                        space;
+  logic                        take_byte;
+  logic                        pad_byte;
+  logic                        trailer_byte;
+  logic                        push;
+  logic         [         7:0] push_data;
+  logic         [         7:0] beat_byte;
+  logic         [         7:0] trailer_data;
 
   // bit queue
-  logic   [ QUEUE_W-1:0] queue_r;
-  logic   [QUEUE_CW-1:0] queue_count_r;
-  logic   [ QUEUE_W-1:0] queue_shift;
-  logic   [QUEUE_CW-1:0] queue_mid;
+  logic         [ QUEUE_W-1:0] queue_r;
+  logic         [QUEUE_CW-1:0] queue_count_r;
+  logic         [ QUEUE_W-1:0] queue_shift;
+  logic         [QUEUE_CW-1:0] queue_mid;
 
   // acceptance
   always_comb begin
@@ -173,13 +165,13 @@ module apz_encoder_input
     space = (queue_count_r <= QUEUE_CW'(PUSH_LIMIT));
     beat_byte = beat_data_r[8*beat_index_r[2:0]+:8];
 
-    take_byte = (state_r == ST_DATA) && !data_full && beat_valid_r && !input_done_r &&
+    take_byte = (state_r == INPUT_DATA) && !data_full && beat_valid_r && !input_done_r &&
         (beat_index_r < beat_bytes_r) && space;
-    pad_byte = (state_r == ST_DATA) && !data_full && input_done_r && space;
-    trailer_byte = (state_r == ST_TRAILER) && space;
+    pad_byte = (state_r == INPUT_DATA) && !data_full && input_done_r && space;
+    trailer_byte = (state_r == INPUT_TRAILER) && space;
 
     // the beat is dropped once the data field is full, which cuts a long frame
-    beat_release = (state_r != ST_IDLE) && beat_valid_r && !input_done_r &&
+    beat_release = (state_r != INPUT_IDLE) && beat_valid_r && !input_done_r &&
         (data_full || ((beat_index_r + 4'(take_byte)) >= beat_bytes_r));
 
     case (trailer_index_r)
@@ -217,19 +209,19 @@ module apz_encoder_input
   always_comb begin
     state_nxt = state_r;
     case (state_r)
-      ST_IDLE: if (beat_valid_r) state_nxt = ST_DATA;
-      ST_DATA: if (data_full) state_nxt = ST_FILL;
-      ST_FILL: state_nxt = ST_TRAILER;
-      ST_TRAILER:
-      if (trailer_byte && (trailer_index_r == 3'(TRAILER_BYTES - 1))) state_nxt = ST_END;
-      ST_END: if (i_frame_done) state_nxt = ST_IDLE;
-      default: state_nxt = ST_IDLE;
+      INPUT_IDLE: if (beat_valid_r) state_nxt = INPUT_DATA;
+      INPUT_DATA: if (data_full) state_nxt = INPUT_FILL;
+      INPUT_FILL: state_nxt = INPUT_TRAILER;
+      INPUT_TRAILER:
+      if (trailer_byte && (trailer_index_r == 3'(TRAILER_BYTES - 1))) state_nxt = INPUT_END;
+      INPUT_END: if (i_frame_done) state_nxt = INPUT_IDLE;
+      default: state_nxt = INPUT_IDLE;
     endcase
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_dp_rst_n) begin
-      state_r <= ST_IDLE;
+      state_r <= INPUT_IDLE;
       data_count_r <= '0;
       input_done_r <= 1'b0;
       long_r <= 1'b0;
@@ -239,7 +231,7 @@ module apz_encoder_input
     end else begin
       state_r <= state_nxt;
 
-      if (state_r == ST_IDLE) begin
+      if (state_r == INPUT_IDLE) begin
         data_count_r <= '0;
         input_done_r <= 1'b0;
         long_r <= 1'b0;
@@ -250,7 +242,7 @@ module apz_encoder_input
         if (take_byte || pad_byte) begin
           data_count_r <= data_count_r + BYTE_CW'(1);
           crc_r <= crc_byte;
-        end else if (state_r == ST_FILL) begin
+        end else if (state_r == INPUT_FILL) begin
           crc_r <= crc_fill;
         end
 
@@ -266,7 +258,7 @@ module apz_encoder_input
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_IDLE) begin
+    if (state_r == INPUT_IDLE) begin
       frame_mode_r  <= beat_mode_r;
       frame_rate_r  <= beat_rate_r;
       frame_pulse_r <= beat_pulse_r;
@@ -295,11 +287,11 @@ module apz_encoder_input
   always_comb begin
     o_bits_head = queue_r[QUEUE_W-1-:3];
     o_bits_count = queue_count_r;
-    o_frame_valid = (state_r != ST_IDLE);
+    o_frame_valid = (state_r != INPUT_IDLE);
     o_frame_mode = frame_mode_r;
     o_frame_rate = frame_rate_r;
     o_frame_pulse = frame_pulse_r;
-    o_frame_end = (state_r == ST_END) && input_done_r;
+    o_frame_end = (state_r == INPUT_END) && input_done_r;
     o_frame_len_err = long_r || short_r;
   end
 
@@ -346,11 +338,11 @@ module apz_encoder_input
 
   byte_count_in_range :
   assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
-    (state_r != ST_IDLE) |-> (data_count_r <= data_len));
+    (state_r != INPUT_IDLE) |-> (data_count_r <= data_len));
 
   trailer_in_range :
   assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
-    (state_r == ST_TRAILER) |-> (trailer_index_r < 3'(TRAILER_BYTES)));
+    (state_r == INPUT_TRAILER) |-> (trailer_index_r < 3'(TRAILER_BYTES)));
 
   beat_index_in_range :
   assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)

@@ -44,85 +44,72 @@ module apz_encoder_mapper
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned MARKER_IDX_W = $clog2(MARKER_SYMS);
 
-  typedef enum logic [1:0] {
-    SEQ_IDLE   = 2'd0,
-    SEQ_MARKER = 2'd1,
-    SEQ_DATA   = 2'd2
-  } seq_e;
-
-  // beat bundle
-  typedef struct packed {
-    logic [BEAT_W-1:0] data;
-    logic              last;
-    logic              len_err;
-  } beat_t;
-
   // frame sequence
-  seq_e                                seq_r;
-  mode_e                               seq_mode_r;
-  count_t                              seq_pulse_r;
-  logic                                seq_len_err_r;
-  logic   [    SYM_CW-1:0]             seq_count_r;
-  logic   [    SYM_CW-1:0]             data_last;
-  logic   [           2:0]             width;
-  logic                                acc_r;
+  mapper_seq_e                               seq_r;
+  mode_e                                     seq_mode_r;
+  count_t                                    seq_pulse_r;
+  logic                                      seq_len_err_r;
+  logic         [    SYM_CW-1:0]             seq_count_r;
+  logic         [    SYM_CW-1:0]             data_last;
+  logic         [           2:0]             width;
+  logic                                      acc_r;
 
   // row fetch
-  logic                                fetch_on_r;
-  logic   [    ROW_AW-1:0]             fetch_row_r;
-  logic                                pending_r;
-  logic                                pending_last_r;
-  logic   [    PAIR_W-1:0]             pairs_r;
-  logic   [     BANKS-1:0][BANK_W-1:0] row_r;
-  logic                                issue;
-  logic                                push;
-  logic   [           7:0]             push_data;
+  logic                                      fetch_on_r;
+  logic         [    ROW_AW-1:0]             fetch_row_r;
+  logic                                      pending_r;
+  logic                                      pending_last_r;
+  logic         [    PAIR_W-1:0]             pairs_r;
+  logic         [     BANKS-1:0][BANK_W-1:0] row_r;
+  logic                                      issue;
+  logic                                      push;
+  logic         [           7:0]             push_data;
 
   // inner bit queue, oldest bit in the top position
-  logic   [   QUEUE_W-1:0]             queue_r;
-  logic   [  QUEUE_CW-1:0]             queue_count_r;
-  logic   [   QUEUE_W-1:0]             queue_shift;
-  logic   [  QUEUE_CW-1:0]             queue_mid;
-  logic   [  QUEUE_CW-1:0]             pop;
+  logic         [   QUEUE_W-1:0]             queue_r;
+  logic         [  QUEUE_CW-1:0]             queue_count_r;
+  logic         [   QUEUE_W-1:0]             queue_shift;
+  logic         [  QUEUE_CW-1:0]             queue_mid;
+  logic         [  QUEUE_CW-1:0]             pop;
 
   // symbol formation
-  logic   [    HEAD_W-1:0]             head;
-  logic   [    HEAD_W-1:0]             prefix;
-  logic   [    HEAD_W-1:0]             label;
-  logic   [    HEAD_W-2:0]             gray;
-  logic   [    HEAD_W-2:0]             half;
-  logic   [    HEAD_W-1:0]             data_slot;
-  logic                                acc_nxt;
+  logic         [    HEAD_W-1:0]             head;
+  logic         [    HEAD_W-1:0]             prefix;
+  logic         [    HEAD_W-1:0]             label;
+  logic         [    HEAD_W-2:0]             gray;
+  logic         [    HEAD_W-2:0]             half;
+  logic         [    HEAD_W-1:0]             data_slot;
+  logic                                      acc_nxt;
 
   // symbol register
-  logic                                sym_valid_r;
-  slot_t                               sym_slot_r;
-  logic   [BEAT_IDX_W-1:0]             sym_beat_r;
-  logic   [BEAT_IDX_W-1:0]             sym_beats_r;
-  logic                                sym_last_r;
-  count_t                              sym_pulse_r;
-  logic                                sym_len_err_r;
-  logic                                sym_ready;
-  logic                                sym_load;
-  slot_t                               load_slot;
-  mode_e                               load_mode;
-  count_t                              load_pulse;
-  logic                                load_len_err;
-  logic                                load_last;
-  logic                                frame_start;
-  logic                                marker_load;
-  logic                                data_load;
+  logic                                      sym_valid_r;
+  slot_t                                     sym_slot_r;
+  logic         [BEAT_IDX_W-1:0]             sym_beat_r;
+  logic         [BEAT_IDX_W-1:0]             sym_beats_r;
+  logic                                      sym_last_r;
+  count_t                                    sym_pulse_r;
+  logic                                      sym_len_err_r;
+  logic                                      sym_ready;
+  logic                                      sym_load;
+  slot_t                                     load_slot;
+  mode_e                                     load_mode;
+  count_t                                    load_pulse;
+  logic                                      load_len_err;
+  logic                                      load_last;
+  logic                                      frame_start;
+  logic                                      marker_load;
+  logic                                      data_load;
 
   // beats
-  logic                                beat_fire;
-  logic                                sym_consume;
-  beat_t                               beat;
-  logic                                skid_valid_r;
-  beat_t                               skid_r;
-  logic                                tx_space;
-  logic                                tx_load;
-  beat_t                               tx_next;
-  logic                                tx_len_err_r;
+  logic                                      beat_fire;
+  logic                                      sym_consume;
+  mapper_beat_t                              beat;
+  logic                                      skid_valid_r;
+  mapper_beat_t                              skid_r;
+  logic                                      tx_space;
+  logic                                      tx_load;
+  mapper_beat_t                              tx_next;
+  logic                                      tx_len_err_r;
 
   // row fetch, the half is released as soon as its last row is loaded
   always_comb begin
@@ -308,9 +295,12 @@ module apz_encoder_mapper
     beat.len_err = sym_len_err_r;
   end
 
+  logic tx_tlast_r;
+  logic tx_tvalid_r;
+
   // skid, filled only while the output is stalled, with no new beat loaded in a soft reset
   always_comb begin
-    tx_space = !o_tx_tvalid || i_tx_tready;
+    tx_space = !tx_tvalid_r || i_tx_tready;
     tx_load  = i_dp_rst_n && !i_soft_busy && tx_space && (skid_valid_r || beat_fire);
     tx_next  = skid_valid_r ? skid_r : beat;
   end
@@ -332,32 +322,45 @@ module apz_encoder_mapper
   // output register, cleared by a soft reset only after its handshake
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_tx_tvalid <= 1'b0;
-      o_tx_tlast  <= 1'b0;
+      tx_tvalid_r <= 1'b0;
+      tx_tlast_r  <= 1'b0;
     end else if (tx_load) begin
-      o_tx_tvalid <= 1'b1;
-      o_tx_tlast  <= tx_next.last;
+      tx_tvalid_r <= 1'b1;
+      tx_tlast_r  <= tx_next.last;
     end else if (i_tx_tready) begin
-      o_tx_tvalid <= 1'b0;
+      tx_tvalid_r <= 1'b0;
     end
   end
 
+  assign o_tx_tlast  = tx_tlast_r;
+  assign o_tx_tvalid = tx_tvalid_r;
+
+  logic [BEAT_W-1:0] tx_tdata_r;
+
   always_ff @(posedge i_clk) begin
     if (tx_load) begin
-      o_tx_tdata   <= tx_next.data;
+      tx_tdata_r   <= tx_next.data;
       tx_len_err_r <= tx_next.len_err;
     end
   end
 
+  assign o_tx_tdata = tx_tdata_r;
+
+  logic ev_frame_r;
+  logic ev_len_err_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_ev_frame   <= 1'b0;
-      o_ev_len_err <= 1'b0;
+      ev_frame_r   <= 1'b0;
+      ev_len_err_r <= 1'b0;
     end else begin
-      o_ev_frame   <= o_tx_tvalid && i_tx_tready && o_tx_tlast;
-      o_ev_len_err <= o_tx_tvalid && i_tx_tready && o_tx_tlast && tx_len_err_r;
+      ev_frame_r   <= tx_tvalid_r && i_tx_tready && tx_tlast_r;
+      ev_len_err_r <= tx_tvalid_r && i_tx_tready && tx_tlast_r && tx_len_err_r;
     end
   end
+
+  assign o_ev_frame   = ev_frame_r;
+  assign o_ev_len_err = ev_len_err_r;
 
   // assertions
 `ifndef SYNTHESIS
@@ -367,17 +370,17 @@ module apz_encoder_mapper
 
   tx_valid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tx_tvalid && !i_tx_tready |=> o_tx_tvalid);
+    tx_tvalid_r && !i_tx_tready |=> tx_tvalid_r);
 
   tx_data_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_tvalid && !i_tx_tready |=> $stable(
-      o_tx_tdata
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_tvalid_r && !i_tx_tready |=> $stable(
+      tx_tdata_r
   ) && $stable(
-      o_tx_tlast
+      tx_tlast_r
   ));
 
   skid_only_when_stalled :
-  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) skid_valid_r |-> o_tx_tvalid || i_soft_busy);
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) skid_valid_r |-> tx_tvalid_r || i_soft_busy);
 
   queue_in_range :
   assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) queue_count_r <= QUEUE_CW'(QUEUE_W));

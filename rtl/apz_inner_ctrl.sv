@@ -66,80 +66,95 @@ module apz_inner_ctrl
   localparam int unsigned ARRIVE_LAT = ILV_RD_LAT + 1;
   localparam int unsigned DRAIN_W = $clog2(ARRIVE_LAT + 1);
 
-  typedef enum logic [2:0] {
-    ST_IDLE  = 3'd0,
-    ST_INIT  = 3'd1,
-    ST_RUN   = 3'd2,
-    ST_DRAIN = 3'd3,
-    ST_DONE  = 3'd4
-  } state_e;
-
-  state_e state_r;
-  state_e state_nxt;
+  inner_state_e state_r;
+  inner_state_e state_nxt;
   logic [DRAIN_W-1:0] drain_r;
   logic cancel_now;
 
+  chbuf_t buf_r;
+  erase_t erase_r;
+  logic first_r;
+  mode_e mode_r;
+  scale_t scale_r;
+  slot_id_t slot_r;
+
   // pass configuration
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_IDLE && i_start) begin
-      o_mode  <= i_start_desc.mode;
-      o_slot  <= i_start_slot;
-      o_buf   <= i_start_buf;
-      o_first <= i_start_first;
-      o_scale <= i_start_desc.scale;
-      o_erase <= i_start_desc.erase;
+    if (state_r == INNER_IDLE && i_start) begin
+      mode_r  <= i_start_desc.mode;
+      slot_r  <= i_start_slot;
+      buf_r   <= i_start_buf;
+      first_r <= i_start_first;
+      scale_r <= i_start_desc.scale;
+      erase_r <= i_start_desc.erase;
     end
   end
+
+  assign o_buf   = buf_r;
+  assign o_erase = erase_r;
+  assign o_first = first_r;
+  assign o_mode  = mode_r;
+  assign o_scale = scale_r;
+  assign o_slot  = slot_r;
+
+  mode_e port_mode_r;
+  logic [IL_LANES-1:0] wr_mask_r;
 
   // the ports take copies of the mode and write mask, off the mode fanout tree, and the reset
   // only stops synthesis from merging them back into the mode register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_port_mode <= MODE_M16;
-      o_wr_mask   <= '0;
-    end else if (state_r == ST_IDLE && i_start) begin
-      o_port_mode <= i_start_desc.mode;
-      for (int n = 0; n < IL_LANES; n++) o_wr_mask[n] <= lane_used(i_start_desc.mode, n);
+      port_mode_r <= MODE_M16;
+      wr_mask_r   <= '0;
+    end else if (state_r == INNER_IDLE && i_start) begin
+      port_mode_r <= i_start_desc.mode;
+      for (int n = 0; n < IL_LANES; n++) wr_mask_r[n] <= lane_used(i_start_desc.mode, n);
     end
   end
 
+  assign o_port_mode = port_mode_r;
+  assign o_wr_mask = wr_mask_r;
+
   // a cancel that meets the last write completes the pass normally
-  assign cancel_now = (state_r == ST_INIT || state_r == ST_RUN) && i_cancel && !i_final_write;
+  assign cancel_now = (state_r == INNER_INIT || state_r == INNER_RUN) && i_cancel && !i_final_write;
 
   always_comb begin
     state_nxt = state_r;
     case (state_r)
-      ST_IDLE:  if (i_start) state_nxt = ST_INIT;
-      ST_INIT:  state_nxt = cancel_now ? ST_DRAIN : ST_RUN;
-      ST_RUN: begin
-        if (i_final_write) state_nxt = ST_DONE;
-        else if (cancel_now) state_nxt = ST_DRAIN;
+      INNER_IDLE: if (i_start) state_nxt = INNER_INIT;
+      INNER_INIT: state_nxt = cancel_now ? INNER_DRAIN : INNER_RUN;
+      INNER_RUN: begin
+        if (i_final_write) state_nxt = INNER_DONE;
+        else if (cancel_now) state_nxt = INNER_DRAIN;
       end
-      ST_DRAIN: if (drain_r == '0) state_nxt = ST_DONE;
-      ST_DONE:  state_nxt = ST_IDLE;
-      default:  state_nxt = ST_IDLE;
+      INNER_DRAIN: if (drain_r == '0) state_nxt = INNER_DONE;
+      INNER_DONE: state_nxt = INNER_IDLE;
+      default: state_nxt = INNER_IDLE;
     endcase
   end
+
+  logic flush_r;
 
   // reads in flight return within the drain time, writes are dropped at once
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= ST_IDLE;
+      state_r <= INNER_IDLE;
       drain_r <= '0;
-      o_flush <= 1'b0;
+      flush_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
-      o_flush <= cancel_now;
+      flush_r <= cancel_now;
       if (cancel_now) drain_r <= DRAIN_W'(ARRIVE_LAT);
       else if (drain_r != '0) drain_r <= drain_r - DRAIN_W'(1);
     end
   end
 
-  assign o_busy      = state_r != ST_IDLE;
-  assign o_done      = state_r == ST_DONE;
-  assign o_init      = state_r == ST_INIT;
-  assign o_run       = state_r == ST_RUN && !i_cancel;
-  assign o_wr_enable = state_r == ST_RUN;
+  assign o_flush     = flush_r;
+  assign o_busy      = state_r != INNER_IDLE;
+  assign o_done      = state_r == INNER_DONE;
+  assign o_init      = state_r == INNER_INIT;
+  assign o_run       = state_r == INNER_RUN && !i_cancel;
+  assign o_wr_enable = state_r == INNER_RUN;
 
   // forward issue, every other cycle at M = 128
   seg_idx_t                  fwd_j_r;
@@ -147,28 +162,34 @@ module apz_inner_ctrl
   logic     [ARRIVE_LAT-1:0] arrive_r;
   seg_idx_t [ARRIVE_LAT-1:0] arrive_j_r;
 
-  assign o_fwd_reserve = o_run && (fwd_j_r != seg_len(o_mode)) && i_fetch_ready && !fwd_gap_r;
+  assign o_fwd_reserve = o_run && (fwd_j_r != seg_len(mode_r)) && i_fetch_ready && !fwd_gap_r;
+
+  sym_idx_t [MAX_SEGS-1:0] il_rd_sym_r;
+  logic il_rd_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fwd_j_r       <= '0;
       fwd_gap_r     <= 1'b0;
       arrive_r      <= '0;
-      o_il_rd_valid <= 1'b0;
+      il_rd_valid_r <= 1'b0;
     end else begin
       if (o_init) fwd_j_r <= '0;
       else if (o_fwd_reserve) fwd_j_r <= fwd_j_r + seg_idx_t'(1);
-      fwd_gap_r     <= o_fwd_reserve && (o_mode == MODE_M128);
+      fwd_gap_r     <= o_fwd_reserve && (mode_r == MODE_M128);
       arrive_r      <= cancel_now ? '0 : {arrive_r[ARRIVE_LAT-2:0], o_fwd_reserve};
-      o_il_rd_valid <= o_fwd_reserve && !o_first;
+      il_rd_valid_r <= o_fwd_reserve && !first_r;
     end
     arrive_j_r <= {arrive_j_r[ARRIVE_LAT-2:0], fwd_j_r};
     for (int t = 0; t < MAX_SEGS; t++) begin
-      o_il_rd_sym[t] <= seg_start(o_mode, t) + sym_idx_t'(fwd_j_r);
+      il_rd_sym_r[t] <= seg_start(mode_r, t) + sym_idx_t'(fwd_j_r);
     end
   end
 
-  assign o_fwd_arrive   = arrive_r[ARRIVE_LAT-1];
+  assign o_il_rd_sym = il_rd_sym_r;
+  assign o_il_rd_valid = il_rd_valid_r;
+
+  assign o_fwd_arrive = arrive_r[ARRIVE_LAT-1];
   assign o_fwd_arrive_j = arrive_j_r[ARRIVE_LAT-1];
 
   // backward pass over the window the forward pass has just finished
@@ -190,7 +211,7 @@ module apz_inner_ctrl
   seg_idx_t                 load_top;
   logic     [WIN_OFS_W-1:0] load_last;
 
-  assign bwd_step  = bwd_active_r && (o_mode != MODE_M128 || bwd_half_r);
+  assign bwd_step  = bwd_active_r && (mode_r != MODE_M128 || bwd_half_r);
   assign bwd_free  = !bwd_active_r || (bwd_step && bwd_k_r == bwd_base_r);
   assign bwd_load  = bwd_free && (wait_r || i_win_done);
   assign load_idx  = wait_r ? wait_idx_r : i_win_idx;
@@ -199,7 +220,7 @@ module apz_inner_ctrl
   assign load_top  = load_base + seg_idx_t'(load_last);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || o_flush || o_init) begin
+    if (!i_rst_n || flush_r || o_init) begin
       bwd_active_r <= 1'b0;
       bwd_half_r   <= 1'b0;
       wait_r       <= 1'b0;
@@ -208,7 +229,7 @@ module apz_inner_ctrl
         bwd_active_r <= 1'b1;
         bwd_half_r   <= 1'b0;
       end else if (bwd_active_r) begin
-        bwd_half_r <= (o_mode == MODE_M128) && !bwd_half_r;
+        bwd_half_r <= (mode_r == MODE_M128) && !bwd_half_r;
         if (bwd_step && bwd_k_r == bwd_base_r) bwd_active_r <= 1'b0;
       end
       if (i_win_done && (wait_r || !bwd_free)) wait_r <= 1'b1;
@@ -231,27 +252,27 @@ module apz_inner_ctrl
     end
   end
 
-  assign o_bwd_valid   = bwd_active_r && state_r == ST_RUN;
+  assign o_bwd_valid   = bwd_active_r && state_r == INNER_RUN;
   assign o_bwd_half    = bwd_half_r;
   assign o_bwd_k       = bwd_k_r;
   assign o_bwd_first   = bwd_k_r == bwd_top_r;
   assign o_bwd_last    = bwd_k_r == bwd_base_r;
-  assign o_bwd_final   = o_bwd_last && (bwd_win_r == last_window(o_mode));
+  assign o_bwd_final   = o_bwd_last && (bwd_win_r == last_window(mode_r));
   assign o_bwd_win     = bwd_win_r;
   assign o_bnd_rd      = o_bwd_valid && o_bwd_first && !bwd_half_r;
-  assign o_bnd_rd_next = bwd_win_r == last_window(o_mode);
+  assign o_bnd_rd_next = bwd_win_r == last_window(mode_r);
   assign o_bnd_rd_win  = o_bnd_rd_next ? '0 : bwd_win_r + win_idx_t'(1);
 
 `ifndef SYNTHESIS
   // start only when idle
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == INNER_IDLE);
 
   // at most one finished window waits, and only the short last one, so the forward pass
   // never overwrites a window the backward pass has still to read
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_win_done |-> !(wait_r && !bwd_free));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_win_done && !bwd_free |-> i_win_idx == last_window(
-      o_mode
+      mode_r
   ));
 
   // done pulse
@@ -259,12 +280,12 @@ module apz_inner_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |=> o_busy);
 
   // port copies of the mode
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |-> o_port_mode == o_mode);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |-> port_mode_r == mode_r);
 
   // window index range
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_win_done |-> int'(i_win_idx) <= int'(last_window(
-      o_mode
+      mode_r
   )));
 `endif
 

@@ -222,4 +222,19 @@ package apz_inner_pkg;
     return llr_t'(x);
   endfunction
 
+  // window store inputs
+  typedef struct packed {
+    sym_t [MAX_SEGS-1:0] sym;
+    llr_t [IL_LANES-1:0] prior;
+  } wstore_input_t;
+
+  // pass control
+  typedef enum logic [2:0] {
+    INNER_IDLE  = 3'd0,
+    INNER_INIT  = 3'd1,
+    INNER_RUN   = 3'd2,
+    INNER_DRAIN = 3'd3,
+    INNER_DONE  = 3'd4
+  } inner_state_e;
+
 endpackage

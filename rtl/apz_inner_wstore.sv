@@ -21,18 +21,13 @@ module apz_inner_wstore
     output ws_entry_t o_entry
 );
 
-  typedef struct packed {
-    sym_t [MAX_SEGS-1:0] sym;
-    llr_t [IL_LANES-1:0] prior;
-  } input_t;
-
-  input_t    [DELAY-1:0] delay_r;
-  ws_entry_t             entry;
+  wstore_input_t [DELAY-1:0] delay_r;
+  ws_entry_t                 entry;
 
   // the inputs wait for the loop stage, so one write stores a step with its beta parameters and
   // alpha, and the backward pass needs no super-gamma tree of its own
   always_ff @(posedge i_clk) begin
-    delay_r <= {delay_r[DELAY-2:0], input_t'({i_sym, i_prior})};
+    delay_r <= {delay_r[DELAY-2:0], wstore_input_t'({i_sym, i_prior})};
   end
 
   always_comb begin

@@ -81,35 +81,6 @@ module apz_iterctl
 
   typedef logic [CTX_W-1:0] ctx_idx_t;
 
-  typedef enum logic [2:0] {
-    CTX_WAIT_INNER = 3'd0,
-    CTX_INNER      = 3'd1,
-    CTX_WAIT_OUTER = 3'd2,
-    CTX_OUTER      = 3'd3,
-    CTX_CHECK      = 3'd4,
-    CTX_DONE       = 3'd5
-  } ctx_state_e;
-
-  typedef struct packed {
-    ctx_state_e           state;
-    desc_t                desc;
-    chbuf_t               chbuf;
-    slot_id_t             slot;
-    decbuf_t              dec;
-    logic                 bound;
-    logic [OVF_CNT_W-1:0] ovf;
-    logic                 sync_lost;
-    iter_t                iters;
-    logic                 crc_ok;
-    logic                 sec;
-    logic                 ded;
-    logic                 wdog;
-    logic                 aborted;
-    logic                 stop;
-    logic                 has_data;
-    logic                 rel_pend;
-  } ctx_t;
-
   ctx_t                 ctx_r     [N_CTX];
   ctx_t                 ctx_nxt   [N_CTX];
   ctx_idx_t             head_r;
@@ -194,6 +165,17 @@ module apz_iterctl
     end
   end
 
+  chbuf_t in_buf_r;
+  desc_t in_desc_r;
+  logic in_first_r;
+  slot_id_t in_slot_r;
+  logic in_start_r;
+  decbuf_t out_dec_r;
+  desc_t out_desc_r;
+  logic out_first_r;
+  slot_id_t out_slot_r;
+  logic out_start_r;
+
   // decision buffers and crc
   logic    dec_idle;
   logic    crc_valid;
@@ -208,8 +190,8 @@ module apz_iterctl
       .i_dec_step  (i_dec_step),
       .i_dec_bits  (i_dec_bits),
       .i_dec_use   (i_dec_use),
-      .i_rate      (o_out_desc.rate),
-      .i_pass_start(o_out_start),
+      .i_rate      (out_desc_r.rate),
+      .i_pass_start(out_start_r),
       .o_crc_valid (crc_valid),
       .o_crc_ok    (crc_ok),
       .o_crc_buf   (crc_buf),
@@ -353,8 +335,8 @@ module apz_iterctl
         start_outer_ctx = i;
       end
     end
-    if (inner_active_r || i_in_busy || o_in_start) start_inner = 1'b0;
-    if (outer_active_r || i_out_busy || o_out_start || !dec_idle) start_outer = 1'b0;
+    if (inner_active_r || i_in_busy || in_start_r) start_inner = 1'b0;
+    if (outer_active_r || i_out_busy || out_start_r || !dec_idle) start_outer = 1'b0;
   end
 
   // chbuf releases, one a cycle
@@ -508,58 +490,75 @@ module apz_iterctl
       inner_ctx_r       <= '0;
       outer_active_r    <= 1'b0;
       outer_ctx_r       <= '0;
-      o_in_start        <= 1'b0;
-      o_out_start       <= 1'b0;
+      in_start_r        <= 1'b0;
+      out_start_r       <= 1'b0;
       out_cancel_sent_r <= 1'b0;
-      o_in_slot         <= '0;
-      o_in_buf          <= '0;
-      o_in_desc         <= '0;
-      o_in_first        <= 1'b0;
-      o_out_slot        <= '0;
-      o_out_dec         <= '0;
-      o_out_desc        <= '0;
-      o_out_first       <= 1'b0;
+      in_slot_r         <= '0;
+      in_buf_r          <= '0;
+      in_desc_r         <= '0;
+      in_first_r        <= 1'b0;
+      out_slot_r        <= '0;
+      out_dec_r         <= '0;
+      out_desc_r        <= '0;
+      out_first_r       <= 1'b0;
     end else begin
-      o_in_start  <= start_inner;
-      o_out_start <= start_outer;
+      in_start_r  <= start_inner;
+      out_start_r <= start_outer;
       if (start_outer) out_cancel_sent_r <= 1'b0;
       else if (o_out_cancel) out_cancel_sent_r <= 1'b1;
       if (start_inner) begin
         inner_active_r <= 1'b1;
         inner_ctx_r    <= start_inner_ctx;
-        o_in_slot      <= ctx_r[start_inner_ctx].slot;
-        o_in_buf       <= ctx_r[start_inner_ctx].chbuf;
-        o_in_desc      <= ctx_r[start_inner_ctx].desc;
-        o_in_first     <= ctx_r[start_inner_ctx].iters == '0;
+        in_slot_r      <= ctx_r[start_inner_ctx].slot;
+        in_buf_r       <= ctx_r[start_inner_ctx].chbuf;
+        in_desc_r      <= ctx_r[start_inner_ctx].desc;
+        in_first_r     <= ctx_r[start_inner_ctx].iters == '0;
       end else if (i_in_done) begin
         inner_active_r <= 1'b0;
       end
       if (start_outer) begin
         outer_active_r <= 1'b1;
         outer_ctx_r    <= start_outer_ctx;
-        o_out_slot     <= ctx_r[start_outer_ctx].slot;
-        o_out_dec      <= ctx_r[start_outer_ctx].dec;
-        o_out_desc     <= ctx_r[start_outer_ctx].desc;
-        o_out_first    <= ctx_r[start_outer_ctx].iters == '0;
+        out_slot_r     <= ctx_r[start_outer_ctx].slot;
+        out_dec_r      <= ctx_r[start_outer_ctx].dec;
+        out_desc_r     <= ctx_r[start_outer_ctx].desc;
+        out_first_r    <= ctx_r[start_outer_ctx].iters == '0;
       end else if (i_out_done) begin
         outer_active_r <= 1'b0;
       end
     end
   end
 
-  assign o_in_cancel  = inner_active_r && i_in_busy && ctx_r[inner_ctx_r].stop;
+  assign o_in_buf = in_buf_r;
+  assign o_in_desc = in_desc_r;
+  assign o_in_first = in_first_r;
+  assign o_in_slot = in_slot_r;
+  assign o_in_start = in_start_r;
+  assign o_out_dec = out_dec_r;
+  assign o_out_desc = out_desc_r;
+  assign o_out_first = out_first_r;
+  assign o_out_slot = out_slot_r;
+  assign o_out_start = out_start_r;
+
+  assign o_in_cancel = inner_active_r && i_in_busy && ctx_r[inner_ctx_r].stop;
   assign o_out_cancel = outer_active_r && i_out_busy && ctx_r[outer_ctx_r].stop;
+
+  chbuf_t rel_buf_r;
+  logic   rel_valid_r;
 
   // channel buffer releases
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_rel_valid <= 1'b0;
-      o_rel_buf   <= '0;
+      rel_valid_r <= 1'b0;
+      rel_buf_r   <= '0;
     end else begin
-      o_rel_valid <= rel_any;
-      if (rel_any) o_rel_buf <= ctx_r[rel_ctx].chbuf;
+      rel_valid_r <= rel_any;
+      if (rel_any) rel_buf_r <= ctx_r[rel_ctx].chbuf;
     end
   end
+
+  assign o_rel_buf   = rel_buf_r;
+  assign o_rel_valid = rel_valid_r;
 
   // watchdog counters
   always_ff @(posedge i_clk) begin
@@ -577,11 +576,13 @@ module apz_iterctl
   logic [CANCEL_W-1:0] in_cancel_count_r;
   logic [CANCEL_W-1:0] out_cancel_count_r;
 
+  logic wdog_stuck_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_cancel_count_r  <= '0;
       out_cancel_count_r <= '0;
-      o_wdog_stuck       <= 1'b0;
+      wdog_stuck_r       <= 1'b0;
     end else begin
       if (!o_in_cancel) in_cancel_count_r <= '0;
       else if (in_cancel_count_r != CANCEL_W'(CANCEL_LIMIT))
@@ -590,9 +591,11 @@ module apz_iterctl
       else if (out_cancel_count_r != CANCEL_W'(CANCEL_LIMIT))
         out_cancel_count_r <= out_cancel_count_r + 1'b1;
       if (in_cancel_count_r == CANCEL_W'(CANCEL_LIMIT) || out_cancel_count_r == CANCEL_W'(CANCEL_LIMIT))
-        o_wdog_stuck <= 1'b1;
+        wdog_stuck_r <= 1'b1;
     end
   end
+
+  assign o_wdog_stuck = wdog_stuck_r;
 
   assign o_idle = (count_r == '0) && !inner_active_r && !outer_active_r && dec_idle;
 
@@ -631,9 +634,9 @@ module apz_iterctl
   assign head_hands_over = ctx_r[head_r].bound && ctx_r[head_r].has_data;
   assign head_dec = ctx_r[head_r].dec;
   assign outer_owns = ctx_r[outer_ctx_r].bound && ctx_r[outer_ctx_r].state == CTX_OUTER &&
-      ctx_r[outer_ctx_r].dec == o_out_dec && ctx_r[outer_ctx_r].slot == o_out_slot;
+      ctx_r[outer_ctx_r].dec == out_dec_r && ctx_r[outer_ctx_r].slot == out_slot_r;
   assign inner_owns = ctx_r[inner_ctx_r].bound && ctx_r[inner_ctx_r].state == CTX_INNER &&
-      ctx_r[inner_ctx_r].slot == o_in_slot && ctx_r[inner_ctx_r].chbuf == o_in_buf;
+      ctx_r[inner_ctx_r].slot == in_slot_r && ctx_r[inner_ctx_r].chbuf == in_buf_r;
   assign inner_stop = inner_active_r && ctx_r[inner_ctx_r].stop;
   assign outer_stop = outer_active_r && ctx_r[outer_ctx_r].stop;
 
@@ -663,9 +666,9 @@ module apz_iterctl
         chbuf_held[ctx_r[i].chbuf] = 1'b1;
       end
     end
-    if (o_rel_valid) begin
-      if (chbuf_held[o_rel_buf]) chbuf_dup[o_rel_buf] = 1'b1;
-      chbuf_held[o_rel_buf] = 1'b1;
+    if (rel_valid_r) begin
+      if (chbuf_held[rel_buf_r]) chbuf_dup[rel_buf_r] = 1'b1;
+      chbuf_held[rel_buf_r] = 1'b1;
     end
     rdy_buf_held = chbuf_held[i_rdy_buf];
   end
@@ -766,11 +769,11 @@ module apz_iterctl
   else $error("apz_iterctl: ready codeword withdrawn");
 
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_in_start || !i_in_busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !in_start_r || !i_in_busy)
   else $error("apz_iterctl: inner start while busy");
 
   a_start_idle_outer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_out_start || !i_out_busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_start_r || !i_out_busy)
   else $error("apz_iterctl: outer start while busy");
 
   // kept as two properties, because verilator ignores disable iff when both operands of a
@@ -793,7 +796,7 @@ module apz_iterctl
 
   a_decisions_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_dec_valid || (outer_active_r && (i_dec_buf == o_out_dec)))
+    !i_dec_valid || (outer_active_r && (i_dec_buf == out_dec_r)))
   else $error("apz_iterctl: decisions outside the outer pass");
 
   // record order
@@ -825,13 +828,13 @@ module apz_iterctl
 
   a_slot_passes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(inner_active_r && outer_active_r) || (o_in_slot != o_out_slot))
+    !(inner_active_r && outer_active_r) || (in_slot_r != out_slot_r))
   else $error("apz_iterctl: both sisos on one slot");
 
   a_slot_take_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take && !take_direct) ||
-      (!slot_busy[free_slot] && !(inner_active_r && (o_in_slot == free_slot)) &&
-       !(outer_active_r && (o_out_slot == free_slot))))
+      (!slot_busy[free_slot] && !(inner_active_r && (in_slot_r == free_slot)) &&
+       !(outer_active_r && (out_slot_r == free_slot))))
   else $error("apz_iterctl: slot bound while a codeword or a pass holds it");
 
   // cancel bounds
@@ -869,7 +872,7 @@ module apz_iterctl
 
   a_free_slot_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_in_start && o_out_start) || (o_in_slot != o_out_slot))
+    !(in_start_r && out_start_r) || (in_slot_r != out_slot_r))
   else $error("apz_iterctl: both sisos started on one slot");
 `endif
 

@@ -40,14 +40,6 @@ module apz_jobmgr
   localparam int unsigned DP_RST_CYCLES = 4;
   localparam int unsigned HOLD_W = $clog2(DP_RST_CYCLES);
 
-  typedef enum logic [2:0] {
-    SOFT_IDLE  = 3'd0,
-    SOFT_STOP  = 3'd1,
-    SOFT_DRAIN = 3'd2,
-    SOFT_HOLD  = 3'd3,
-    SOFT_LOST  = 3'd4
-  } soft_state_e;
-
   // queue state
   job_cfg_t                      head_r;
   job_cfg_t                      head_nxt;

@@ -14,14 +14,7 @@ module apz_outer_acs
   // branch parts are formed ahead of the loop, and the two corrections are
   // added after the pick
 
-  typedef enum logic [1:0] {
-    KIND_ZERO,
-    KIND_SUM,
-    KIND_DIFF,
-    KIND_DIFF_NEG
-  } kind_e;
-
-  function automatic kind_e kind_of(input int n);
+  function automatic acs_kind_e kind_of(input int n);
     case (n)
       0: return KIND_ZERO;
       1: return FORWARD ? KIND_DIFF : KIND_SUM;

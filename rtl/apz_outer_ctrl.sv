@@ -61,33 +61,16 @@ module apz_outer_ctrl
   localparam int unsigned WR_LAT = 6;
   localparam int unsigned DRAIN_W = $clog2(ILV_RD_LAT + 1);
 
-  typedef enum logic [1:0] {
-    ST_IDLE,
-    ST_RUN,
-    ST_DRAIN
-  } state_e;
+  outer_state_e               state_r;
+  slot_id_t                   slot_r;
+  decbuf_t                    dec_r;
+  rate_e                      rate_r;
+  logic                       first_r;
+  logic         [DRAIN_W-1:0] drain_r;
 
-  typedef struct packed {
-    logic     valid;
-    logic     valid_last;
-    logic     first;
-    logic     first_last;
-    logic     seg_end;
-    logic     window_end;
-    win_idx_t window;
-    step_t    step;
-  } beta_stage_t;
-
-  state_e                 state_r;
-  slot_id_t               slot_r;
-  decbuf_t                dec_r;
-  rate_e                  rate_r;
-  logic                   first_r;
-  logic     [DRAIN_W-1:0] drain_r;
-
-  step_t                  pass_len;
-  step_t                  pass_last_len;
-  win_idx_t               pass_last_window;
+  step_t                      pass_len;
+  step_t                      pass_last_len;
+  win_idx_t                   pass_last_window;
 
   assign pass_len         = seg_len(rate_r);
   assign pass_last_len    = last_len(rate_r);
@@ -97,44 +80,46 @@ module apz_outer_ctrl
   logic cancel;
   logic finish;
 
-  assign accept = i_start && (state_r == ST_IDLE);
-  assign cancel = i_cancel && (state_r == ST_RUN);
+  assign accept = i_start && (state_r == OUTER_IDLE);
+  assign cancel = i_cancel && (state_r == OUTER_RUN);
+
+  logic done_r;
 
   // pass state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= ST_IDLE;
+      state_r <= OUTER_IDLE;
       slot_r  <= '0;
       dec_r   <= '0;
       rate_r  <= RATE_1_2;
       first_r <= 1'b0;
       drain_r <= '0;
-      o_done  <= 1'b0;
+      done_r  <= 1'b0;
     end else begin
-      o_done <= 1'b0;
+      done_r <= 1'b0;
       case (state_r)
-        ST_IDLE: begin
+        OUTER_IDLE: begin
           if (accept) begin
-            state_r <= ST_RUN;
+            state_r <= OUTER_RUN;
             slot_r  <= i_start_slot;
             dec_r   <= i_start_dec;
             rate_r  <= i_start_rate;
             first_r <= i_start_first;
           end
         end
-        ST_RUN: begin
+        OUTER_RUN: begin
           if (cancel) begin
-            state_r <= ST_DRAIN;
+            state_r <= OUTER_DRAIN;
             drain_r <= DRAIN_W'(ILV_RD_LAT - 1);
           end else if (finish) begin
-            state_r <= ST_IDLE;
-            o_done  <= 1'b1;
+            state_r <= OUTER_IDLE;
+            done_r  <= 1'b1;
           end
         end
         default: begin
           if (drain_r == '0) begin
-            state_r <= ST_IDLE;
-            o_done  <= 1'b1;
+            state_r <= OUTER_IDLE;
+            done_r  <= 1'b1;
           end else begin
             drain_r <= drain_r - 1'b1;
           end
@@ -143,7 +128,8 @@ module apz_outer_ctrl
     end
   end
 
-  assign o_busy    = state_r != ST_IDLE;
+  assign o_done = done_r;
+  assign o_busy    = state_r != OUTER_IDLE;
   assign o_slot    = slot_r;
   assign o_dec_buf = dec_r;
   assign o_rate    = rate_r;
@@ -342,7 +328,7 @@ module apz_outer_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ws_re |-> bt_step_r < forward_r)
   else $error("outer backward recursion overtook the forward recursion");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !o_busy && !o_rd_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |-> !o_busy && !o_rd_valid)
   else $error("outer pass done with work left");
 `endif
 

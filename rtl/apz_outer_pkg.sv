@@ -86,4 +86,29 @@ package apz_outer_pkg;
     return (rate == RATE_2_3) ? win_idx_t'(WINDOWS_RATE23 - 1) : win_idx_t'(WINDOWS_RATE12 - 1);
   endfunction
 
+  // acs candidates and pass control
+  typedef enum logic [1:0] {
+    KIND_ZERO,
+    KIND_SUM,
+    KIND_DIFF,
+    KIND_DIFF_NEG
+  } acs_kind_e;
+
+  typedef enum logic [1:0] {
+    OUTER_IDLE,
+    OUTER_RUN,
+    OUTER_DRAIN
+  } outer_state_e;
+
+  typedef struct packed {
+    logic     valid;
+    logic     valid_last;
+    logic     first;
+    logic     first_last;
+    logic     seg_end;
+    logic     window_end;
+    win_idx_t window;
+    step_t    step;
+  } beta_stage_t;
+
 endpackage

@@ -415,4 +415,103 @@ package apz_pkg;
 
   /* verilator lint_on UNUSEDPARAM */
 
+  // channel store buffers
+  typedef enum logic [1:0] {
+    BUF_FREE  = 2'd0,
+    BUF_FILL  = 2'd1,
+    BUF_HELD  = 2'd2,
+    BUF_BOUND = 2'd3
+  } buf_state_e;
+
+  // dma states and record flags
+  typedef enum logic [2:0] {
+    DMA_IDLE        = 3'd0,
+    DMA_SPACE       = 3'd1,
+    DMA_DATA        = 3'd2,
+    DMA_DATA_RESP   = 3'd3,
+    DMA_STATUS      = 3'd4,
+    DMA_STATUS_RESP = 3'd5
+  } dma_state_e;
+
+  typedef struct packed {
+    logic [21:0] reserved;
+    logic        has_data;
+    logic        lost_reset;
+    logic        sync_lost;
+    logic        aborted;
+    logic        watchdog;
+    logic        ecc_ded;
+    logic        ecc_sec;
+    logic        overflow;
+    logic        crc_ok;
+    logic        good;
+  } rec_flags_t;
+
+  // encoder states and beat bundle
+  typedef enum logic [1:0] {
+    CODER_IDLE = 2'd0,
+    CODER_RUN  = 2'd1,
+    CODER_END  = 2'd2
+  } coder_state_e;
+
+  typedef enum logic [2:0] {
+    INPUT_IDLE    = 3'd0,
+    INPUT_DATA    = 3'd1,
+    INPUT_FILL    = 3'd2,
+    INPUT_TRAILER = 3'd3,
+    INPUT_END     = 3'd4
+  } input_state_e;
+
+  typedef enum logic [1:0] {
+    SEQ_IDLE   = 2'd0,
+    SEQ_MARKER = 2'd1,
+    SEQ_DATA   = 2'd2
+  } mapper_seq_e;
+
+  typedef struct packed {
+    logic [BEAT_W-1:0] data;
+    logic              last;
+    logic              len_err;
+  } mapper_beat_t;
+
+  // decision buffer chunks
+  typedef struct packed {
+    logic [WIN_LEN-1:0] data;
+    step_t              start;
+    logic               first;
+    logic               last;
+    rate_e              rate;
+    decbuf_t            buf_id;
+  } chunk_entry_t;
+
+  // iteration controller contexts
+  typedef enum logic [2:0] {
+    CTX_WAIT_INNER = 3'd0,
+    CTX_INNER      = 3'd1,
+    CTX_WAIT_OUTER = 3'd2,
+    CTX_OUTER      = 3'd3,
+    CTX_CHECK      = 3'd4,
+    CTX_DONE       = 3'd5
+  } ctx_state_e;
+
+  typedef struct packed {
+    ctx_state_e           state;
+    desc_t                desc;
+    chbuf_t               chbuf;
+    slot_id_t             slot;
+    decbuf_t              dec;
+    logic                 bound;
+    logic [OVF_CNT_W-1:0] ovf;
+    logic                 sync_lost;
+    iter_t                iters;
+    logic                 crc_ok;
+    logic                 sec;
+    logic                 ded;
+    logic                 wdog;
+    logic                 aborted;
+    logic                 stop;
+    logic                 has_data;
+    logic                 rel_pend;
+  } ctx_t;
+
 endpackage

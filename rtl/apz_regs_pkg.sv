@@ -191,5 +191,14 @@ package apz_regs_pkg;
     logic                   soft_busy;
   } job_status_t;
 
+  // soft reset sequence
+  typedef enum logic [2:0] {
+    SOFT_IDLE  = 3'd0,
+    SOFT_STOP  = 3'd1,
+    SOFT_DRAIN = 3'd2,
+    SOFT_HOLD  = 3'd3,
+    SOFT_LOST  = 3'd4
+  } soft_state_e;
+
 endpackage
 /* verilator lint_on UNUSEDPARAM */

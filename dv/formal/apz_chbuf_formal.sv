@@ -50,34 +50,6 @@ module apz_chbuf_formal
 
   localparam int unsigned N_CTX = 4;
 
-  // state encodings of apz_iterctl and apz_chstore
-  localparam logic [2:0] CTX_INNER = 3'd1;
-  localparam logic [2:0] CTX_OUTER = 3'd3;
-  localparam logic [2:0] CTX_DONE = 3'd5;
-  localparam logic [1:0] BUF_FREE = 2'd0;
-  localparam logic [1:0] BUF_FILL = 2'd1;
-  localparam logic [1:0] BUF_HELD = 2'd2;
-  localparam logic [1:0] BUF_BOUND = 2'd3;
-
-  // the enum of apz_iterctl is local to it, so its codes are read through a bound instance
-  bind apz_iterctl apz_formal_codes #(
-      .WIDTH(3),
-      .COUNT(3),
-      .CODES({CTX_INNER, CTX_OUTER, CTX_DONE})
-  ) u_ctx_codes ();
-
-  always_comb f_ctx_codes : assert ({CTX_INNER, CTX_OUTER, CTX_DONE} == u_ctl.u_ctx_codes.CODES);
-
-  // the enum of apz_chstore is local to it, so its codes are read through a bound instance
-  bind apz_chstore apz_formal_codes #(
-      .WIDTH(2),
-      .COUNT(4),
-      .CODES({BUF_FREE, BUF_FILL, BUF_HELD, BUF_BOUND})
-  ) u_buf_codes ();
-
-  always_comb
-    f_buf_codes : assert ({BUF_FREE, BUF_FILL, BUF_HELD, BUF_BOUND} == u_ch.u_buf_codes.CODES);
-
   // sizes copied from the controller
   always_comb f_sizes : assert (N_CTX == u_ctl.N_CTX);
 

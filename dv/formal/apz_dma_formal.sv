@@ -30,26 +30,6 @@ module apz_dma_formal
   localparam int unsigned W_AHEAD = 4;
   localparam int unsigned OUT_W = 5;
 
-  // state encoding of apz_dma
-  localparam logic [2:0] ST_IDLE = 3'd0;
-  localparam logic [2:0] ST_SPACE = 3'd1;
-  localparam logic [2:0] ST_DATA = 3'd2;
-  localparam logic [2:0] ST_DATA_RESP = 3'd3;
-  localparam logic [2:0] ST_STATUS = 3'd4;
-  localparam logic [2:0] ST_STATUS_RESP = 3'd5;
-
-  // the enum of apz_dma is local to it, so its codes are read through a bound instance
-  bind apz_dma apz_formal_codes #(
-      .WIDTH(3),
-      .COUNT(6),
-      .CODES({ST_IDLE, ST_SPACE, ST_DATA, ST_DATA_RESP, ST_STATUS, ST_STATUS_RESP})
-  ) u_state_codes ();
-
-  always_comb
-    f_state_codes :
-    assert ({ST_IDLE, ST_SPACE, ST_DATA, ST_DATA_RESP, ST_STATUS, ST_STATUS_RESP} ==
-        u_dma.u_state_codes.CODES);
-
   // sizes copied from the dma
   always_comb f_sizes : assert (OWED_MAX == u_dma.OWED_MAX && W_AHEAD == u_dma.W_AHEAD);
 
@@ -183,7 +163,7 @@ module apz_dma_formal
   assign dp_rst_n = i_rst_n && i_dp_rst_n;
   assign in_flight = OUT_W'(u_dma.u_wr.u_aw_cmd.count_r) + OUT_W'(u_dma.u_wr.awvalid_r) +
       u_dma.u_resp.owed_r - u_dma.u_resp.stale_r + OUT_W'(u_dma.u_resp.resp_valid_r);
-  assign reserved = u_dma.state_r inside {ST_DATA, ST_DATA_RESP, ST_STATUS, ST_STATUS_RESP};
+  assign reserved = u_dma.state_r inside {DMA_DATA, DMA_DATA_RESP, DMA_STATUS, DMA_STATUS_RESP};
 
   always_comb begin
     if (started_r && i_rst_n) begin
@@ -198,12 +178,12 @@ module apz_dma_formal
       f_wr_range : assert (ring_wr_idx < i_cfg_ring_entries);
       if (dp_rst_n) begin
         f_pending : assert (u_dma.pending_r == in_flight);
-        if (u_dma.state_r inside {ST_IDLE, ST_SPACE, ST_STATUS})
+        if (u_dma.state_r inside {DMA_IDLE, DMA_SPACE, DMA_STATUS})
           f_pending_idle : assert (u_dma.pending_r == '0);
-        if (u_dma.state_r != ST_IDLE && !u_dma.lost_r)
+        if (u_dma.state_r != DMA_IDLE && !u_dma.lost_r)
           f_cmp_seq : assert (u_dma.cmp_r.desc.seq == oldest);
         if (reserved) f_status_seq : assert (u_dma.status_r[0][SEQ_W-1:0] == oldest);
-        if (u_dma.state_r != ST_IDLE && u_dma.lost_r)
+        if (u_dma.state_r != DMA_IDLE && u_dma.lost_r)
           f_lost_live : assert (u_dma.lost_have_r && u_dma.lost_upto_r != oldest);
       end
     end

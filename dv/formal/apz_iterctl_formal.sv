@@ -42,20 +42,6 @@ module apz_iterctl_formal
     input logic [31:0] i_wdog_cycles
 );
 
-  // context states of apz_iterctl
-  localparam logic [2:0] CTX_INNER = 3'd1;
-  localparam logic [2:0] CTX_OUTER = 3'd3;
-  localparam logic [2:0] CTX_DONE = 3'd5;
-
-  // the enum of apz_iterctl is local to it, so its codes are read through a bound instance
-  bind apz_iterctl apz_formal_codes #(
-      .WIDTH(3),
-      .COUNT(3),
-      .CODES({CTX_INNER, CTX_OUTER, CTX_DONE})
-  ) u_ctx_codes ();
-
-  always_comb f_ctx_codes : assert ({CTX_INNER, CTX_OUTER, CTX_DONE} == u_ctl.u_ctx_codes.CODES);
-
   localparam int unsigned N_CTX = 4;
   localparam int unsigned CANCEL_W = 11;
   localparam int unsigned CANCEL_ACK = ILV_RD_LAT + 4;

@@ -62,54 +62,6 @@ module apz_records_formal
   localparam int unsigned W_AHEAD = 4;
   localparam int unsigned OUT_W = 5;
 
-  // state encodings of apz_jobmgr and apz_dma
-  localparam logic [2:0] SOFT_IDLE = 3'd0;
-  localparam logic [2:0] SOFT_STOP = 3'd1;
-  localparam logic [2:0] SOFT_DRAIN = 3'd2;
-  localparam logic [2:0] SOFT_HOLD = 3'd3;
-  localparam logic [2:0] CTX_INNER = 3'd1;
-  localparam logic [2:0] CTX_OUTER = 3'd3;
-  localparam logic [2:0] CTX_DONE = 3'd5;
-  localparam logic [2:0] SOFT_LOST = 3'd4;
-  localparam logic [2:0] ST_IDLE = 3'd0;
-  localparam logic [2:0] ST_SPACE = 3'd1;
-  localparam logic [2:0] ST_DATA = 3'd2;
-  localparam logic [2:0] ST_DATA_RESP = 3'd3;
-  localparam logic [2:0] ST_STATUS = 3'd4;
-  localparam logic [2:0] ST_STATUS_RESP = 3'd5;
-
-  // the enum of apz_jobmgr is local to it, so its codes are read through a bound instance
-  bind apz_jobmgr apz_formal_codes #(
-      .WIDTH(3),
-      .COUNT(5),
-      .CODES({SOFT_IDLE, SOFT_STOP, SOFT_DRAIN, SOFT_HOLD, SOFT_LOST})
-  ) u_soft_codes ();
-
-  always_comb
-    f_soft_codes :
-    assert ({SOFT_IDLE, SOFT_STOP, SOFT_DRAIN, SOFT_HOLD, SOFT_LOST} == u_job.u_soft_codes.CODES);
-
-  // the enum of apz_iterctl is local to it, so its codes are read through a bound instance
-  bind apz_iterctl apz_formal_codes #(
-      .WIDTH(3),
-      .COUNT(3),
-      .CODES({CTX_INNER, CTX_OUTER, CTX_DONE})
-  ) u_ctx_codes ();
-
-  always_comb f_ctx_codes : assert ({CTX_INNER, CTX_OUTER, CTX_DONE} == u_ctl.u_ctx_codes.CODES);
-
-  // the enum of apz_dma is local to it, so its codes are read through a bound instance
-  bind apz_dma apz_formal_codes #(
-      .WIDTH(3),
-      .COUNT(6),
-      .CODES({ST_IDLE, ST_SPACE, ST_DATA, ST_DATA_RESP, ST_STATUS, ST_STATUS_RESP})
-  ) u_state_codes ();
-
-  always_comb
-    f_state_codes :
-    assert ({ST_IDLE, ST_SPACE, ST_DATA, ST_DATA_RESP, ST_STATUS, ST_STATUS_RESP} ==
-        u_dma.u_state_codes.CODES);
-
   // sizes copied from the units, and the datapath reset length that the job manager steps assume
   always_comb
     f_sizes :
@@ -457,10 +409,10 @@ module apz_records_formal
   logic [         1:0] offset    [N_CTX];
   logic [N_DECBUF-1:0] dma_holds;
 
-  assign n_dma = (u_dma.state_r != ST_IDLE) && !u_dma.lost_r;
+  assign n_dma = (u_dma.state_r != DMA_IDLE) && !u_dma.lost_r;
   assign in_flight = OUT_W'(u_dma.u_wr.u_aw_cmd.count_r) + OUT_W'(u_dma.u_wr.awvalid_r) +
       u_dma.u_resp.owed_r - u_dma.u_resp.stale_r + OUT_W'(u_dma.u_resp.resp_valid_r);
-  assign reserved = u_dma.state_r inside {ST_DATA, ST_DATA_RESP, ST_STATUS, ST_STATUS_RESP};
+  assign reserved = u_dma.state_r inside {DMA_DATA, DMA_DATA_RESP, DMA_STATUS, DMA_STATUS_RESP};
 
   always_comb begin
     for (int i = 0; i < N_CTX; i++) offset[i] = 2'(i) - u_ctl.head_r;
@@ -537,15 +489,15 @@ module apz_records_formal
       if (u_dma.lost_pend_r && !lost_live_r)
         f_lost_pend : assert (u_job.soft_state_r inside {SOFT_DRAIN, SOFT_HOLD, SOFT_LOST});
       if (!u_dma.lost_pend_r) f_live_pend : assert (!lost_live_r);
-      if (!lost_live_r) f_no_lost : assert (!u_dma.lost_r || u_dma.state_r == ST_IDLE);
+      if (!lost_live_r) f_no_lost : assert (!u_dma.lost_r || u_dma.state_r == DMA_IDLE);
 
       if (dp_rst_n) begin
         f_pending : assert (u_dma.pending_r == in_flight);
-        if (u_dma.state_r inside {ST_IDLE, ST_SPACE, ST_STATUS})
+        if (u_dma.state_r inside {DMA_IDLE, DMA_SPACE, DMA_STATUS})
           f_pending_idle : assert (u_dma.pending_r == '0);
         if (n_dma) f_cmp_seq : assert (u_dma.cmp_r.desc.seq == oldest);
         if (reserved) f_status_seq : assert (u_dma.status_r[0][SEQ_W-1:0] == oldest);
-        if (u_dma.state_r != ST_IDLE && u_dma.lost_r)
+        if (u_dma.state_r != DMA_IDLE && u_dma.lost_r)
           f_lost_live : assert (u_dma.lost_have_r && u_dma.lost_upto_r != oldest);
         f_offer_count : assert (offer_seq_r == base_r + seq_t'(u_ctl.count_r));
         f_pend_count : assert (seq_t'(u_ctl.pend_count_r) == front_count);

@@ -6,7 +6,7 @@ depth 6
 smtbmc bitwuzla
 
 [script]
-read_slang -U SYNTHESIS -D FORMAL -D APZ_N_OUTER=4 --blackboxed-module apz_decbuf apz_pkg.sv apz_ram_pkg.sv apz_crc32_step.sv apz_ram_1r1w_tiled.sv apz_ram_1r1w.sv apz_decbuf.sv apz_iterctl.sv apz_siso_env.sv apz_formal_codes.sv apz_iterctl_formal.sv --top apz_iterctl_formal
+read_slang -U SYNTHESIS -D FORMAL -D APZ_N_OUTER=4 --blackboxed-module apz_decbuf apz_pkg.sv apz_ram_pkg.sv apz_crc32_step.sv apz_ram_1r1w_tiled.sv apz_ram_1r1w.sv apz_decbuf.sv apz_iterctl.sv apz_siso_env.sv apz_iterctl_formal.sv --top apz_iterctl_formal
 cutpoint -blackbox
 prep -top apz_iterctl_formal
 memory_map
@@ -21,5 +21,4 @@ opt_clean
 ../../rtl/apz_decbuf.sv
 ../../rtl/apz_iterctl.sv
 apz_siso_env.sv
-apz_formal_codes.sv
 apz_iterctl_formal.sv

@@ -292,11 +292,11 @@ only `LOSS_COUNT`.
 - The limit of 8 outstanding write bursts is reached only with responses held
   across soft resets (`test-top-burst-limit`). In normal traffic the DMA keeps
   one record in progress, and at most 5 bursts were seen outstanding.
-- Parts of the RTL depart from the house style: several registered outputs
-  and the extrinsic memory's stage registers are named without `_r`, some
-  state types are declared inside their module rather than in a package, the
-  channel fetch keeps per-segment assertions inside its generate loop, and the
-  simulation-only interleaver checker `apz_ileave_check` is in `rtl/`.
+- The history registers that the simulation-only assertions compare with
+  keep a `_q` suffix in place of `_r` (for example `dp_q` in the DMA and
+  `hold_q` in the job manager), and four structs whose widths are set inside
+  their module stay there (`deadline_t` in `apz_dma_resp`, `fetch_t` and
+  `tag_t` in `apz_dma_wr`, `mixed_t` in `apz_ileave_qpp`).
 - The formal proofs assume what the neighbouring units and software do
   (Formal proofs, Method). The iteration controller assumes the SISO handshake of
   the interface specification and an answer to a cancel within 7 cycles; the
