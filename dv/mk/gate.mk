@@ -108,12 +108,13 @@ $(GATE_DIR)/apz_gate_vectors: $(MODEL_SRCS) $(MODEL_HDRS) dv/gate/apz_gate_vecto
 	mkdir -p $(GATE_DIR)
 	$(CC) $(CFLAGS_MODEL) -I$(MODEL_INC) -o $@ $(MODEL_SRCS) dv/gate/apz_gate_vectors.c -lm
 
-$(GATE_DIR)/rtl/Vtb_gate_decode: dv/gate/tb_gate_decode.sv $(shell cat rtl/apz_scppm.f 2>/dev/null)
+$(GATE_DIR)/rtl/Vtb_gate_decode: dv/gate/tb_gate_decode.sv $(shell cat rtl/apz_scppm.f 2>/dev/null) \
+		$(ILEAVE_CHECK)
 	@command -v $(VERILATOR) >/dev/null || { echo "gate-decode: $(VERILATOR) not found"; exit 1; }
 	mkdir -p $(GATE_DIR)/rtl
 	$(VERILATOR) $(VSIM_FLAGS) --build-jobs $(GATE_JOBS) --top-module tb_gate_decode \
 		-Mdir $(GATE_DIR)/rtl -o Vtb_gate_decode -f rtl/apz_scppm.f \
-		dv/gate/tb_gate_decode.sv >$(GATE_DIR)/rtl.build.log 2>&1 \
+		dv/gate/tb_gate_decode.sv $(ILEAVE_CHECK) >$(GATE_DIR)/rtl.build.log 2>&1 \
 		|| { tail -n 30 $(GATE_DIR)/rtl.build.log; exit 1; }
 
 # the rtl build has the suite's coverage, so its data files go to the gate folder rather than
