@@ -438,7 +438,14 @@ Every job end sets ``IRQ_STATUS.JOB_END``. The job manager keeps acceptance
 off for at least one cycle between two jobs, and the first codeword of a new
 job is the first committed after that.
 
-An abort acts on a job id. ``JOB_CMD.ABORT`` stops every codeword with job id
+The decode of a codeword ends in the cycle in which the outer SISO reports
+done (``i_out_done`` of the iteration controller) for the pass after which the
+stop rules end it, because its CRC passed with early stopping or ``ITERS``
+reached the iteration limit. The CRC of that pass is checked a few cycles
+later, and the record follows it.
+
+An abort acts on a job id, in the cycle after the access phase of its
+``JOB_CMD`` write. ``JOB_CMD.ABORT`` stops every codeword with job id
 ``ABORT_JOB`` accepted before the abort whose decode has not ended, whether it
 is waiting in the channel store, filling or decoding. A decode pass in
 progress is cancelled, and a codeword not yet started is reported without a
@@ -451,10 +458,12 @@ later job that reuses the id may also be stopped, so software gives
 consecutive jobs distinct ids.
 
 The watchdog counts the cycles from the binding of a codeword to an
-extrinsic-memory slot, which precedes its first decode pass. When
-``WDOG_CYCLES`` cycles pass before the codeword completes, its pass is
-cancelled and it is reported failed with the ``WATCHDOG`` flag.
-``WDOG_CYCLES`` = 0 disables the watchdog. When any cancelled pass (watchdog,
+extrinsic-memory slot, which precedes its first decode pass. The binding is
+the cycle in which the iteration controller takes the codeword from the
+channel store (``i_rdy_valid`` and ``o_rdy_ready`` high). A codeword bound in
+cycle ``b`` expires in cycle ``b + WDOG_CYCLES + 1`` when its decode has not
+ended by then. Its pass is cancelled and it is reported failed with the
+``WATCHDOG`` flag. ``WDOG_CYCLES`` = 0 disables the watchdog. When any cancelled pass (watchdog,
 abort or double-bit error) is not acknowledged by its SISO within 1,024
 cycles, the iteration controller reports it stuck until the next datapath
 reset. ``IRQ_STATUS.WDOG_STUCK`` then sets and cannot be cleared while the
@@ -1268,6 +1277,60 @@ Simultaneous requests
      - the ingest uses the new loss count from its next check
    * - ``ENC_CTRL`` write while a frame is encoded
      - applies from the next frame
+   * - watchdog expiry (cycle ``e``) and the end of an outer pass (the
+       SISO's done in cycle ``d``)
+     - When ``e`` >= ``d`` the pass counts in full: ``ITERS`` includes it,
+       ``CRC_OK`` is its CRC and ``HAS_DATA`` is 1. If the pass ends the
+       decode, the record has no ``WATCHDOG`` and ``GOOD`` follows the CRC.
+       Otherwise the codeword is stopped with ``WATCHDOG`` and ``GOOD`` = 0
+       and makes no further outer pass. When ``e`` = ``d - 1`` the codeword is
+       stopped with ``WATCHDOG`` and ``GOOD`` = 0, and the pass still counts
+       as above. An earlier expiry cancels the pass, so ``ITERS`` leaves it
+       out and ``HAS_DATA`` is 0.
+   * - watchdog expiry and the end of an inner pass
+     - An expiry in the cycle of the inner SISO's done or earlier stops the
+       codeword with ``WATCHDOG`` and ``GOOD`` = 0, and ``ITERS`` counts the
+       outer passes completed before it.
+   * - abort of a codeword's job (access phase ``A``) and the end of its
+       outer pass (cycle ``d``)
+     - As for a watchdog expiry in cycle ``A + 1``, with ``ABORTED`` in
+       place of ``WATCHDOG``: with ``A`` >= ``d - 1`` the pass counts and a
+       pass that ends the decode keeps its result without ``ABORTED``, with
+       ``A`` = ``d - 2`` the codeword is stopped and the pass counts, and an
+       earlier abort cancels the pass. At the end of an inner pass the abort
+       stops the codeword as the watchdog does.
+   * - ``CTRL.ENABLE`` set (access phase ``A``) when a codeword would commit
+       in ``A`` or ``A + 1``
+     - A codeword is accepted only when acceptance is on both in the cycle
+       in which its first beat is checked and in its commit cycle. In LOCK
+       and FLYWHEEL the check is in the cycle before the commit, except for
+       the codeword directly behind a provisional one, whose commit waits up
+       to three cycles. A codeword that would commit in ``A`` or ``A + 1``
+       is neither accepted nor counted, and the first one accepted commits
+       in ``A + 2`` or later. Records start again from ``A + 1``.
+   * - switch of ``CTRL.LOOPBACK`` (access phase ``A``) and the commit
+       (cycle ``C``) of a provisional codeword
+     - The ingest acts on the switch in ``A + 2``. With ``A`` >= ``C - 2``
+       the marker after the codeword was checked on the old input, and the
+       codeword is accepted and decoded normally. With ``A`` <= ``C - 3`` it
+       is discarded without a record and takes no sequence number. Either
+       way sync restarts in SEARCH in ``A + 2`` without ``IRQ_STATUS.LOSS``.
+   * - ``BRESP_TIMEOUT`` write (access phase ``A``) and the acceptance of a
+       burst's last W beat (cycle ``c``)
+     - The burst is held to the value in force in ``c``, which is the old
+       value when ``A`` = ``c`` and the new one when ``A`` <= ``c - 1``. A
+       write of 0 still stops every check from ``A + 1`` while the register
+       stays 0, and a burst held to a nonzero value is checked against it
+       again once the register is nonzero.
+   * - ``WDOG_CYCLES`` write (access phase ``A``) while codewords are in
+       flight
+     - From ``A + 1`` every codeword bound and not yet ended is checked
+       against the new value, counted from its own binding. A codeword bound
+       in cycle ``b`` expires in the first cycle from ``A + 1`` on that is at
+       least ``b + WDOG_CYCLES + 1``, so one that has already run longer
+       expires in ``A + 1``. A codeword already stopped, or whose decode has
+       ended, keeps its result. While the value is 0 no codeword expires, and
+       the count from binding goes on.
 
 Rules for the units
 *******************

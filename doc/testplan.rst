@@ -408,17 +408,13 @@ test. Where a unit testbench checks one, it is named.
 * An ``INJ_CMD`` arm whose access phase is in the first cycle after the
   datapath reset of a soft reset, which is lost because ``STATUS.SOFT_BUSY``
   still reads 1.
-
-The interface specification gives no outcome for the following meetings, so
-no test checks them:
-
-* A watchdog expiry in the cycle in which a decode pass completes.
-* An abort in the cycle in which the decode of a codeword of its job ends.
-* ``CTRL.ENABLE`` set in the cycle of a commit (clearing it is specified).
-* A switch of ``CTRL.LOOPBACK`` in the commit cycle of a provisional
-  codeword.
+* A watchdog expiry or an abort in the cycle in which a decode pass ends,
+  and one cycle earlier or later.
+* ``CTRL.ENABLE`` set one or two cycles before a commit.
+* A switch of ``CTRL.LOOPBACK`` two or three cycles before the commit of a
+  provisional codeword.
 * A ``BRESP_TIMEOUT`` write in the cycle in which a burst's last W beat is
-  accepted.
+  accepted, and one cycle earlier.
 * A ``WDOG_CYCLES`` write while codewords are in flight.
 
 A user beat and a write response in the first cycle after the hard reset

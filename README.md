@@ -281,10 +281,11 @@ only `LOSS_COUNT`.
   their CRC at the first iteration, in a two-state simulator. Later
   iterations, the error paths and the other orders and rates are simulated on
   the RTL only, and unknown values are checked from reset only.
-- The interface specification gives no outcome for six meetings of requests
-  in one cycle, such as a watchdog expiry in the cycle a pass completes, so no
-  test checks them (Top-level test plan, Interface rules without a top-level
-  test).
+- The meetings of requests in one cycle that the interface specification
+  added last (watchdog expiry or abort at the end of a pass, `CTRL.ENABLE`
+  set before a commit, a loopback switch before a provisional commit, and
+  writes of `BRESP_TIMEOUT` and `WDOG_CYCLES` in flight) have no top-level
+  test yet (Top-level test plan, Interface rules without a top-level test).
 - The random mix re-runs after a soft reset only the jobs whose frames went
   without a record, so a job that the reset ends before it takes a codeword
   is not decoded, and a seed can leave out an order and rate (the slot input
