@@ -4,7 +4,7 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported the
 faults they could show. A second reading of the plan against the requirements
-added the cases R1 to R6, and R7 to R17 were found later, by the tests, by a
+added the cases R1 to R6, and R7 to R18 were found later, by the tests, by a
 code review and by reading the units against the specification. Every fix below
 is part of the code and decoder specification or the interface specification.
 The last column names the make targets or runs that cover it and what they
@@ -358,3 +358,19 @@ documents it names.
        write response of its status record.
      - ``test-top-collide-ring`` (failed before the fix, passes with it) and
        ``test-top-busy-fill``
+   * - R18
+     - An abort of its job, or a watchdog expiry, in the cycle in which the
+       outer pass that ends a codeword's decode reported done, or while the
+       CRC of that pass was checked, stopped the codeword. It was reported
+       failed with ``ABORTED`` or ``WATCHDOG`` although its last pass had
+       completed and passed its CRC.
+     - wrong status
+     - From the done of an outer pass until its check, an abort or expiry
+       waits for the check. A pass that ends the decode keeps its result,
+       and a codeword that would go on is stopped instead of starting its
+       next pass. Assertions in the controller check that no flag is gained
+       while a completed pass is checked and that no record is good without
+       its CRC.
+     - ``test-iterctl`` (an abort and an expiry from two cycles before the
+       done to two after it, on a codeword that passes and on one that
+       does not), which failed before the fix and passes with it

@@ -105,6 +105,7 @@ module apz_iterctl
     logic                 ded;
     logic                 wdog;
     logic                 aborted;
+    logic                 abort_pend;
     logic                 stop;
     logic                 has_data;
     logic                 rel_pend;
@@ -173,8 +174,10 @@ module apz_iterctl
   logic [N_CTX-1:0] sec_now;
   logic [N_CTX-1:0] ded_now;
   logic [N_CTX-1:0] abort_now;
+  logic [N_CTX-1:0] abort_late;
   logic [N_CTX-1:0] wdog_now;
   logic [N_CTX-1:0] stopping;
+  logic [N_CTX-1:0] pass_ended;
 
   always_comb begin
     for (int i = 0; i < N_CTX; i++) begin
@@ -188,8 +191,9 @@ module apz_iterctl
       chbuf_events = held && (i_ch_ecc_buf == ctx_r[i].chbuf);
       sec_now[i] = (i_ch_ecc_sec && chbuf_events) || (i_il_ecc_sec && slot_events);
       ded_now[i] = (i_ch_ecc_ded && chbuf_events) || (i_il_ecc_ded && slot_events);
-      abort_now[i] = held && i_abort && (ctx_r[i].desc.job == i_abort_job);
-      wdog_now[i] = held && wdog_fire[ctx_r[i].slot];
+      abort_now[i] = held && i_abort && (ctx_r[i].desc.job == i_abort_job) && !pass_ended[i];
+      abort_late[i] = held && i_abort && (ctx_r[i].desc.job == i_abort_job) && pass_ended[i];
+      wdog_now[i] = held && wdog_fire[ctx_r[i].slot] && !pass_ended[i];
       stopping[i] = ctx_r[i].stop || ded_now[i] || abort_now[i] || wdog_now[i];
     end
   end
@@ -241,6 +245,16 @@ module apz_iterctl
   logic     rel_any;
   ctx_idx_t rel_ctx;
   logic     pop;
+
+  // an abort or watchdog expiry from the done of an outer pass on waits for the pass's check, so
+  // that a pass that ends the decode keeps its result
+  always_comb begin
+    for (int i = 0; i < N_CTX; i++) begin
+      pass_ended[i] = live[i] && (ctx_r[i].state == CTX_CHECK ||
+          (ctx_r[i].state == CTX_OUTER && outer_active_r && i_out_done &&
+           (outer_ctx_r == ctx_idx_t'(i)) && !out_cancel_sent_r && !o_out_cancel));
+    end
+  end
 
   // accepted codewords not yet taken, oldest first
   // an abort marks these by job id, because they are still in the front end or the channel
@@ -387,6 +401,7 @@ module apz_iterctl
       if (sec_now[i]) ctx_nxt[i].sec = 1'b1;
       if (ded_now[i]) ctx_nxt[i].ded = 1'b1;
       if (abort_now[i]) ctx_nxt[i].aborted = 1'b1;
+      if (abort_late[i]) ctx_nxt[i].abort_pend = 1'b1;
       if (wdog_now[i]) ctx_nxt[i].wdog = 1'b1;
       if (stopping[i] && live[i] && ctx_r[i].state != CTX_DONE) ctx_nxt[i].stop = 1'b1;
     end
@@ -427,6 +442,11 @@ module apz_iterctl
         ctx_nxt[i].has_data = 1'b1;
         if (ctx_nxt[i].stop || (ctx_r[i].desc.early_stop && crc_pass_r) ||
             (iters >= ctx_r[i].desc.iter_limit)) begin
+          ctx_nxt[i].state    = CTX_DONE;
+          ctx_nxt[i].rel_pend = 1'b1;
+        end else if (ctx_nxt[i].abort_pend) begin
+          ctx_nxt[i].aborted  = 1'b1;
+          ctx_nxt[i].stop     = 1'b1;
           ctx_nxt[i].state    = CTX_DONE;
           ctx_nxt[i].rel_pend = 1'b1;
         end else begin
@@ -623,6 +643,8 @@ module apz_iterctl
   logic       [ N_CHBUF-1:0] chbuf_dup;
   logic                      rdy_buf_held;
   logic                      pend_clear;
+  logic                      check_wdog;
+  logic                      check_abort;
 
   // a siso ends a cancelled pass within ILV_RD_LAT + 4 cycles, after its reads in flight
   localparam int unsigned CANCEL_ACK = ILV_RD_LAT + 4;
@@ -675,6 +697,21 @@ module apz_iterctl
     pend_clear = 1'b1;
     for (int i = 0; i < N_PEND; i++) begin
       if (PEND_W'(i) >= pend_count_r && (pend_job_r[i] != '0 || pend_abort_r[i])) pend_clear = 1'b0;
+    end
+  end
+
+  // stop flags gained while a completed pass is checked
+  always_comb begin
+    check_wdog  = 1'b0;
+    check_abort = 1'b0;
+    for (int i = 0; i < N_CTX; i++) begin
+      if (live[i] && ctx_r[i].state == CTX_CHECK) begin
+        if (!ctx_r[i].wdog && ctx_nxt[i].wdog) check_wdog = 1'b1;
+        if (!ctx_r[i].aborted && ctx_nxt[i].aborted && crc_seen_r &&
+            ((ctx_r[i].desc.early_stop && crc_pass_r) ||
+             (ctx_r[i].iters + 1'b1 >= ctx_r[i].desc.iter_limit)))
+          check_abort = 1'b1;
+      end
     end
   end
 
@@ -866,6 +903,20 @@ module apz_iterctl
   a_pend_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_clear)
   else $error("apz_iterctl: stale entry past the pending count");
+
+  // a stop request after the done of an outer pass leaves a pass that ends the decode alone
+  a_check_no_wdog :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !check_wdog)
+  else $error("apz_iterctl: watchdog flag set on a codeword whose outer pass completed");
+
+  a_check_no_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !check_abort)
+  else $error("apz_iterctl: abort flag set on a codeword whose last pass ended its decode");
+
+  a_good_crc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_cmp_valid && o_cmp.good) || (o_cmp.crc_ok && !o_cmp.aborted && !o_cmp.watchdog))
+  else $error("apz_iterctl: codeword reported good without its crc or after a stop");
 
   a_free_slot_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

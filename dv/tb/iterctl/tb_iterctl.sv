@@ -253,6 +253,15 @@ module tb_iterctl;
   job_t               abort_req_job;
   bit                 abort_sent;
 
+  // a stop request placed against the done of one outer pass, hook_at cycles before it
+  int                 hook_cw = -1;
+  int                 hook_pass;
+  int                 hook_at;
+  bit                 hook_wdog;
+  job_t               hook_job;
+  int                 hook_delay;
+  bit                 hook_busy_low;
+
   // inner siso model
   int                 in_cw;
   int                 in_left;
@@ -499,9 +508,25 @@ module tb_iterctl;
     end
   endtask
 
+  // an abort pulse, or a watchdog limit of one cycle that expires every bound codeword at once
+  task automatic hook_fire();
+    if (hook_wdog) begin
+      wdog_cycles <= 32'd1;
+    end else begin
+      abort     <= 1'b1;
+      abort_job <= hook_job;
+      abort_sent = 1'b1;
+    end
+    hook_cw = -1;
+  endtask
+
   task automatic outer_cycle();
     dec_valid <= 1'b0;
     out_done  <= 1'b0;
+    if (hook_delay > 0) begin
+      hook_delay--;
+      if (hook_delay == 0) hook_fire();
+    end
     if (out_busy_tail) begin
       out_busy <= 1'b0;
       out_busy_tail = 1'b0;
@@ -576,18 +601,28 @@ module tb_iterctl;
         if (out_w == out_nwin) begin
           out_emitting = 1'b0;
           out_tail     = $urandom_range(1, 8);
+          if (out_cw == hook_cw && out_tail <= hook_at) out_tail = hook_at + 1;
         end
       end else begin
         out_j--;
       end
     end else if (out_tail > 0) begin
       out_tail--;
+      if (out_cw == hook_cw && cws[out_cw].outer_started == hook_pass && !out_cancelled) begin
+        if (out_tail == hook_at) begin
+          hook_fire();
+        end else if (out_tail == 0 && hook_at < 0) begin
+          hook_delay = -hook_at;
+          hook_cw = -1;
+        end
+      end
       if (out_tail == 0) begin
         int c;
         c = out_cw;
         out_done <= 1'b1;
         out_active = 1'b0;
-        if ($urandom_range(0, 1) == 0) out_busy <= 1'b0;
+        // the outer siso is idle in the cycle of its done
+        if ($urandom_range(0, 1) == 0 || hook_busy_low) out_busy <= 1'b0;
         else out_busy_tail = 1'b1;
         cws[c].last_outer_cancelled = out_cancelled;
         if (!out_cancelled) begin
@@ -915,6 +950,38 @@ module tb_iterctl;
     wait_records(n_cw, "after watchdog");
 
     check(!wdog_stuck, "no stuck cancel");
+
+    // an abort or watchdog expiry from two cycles before the done of outer pass 1 to two after
+    // it, on a codeword that passes at that pass and on one that never passes; from the done on
+    // a pass that ends the decode keeps its result, and one that does not is stopped after it
+    hook_busy_low = 1'b1;
+    for (int wdog = 0; wdog < 2; wdog++) begin
+      for (int at = 2; at >= -2; at--) begin
+        for (int ends = 0; ends < 2; ends++) begin
+          int  c;
+          bit  stopped;
+          c = n_cw;
+          plan_cw(60 + c % 100, RATE_1_2, 4, 1'b1, ends);
+          stopped = at >= 1 || ends == 0;
+          if (wdog != 0) cws[c].expect_wdog = stopped;
+          else cws[c].expect_abort = stopped;
+          hook_job  = cws[c].desc.job;
+          hook_pass = 1;
+          hook_at   = at;
+          hook_wdog = wdog != 0;
+          hook_cw   = c;
+          wait_records(n_cw, $sformatf("%s %0d cycles before the done of a pass that %s",
+                                       wdog ? "expiry" : "abort", at,
+                                       ends ? "ends the decode" : "does not end it"));
+          check(hook_cw < 0 && hook_delay == 0, "stop request placed");
+          check(cws[c].outer_done == ((at >= 2) ? 0 : 1), $sformatf(
+                "outer passes completed after a stop %0d cycles before the done", at));
+          wdog_cycles <= '0;
+          @(posedge clk);
+        end
+      end
+    end
+    hook_busy_low = 1'b0;
 
     // an outer siso that never answers its cancel, then a reset in mid-traffic
     first = n_cw;
