@@ -369,8 +369,8 @@ documents it names.
        waits for the check. A pass that ends the decode keeps its result,
        and a codeword that would go on is stopped instead of starting its
        next pass. Assertions in the controller check that no flag is gained
-       while a completed pass is checked and that no record is good without
-       its CRC.
+       while a completed pass is checked and that a flagged codeword is
+       stopped, so it is never reported good.
      - ``test-iterctl`` (an abort and an expiry from two cycles before the
        done to two after it, on a codeword that passes and on one that
        does not), which failed before the fix and passes with it

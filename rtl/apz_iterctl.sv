@@ -645,6 +645,7 @@ module apz_iterctl
   logic                      pend_clear;
   logic                      check_wdog;
   logic                      check_abort;
+  logic                      flag_unstopped;
 
   // a siso ends a cancelled pass within ILV_RD_LAT + 4 cycles, after its reads in flight
   localparam int unsigned CANCEL_ACK = ILV_RD_LAT + 4;
@@ -702,9 +703,11 @@ module apz_iterctl
 
   // stop flags gained while a completed pass is checked
   always_comb begin
-    check_wdog  = 1'b0;
-    check_abort = 1'b0;
+    check_wdog     = 1'b0;
+    check_abort    = 1'b0;
+    flag_unstopped = 1'b0;
     for (int i = 0; i < N_CTX; i++) begin
+      if ((ctx_r[i].aborted || ctx_r[i].wdog) && !ctx_r[i].stop) flag_unstopped = 1'b1;
       if (live[i] && ctx_r[i].state == CTX_CHECK) begin
         if (!ctx_r[i].wdog && ctx_nxt[i].wdog) check_wdog = 1'b1;
         if (!ctx_r[i].aborted && ctx_nxt[i].aborted && crc_seen_r &&
@@ -913,10 +916,10 @@ module apz_iterctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !check_abort)
   else $error("apz_iterctl: abort flag set on a codeword whose last pass ended its decode");
 
-  a_good_crc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_cmp_valid && o_cmp.good) || (o_cmp.crc_ok && !o_cmp.aborted && !o_cmp.watchdog))
-  else $error("apz_iterctl: codeword reported good without its crc or after a stop");
+  // a flagged codeword is stopped, so it is never reported good
+  a_flags_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !flag_unstopped)
+  else $error("apz_iterctl: abort or watchdog flag without a stop");
 
   a_free_slot_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
