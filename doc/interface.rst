@@ -1315,6 +1315,9 @@ Simultaneous requests
        codeword is accepted and decoded normally. With ``A`` <= ``C - 3`` it
        is discarded without a record and takes no sequence number. Either
        way sync restarts in SEARCH in ``A + 2`` without ``IRQ_STATUS.LOSS``.
+       A codeword whose first beat behind that marker was checked before
+       ``A + 2`` is filling at the switch and is accepted and reported with
+       ``SYNC_LOST``.
    * - ``BRESP_TIMEOUT`` write (access phase ``A``) and the acceptance of a
        burst's last W beat (cycle ``c``)
      - The burst is held to the value in force in ``c``, which is the old
