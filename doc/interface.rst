@@ -450,8 +450,8 @@ An abort acts on a job id, in the cycle after the access phase of its
 is waiting in the channel store, filling or decoding. A decode pass in
 progress is cancelled, and a codeword not yet started is reported without a
 decode. Such codewords are reported failed with the ``ABORTED`` flag. A
-codeword whose decode ended before the abort keeps its result and is reported
-without ``ABORTED``, even when its record is still waiting for the DMA,
+codeword whose decode ended no later than the cycle in which the abort acts
+keeps its result and is reported without ``ABORTED``, even when its record is still waiting for the DMA,
 because that record may already be offered to the DMA or be in writing. An abort of an id that is not the
 head job's still stops the codewords in flight with that id. Codewords of a
 later job that reuses the id may also be stopped, so software gives
