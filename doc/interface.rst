@@ -451,9 +451,9 @@ is waiting in the channel store, filling or decoding. A decode pass in
 progress is cancelled, and a codeword not yet started is reported without a
 decode. Such codewords are reported failed with the ``ABORTED`` flag. A
 codeword whose decode ended no later than the cycle in which the abort acts
-keeps its result and is reported without ``ABORTED``, even when its record is still waiting for the DMA,
-because that record may already be offered to the DMA or be in writing. An abort of an id that is not the
-head job's still stops the codewords in flight with that id. Codewords of a
+keeps its result and is reported without ``ABORTED``, even when its record is
+still waiting for the DMA, because that record may already be offered to the
+DMA or be in writing. An abort of an id that is not the head job's still stops the codewords in flight with that id. Codewords of a
 later job that reuses the id may also be stopped, so software gives
 consecutive jobs distinct ids.
 
@@ -463,8 +463,8 @@ the cycle in which the iteration controller takes the codeword from the
 channel store (``i_rdy_valid`` and ``o_rdy_ready`` high). A codeword bound in
 cycle ``b`` expires in cycle ``b + WDOG_CYCLES + 1`` when its decode has not
 ended by then. Its pass is cancelled and it is reported failed with the
-``WATCHDOG`` flag. ``WDOG_CYCLES`` = 0 disables the watchdog. When any cancelled pass (watchdog,
-abort or double-bit error) is not acknowledged by its SISO within 1,024
+``WATCHDOG`` flag. ``WDOG_CYCLES`` = 0 disables the watchdog. When any
+cancelled pass (watchdog, abort or double-bit error) is not acknowledged by its SISO within 1,024
 cycles, the iteration controller reports it stuck until the next datapath
 reset. ``IRQ_STATUS.WDOG_STUCK`` then sets and cannot be cleared while the
 condition lasts, and software recovers with a soft reset.
