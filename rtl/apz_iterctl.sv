@@ -105,7 +105,6 @@ module apz_iterctl
     logic                 ded;
     logic                 wdog;
     logic                 aborted;
-    logic                 abort_pend;
     logic                 stop;
     logic                 has_data;
     logic                 rel_pend;
@@ -383,6 +382,10 @@ module apz_iterctl
     end
   end
 
+  // aborts that wait for the check of a completed outer pass
+  logic [N_CTX-1:0] abort_pend_r;
+  logic [N_CTX-1:0] abort_pend_nxt;
+
   // codeword state
   always_comb begin
     iter_t    iters;
@@ -396,12 +399,16 @@ module apz_iterctl
     crc_seen_nxt = crc_seen_r;
     crc_pass_nxt = crc_pass_r;
 
+    // held aborts, cleared for a new codeword
+    if (take) abort_pend_nxt = abort_pend_r & ~(N_CTX'(1) << tail);
+    else abort_pend_nxt = abort_pend_r;
+
     // errors, aborts and the watchdog
     for (int i = 0; i < N_CTX; i++) begin
       if (sec_now[i]) ctx_nxt[i].sec = 1'b1;
       if (ded_now[i]) ctx_nxt[i].ded = 1'b1;
       if (abort_now[i]) ctx_nxt[i].aborted = 1'b1;
-      if (abort_late[i]) ctx_nxt[i].abort_pend = 1'b1;
+      if (abort_late[i]) abort_pend_nxt[i] = 1'b1;
       if (wdog_now[i]) ctx_nxt[i].wdog = 1'b1;
       if (stopping[i] && live[i] && ctx_r[i].state != CTX_DONE) ctx_nxt[i].stop = 1'b1;
     end
@@ -444,7 +451,7 @@ module apz_iterctl
             (iters >= ctx_r[i].desc.iter_limit)) begin
           ctx_nxt[i].state    = CTX_DONE;
           ctx_nxt[i].rel_pend = 1'b1;
-        end else if (ctx_nxt[i].abort_pend) begin
+        end else if (abort_pend_nxt[i]) begin
           ctx_nxt[i].aborted  = 1'b1;
           ctx_nxt[i].stop     = 1'b1;
           ctx_nxt[i].state    = CTX_DONE;
@@ -519,6 +526,11 @@ module apz_iterctl
       crc_seen_r <= crc_seen_nxt;
       crc_pass_r <= crc_pass_nxt;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) abort_pend_r <= '0;
+    else abort_pend_r <= abort_pend_nxt;
   end
 
   // siso pass control
