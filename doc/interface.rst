@@ -301,9 +301,14 @@ number and counts once in ``CNT_DROP_CW``, and each of its beats counts in
 ``CNT_DROP_BEAT``. Codewords that arrive while no job accepts are neither
 accepted nor counted.
 
-A codeword is committed, and takes its sequence number, a few cycles after its
-first beat in LOCK and FLYWHEEL. The first codeword after a new marker position is taken
-provisionally in VERIFY and committed only by the marker after it. A stream
+A codeword is committed, and takes its sequence number, in LOCK and FLYWHEEL
+in cycle ``c + 4`` when its first beat (the beat after the last marker beat) is
+taken at the slot input in cycle ``c``. Its first beat is checked for
+acceptance in ``c + 3``. The first codeword after a new marker position is
+taken provisionally in VERIFY and committed only by the marker after it, in
+cycle ``m + 4`` when the last beat of that marker is taken in cycle ``m``. The
+codeword behind it is committed no earlier than ``m + 7``, so one whose first
+beat directly follows the marker is committed three cycles after its check. A stream
 that ends behind such a codeword leaves it without a record, with
 ``STATUS.SYNC`` at VERIFY, until software sends the next marker of the same M
 (normally with the next frame).
@@ -1302,10 +1307,10 @@ Simultaneous requests
    * - ``CTRL.ENABLE`` set (access phase ``A``) when a codeword would commit
        in ``A`` or ``A + 1``
      - A codeword is accepted only when acceptance is on both in the cycle
-       in which its first beat is checked and in its commit cycle. In LOCK
-       and FLYWHEEL the check is in the cycle before the commit, except for
-       the codeword directly behind a provisional one, whose commit waits up
-       to three cycles. A codeword that would commit in ``A`` or ``A + 1``
+       in which its first beat is checked and in its commit cycle (see
+       `Slot input`_ for both). In LOCK and FLYWHEEL the check is in the
+       cycle before the commit, except for the codeword directly behind a
+       provisional one. A codeword that would commit in ``A`` or ``A + 1``
        is neither accepted nor counted, and the first one accepted commits
        in ``A + 2`` or later. Records start again from ``A + 1``.
    * - switch of ``CTRL.LOOPBACK`` (access phase ``A``) and the commit
