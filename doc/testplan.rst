@@ -408,8 +408,10 @@ test. Where a unit testbench checks one, it is named.
 * An ``INJ_CMD`` arm whose access phase is in the first cycle after the
   datapath reset of a soft reset, which is lost because ``STATUS.SOFT_BUSY``
   still reads 1.
-* A watchdog expiry or an abort in the cycle in which a decode pass ends,
-  and one cycle earlier or later.
+* A watchdog expiry or an abort in the cycle in which an outer pass ends,
+  and up to two cycles earlier or later (iteration controller testbench,
+  with the expiry forced by a watchdog limit of one cycle).
+* A watchdog expiry or an abort at the end of an inner pass.
 * ``CTRL.ENABLE`` set one or two cycles before a commit.
 * A switch of ``CTRL.LOOPBACK`` two or three cycles before the commit of a
   provisional codeword.
