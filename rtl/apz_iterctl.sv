@@ -146,6 +146,7 @@ module apz_iterctl
   logic [N_CTX-1:0] abort_now;
   logic [N_CTX-1:0] abort_late;
   logic [N_CTX-1:0] wdog_now;
+  logic [N_CTX-1:0] wdog_late;
   logic [N_CTX-1:0] stopping;
   logic [N_CTX-1:0] pass_ended;
 
@@ -164,6 +165,7 @@ module apz_iterctl
       abort_now[i] = held && i_abort && (ctx_r[i].desc.job == i_abort_job) && !pass_ended[i];
       abort_late[i] = held && i_abort && (ctx_r[i].desc.job == i_abort_job) && pass_ended[i];
       wdog_now[i] = held && wdog_fire[ctx_r[i].slot] && !pass_ended[i];
+      wdog_late[i] = held && wdog_fire[ctx_r[i].slot] && pass_ended[i];
       stopping[i] = ctx_r[i].stop || ded_now[i] || abort_now[i] || wdog_now[i];
     end
   end
@@ -364,9 +366,11 @@ module apz_iterctl
     end
   end
 
-  // aborts that wait for the check of a completed outer pass
+  // aborts and expiries that wait for the check of a completed outer pass
   logic [N_CTX-1:0] abort_pend_r;
   logic [N_CTX-1:0] abort_pend_nxt;
+  logic [N_CTX-1:0] wdog_pend_r;
+  logic [N_CTX-1:0] wdog_pend_nxt;
 
   // codeword state
   always_comb begin
@@ -381,9 +385,14 @@ module apz_iterctl
     crc_seen_nxt = crc_seen_r;
     crc_pass_nxt = crc_pass_r;
 
-    // held aborts, cleared for a new codeword
-    if (take) abort_pend_nxt = abort_pend_r & ~(N_CTX'(1) << tail);
-    else abort_pend_nxt = abort_pend_r;
+    // held aborts and expiries, cleared for a new codeword
+    if (take) begin
+      abort_pend_nxt = abort_pend_r & ~(N_CTX'(1) << tail);
+      wdog_pend_nxt  = wdog_pend_r & ~(N_CTX'(1) << tail);
+    end else begin
+      abort_pend_nxt = abort_pend_r;
+      wdog_pend_nxt  = wdog_pend_r;
+    end
 
     // errors, aborts and the watchdog
     for (int i = 0; i < N_CTX; i++) begin
@@ -392,6 +401,7 @@ module apz_iterctl
       if (abort_now[i]) ctx_nxt[i].aborted = 1'b1;
       if (abort_late[i]) abort_pend_nxt[i] = 1'b1;
       if (wdog_now[i]) ctx_nxt[i].wdog = 1'b1;
+      if (wdog_late[i]) wdog_pend_nxt[i] = 1'b1;
       if (stopping[i] && live[i] && ctx_r[i].state != CTX_DONE) ctx_nxt[i].stop = 1'b1;
     end
 
@@ -433,8 +443,9 @@ module apz_iterctl
             (iters >= ctx_r[i].desc.iter_limit)) begin
           ctx_nxt[i].state    = CTX_DONE;
           ctx_nxt[i].rel_pend = 1'b1;
-        end else if (abort_pend_nxt[i]) begin
-          ctx_nxt[i].aborted  = 1'b1;
+        end else if (abort_pend_nxt[i] || wdog_pend_nxt[i]) begin
+          ctx_nxt[i].aborted  = abort_pend_nxt[i];
+          ctx_nxt[i].wdog     = wdog_pend_nxt[i];
           ctx_nxt[i].stop     = 1'b1;
           ctx_nxt[i].state    = CTX_DONE;
           ctx_nxt[i].rel_pend = 1'b1;
@@ -511,8 +522,13 @@ module apz_iterctl
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) abort_pend_r <= '0;
-    else abort_pend_r <= abort_pend_nxt;
+    if (!i_rst_n) begin
+      abort_pend_r <= '0;
+      wdog_pend_r  <= '0;
+    end else begin
+      abort_pend_r <= abort_pend_nxt;
+      wdog_pend_r  <= wdog_pend_nxt;
+    end
   end
 
   // siso pass control
@@ -724,7 +740,10 @@ module apz_iterctl
     for (int i = 0; i < N_CTX; i++) begin
       if ((ctx_r[i].aborted || ctx_r[i].wdog) && !ctx_r[i].stop) flag_unstopped = 1'b1;
       if (live[i] && ctx_r[i].state == CTX_CHECK) begin
-        if (!ctx_r[i].wdog && ctx_nxt[i].wdog) check_wdog = 1'b1;
+        if (!ctx_r[i].wdog && ctx_nxt[i].wdog && (!crc_seen_r ||
+            (ctx_r[i].desc.early_stop && crc_pass_r) ||
+            (ctx_r[i].iters + 1'b1 >= ctx_r[i].desc.iter_limit)))
+          check_wdog = 1'b1;
         if (!ctx_r[i].aborted && ctx_nxt[i].aborted && crc_seen_r &&
             ((ctx_r[i].desc.early_stop && crc_pass_r) ||
              (ctx_r[i].iters + 1'b1 >= ctx_r[i].desc.iter_limit)))
@@ -925,7 +944,10 @@ module apz_iterctl
   // a stop request after the done of an outer pass leaves a pass that ends the decode alone
   a_check_no_wdog :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !check_wdog)
-  else $error("apz_iterctl: watchdog flag set on a codeword whose outer pass completed");
+  else
+    $error(
+        "apz_iterctl: watchdog flag set while a pass is checked, other than to stop a decode it does not end"
+    );
 
   a_check_no_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !check_abort)
