@@ -12,9 +12,11 @@
   localparam logic [31:0] IRQ_NEVER_IN_MIX = 32'h17F4;
   localparam logic [31:0] IRQ_ALWAYS_IN_MIX = 32'h080B;
 
+  // origin is the index of the job in the seed's sequence, kept by its copies
   typedef struct {
     job_t job;
     int   pulse;
+    int   origin;
   } mix_job_t;
 
   mix_job_t        mix_plan[$];
@@ -251,6 +253,7 @@
           entry.pulse = PULSE;
         end
         entry.job = make_job(8'(8'h20 + j), limit, early, scale, erase, count, mode, rate);
+        entry.origin = j;
         mix_plan.push_back(entry);
         $display("job %0d (id 0x%02h): %s, limit %0d, early stop %0d, scale %0d, erase %0d, pulse %0d, %0d codewords",
                  j, entry.job.id, mode_name(mode, rate), limit, early, scale, erase, entry.pulse,
@@ -470,7 +473,8 @@
   endtask
 
   // a soft reset once the input is idle, after a random delay: the codewords in flight are lost
-  // and the job waiting at the reset, if any, takes frames again from its first one
+  // and the job waiting at the reset, if any, takes frames again from its first one. Every job
+  // that has not had all its frames reported by then runs again at the end.
   task automatic mix_soft_reset();
     longint unsigned start;
     logic     [31:0] data;
@@ -482,9 +486,11 @@
     int              j;
     int              head;
     int unsigned     releases;
+    int              fed_before;
     mix_push_on = 1'b0;
     mix_feed_on = 1'b0;
     while (mix_sw_busy || mix_feeder_busy) @(posedge clk);
+    fed_before = int'(mix_fed);
     if (mix_loopback) begin
       start = cycle;
       while (u_data_source.pending() != 0 && cycle - start < 400_000) @(posedge clk);
@@ -624,14 +630,15 @@
       j++;
     end
 
-    // the jobs whose frames went unreported, and those skipped, run again at the end, the first
-    // of them with two codewords
+    // jobs run again at the end, the first of them with two codewords: those whose frames went
+    // unreported, the one that the reset ended before all its frames were sent, and those skipped
     begin
       int first_frame;
       int first_job;
       int copies;
       first_frame = mix_first_unreported();
       first_job = (first_frame < mix_sent.size()) ? mix_sent_job[first_frame] : j;
+      if (fed_before < first_job) first_job = fed_before;
       copies = 0;
       for (int k = first_job; k < j; k++) begin
         mix_job_t entry;
@@ -662,12 +669,15 @@
     if (!mix_loopback) feed_on = 1'b1;
   endtask
 
-  // the first frame sent without a record with data so far, frames being reported in order
+  // the first frame sent without a record with data so far, frames being reported in order. A
+  // record answered after the last release had its response discarded and will be written again
+  // as lost to reset, so it does not count.
   function automatic int mix_first_unreported();
     int first;
     first = 0;
     foreach (records[i]) begin
       if (records[i].superseded || !records[i].flag(F_HAS_DATA)) continue;
+      if (mix_release.size() != 0 && records[i].cycle > mix_release[$]) continue;
       for (int f = first; f < mix_sent.size(); f++) begin
         if (bytes_differing(records[i].data, mix_sent[f].decided) == 0) begin
           first = f + 1;
@@ -707,6 +717,10 @@
     int next;
     int last_mode;
     int last_resets;
+    int decoded_pairs[MIX_COMBINATIONS];
+    int decoded_jobs[MIX_COMBINATIONS];
+    foreach (decoded_pairs[c]) decoded_pairs[c] = 0;
+    foreach (decoded_jobs[c]) decoded_jobs[c] = 0;
     good = 0;
     failed = 0;
     lost = 0;
@@ -755,6 +769,8 @@
                               what));
       if (g < 0) continue;
       mix_frame_reported[g] = 1'b1;
+      decoded_pairs[mix_sent[g].mode * 2 + mix_sent[g].rate]++;
+      decoded_jobs[mix_plan[mix_sent_job[g]].origin]++;
       if (g != next)
         check(mix_is_mark(g), $sformatf(
               "%s: frames %0d to %0d have no record, and no soft reset came after them", what,
@@ -777,6 +793,15 @@
       next = g + 1;
     end
     check_eq(next, mix_sent.size(), "frames decoded, up to the last one sent");
+
+    // every order and rate, and every job of the sequence, decoded whatever the reset cut
+    $display("mix: records with data by order and rate %p, by job of the sequence %p",
+             decoded_pairs, decoded_jobs);
+    foreach (decoded_pairs[c])
+      check(decoded_pairs[c] > 0, $sformatf("no record with data at %s", mode_name(c / 2, c % 2)));
+    foreach (decoded_jobs[c])
+      check(decoded_jobs[c] > 0, $sformatf("job %0d (%s) decoded no codeword", c, mode_name(
+            mix_plan[c].job.mode, mix_plan[c].job.rate)));
   endfunction
 
   // each soft reset against the records around it: the frames sent before it without a record
