@@ -208,13 +208,13 @@ Tests
      - Simultaneous requests
      - passes
    * - ``test-top-mix-loopback-31``, ``-32``, ``-33`` and 22 seeds from 100 to 137
-     - A sequence of eight jobs, one for every PPM order and rate, drawn from the seed: the orders in random order, the two rates of an order one after the other, each job with its own iteration limit (1 to 4), early stopping, LLR scale (1.0 to 6.0), erasure metric and encoder pulse count (1 to 4). User frames go through the encoder and the loopback, with ``ENC_CTRL`` written for each job once the last frame of the job before has been taken, so M and rate change from one codeword to the next while the earlier ones decode. The first job of an order takes two codewords, because the first codeword after a sync restart is committed at the marker after it. Write data stalls of up to 8,000 cycles, response and address stalls and new ready rates and response delays come at random times. Software runs on ``o_irq``, or polls while the interrupts it needs are masked: it acknowledges ``IRQ_STATUS``, pushes the next job whenever the queue has room, writes the head job's thresholds into its order's fields of ``SYNC_ACQ`` and ``SYNC_LOCK``, reads the ring of 2 to 4 entries, and now and then writes a random ``IRQ_ENABLE`` and reads ``STATUS``. A soft reset comes at a random point once the input is idle, after three to six records with data. The job that waited at the reset then takes its frames from the first one (a job of one codeword is flushed or skipped there, so that a job of two follows the restart), and the jobs whose frames went unreported run again at the end. Every ``IRQ_STATUS`` read is checked against ``o_irq`` in its access phase, and every ``STATUS`` read for reserved bits, ``HALTED`` and ``SOFT_BUSY`` outside a reset. The records are contiguous and in ring order through the wraps, and software reads each once. Every record with data is the next frame sent, past only frames that a soft reset cut off, and matches the model under its own job byte for byte. Lost-to-reset records appear only below ``LOST_UPTO`` of a reset released before them. At the end ``CNT_RECORDS``, ``RING_WR_IDX``, ``NEXT_SEQ``, ``OLDEST_SEQ``, ``JOB_STATUS`` and ``STATUS`` are as the records give, nothing is dropped, no loss of lock is counted, ``CNT_LOCK`` lies between the locks the records need and the sync restarts, and ``CNT_GOOD``, ``CNT_FAILED`` and ``CNT_ENC_FRAMES`` lie within the bounds that the lost codewords leave. ``CNT_OVF_CW`` lies between the records that carry ``OVERFLOW`` and those plus the frames without a record that overflow in the model. The four ECC counters, ``CNT_WDOG``, ``CNT_AXI_ERR`` and ``CNT_BRESP_TIMEOUT`` read 0, and so does ``CNT_ENC_FRAMES`` on the slot input. Over every ``IRQ_STATUS`` read of the run, the last one included, ``RECORD``, ``JOB_END``, ``LOCK`` and ``SOFT_DONE`` are seen, and ``JOB_REJECT``, ``LOSS``, ``DROP``, ``ECC_SEC``, ``ECC_DED``, ``AXI_ERR``, ``TIMEOUT``, ``WDOG_STUCK`` and ``ENC_LEN_ERR`` never are. ``JOB_END`` is found set after an acknowledgement at least once and no more often than jobs were pushed. Every address carries ``AWID`` 0, ``AWCACHE`` 0011 and ``AWPROT`` 0. No burst is raised into an entry, and no write beat of it is accepted ahead of its address, while the ring is full under the last ``RING_RD_IDX`` written before that cycle. From the fourth cycle after the soft-reset write no new burst starts and every write beat first offered has its strobes cleared. The datapath reset lasts 4 cycles with AWVALID, WVALID and ``o_data_tready`` low, and a ``STATUS`` read issued behind the write shows ``SOFT_BUSY``. The frames sent before the reset without a record are as many as its lost-to-reset records, plus at most one provisional codeword and the frames that the ingest did not take whole (cut by the stop of the slot input, or not yet counted in ``CNT_ENC_FRAMES`` through the loopback). The first bursts after the release are the 2-beat status bursts of the lost-to-reset records, one for each. A second status write into one entry is accepted only as the lost-to-reset record of the same ``SEQ``, behind a first write whose response returned after the release of the first reset following its address. Software acknowledges ``IRQ_STATUS`` and reads ``NEXT_SEQ`` and ``JOB_STATUS`` just ahead of the soft-reset write. When ``LOST_UPTO`` equals that ``NEXT_SEQ``, the head job ends at the reset (``LAST_END`` 3, ``LAST_JOB`` its id, one job fewer, ``JOB_END`` set), and with the queue empty ``JOB_STATUS`` keeps its value and ``JOB_END`` stays clear. Every ``JOB_STATUS`` read gives ``LAST_END`` 0 for a job that ended by its count, 1 for the flushed job and 3 for the job ended by the reset. Some ``STATUS`` reads are placed between reads of ``NEXT_SEQ`` and ``OLDEST_SEQ`` and around a ``JOB_STATUS`` read. ``JOB_ACTIVE`` must agree with ``JOB_STATUS.COUNT`` when both ``STATUS`` reads show the same bit, and ``BUSY`` must read 0 when the sequence numbers are equal and unchanged on both sides.
+     - A sequence of eight jobs, one for every PPM order and rate, drawn from the seed: the orders in random order, the two rates of an order one after the other, each job with its own iteration limit (1 to 4), early stopping, LLR scale (1.0 to 6.0), erasure metric and encoder pulse count (1 to 4). User frames go through the encoder and the loopback, with ``ENC_CTRL`` written for each job once the last frame of the job before has been taken, so M and rate change from one codeword to the next while the earlier ones decode. The first job of an order takes two codewords, because the first codeword after a sync restart is committed at the marker after it. Write data stalls of up to 8,000 cycles, response and address stalls and new ready rates and response delays come at random times. Software runs on ``o_irq``, or polls while the interrupts it needs are masked: it acknowledges ``IRQ_STATUS``, pushes the next job whenever the queue has room, writes the head job's thresholds into its order's fields of ``SYNC_ACQ`` and ``SYNC_LOCK``, reads the ring of 2 to 4 entries, and now and then writes a random ``IRQ_ENABLE`` and reads ``STATUS``. A soft reset comes at a random point once the input is idle, after three to six records with data. The job that waited at the reset then takes its frames from the first one (a job of one codeword is flushed or skipped there, so that a job of two follows the restart). The jobs ahead of it from the first one whose frames were not all sent and reported by the release then run again at the end. They include those whose frames were lost, the job that the reset ended before it took a codeword and the skipped job. A record whose response returns after the release does not count as reported, because it is written again as lost to reset. Every ``IRQ_STATUS`` read is checked against ``o_irq`` in its access phase, and every ``STATUS`` read for reserved bits, ``HALTED`` and ``SOFT_BUSY`` outside a reset. The records are contiguous and in ring order through the wraps, and software reads each once. Every record with data is the next frame sent, past only frames that a soft reset cut off, and matches the model under its own job byte for byte. Each of the eight orders and rates, and each job of the seed's sequence through itself or a copy run at the end, has at least one such record. Lost-to-reset records appear only below ``LOST_UPTO`` of a reset released before them. At the end ``CNT_RECORDS``, ``RING_WR_IDX``, ``NEXT_SEQ``, ``OLDEST_SEQ``, ``JOB_STATUS`` and ``STATUS`` are as the records give, nothing is dropped, no loss of lock is counted, ``CNT_LOCK`` lies between the locks the records need and the sync restarts, and ``CNT_GOOD``, ``CNT_FAILED`` and ``CNT_ENC_FRAMES`` lie within the bounds that the lost codewords leave. ``CNT_OVF_CW`` lies between the records that carry ``OVERFLOW`` and those plus the frames without a record that overflow in the model. The four ECC counters, ``CNT_WDOG``, ``CNT_AXI_ERR`` and ``CNT_BRESP_TIMEOUT`` read 0, and so does ``CNT_ENC_FRAMES`` on the slot input. Over every ``IRQ_STATUS`` read of the run, the last one included, ``RECORD``, ``JOB_END``, ``LOCK`` and ``SOFT_DONE`` are seen, and ``JOB_REJECT``, ``LOSS``, ``DROP``, ``ECC_SEC``, ``ECC_DED``, ``AXI_ERR``, ``TIMEOUT``, ``WDOG_STUCK`` and ``ENC_LEN_ERR`` never are. ``JOB_END`` is found set after an acknowledgement at least once and no more often than jobs were pushed. Every address carries ``AWID`` 0, ``AWCACHE`` 0011 and ``AWPROT`` 0. No burst is raised into an entry, and no write beat of it is accepted ahead of its address, while the ring is full under the last ``RING_RD_IDX`` written before that cycle. From the fourth cycle after the soft-reset write no new burst starts and every write beat first offered has its strobes cleared. The datapath reset lasts 4 cycles with AWVALID, WVALID and ``o_data_tready`` low, and a ``STATUS`` read issued behind the write shows ``SOFT_BUSY``. The frames sent before the reset without a record are as many as its lost-to-reset records, plus at most one provisional codeword and the frames that the ingest did not take whole (cut by the stop of the slot input, or not yet counted in ``CNT_ENC_FRAMES`` through the loopback). The first bursts after the release are the 2-beat status bursts of the lost-to-reset records, one for each. A second status write into one entry is accepted only as the lost-to-reset record of the same ``SEQ``, behind a first write whose response returned after the release of the first reset following its address. Software acknowledges ``IRQ_STATUS`` and reads ``NEXT_SEQ`` and ``JOB_STATUS`` just ahead of the soft-reset write. When ``LOST_UPTO`` equals that ``NEXT_SEQ``, the head job ends at the reset (``LAST_END`` 3, ``LAST_JOB`` its id, one job fewer, ``JOB_END`` set), and with the queue empty ``JOB_STATUS`` keeps its value and ``JOB_END`` stays clear. Every ``JOB_STATUS`` read gives ``LAST_END`` 0 for a job that ended by its count, 1 for the flushed job and 3 for the job ended by the reset. Some ``STATUS`` reads are placed between reads of ``NEXT_SEQ`` and ``OLDEST_SEQ`` and around a ``JOB_STATUS`` read. ``JOB_ACTIVE`` must agree with ``JOB_STATUS.COUNT`` when both ``STATUS`` reads show the same bit, and ``BUSY`` must read 0 when the sequence numbers are equal and unchanged on both sides.
      - M or rate change between jobs with codewords in flight, under AXI stalls, interrupts, ring wrap and soft resets
      - passes on seeds 31 to 33 (145,000 to 161,000 cycles a run) and on the 22 further seeds (Random mix on further seeds). Over these and the other seeds of ``make mix-seeds``, write beats were first offered during the drain, with strobes cleared, on seeds 103, 112 and 135 only.
    * - ``test-top-mix-slot-31``, ``-32``, ``-33`` and 22 seeds from 100 to 137
      - As ``test-top-mix-loopback-*`` on the slot input, with frames from the model's Poisson channel (clean, decodable after several iterations, or failing at the limit, with clean markers) under the nominal SCALE and ERASE, limits of 3 or 4 (up to 5 at M = 64 and 128), stalls a quarter as long, and valid gaps of 45% of the cycles at M = 16 down to 15% at M = 128. The slot input is not back-pressured, so a frame also waits until ``NEXT_SEQ`` less the records written is at most two (one behind a codeword that waits for VERIFY), and no codeword is dropped.
      - M or rate change between jobs on the slot input, under AXI stalls, interrupts, ring wrap and soft resets
-     - passes on seeds 31 to 33 (162,000 to 210,000 cycles a run) and on the 22 further seeds (Random mix on further seeds). No write beat was first offered during a drain on any of these seeds or the other seeds of ``make mix-seeds``.
+     - passes on seeds 31 to 33 (170,000 to 210,000 cycles a run) and on the 22 further seeds (Random mix on further seeds). No write beat was first offered during a drain on any of these seeds or the other seeds of ``make mix-seeds``.
    * - ``test-top-drop-order``
      - Two clean M = 64 frames of a job with a fixed 8 iterations, a 100-cycle input gap behind them, and two M = 32 frames of a job of two codewords. The first M = 32 codeword waits for VERIFY in the third channel buffer, so the second is dropped whole (``CNT_DROP_CW`` 1, ``CNT_DROP_BEAT`` one codeword, ``NEXT_SEQ`` 3). Once the M = 64 records are written, three M = 16 frames of a job of two codewords follow from the expected M = 32 position. The marker misses there, and FLYWHEEL takes the codeword at the old position for the M = 32 job, whose record matches the model's M = 32 decode of those beats and which ends that job. The M = 16 search starts behind that codeword, so the third M = 16 frame's codeword is provisional when the input ends: 20,000 cycles later there are four records, ``NEXT_SEQ`` 4, ``JOB_ACCEPTED`` 0 and ``STATUS.SYNC`` at VERIFY. A fourth M = 16 frame commits it, and both M = 16 records match the model. ``CNT_LOCK`` is 3 and no loss of lock is counted.
      - Codeword dropped before an order change, the last codeword of a stream, an input gap at an order change
@@ -673,8 +673,8 @@ counts follow from the fixed seeds and do not change from run to run.
      - 33, 33
      - 1
    * - ``test-top-mix-slot-31``
-     - 937,440
-     - 31, 31
+     - 1,028,160
+     - 34, 34
      - 0
    * - ``test-top-mix-slot-32``
      - 1,058,400
@@ -1184,7 +1184,11 @@ Results
 The table below lists every top-level target of ``make test`` with its result
 in the last run of ``.ci/run`` on a fresh clone, the number of checks that
 passed (one number for each run of a target with several runs) and the
-simulation time in seconds, without the build.
+simulation time in seconds, without the build. The random mix now runs again
+the jobs that a soft reset left undecoded and checks every order and rate and
+every job of the sequence. Its rows predate that change, which adds 16 checks
+to every run and, on the slot input on seed 31, two codewords (5,921 checks in
+``make test-top-mix-slot-31``).
 
 .. list-table::
    :header-rows: 1
@@ -1778,24 +1782,24 @@ The faults, fault-mix, fault-change, erased-limit and sync-loss tests also
 passed on seeds 12, 13 and 14 (``+seed=`` and ``+verilator+seed+`` set alike)
 with their own make targets, and these seeds are not in the suite.
 
-``test-top-mix-slot-31`` compared 876,960 extrinsics in 29 passes of each
-SISO before the mix test gained its checks of interrupts, counters and
-resets and before the last two fixes of the register block and the DMA, and
-937,440 in 31 passes in the last run of ``.ci/run``. What moved the two
-passes was not established. The 1,118,880 in 37 passes recorded when the comparison was added came
-from the mix test before it paced the slot input, when the run made 4,182
-checks. The stimulus changed, not the checker. Both figures were reproduced
-with ``test-top-mix-slot-31`` on the testbench before and after the pacing. In
-both runs every pass of every codeword that the decoder took was compared,
-nothing was left out, and each codeword ran exactly the model's iteration
-count. Paced, the first frame of the M = 16 rate 2/3 job waits for the records
+``test-top-mix-slot-31`` compares 1,028,160 extrinsics in 34 passes of each
+SISO. Paced, the first frame of the M = 16 rate 2/3 job waits for the records
 of the codewords before it, and the soft reset comes with five frames sent and
 all five reported. That job is at the head without a codeword, so it ends at
-the reset and is not run again, and 11 codewords decode in 29 iterations.
-Unpaced, seven frames had been sent by the reset, one of them was lost, and
-the jobs from the M = 16 rate 2/3 one on were run again at the end, so 14
-codewords decoded in 37 iterations. Note that this seed therefore decodes no
-codeword at M = 16 and rate 2/3 on the slot input.
+the reset, and it runs again at the end with two codewords, so 13 codewords
+are decoded. Before the mix test ran such a job again, the run compared
+937,440 extrinsics in 31 passes of 11 codewords (the last run of ``.ci/run``)
+and decoded no codeword at M = 16 and rate 2/3. Earlier still, before the mix
+test gained its checks of interrupts, counters and resets and before the last
+two fixes of the register block and the DMA, it compared 876,960 in 29
+passes, and what moved the two passes was not established. The 1,118,880 in
+37 passes recorded when the comparison was added came from the mix test
+before it paced the slot input. Seven frames had then been sent by the reset,
+one of them was lost, and the jobs from the M = 16 rate 2/3 one on were run
+again at the end, so 14 codewords decoded. Each time the stimulus changed, not
+the checker. In the present run every pass of every codeword that the decoder
+took was compared, nothing was left out, and each codeword ran exactly the
+model's iteration count.
 
 Random mix on further seeds
 ***************************
@@ -1815,11 +1819,14 @@ A seed that fails here is added to ``TOP_MIX_SEEDS``, and so to CI on both
 paths, once it passes. A seed that still fails on a path is added to the suite
 as its own ``test-top-mix-<path>-<seed>`` target and listed as a known issue.
 
-The last run of ``make JOBS=2 mix-seeds`` took 1,058 s with two runs at
-once, beside two layout flows and other builds. It was made with the checks of
-interrupt bits, error counters, the soft-reset drain and job end, the ring and
-the lost-to-reset bursts that the test's row in `Tests`_ lists. Every run
-passed with no extrinsic mismatch, and a run took 57 to 75 MB. Write beats
+The last run of ``make JOBS=2 mix-seeds`` took 1,181 s with two runs at
+once, beside two layout flows and other builds. It was made with every check
+that the test's row in `Tests`_ lists, the runs again of the jobs that the
+soft reset left undecoded and the check that every order and rate and every
+job of the sequence has a record with data among them. Every run passed with
+no extrinsic mismatch, and a run took 58 to 73 MB. Of the 50 runs of CI, only
+the slot input on seed 31 changed its extrinsic count, which is given in
+`Tests`_. Write beats
 were first offered during the drain on three loopback seeds (103, 112 and 135)
 and on no slot-input seed, so the cleared strobes are checked in the mix on
 those three only.
@@ -1837,13 +1844,13 @@ those three only.
      - 40
      - 40
      - 0
-     - 25 to 39 s
+     - 25 to 48 s
      - about 167,000 to 227,000
    * - loopback
      - 40
      - 40
      - 0
-     - 17 to 31 s
+     - 19 to 34 s
      - about 134,000 to 206,000
 
 An earlier run, made before the ingest dropped the unused correlator restart

@@ -191,9 +191,10 @@ plan, Coverage). `make analysis`, `make fer`, `make sweep`, `make mix-seeds`,
 formal-cover`, `make synth`, `make gate`, `make gate-decode`, `make
 gate-decode-unit` and `make pnr` run outside CI. `make mix-seeds` runs the
 random mix on seeds 100 to 139 through the loopback and on the slot input. Its
-last run (`make JOBS=2 mix-seeds`, 1,058 s) passed all 40 seeds on each path,
-in 25 to 39 s a run on the slot input and 17 to 31 s through the loopback
-(Top-level test plan, Random mix on further seeds).
+last run (`make JOBS=2 mix-seeds`, 1,181 s) passed all 40 seeds on each path,
+in 25 to 48 s a run on the slot input and 19 to 34 s through the loopback,
+and every run decoded each order and rate at least once (Top-level test plan,
+Random mix on further seeds).
 
 A plain `make` runs `JOBS` jobs at once (one a core unless set), and the
 Verilator builds and the mutant copies share these job slots. Each testbench is
@@ -285,10 +286,6 @@ only `LOSS_COUNT`.
   in one cycle, such as a watchdog expiry in the cycle a pass completes, so no
   test checks them (Top-level test plan, Interface rules without a top-level
   test).
-- The random mix re-runs after a soft reset only the jobs whose frames went
-  without a record, so a job that the reset ends before it takes a codeword
-  is not decoded, and a seed can leave out an order and rate (the slot input
-  on seed 31 decodes no codeword at M = 16, rate 2/3).
 - The limit of 8 outstanding write bursts is reached only with responses held
   across soft resets (`test-top-burst-limit`). In normal traffic the DMA keeps
   one record in progress, and at most 5 bursts were seen outstanding.
