@@ -337,10 +337,10 @@
     free_frames(frames);
   endtask
 
-  // a soft reset with an INJ_CMD write queued a number of edges after the datapath reset is first
-  // seen, which places its access phase that many cycles after the third cycle of the reset
-  task automatic collide_arm_in_reset(input logic [31:0] arm, input int unsigned edges,
-                                      input string what);
+  // a soft reset with a write queued a number of edges after the datapath reset is first seen,
+  // which places its access phase that many cycles after the third cycle of the reset
+  task automatic collide_write_in_reset(input logic [11:0] addr, input logic [31:0] value,
+                                        input int unsigned edges, input string what);
     longint unsigned start;
     fork
       begin
@@ -352,13 +352,13 @@
     do @(negedge clk); while (slot_tready && cycle - start < 20_000);
     check(!slot_tready, $sformatf("%s: datapath reset not seen", what));
     repeat (edges) @(negedge clk);
-    collide_addr = REG_INJ_CMD;
+    collide_addr = addr;
     collide_watch = 1'b1;
     collide_expected = cycle + 3;
     fork
       begin
         logic slverr;
-        u_apb.write(REG_INJ_CMD, arm, 4'hF, slverr);
+        u_apb.write(addr, value, 4'hF, slverr);
       end
     join_none
     @(negedge clk);
@@ -366,6 +366,11 @@
     reg_wait(REG_CTRL, CTRL_SOFT_RESET, 0, 20_000, $sformatf("%s: CTRL.SOFT_RESET cleared", what));
     $display("%0d: %s, access phase in cycle %0d, datapath released in cycle %0d", cycle, what,
              collide_access, collide_release);
+  endtask
+
+  task automatic collide_arm_in_reset(input logic [31:0] arm, input int unsigned edges,
+                                      input string what);
+    collide_write_in_reset(REG_INJ_CMD, arm, edges, what);
   endtask
 
   // INJ_CMD next to the end of a soft reset. An arm in the last cycle of the datapath reset is
