@@ -299,6 +299,7 @@ module tb_top;
   `include "dv/tb/top/tb_top_burst.svh"
   `include "dv/tb/top/tb_top_abort.svh"
   `include "dv/tb/top/tb_top_collide.svh"
+  `include "dv/tb/top/tb_top_meet.svh"
 
   // extrinsics of every pass against the model, from the codeword the ingest forwarded
   bind apz_scppm apz_ext_check u_ext_check (
@@ -443,6 +444,16 @@ module tb_top;
       "collide-soft": test_collide_soft();
       "collide-inj": test_collide_inj();
       "collide-ring": test_collide_ring();
+      "abort-soft": test_abort_soft();
+      "ring-first": test_ring_first();
+      "inj-release": test_inj_release();
+      "abort-end": test_stop_at_pass(STOP_ABORT);
+      "wdog-end": test_stop_at_pass(STOP_WDOG_NOW);
+      "wdog-write": test_stop_at_pass(STOP_WDOG_BOUND);
+      "wdog-zero": test_stop_at_pass(STOP_WDOG_ZERO);
+      "enable-set": test_enable_set();
+      "loopback-commit": test_loopback_commit();
+      "bresp-write": test_bresp_write();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     u_dut.u_ext_check.report();
