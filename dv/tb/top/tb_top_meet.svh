@@ -1,5 +1,7 @@
   localparam logic [11:0] REG_CNT_FAILED_CW = 12'h128;
   localparam longint unsigned NO_CYCLE = 64'hFFFF_FFFF_FFFF_FFFF;
+
+  // +invert turns one expectation of each test below around, which must then fail
   bit invert = 1'b0;
   initial invert = $test$plusargs("invert");
 
