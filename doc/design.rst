@@ -62,8 +62,7 @@ Outer SISO             ``apz_outer_siso.f``    ``apz_outer_siso``, ``apz_outer_c
                                                ``apz_outer_pkg``
 Extrinsic memory       ``apz_ileave.f``        ``apz_ileave``, ``apz_ileave_lanes``,
                                                ``apz_ileave_qpp``, ``apz_ileave_xbar``,
-                                               ``apz_ileave_wbuf``,
-                                               ``apz_ileave_check`` (simulation only)
+                                               ``apz_ileave_wbuf``
 Iteration controller   ``apz_iterctl.f``       ``apz_iterctl``, ``apz_decbuf``
 Encoder                ``apz_encoder.f``       ``apz_encoder``, ``apz_encoder_input``,
                                                ``apz_encoder_coder``, ``apz_encoder_buffer``,
@@ -154,9 +153,12 @@ port. ``i_start`` is a one-cycle pulse with the slot, the channel or decision
 buffer, the descriptor and ``i_start_first``, which marks the codeword's first
 pass on that SISO so that its boundary values read 0. ``o_busy`` is high from
 the cycle after the start until the pass is complete. ``o_done`` pulses once,
-in the first cycle with ``o_busy`` low, when the last read has been made and
-the last extrinsic write (and, on the outer side, the last decision write)
-has been performed. A new start is accepted in that same cycle.
+when the last read has been made and the last extrinsic write (and, on the
+outer side, the last decision write) has been performed. The outer SISO
+raises it in the first cycle with ``o_busy`` low and accepts a new start in
+that same cycle. The inner SISO raises it in its last cycle with ``o_busy``
+high and accepts a new start from the next cycle. The iteration controller
+starts a pass only while ``o_busy`` is low, so it serves both.
 
 ``i_cancel`` may be a pulse or a level while the SISO is busy. A cancel stops
 the reads at once, drops the SISO's internal pipeline and makes no further
@@ -303,8 +305,7 @@ Inner SISO
 codeword is split into ``64 / M`` segments (four of 945 symbols at M = 16, two
 of 1,512 at 32, one of 2,520 at 64 and one of 2,160 at 128), and every segment
 advances one symbol a cycle in lockstep. At M = 128 a symbol takes two cycles,
-one for each half of its 128 input words. The unit is still being completed,
-and this section follows its current RTL.
+one for each half of its 128 input words.
 
 Forward path
 ============
@@ -393,10 +394,9 @@ Control and cancel
 A start is taken in IDLE. On a cancel the controller stops the reservations
 and reads in the same cycle, stops the extrinsic writes, resets the forward,
 backward and extrinsic pipelines one cycle later, and waits
-``ILV_RD_LAT + 1`` cycles for the reads in flight before it enters DONE. In
-the current RTL ``o_done`` is high in the DONE state, while ``o_busy`` is
-still high, and the next start is taken one cycle later, so the inner SISO
-acknowledges one cycle later than the pass-control rule above.
+``ILV_RD_LAT + 1`` cycles for the reads in flight before it enters DONE.
+``o_done`` is high in the DONE state, while ``o_busy`` is still high, and the
+next start is taken in IDLE one cycle later, as Pass control gives.
 
 Interfaces
 ==========
@@ -540,8 +540,10 @@ waits in a pending register.
 The banking keeps every access set of one cycle in distinct banks, as the code
 and decoder specification shows in section "Extrinsic memory layout", and
 assertions check every crossbar for conflicts and that the two sides never use
-one slot at once. ``apz_ileave_check`` tracks in simulation that every entry
-is read in a pass before it is written. A first inner pass reads nothing, so
+one slot at once. The checker ``apz_ileave_check`` tracks in simulation that
+every entry is read in a pass before it is written. It is kept with the
+testbenches in ``dv/tb/ileave`` and bound into ``apz_ileave`` by every
+testbench that holds the extrinsic memory. A first inner pass reads nothing, so
 it is not checked. Its first write is told apart from that of a pass that
 reads by the inner reads of the slot. A pass that reads is still reading when
 it writes for the first time, while a first pass runs its forward recursion

@@ -114,7 +114,7 @@ Tests
    * - no test of its own
      - A clean, strong codeword that passes its CRC after the first outer pass with early stopping on: ITERS is 1 and the record is good. With early stopping off it runs to the limit.
      - Corner case: CRC pass at iteration 1
-     - covered by test-top-modes at every M and rate, and by test-top-errors
+     - passes in ``test-top-modes`` at every M and rate and in ``test-top-errors``
    * - ``test-top-ecc``
      - One job with a limit of 4, at M = 16 (``test-top-ecc``) and M = 128 (``test-top-ecc-128``). A single flip and then a double flip are armed into the channel store while a noisy codeword fills, and a single and a double flip into the extrinsic memory in the second inner pass of an all-erased codeword that decodes alone, armed 0.55 frame periods after its last beat, with the next codeword arriving at once behind each. A single flip leaves the record as the model with ECC_SEC added (GOOD is unaffected), and CNT_CH_SEC counts at least once per inner pass. The double flip in the channel store stops the codeword in its first inner pass (ITERS 0, ECC_DED, no data). The double flip in the extrinsic memory stops the codeword with ITERS 1, because the entry written in the second inner pass is read before the second outer pass completes, with the decisions of the first outer pass when it has data. ``CNT_EXT_SEC`` and ``CNT_EXT_DED`` read 0 before their arms and are then read back to back until they read nonzero. Each must first read nonzero after its arm and before the first address of its codeword's record, and the single flip must be counted after the first iteration of its codeword and before the last, where an iteration is taken as a quarter of the cycles from the codeword's last beat to its record's first address. ``CNT_EXT_SEC`` must not change after that record. Every other record matches the model, IRQ_STATUS.ECC_SEC and ECC_DED are set, the SEC and DED counters of both memories are nonzero and nothing is dropped.
      - Corner case: double-bit error mid-iteration; design review 8
@@ -278,7 +278,7 @@ Tests
    * - ``test-top-busy-fill``
      - At M = 16, ``STATUS.BUSY`` is read back to back (over 1,000 reads in each window) while the first codeword of a job fills and waits for VERIFY up to four beats before the next marker ends, and while a codeword fills in LOCK with nothing else held, up to four beats before its last beat. Every read gives 0. ``STATUS.BUSY`` then reads 1 while the first and the third codeword decode and 0 once ``CNT_RECORDS`` counts the records, and the three records match the model.
      - ``STATUS.BUSY`` of codewords in the channel store
-     - passes (5,253 checks)
+     - passes (5,257 checks)
    * - ``test-top-enc-soft``
      - Encoder alone at M = 16, rate 1/2. A soft reset is written just after a frame's TLAST is taken, and another while the codeword of a whole frame is on the encoded output (cut at beat 1,005). Each time the next frame is queued in the first cycle of the datapath reset. ``o_data_tready`` is low for the 4 cycles of the datapath reset and high in the first cycle after it, in which the new frame's first beat is taken. The frame before the reset never completes on the output, every beat sent of it matches the model, the frame after the reset is encoded whole as the model, and ``CNT_ENC_FRAMES`` counts only the frames after the resets.
      - Encoder at a soft reset; a user beat in the first cycle after the soft reset
@@ -1789,7 +1789,8 @@ nothing was left out, and each codeword ran exactly the model's iteration
 count. Paced, the first frame of the M = 16 rate 2/3 job waits for the records
 of the codewords before it, and the soft reset comes with five frames sent and
 all five reported. That job is at the head without a codeword, so it ends at
-the reset and is not run again, and 11 codewords decode in 29 iterations.
+the reset and is not run again, and 11 codewords decode in 31 iterations
+(29 in the earlier run).
 Unpaced, seven frames had been sent by the reset, one of them was lost, and
 the jobs from the M = 16 rate 2/3 one on were run again at the end, so 14
 codewords decoded in 37 iterations. Note that this seed therefore decodes no

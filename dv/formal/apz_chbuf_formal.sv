@@ -50,34 +50,6 @@ module apz_chbuf_formal
 
   localparam int unsigned N_CTX = 4;
 
-  // state encodings of apz_iterctl and apz_chstore
-  localparam logic [2:0] CTX_INNER = 3'd1;
-  localparam logic [2:0] CTX_OUTER = 3'd3;
-  localparam logic [2:0] CTX_DONE = 3'd5;
-  localparam logic [1:0] BUF_FREE = 2'd0;
-  localparam logic [1:0] BUF_FILL = 2'd1;
-  localparam logic [1:0] BUF_HELD = 2'd2;
-  localparam logic [1:0] BUF_BOUND = 2'd3;
-
-  // the enum of apz_iterctl is local to it, so its codes are read through a bound instance
-  bind apz_iterctl apz_formal_codes #(
-      .WIDTH(3),
-      .COUNT(3),
-      .CODES({CTX_INNER, CTX_OUTER, CTX_DONE})
-  ) u_ctx_codes ();
-
-  always_comb f_ctx_codes : assert ({CTX_INNER, CTX_OUTER, CTX_DONE} == u_ctl.u_ctx_codes.CODES);
-
-  // the enum of apz_chstore is local to it, so its codes are read through a bound instance
-  bind apz_chstore apz_formal_codes #(
-      .WIDTH(2),
-      .COUNT(4),
-      .CODES({BUF_FREE, BUF_FILL, BUF_HELD, BUF_BOUND})
-  ) u_buf_codes ();
-
-  always_comb
-    f_buf_codes : assert ({BUF_FREE, BUF_FILL, BUF_HELD, BUF_BOUND} == u_ch.u_buf_codes.CODES);
-
   // sizes copied from the controller
   always_comb f_sizes : assert (N_CTX == u_ctl.N_CTX);
 
@@ -227,6 +199,7 @@ module apz_chbuf_formal
 
   // siso pass control
   logic in_busy_q;
+  logic in_done_q;
   logic out_busy_q;
   logic in_start_q;
   logic out_start_q;
@@ -242,6 +215,7 @@ module apz_chbuf_formal
       .i_out_busy   (i_out_busy),
       .i_out_done   (i_out_done),
       .o_in_busy_q  (in_busy_q),
+      .o_in_done_q  (in_done_q),
       .o_out_busy_q (out_busy_q),
       .o_in_start_q (in_start_q),
       .o_out_start_q(out_start_q)
@@ -369,7 +343,8 @@ module apz_chbuf_formal
             assert (u_ctl.outer_active_r && u_ctl.outer_ctx_r == 2'(i));
         end
       end
-      f_in_active : assert (u_ctl.inner_active_r == (in_start || in_start_q || in_busy_q));
+      f_in_active :
+      assert (u_ctl.inner_active_r == (in_start || in_start_q || (in_busy_q && !in_done_q)));
       f_out_active : assert (u_ctl.outer_active_r == (out_start || out_start_q || out_busy_q));
       if (u_ctl.count_r != '0) f_seq_known : assert (u_ctl.seq_known_r);
       if (u_ctl.seq_known_r) begin

@@ -73,7 +73,7 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Background up to which overflow stays below 1e-3 a codeword, NZ_MAX = 4, Ks = 2 | | 3.9e-3 (M = 16), 1.9e-3 (32), 9.5e-4 (64), 4.8e-4 (128) photons a slot | `make analysis` |
 | Encoder frame period | continuous stream | exactly 3,812 / 6,112 / 10,208 / 17,536 beats | `test-encoder` |
 | Inner pass at M = 16 / outer pass at rate 1/2 with 8 engines | | 1,014 / 989 cycles | `test-inner`, `test-outer` |
-| State-metric recursion in one cycle at 1,876 ps | no negative slack | inner `apz_inner_rec` +638.2 ps synthesized alone and +119.7 ps after layout, outer `apz_outer_recursion` +595.6 ps and +251.4 ps | `make synth SDC=syn/internal.sdc` and `make pnr`, each with `UNIT=apz_inner_rec FLIST=rtl/apz_inner_siso.f` and with `UNIT=apz_outer_recursion FLIST=rtl/apz_outer_siso.f` |
+| State-metric recursion in one cycle at 1,876 ps | no negative slack | inner `apz_inner_rec` +638.2 ps synthesized alone and +119.7 ps after layout, outer `apz_outer_recursion` +595.6 ps and +251.4 ps | `make synth UNIT=apz_inner_rec FLIST=rtl/apz_inner_siso.f SDC=syn/internal.sdc`, `make synth UNIT=apz_outer_recursion FLIST=rtl/apz_outer_siso.f` and `make pnr` with each |
 | Extrinsics per half-iteration and decisions against the C model | bit for bit on every test codeword | no mismatch at every M and rate, in the extrinsics of every half-iteration of both SISOs alone, of the decoder core and of every top-level test that decodes (every written extrinsic, leaving out only codewords from a deliberate double-bit error on), and in the decisions and status records at the top level | `test-inner`, `test-outer`, `test-core`, `test-top-*` |
 | Encoder against the C encoder | bit for bit | no mismatch at every M and rate, with back-pressure and wrong-length frames | `test-encoder`, `test-top-encoder`, `test-top-encoder-modes` |
 | Interleaver | a bijection without bank conflicts | exhaustive at every M and rate, and the conflict assertions of the extrinsic memory never fire | `test-ilv-check`, `test-ileave`, `test-core` |
@@ -88,7 +88,7 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 | Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +265.7 ps worst setup after the design repair, -259.4 ps before it (see below) | `make synth` |
 | Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by the job manager, iteration controller, partial statistics, register block, ingest, DMA and encoder whole and by twelve sub-modules of the large units (Layout, Results); not closed for the channel store after three attempts, and not finished for the outer SISO at four engines and the inner SISO's lane datapath (known issues) | `make pnr` |
-| Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the present RTL | `make gate-decode`, `make gate` |
+| Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the present RTL, the decode in four cases: clean frames through the loopback at M = 16, rate 1/2 and M = 32, rate 2/3, and noisy frames on the slot input at M = 16, rate 1/2 (up to 8 iterations, a failure at the limit, an overflow) and at M = 64, rate 2/3 | `make gate-decode`, `make gate` |
 | CI time | about 30 minutes | 1,432 s (24 minutes) | `.ci/run` |
 
 Synthesis of the whole block (`make synth`), flat, with every RAM wrapper
@@ -117,10 +117,15 @@ document (Synthesis of the units, Results).
 unknown state: after a 16-cycle reset every control output is known in all
 547 cycles checked, and the register reset values and access rules match the
 interface specification. `make gate-decode` rewrites the netlist into Yosys
-gates (1,161,442 of them) for Verilator and runs a loopback decode of three
-user frames at M = 16 on the RTL and on the netlist: frames, status records,
-AXI fields, counters and interrupts as the specification and the C model give,
-in the same 17,664 cycles on both (Gate-level checks, Results).
+gates (1,161,442 of them) for Verilator and runs four decode cases on the RTL
+and on the netlist, with the expected results from the C model: clean frames
+through the loopback at M = 16, rate 1/2 and at M = 32, rate 2/3, and frames
+from the model's Poisson channel on the slot input at M = 16, rate 1/2 (frames
+that pass after 4 and 5 iterations, one that fails at the limit of 8 and one
+with an overflowed symbol) and at M = 64, rate 2/3 with erasures (3 iterations
+each). Frames, status records, AXI fields, counters and interrupts are as the
+specification and the model give, in the same cycles on both, and the netlist
+ran the four cases (101,377 cycles) in 210 s (Gate-level checks, Results).
 
 `make pnr` takes one unit through the OpenROAD flow from `syn/config.mk` and
 `syn/constraints.sdc` (separate minimum and maximum delays on every port), and
@@ -177,7 +182,7 @@ any divider or remainder cell left in the whole design after constant folding,
 `make formal` runs the SymbiYosys proofs of the Formal proofs document, and `make
 mutants` runs the faults of `dv/mutants/mutants.tsv` against their tests.
 These are deliberate test bugs, each applied to a copy of the tree, never to
-the product; a survivor must be proved equivalent by eqy
+the product. A survivor must be proved equivalent by eqy
 (`dv/mutants/equivalent.tsv`) or, at most twice, waived with its reason
 (`dv/mutants/waivers.tsv`). Every simulation build carries Verilator's line
 and user coverage (`COVERAGE=0` turns it off), each run writes its own data
@@ -277,10 +282,11 @@ only `LOSS_COUNT`.
   2.008 frame periods at M = 16 over every start offset
   (`test-frontend-acq-every`) and 2.015 at M = 128 (`test-frontend-acq`), as
   the analysis gives.
-- The gate-level decode runs clean frames at M = 16, rate 1/2, which pass
-  their CRC at the first iteration, in a two-state simulator. Later
-  iterations, the error paths and the other orders and rates are simulated on
-  the RTL only, and unknown values are checked from reset only.
+- The gate-level decode runs in a two-state simulator at M = 16, 32 and 64,
+  and of the error paths only the iteration limit and the overflow. M = 128,
+  double-bit errors, the watchdog, aborts, resets in traffic, loss of sync
+  and AXI errors are simulated on the RTL only, and unknown values are
+  checked from reset only.
 - The meetings of requests in one cycle that the interface specification
   added last (watchdog expiry or abort at the end of a pass, `CTRL.ENABLE`
   set before a commit, a loopback switch before a provisional commit, and
@@ -293,11 +299,11 @@ only `LOSS_COUNT`.
 - The limit of 8 outstanding write bursts is reached only with responses held
   across soft resets (`test-top-burst-limit`). In normal traffic the DMA keeps
   one record in progress, and at most 5 bursts were seen outstanding.
-- Parts of the RTL depart from the house style: several registered outputs
-  and the extrinsic memory's stage registers are named without `_r`, some
-  state types are declared inside their module rather than in a package, the
-  channel fetch keeps per-segment assertions inside its generate loop, and the
-  simulation-only interleaver checker `apz_ileave_check` is in `rtl/`.
+- The history registers that the simulation-only assertions compare with
+  keep a `_q` suffix in place of `_r` (for example `dp_q` in the DMA and
+  `hold_q` in the job manager), and four structs whose widths are set inside
+  their module stay there (`deadline_t` in `apz_dma_resp`, `fetch_t` and
+  `tag_t` in `apz_dma_wr`, `mixed_t` in `apz_ileave_qpp`).
 - The formal proofs assume what the neighbouring units and software do
   (Formal proofs, Method). The iteration controller assumes the SISO handshake of
   the interface specification and an answer to a cancel within 7 cycles; the
