@@ -8,7 +8,7 @@
 
 TOP_MEET_TESTS := abort-soft ring-first inj-release abort-end wdog-end wdog-write wdog-zero enable-set \
 	loopback-commit bresp-write
-TOP_MEET_KNOWN_FAIL := wdog-end
+TOP_MEET_KNOWN_FAIL :=
 
 TESTS += $(addprefix test-top-,$(TOP_MEET_TESTS))
 KNOWN_FAIL += $(addprefix test-top-,$(TOP_MEET_KNOWN_FAIL))
