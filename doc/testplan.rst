@@ -311,6 +311,42 @@ Tests
      - At M = 16, a ring of two entries that software leaves full. With the next record held, a ``RING_RD_IDX`` write of the same index starts nothing. A write that frees an entry, and then one that wraps the read index to 0, each raise the record's first address the same number of cycles after their access phase, and none earlier. The DMA checks the ring in every cycle of the wait, so each write meets a check, but the first check of a record cannot be placed from the ports. The three records match the model.
      - ``RING_RD_IDX`` write in the cycle of the DMA's full check
      - passes (109 checks). The first address follows each write that frees an entry by 4 cycles, and no record starts earlier.
+   * - ``test-top-abort-soft``
+     - At M = 16 on clean input with a limit of 3 and early stopping off, an abort of the head job's id two cycles after the soft-reset write, while the drain waits on a held address with codewords of that id decoding, waiting and in the channel store. The soft reset has already ended that job, so ``JOB_STATUS`` keeps the soft reset as the end and the waiting job as the head, no record is written in the held drain, and ``CNT_FAILED`` stays 0. A second abort, of the next head job's id with its access phase in the datapath reset, likewise leaves ``JOB_STATUS`` and ``CNT_FAILED`` as they are. The codewords in flight at either reset are reported lost to it and never ``ABORTED``, and the jobs after the resets decode theirs as the model. An abort of the head job two cycles before a soft-reset write ends that job, so the soft reset then ends the waiting job and the queue is empty, and two codewords that follow are not accepted. An abort and a soft-reset write cannot meet in one cycle, because both are APB writes.
+     - Abort during a soft reset
+     - passes (952 checks)
+   * - ``test-top-ring-first``
+     - At M = 16 on clean codewords, a ring of three entries that software frees one entry at a time, with every write response 40 cycles after its last beat. The cycles from a status response to the first address of the record behind it, when that record waits for nothing, are measured once, and the cycles from a ``RING_RD_IDX`` write late in a full-ring wait to the first address on every such wait. The first full check of a record then lies that second figure less one before the start it would have without the wait. The read index is written one cycle before that check, in it and one cycle after it, each time for a record that finds the ring full behind the status response of the record ahead, placed from that burst's last beat. The three records must start 0, 1 and 2 cycles later than without the wait, and the nine records match the model.
+     - ``RING_RD_IDX`` write in the first cycle of the DMA's full check
+     - passes (284 checks). A record that waits for nothing starts 7 cycles after the status response ahead, and a late write 4 cycles before the first address, so the first full check is the fourth cycle after the response. The writes there give 7, 8 and 9 cycles.
+   * - ``test-top-inj-release``
+     - As ``test-top-collide-inj``, with a double arm of both memories whose access phase is in the first cycle after the datapath reset, while ``STATUS.SOFT_BUSY`` still reads 1. The arm is lost (no ECC count, records as the model). A single arm one cycle later acts (``ECC_SEC`` in the next record, both SEC counters raised).
+     - Error-injection arm in the first cycle after the datapath reset
+     - passes (358 checks)
+   * - ``test-top-wdog-end``, ``test-top-abort-end``
+     - At M = 16, clean codewords of single-codeword jobs with a limit of 2 and early stopping off, each decoding alone. The cycles of the pass ends from the last slot beat are taken from two codewords and must agree. The stop is then placed from them for one codeword each, as a ``WDOG_CYCLES`` write of 1, which expires a codeword that has run longer in the cycle after the access phase (``-wdog-end``), or as an abort of the codeword's job id (``-abort-end``), which acts as an expiry one cycle later. Expiries in the cycle of the end of the last outer pass (record as the model), one and two cycles before it (stopped with the pass counted, ``ITERS`` 2, ``CRC_OK`` and data, and cancelled, ``ITERS`` 1 without data), one and two cycles before the end of the first outer pass (``ITERS`` 1 with data, and ``ITERS`` 0 without), and in and one cycle before the end of the second inner pass (``ITERS`` 1). Each stopped record is compared with the model's status and decisions at its ``ITERS``, and ``CNT_WDOG`` and ``CNT_FAILED`` count the stopped codewords. The pass starts and ends are checked to have come where the calibration put them.
+     - Watchdog expiry and abort in the cycle a decode pass ends
+     - passes (368 and 350 checks). ``-wdog-end`` failed on the expiry in the end of the first outer pass until the iteration controller held an expiry from the done of an outer pass for its check, as it holds an abort.
+   * - ``test-top-wdog-write``, ``test-top-wdog-zero``
+     - As ``test-top-wdog-end``, with the limit written while the codeword decodes. ``-wdog-write`` takes each codeword's binding cycle from the iteration controller's take and writes a limit soon after it that expires the codeword one and two cycles before the end of its first outer pass and in the end of its last, so the count runs from the binding and not from the write. A limit of 1 written after the decode ended leaves the record as the model. ``-wdog-zero`` writes a limit of 500 before each codeword, 0 after its binding and 500 again in the cycle before, or two cycles before, the end of its last outer pass. The codeword then expires in the cycle after the write, so the count went on while the limit was 0.
+     - ``WDOG_CYCLES`` write while codewords are in flight
+     - passes (252 and 203 checks)
+   * - ``test-top-enable-set``
+     - As ``test-top-enable-commit``, with ``CTRL.ENABLE`` cleared in mid-codeword and set again with its access phase two cycles before, one cycle before and in the commit cycle of the next codeword in LOCK. Only the first of these codewords is accepted, the codeword behind each of the others is, ``NEXT_SEQ`` is read after each, and the twelve records match the model. The measured commit cycle must be the fourth cycle after the codeword's first beat, as the interface specification gives it.
+     - ``CTRL.ENABLE`` set in the cycle of a commit
+     - passes (473 checks)
+   * - ``test-top-loopback-commit``
+     - At M = 16 on the slot input in groups of three frames, with sync restarted between groups by a switch to the loopback and back while the input is idle, so that the first frame of every group is provisional. The cycle of its commit is found from ``NEXT_SEQ`` reads on three groups, each at another phase. It must be the fourth cycle after the last beat of the next marker. ``CTRL.LOOPBACK`` is then set in that cycle, two cycles before it and three cycles before it. The first two leave the provisional codeword accepted and decoded as the model. With the switch in the commit cycle, the codeword behind it was checked before the switch acted and is accepted as well and reported ``SYNC_LOST`` without a decode. Two cycles earlier it is not accepted, and three cycles earlier the provisional codeword takes no sequence number either. Sync is in SEARCH after each switch, ``IRQ_STATUS.LOSS`` stays 0 and every record matches the model.
+     - ``CTRL.LOOPBACK`` switched in the commit cycle of a provisional codeword
+     - passes (822 checks)
+   * - ``test-top-bresp-write``
+     - At M = 16 with ``BRESP_TIMEOUT`` at 300, the write beats of a status burst are let through one at a time and its response is withheld. A write of 3,000 one cycle before the last beat is accepted holds the burst to the new limit: no timeout 600 cycles after the beat, and the response then returns and the record is written. A write of 3,000 in the cycle of the last beat of the next record's status burst holds it to the old limit. A write of 0 a hundred cycles later stops the check, so no timeout is raised 600 cycles after the beat, and 300 written again raises the timeout at once (``CNT_BRESP_TIMEOUT`` 1, ``STATUS.HALTED``, ``IRQ_STATUS.TIMEOUT``).
+     - ``BRESP_TIMEOUT`` write in the cycle of a burst's last W beat
+     - passes (92 checks)
+
+Run with ``+invert``, each of the tests from ``test-top-abort-soft`` to
+``test-top-bresp-write`` above turns one of its expectations around (the
+outcome on one side of the meeting) and must then fail.
 
 Corner cases by order and rate
 ==============================
@@ -395,29 +431,19 @@ Interface rules without a top-level test
 The rules of the interface specification below are checked by no top-level
 test. Where a unit testbench checks one, it is named.
 
-* A ``RING_RD_IDX`` write in the first cycle in which the DMA finds the ring
-  full. ``test-top-collide-ring`` writes it in a later cycle of the wait.
 * ``IRQ_STATUS.WDOG_STUCK`` and its hold while the condition lasts, which
   needs a SISO that never acknowledges a cancel (iteration controller and
   register testbenches).
 * Counter saturation (register testbench, with the counters forced near the
   top).
-* An abort during a soft reset.
 * ``SYNC_ACQ`` and ``SYNC_LOCK`` written while a marker is checked
   (front-end testbench).
-* An ``INJ_CMD`` arm whose access phase is in the first cycle after the
-  datapath reset of a soft reset, which is lost because ``STATUS.SOFT_BUSY``
-  still reads 1.
-* A watchdog expiry or an abort in the cycle in which an outer pass ends,
-  and up to two cycles earlier or later (iteration controller testbench,
-  with the expiry forced by a watchdog limit of one cycle).
-* A watchdog expiry or an abort at the end of an inner pass.
-* ``CTRL.ENABLE`` set one or two cycles before a commit.
-* A switch of ``CTRL.LOOPBACK`` two or three cycles before the commit of a
-  provisional codeword.
-* A ``BRESP_TIMEOUT`` write in the cycle in which a burst's last W beat is
-  accepted, and one cycle earlier.
-* A ``WDOG_CYCLES`` write while codewords are in flight.
+* A watchdog expiry or an abort one or two cycles after the end of an outer
+  pass, and one after the end of an inner pass (iteration controller
+  testbench for the outer pass).
+* Two codewords in flight checked against one ``WDOG_CYCLES`` write, each
+  counted from its own binding. ``test-top-wdog-write`` checks the count from
+  the binding on one codeword at a time.
 
 A user beat and a write response in the first cycle after the hard reset
 cannot occur. ``ENC_CTRL.ENABLE`` resets to 0, so ``o_data_tready`` is low

@@ -287,11 +287,6 @@ only `LOSS_COUNT`.
   double-bit errors, the watchdog, aborts, resets in traffic, loss of sync
   and AXI errors are simulated on the RTL only, and unknown values are
   checked from reset only.
-- The meetings of requests in one cycle that the interface specification
-  added last (watchdog expiry or abort at the end of a pass, `CTRL.ENABLE`
-  set before a commit, a loopback switch before a provisional commit, and
-  writes of `BRESP_TIMEOUT` and `WDOG_CYCLES` in flight) have no top-level
-  test yet (Top-level test plan, Interface rules without a top-level test).
 - The random mix re-runs after a soft reset only the jobs whose frames went
   without a record, so a job that the reset ends before it takes a codeword
   is not decoded, and a seed can leave out an order and rate (the slot input
