@@ -4,7 +4,7 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported the
 faults they could show. A second reading of the plan against the requirements
-added the cases R1 to R6, and R7 to R18 were found later, by the tests, by a
+added the cases R1 to R6, and R7 to R19 were found later, by the tests, by a
 code review and by reading the units against the specification. Every fix below
 is part of the code and decoder specification or the interface specification.
 The last column names the make targets or runs that cover it and what they
@@ -374,3 +374,15 @@ documents it names.
      - ``test-iterctl`` (an abort and an expiry from two cycles before the
        done to two after it, on a codeword that passes and on one that
        does not), which failed before the fix and passes with it
+   * - R19
+     - With the fix of R18, an expiry in the done cycle of an outer pass
+       that did not end the decode was taken from the watchdog's level after
+       the check. When ``WDOG_CYCLES`` was raised again during the check, the
+       expiry was lost, and the codeword went on and was reported good after
+       a second pass.
+     - wrong status
+     - An expiry from the done of an outer pass until its check is held for
+       the check like an abort. A pass that does not end the decode then
+       stops the codeword with ``WATCHDOG``.
+     - ``test-top-wdog-end`` (failed before the fix, passes with it),
+       ``test-top-abort-end``, ``test-top-wdog-write``, ``test-iterctl``
