@@ -5,8 +5,8 @@ The parts of the block where a fault shows only after a rare interleaving of
 handshakes are proved with SymbiYosys at small sizes. These are the FIFO
 primitive, the ownership of the channel buffers, extrinsic-memory slots and
 decision buffers, the ring index and response counts of the output DMA, the
-order and completeness of the status records, and the time a cancel and a
-soft reset may take. ``make formal`` runs every proof and fails on a missing
+order and completeness of the status records, the time from acceptance to
+the record, and the time a cancel and a soft reset may take. ``make formal`` runs every proof and fails on a missing
 tool, a tool error, a counterexample or an undecided proof. It is part of CI.
 
 Every property of a unit is written as a concurrent assertion at the end of
@@ -41,7 +41,12 @@ the request, and the assertion bounds the counter. Where the bound depends on
 a neighbour, either the counter counts only the cycles in which the neighbour
 did not hold things up, or the assertion is waived once the neighbour has
 overrun its own bound. The fairness condition is then part of the property
-and needs no assumption.
+and needs no assumption. The record response proof is the exception. The
+record path waits on five neighbours in turn, so their bounds are assumed
+instead and listed with the proof. Its counter is the age of every
+unreported codeword, and the induction needs a bound on the work left before
+the next record that falls by at least one in every cycle (see Record
+response).
 
 FIFO (``apz_fifo``)
 *******************
@@ -306,14 +311,107 @@ assertion                  meaning
 The wrapper assumes that at most 16 codewords lie between the oldest
 unreported one and the next to be accepted, so that 16-bit sequence numbers
 never wrap onto an unreported codeword. The pipeline holds at most eight, so
-only soft resets repeated while the ring stays full can reach this. That every
-codeword eventually gets its record is not proved, because it depends on the
-decode time and on software reading the ring. The controller's cancel
+only soft resets repeated while the ring stays full can reach this. When every
+codeword gets its record depends on the decode time and on software reading
+the ring, and the record response proof bounds it under bounds on both. The
+controller's cancel
 assertions and ``a_read_owned`` are removed from this proof, because they are
 proved in the controller proof or assumed there. ``make formal-cover`` shows
 that both a decoded and a lost-to-reset record are reached, at 17 and 22
 cycles from reset. It took 525 s on the loaded machine, most of it spent
 writing the traces, and is not part of CI.
+
+Record response (``apz_jobmgr``, ``apz_iterctl``, ``apz_dma``)
+***************************************************************
+
+Every codeword that the job manager hands out must get its status record
+within a bounded number of cycles, counted from the descriptor take to the
+cycle in which the response to its status burst arrives and the ring write
+index moves. The proof (``live``) uses the wrapper and environment of the
+record proof, with no soft reset, and adds a bound on every neighbour that
+the record path waits for. Within the bounds below, a record is written
+within ``B`` = 6,264 cycles of acceptance at the proof's sizes.
+
+===========================  ===============================================
+assumption                   bound
+===========================  ===============================================
+SISO pass                    busy for at most 3 cycles, so a pass ends at
+                             most 5 cycles after its start (cancelled
+                             passes included)
+decision buffer unit         reports the CRC of an outer pass that was not
+                             cancelled within 2 cycles of its end, is busy
+                             until then and idle from then until the next
+                             pass
+iteration limit              1 or 2
+front end                    holds a channel buffer for every codeword it
+                             holds, and offers its oldest codeword within 4
+                             cycles
+software                     moves the ring read index past a written
+                             entry within 4 cycles
+AXI slave                    accepts an offered address or beat within 2
+                             cycles, answers a burst within 2 cycles of its
+                             last beat, with ``OKAY``
+registers                    ring enabled, response timeout off, no soft
+                             reset
+===========================  ===============================================
+
+The bound is derived from the state of the oldest unreported codeword. The
+wrapper computes an upper bound on the cycles until the next record and shows
+that it falls by at least one in every cycle. If the DMA holds the codeword,
+the bound is the work left in the write path, weighted by the slave bound
+``S`` = 2: every beat still to be fetched costs ``S + DEC_RD_LAT + 4`` (8),
+a beat in the read pipeline one less per stage, a beat in the data queue
+``S + 2``, an offered beat ``S + 1`` less the cycles it has waited, a burst
+address ``S + 3`` before its command and ``S + 2`` while queued, and every
+burst response still owed ``S + 2``. A state constant of at most 6 covers
+the state changes. A ring that is full
+adds the read wait. For the largest frame (79 beats and 2 status beats in 6
+bursts) this gives ``R`` = 6 + 4 + 8 × 81 + 9 × 6 = 712 cycles. The count
+needs the number of beats that the write channel still owes to equal the
+number that the read side still delivers (``l_beats``).
+
+If the controller holds the codeword, every stage is bounded by the pass
+length ``P`` = 3 + 2 = 5. The oldest codeword has priority on both SISOs, so
+it waits for at most one pass of another codeword before each of its own.
+An iteration then costs at most (``P`` + 1) + ``P`` + (``P`` + 5) + ``P`` +
+4 = 30 cycles, counting the wait for the inner SISO, the inner pass, the
+wait for the outer SISO and the decision buffer unit, the outer pass and the
+CRC check. A finished codeword releases its channel buffer within 4 cycles
+and its completion is taken by the idle DMA in the next. With the offer wait
+of the front end, a record follows the previous one, or the first acceptance
+into an empty pipeline, within ``G`` = 4 + 2 + (4 + 1 + ``R``) + 2 × 30 =
+783 cycles (``l_gap_phi``).
+
+At most eight codewords are unreported (three in the front end, four in the
+controller and one in the DMA), so a codeword has at most seven ahead of it.
+The wrapper keeps the age of each unreported codeword by its place ``i``
+after the oldest and shows that the age stays below ``B - (i + 1) G`` plus
+the cycles since the last record (``l_age_order``). For the oldest codeword
+this gives ``l_record_age``, an age below ``B`` = 8 ``G``.
+
+=========================  =================================================
+assertion                  meaning
+=========================  =================================================
+``l_record_age``           no codeword stays unreported for ``B`` cycles
+``l_gap_phi``              the cycles since the last record plus the bound
+                           on the cycles to the next never exceed ``G``
+``l_age_order``            the age of every unreported codeword against its
+                           place
+``l_beats``                the write channel owes exactly the beats that
+                           the read side still delivers
+``l_front_room``           the front end and the controller hold at most
+                           ``N_CHBUF`` channel buffers
+=========================  =================================================
+
+The other ``l_`` assertions keep the neighbour counters in range and tie the
+write engine, the controller contexts and the CRC check to the bound. The
+assertions of the record proof, of its wrapper and of the units are proved
+there for every trace of its environment, which contains every trace of this
+one, so this proof takes them as assumptions (``chformal -assert2assume``).
+Only the state encoding and size checks stay assertions. Soft resets are
+left out because their records are written by the lost-to-reset path, whose
+timing depends on how often software resets. The soft-reset bounds below are
+proved separately. A hard reset clears every count.
 
 Soft reset (``apz_jobmgr`` with ``apz_dma``)
 ********************************************
@@ -392,6 +490,10 @@ itself and its assertion is active only while the condition held.
      - ``a_record_accepted``
      - ``apz_record_check``, ``apz_scppm``
      - every top-level test
+   * - ``l_record_age``
+     - ``a_record_age``
+     - ``apz_live_check``, ``apz_scppm``
+     - every top-level test
    * - ``f_soft_bound``
      - ``a_soft_bound``
      - ``apz_soft_check``, ``apz_scppm``
@@ -415,6 +517,19 @@ must report a number below the count of accepted codewords
 was set to fewer than two entries, because a record does not move the index
 of a one-entry ring. The sequence numbers written in the records are checked
 against the accepted codewords by the top-level tests.
+
+The record age checker keeps the acceptance cycle of every unreported
+codeword and bounds the age of the oldest by ``B``, computed by the rules of
+the record response proof at full size (``apz_live_bound_pkg``): a frame of
+79 beats, an iteration limit of 16, four contexts and three channel buffers.
+It takes every neighbour bound from the run, as the longest wait seen so far
+for a SISO pass, for the decision buffer unit after an outer pass, for a
+front-end offer, for a ring read and for the slave on each channel. The
+check therefore covers the record path and not the decode time, which the
+SISO tests and the throughput target cover. It applies from a cycle with no
+unreported codeword on, and is off from a disabled ring, a soft reset or a
+halt of the DMA until the next such cycle. At the end of a run the checker
+prints how many records it checked, the longest age and the bound.
 
 The soft-reset checker counts the cycles of every soft reset, from the job
 manager leaving its idle state to its return, and among them the cycles in
@@ -579,6 +694,15 @@ including the Yosys front end.
      - 5
      - 43 s
      - pass
+   * - ``live``
+     - record within 6,264 cycles of acceptance
+     - ``apz_jobmgr``, ``apz_iterctl``, ``apz_dma``
+     - as ``records`` without soft resets, the neighbour bounds of Record
+       response, and the assertions of ``records`` taken as proved
+     - k-induction
+     - 3
+     - 306 s
+     - pass
    * - ``drain_unstalled``
      - drain and soft-reset bounds in unstalled cycles
      - ``apz_jobmgr``, ``apz_dma``
@@ -597,5 +721,14 @@ including the Yosys front end.
      - 8 s, both tasks
      - pass
 
-The whole target took 106 s with a load average of about 20 on the eight
-cores.
+The whole target took 385 s with a load average of about 12 on the eight
+cores, 306 s of it in the record response proof, which is longer than all
+the other proofs together. No faster form of it has been found. The
+``yices`` engine, tried on an earlier form of the wrapper, had not finished
+after ten minutes.
+
+The record response proof was checked against two changes in copies of the
+tree. With ``G`` lowered by 300 cycles, and with a DMA that never takes the
+completion of sequence number 1, the induction step fails on ``l_gap_phi``
+within a minute. The first shows that the assumptions leave the induction
+step satisfiable, the second that a record path that stops fails the proof.

@@ -1,8 +1,8 @@
 # symbiyosys proofs at small sizes: fifo order, buffer and slot ownership, dma ring, record order,
-# cancel and drain bounds
+# record response, cancel and drain bounds
 
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_JOBS := fifo iterctl dma records chbuf drain
+FORMAL_JOBS := fifo iterctl dma records live chbuf drain
 FORMAL_COVER_JOBS := records_cover
 FORMAL_TOOLS := sby yosys yosys-smtbmc bitwuzla
 

@@ -82,9 +82,9 @@ decodes (Top-level test plan, Extrinsic comparison).
 | M or rate change between jobs with codewords in flight | no codeword in flight corrupted | every record as the model under its own job, on the slot input and through the loopback, on the 25 seeds of the random mix in CI and on the 40 seeds from 100 to 139 of `make mix-seeds` (Top-level test plan, Random mix on further seeds) | `test-top-jobs`, `-jobs-64`, `-jobs-abort`, `-jobs-flush`, `-jobs-gap`, `test-top-drop-order`, `test-top-mix-*`, `make mix-seeds` |
 | Each reset alone, in mid-traffic, and an access in the first cycle after it | as the interface specification gives | pass for the hard reset and the soft reset | `test-top-reset`, `test-top-resets`, `test-top-soft-reset` |
 | Build ranges | NZ_MAX 2 to 8, LLR_W 5 to 8, 4, 8 and 16 engines | every value passes | `make test`, `make sweep` |
-| One status record for every accepted codeword, in acceptance order | always | order and numbering proved by k-induction at small size and asserted in every simulation; that every codeword is eventually reported is not proved | `make formal` |
+| One status record for every accepted codeword, in acceptance order | always | order and numbering proved by k-induction at small size and asserted in every simulation; a record within 6,264 cycles of acceptance proved at small size without soft resets and under stated bounds on the neighbours of the record path (Formal proofs, Record response), and asserted in every top-level test with the bound computed by the same rules | `make formal`, `test-top-*` |
 | Line and branch coverage of the RTL | 90% each | 97.6% of lines (1,736 of 1,779) and 95.1% of branch arms (1,329 of 1,397), 9 exclusions; all 43 cover points of the test plan hit | `make coverage` |
-| Formal proofs | proved at small sizes, a bounded proof with its depth | all eight proof tasks pass by k-induction at depths 5 to 12, none left as a bounded check (Formal proofs, Results) | `make formal` |
+| Formal proofs | proved at small sizes, a bounded proof with its depth | all nine proof tasks pass by k-induction at depths 3 to 12, none left as a bounded check (Formal proofs, Results) | `make formal` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 | Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +265.7 ps worst setup after the design repair, -259.4 ps before it (see below) | `make synth` |
 | Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by the job manager, iteration controller, partial statistics, register block, ingest, DMA and encoder whole and by twelve sub-modules of the large units (Layout, Results); not closed for the channel store after three attempts, and not finished for the outer SISO at four engines and the inner SISO's lane datapath (known issues) | `make pnr` |
@@ -305,5 +305,8 @@ only `LOSS_COUNT`.
   of held decision buffers from simulation; the soft-reset bound is proved for
   a slave that answers within two cycles; the ring proof assumes a constant
   `RING_ENTRIES` and a read index that software moves by the rules of the
-  interface specification. That every accepted codeword is eventually
-  reported is not proved.
+  interface specification. The record response bound is proved only without
+  soft resets, for an iteration limit of at most 2 and under assumed bounds
+  on the SISO passes, the decision buffer unit, the front end, software and
+  the slave. Its simulation check takes those bounds from the run, so it
+  does not bound the decode time.
