@@ -494,6 +494,10 @@ itself and its assertion is active only while the condition held.
      - ``a_record_age``
      - ``apz_live_check``, ``apz_scppm``
      - every top-level test
+   * - ``l_gap_phi``
+     - ``a_record_gap``
+     - ``apz_live_check``, ``apz_scppm``
+     - every top-level test
    * - ``f_soft_bound``
      - ``a_soft_bound``
      - ``apz_soft_check``, ``apz_scppm``
@@ -519,17 +523,20 @@ of a one-entry ring. The sequence numbers written in the records are checked
 against the accepted codewords by the top-level tests.
 
 The record age checker keeps the acceptance cycle of every unreported
-codeword and bounds the age of the oldest by ``B``, computed by the rules of
-the record response proof at full size (``apz_live_bound_pkg``): a frame of
-79 beats, an iteration limit of 16, four contexts and three channel buffers.
-It takes every neighbour bound from the run, as the longest wait seen so far
-for a SISO pass, for the decision buffer unit after an outer pass, for a
-front-end offer, for a ring read and for the slave on each channel. The
-check therefore covers the record path and not the decode time, which the
-SISO tests and the throughput target cover. It applies from a cycle with no
-unreported codeword on, and is off from a disabled ring, a soft reset or a
-halt of the DMA until the next such cycle. At the end of a run the checker
-prints how many records it checked, the longest age and the bound.
+codeword. It bounds the age of the oldest by ``B`` (``a_record_age``) and the
+cycles since the last record, while a codeword is unreported, by ``G``
+(``a_record_gap``). Both are computed by the rules of the record response
+proof at full size (``apz_live_bound_pkg``), with a frame of 79 beats, four
+contexts and three channel buffers. The checker takes every other bound from
+the run: the largest iteration limit of an accepted descriptor, and the
+longest wait seen so far for a SISO pass, for the decision buffer unit after
+an outer pass, for a front-end offer, for a ring read and for the slave on
+each channel. The check therefore covers the record path and not the decode
+time, which the SISO tests and the throughput target cover. It applies from
+a cycle with no unreported codeword on, and is off from a disabled ring, a
+soft reset or a halt of the DMA until the next such cycle. At the end of a
+run the checker prints how many records it checked, the longest age and gap
+and their bounds.
 
 The soft-reset checker counts the cycles of every soft reset, from the job
 manager leaving its idle state to its return, and among them the cycles in

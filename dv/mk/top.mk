@@ -5,6 +5,7 @@ LINT_TOPS += apz_scppm:rtl/apz_scppm.f
 TOP_DIR := $(BUILD)/top
 TOP_TB := dv/tb/apz_model_pkg.sv $(TBCOMMON_SRCS) dv/tb/top/tb_top.sv \
 	dv/tb/top/apz_soft_bound_pkg.sv dv/tb/top/apz_soft_check.sv dv/tb/top/apz_record_check.sv \
+	dv/tb/top/apz_live_bound_pkg.sv dv/tb/top/apz_live_check.sv \
 	dv/tb/top/apz_ext_check.sv $(COV_BIND)
 TOP_RTL := $(shell cat rtl/apz_scppm.f 2>/dev/null)
 
