@@ -538,6 +538,28 @@ soft reset or a halt of the DMA until the next such cycle. At the end of a
 run the checker prints how many records it checked, the longest age and gap
 and their bounds.
 
+The five top-level tests below were run with the checker and passed. The
+bounds differ between tests because each takes its neighbour bounds from its
+own run, and ``make test-top-axi-stall`` holds the slave for thousands of
+cycles on purpose.
+
+========================  =======  ==================  ==================
+test                      records  longest age, bound  longest gap, bound
+========================  =======  ==================  ==================
+``test-top-smoke``        2        5,881, 356,952      3,778, 44,619
+``test-top-ring-full``    8        22,044, 213,864     6,118, 26,733
+``test-top-axi-stall``    20       71,198, 33,404,512  50,116, 4,175,564
+``test-top-throughput``   8        30,284, 298,640     17,071, 37,330
+``test-top-resets``       17       7,031, 319,232      6,934, 39,904
+========================  =======  ==================  ==================
+
+In a copy of the tree whose DMA never takes the completion of sequence
+number 1, ``test-top-throughput`` stopped on ``a_record_gap`` after 37,126
+cycles without a record. ``test-top-smoke`` with the same fault ended on its
+own record timeout first, because its software leaves ring entries unread.
+The ring-read wait is counted from the write of an entry, as in the proof,
+so the bound grows with that time and the check is weak in such tests.
+
 The soft-reset checker counts the cycles of every soft reset, from the job
 manager leaving its idle state to its return, and among them the cycles in
 which the slave stalls neither the address nor the data channel.
