@@ -327,9 +327,9 @@ Record response (``apz_jobmgr``, ``apz_iterctl``, ``apz_dma``)
 Every codeword that the job manager hands out must get its status record
 within a bounded number of cycles, counted from the descriptor take to the
 cycle in which the response to its status burst arrives and the ring write
-index moves. The proof (``live``) uses the wrapper and environment of the
-record proof, with no soft reset, and adds a bound on every neighbour that
-the record path waits for. Within the bounds below, a record is written
+index moves. The proof (``live``) compiles the wrapper of the record proof
+with ``RECORD_RESPONSE`` defined, which excludes soft resets and adds a bound
+on every neighbour that the record path waits for. Within the bounds below, a record is written
 within ``B`` = 6,264 cycles of acceptance at the proof's sizes.
 
 ===========================  ===============================================

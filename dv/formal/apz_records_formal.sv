@@ -67,8 +67,11 @@ module apz_records_formal
   localparam logic [2:0] SOFT_STOP = 3'd1;
   localparam logic [2:0] SOFT_DRAIN = 3'd2;
   localparam logic [2:0] SOFT_HOLD = 3'd3;
+  localparam logic [2:0] CTX_WAIT_INNER = 3'd0;
   localparam logic [2:0] CTX_INNER = 3'd1;
+  localparam logic [2:0] CTX_WAIT_OUTER = 3'd2;
   localparam logic [2:0] CTX_OUTER = 3'd3;
+  localparam logic [2:0] CTX_CHECK = 3'd4;
   localparam logic [2:0] CTX_DONE = 3'd5;
   localparam logic [2:0] SOFT_LOST = 3'd4;
   localparam logic [2:0] ST_IDLE = 3'd0;
@@ -92,11 +95,14 @@ module apz_records_formal
   // the enum of apz_iterctl is local to it, so its codes are read through a bound instance
   bind apz_iterctl apz_formal_codes #(
       .WIDTH(3),
-      .COUNT(3),
-      .CODES({CTX_INNER, CTX_OUTER, CTX_DONE})
+      .COUNT(6),
+      .CODES({CTX_WAIT_INNER, CTX_INNER, CTX_WAIT_OUTER, CTX_OUTER, CTX_CHECK, CTX_DONE})
   ) u_ctx_codes ();
 
-  always_comb f_ctx_codes : assert ({CTX_INNER, CTX_OUTER, CTX_DONE} == u_ctl.u_ctx_codes.CODES);
+  always_comb
+    f_ctx_codes :
+    assert ({CTX_WAIT_INNER, CTX_INNER, CTX_WAIT_OUTER, CTX_OUTER, CTX_CHECK, CTX_DONE} ==
+        u_ctl.u_ctx_codes.CODES);
 
   // the enum of apz_dma is local to it, so its codes are read through a bound instance
   bind apz_dma apz_formal_codes #(
@@ -588,5 +594,393 @@ module apz_records_formal
       c_lost : cover (u_dma.commit && u_dma.lost_r);
     end
   end
+
+`ifdef RECORD_RESPONSE
+  // bounded response, in the environment above with no soft reset and with bounded neighbours
+  localparam int unsigned ITER_MAX = 2;
+  localparam int unsigned PASS_MAX = 3;
+  localparam int unsigned CRC_WAIT = 2;
+  localparam int unsigned FRONT_WAIT = 4;
+  localparam int unsigned RING_WAIT = 4;
+  localparam int unsigned SLAVE_WAIT = 2;
+  localparam int unsigned LEN_W = 4;
+  localparam int unsigned FETCH_W = LEN_W + 1 + $bits(decbuf_t) + DEC_ADDR_W + DEC_WORD_W / 8;
+  localparam int unsigned PHI_W = 11;
+  localparam int unsigned AGE_W = 14;
+  localparam int unsigned POS_MAX = 8;
+
+  // cost of one address, beat or response, and of a beat still to be fetched
+  localparam int unsigned XFER = SLAVE_WAIT + 1;
+  localparam int unsigned RESP = SLAVE_WAIT + 2;
+  localparam int unsigned FETCH = XFER + DEC_RD_LAT + 3;
+
+  // record states
+  localparam int unsigned K_STATUS_RESP = 1;
+  localparam int unsigned K_STATUS = K_STATUS_RESP + 1;
+  localparam int unsigned K_DATA_RESP = K_STATUS + 1;
+  localparam int unsigned K_DATA = K_DATA_RESP + 1;
+  localparam int unsigned K_SPACE = K_DATA + 2;
+  localparam int unsigned FRAME_MAX = (DATA_BYTES_RATE23 + DEC_WORD_W / 8 - 1) / (DEC_WORD_W / 8);
+  localparam int unsigned BURSTS_MAX = (FRAME_MAX + 15) / 16 + 1;
+  localparam int unsigned DMA_MAX = K_SPACE + RING_WAIT + FETCH * (FRAME_MAX + 2) +
+      (XFER + 2 + RESP) * BURSTS_MAX;
+
+  // controller states of the oldest codeword
+  localparam int unsigned PASS = PASS_MAX + 2;
+  localparam int unsigned DONE_MAX = N_CTX + 1 + DMA_MAX;
+  localparam int unsigned WAIT_IN_MAX = PASS + 1;
+  localparam int unsigned WAIT_OUT_MAX = PASS + CRC_WAIT + 3;
+  localparam int unsigned CHECK_MAX = CRC_WAIT + 2;
+  localparam int unsigned LAST_OUT = WAIT_OUT_MAX + PASS + CHECK_MAX + DONE_MAX;
+  localparam int unsigned ITER_COST = WAIT_IN_MAX + PASS + WAIT_OUT_MAX + PASS + CHECK_MAX;
+  localparam int unsigned CTL_MAX = WAIT_IN_MAX + PASS + LAST_OUT + (ITER_MAX - 1) * ITER_COST;
+  localparam int unsigned GAP_MAX = FRONT_WAIT + 2 + CTL_MAX;
+  localparam int unsigned AGE_MAX = POS_MAX * GAP_MAX;
+
+  // neighbour counters
+  logic [2:0] in_len_r;
+  logic [2:0] out_len_r;
+  logic [1:0] out_end_r;
+  logic [2:0] front_wait_r;
+  logic [2:0] ring_wait_r;
+  logic [1:0] aw_wait_r;
+  logic [1:0] w_wait_r;
+  logic [1:0] b_wait_r;
+  logic       check_wait;
+
+  always_ff @(posedge i_clk) begin
+    if (!dp_rst_n) begin
+      in_len_r  <= '0;
+      out_len_r <= '0;
+      out_end_r <= '0;
+    end else begin
+      in_len_r  <= i_in_busy ? in_len_r + 1'b1 : '0;
+      out_len_r <= i_out_busy ? out_len_r + 1'b1 : '0;
+      if (u_ctl.outer_active_r || u_ctl.start_outer) out_end_r <= '0;
+      else if (out_end_r != 2'(CRC_WAIT)) out_end_r <= out_end_r + 1'b1;
+    end
+    if (!i_rst_n) begin
+      front_wait_r <= '0;
+      ring_wait_r  <= '0;
+      aw_wait_r    <= '0;
+      w_wait_r     <= '0;
+      b_wait_r     <= '0;
+    end else begin
+      front_wait_r <= (front_count != '0 && !i_rdy_valid) ? front_wait_r + 1'b1 : '0;
+      ring_wait_r <= (u_env.rd_idx_q != u_env.wr_idx_q && i_cfg_ring_rd_idx == u_env.rd_idx_q) ?
+          ring_wait_r + 1'b1 : '0;
+      aw_wait_r <= (awvalid && !i_m_awready) ? aw_wait_r + 1'b1 : '0;
+      w_wait_r <= (wvalid && !i_m_wready) ? w_wait_r + 1'b1 : '0;
+      b_wait_r <= (w_open != '0 && !i_m_bvalid) ? b_wait_r + 1'b1 : '0;
+    end
+  end
+
+  // channel buffers held by the controller
+  seq_t held_count;
+
+  always_comb begin
+    held_count = '0;
+    for (int b = 0; b < N_CHBUF; b++) held_count = held_count + seq_t'(u_ctl.chbuf_held[b]);
+  end
+
+  // a codeword waits for its crc while its outer pass is checked
+  assign check_wait = u_ctl.live[u_ctl.outer_ctx_r] &&
+      u_ctl.ctx_r[u_ctl.outer_ctx_r].state == CTX_CHECK && !u_ctl.crc_seen_r;
+
+  always_comb begin
+    assume (!i_soft_start);
+    assume (i_cfg_enable);
+    assume (i_m_bresp == 2'b00 && i_cfg_bresp_timeout == '0);
+    if (i_push) assume (i_push_job.iter_limit <= ITER_W'(ITER_MAX));
+    if (i_rdy_valid)
+      assume (i_rdy_desc.iter_limit != '0 && i_rdy_desc.iter_limit <= ITER_W'(ITER_MAX));
+    if (started_r && i_rst_n) begin
+      // a pass ends within PASS_MAX busy cycles
+      if (in_len_r == 3'(PASS_MAX)) assume (!i_in_busy);
+      if (out_len_r == 3'(PASS_MAX)) assume (!i_out_busy);
+
+      // the decision buffers report the crc of an outer pass within CRC_WAIT cycles of its end,
+      // stay busy until then and are idle from then on until the next pass
+      if (dp_rst_n && check_wait) begin
+        assume (!u_ctl.dec_idle);
+        if (out_end_r == 2'(CRC_WAIT))
+          assume (u_ctl.crc_valid && u_ctl.crc_buf == u_ctl.ctx_r[u_ctl.outer_ctx_r].dec);
+      end
+      if (dp_rst_n && !check_wait && !u_ctl.outer_active_r && out_end_r == 2'(CRC_WAIT))
+        assume (u_ctl.dec_idle);
+
+      // the front end holds a channel buffer for every codeword it holds, and offers its oldest
+      // codeword within FRONT_WAIT cycles
+      if (i_desc_take) assume (front_count + held_count < seq_t'(N_CHBUF));
+      if (front_wait_r == 3'(FRONT_WAIT) && front_count != '0) assume (i_rdy_valid);
+
+      // software reads a written entry within RING_WAIT cycles
+      if (ring_wait_r == 3'(RING_WAIT) && u_env.rd_idx_q != u_env.wr_idx_q)
+        assume (i_cfg_ring_rd_idx != u_env.rd_idx_q);
+
+      // the slave takes an address or beat, and answers a burst, within SLAVE_WAIT cycles
+      if (aw_wait_r == 2'(SLAVE_WAIT)) assume (!awvalid || i_m_awready);
+      if (w_wait_r == 2'(SLAVE_WAIT)) assume (!wvalid || i_m_wready);
+      if (b_wait_r == 2'(SLAVE_WAIT) && w_open != '0) assume (i_m_bvalid);
+    end
+  end
+
+  // remaining cycles of a siso pass, up to the first cycle without the pass
+  function automatic logic [PHI_W-1:0] pass_left(input logic active, input logic start,
+                                                 input logic busy, input logic [2:0] length);
+    if (!active) return '0;
+    if (start) return PHI_W'(PASS);
+    if (busy) return PHI_W'(PASS_MAX + 1) - PHI_W'(length);
+    return PHI_W'(1);
+  endfunction
+
+  logic [PHI_W-1:0] in_left;
+  logic [PHI_W-1:0] out_left;
+
+  assign in_left  = pass_left(u_ctl.inner_active_r, in_start, i_in_busy, in_len_r);
+  assign out_left = pass_left(u_ctl.outer_active_r, out_start, i_out_busy, out_len_r);
+
+  // write path of the record in progress
+  logic [PHI_W-1:0] fetch_beats;
+  logic [PHI_W-1:0] awq_beats;
+  logic [PHI_W-1:0] wq_beats;
+  logic [PHI_W-1:0] demand;
+  logic [PHI_W-1:0] supply;
+  logic [PHI_W-1:0] tag_cost;
+  logic [PHI_W-1:0] frame_beats;
+  logic [PHI_W-1:0] beats_new;
+  logic [PHI_W-1:0] bursts_new;
+  logic [PHI_W-1:0] phi_dma;
+  logic [PHI_W-1:0] phi_ctl;
+  logic [PHI_W-1:0] phi;
+  logic             ring_full;
+
+  always_comb begin
+    fetch_beats = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (1'(k - int'(u_dma.u_wr.u_fetch_cmd.rd_ptr_r)) < u_dma.u_wr.u_fetch_cmd.count_r)
+        fetch_beats = fetch_beats + PHI_W'(u_dma.u_wr.u_fetch_cmd.entries_r[k][FETCH_W-1-:LEN_W]) + 1'b1;
+    end
+    fetch_beats = fetch_beats - PHI_W'(u_dma.u_wr.fetch_beat_r);
+    awq_beats   = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (1'(k - int'(u_dma.u_wr.u_aw_cmd.rd_ptr_r)) < u_dma.u_wr.u_aw_cmd.count_r)
+        awq_beats = awq_beats + PHI_W'(u_dma.u_wr.u_aw_cmd.entries_r[k][LEN_W-1:0]) + 1'b1;
+    end
+    if (u_dma.u_wr.awvalid_r) awq_beats = awq_beats + PHI_W'(u_dma.u_wr.awlen_r) + 1'b1;
+    wq_beats = '0;
+    for (int k = 0; k < 4; k++) begin
+      if (2'(k - int'(u_dma.u_wr.u_wq.rd_ptr_r)) < u_dma.u_wr.u_wq.count_r)
+        wq_beats = wq_beats + PHI_W'(u_dma.u_wr.u_wq.entries_r[k]) + 1'b1;
+    end
+    wq_beats = wq_beats - PHI_W'(u_dma.u_wr.w_beat_r);
+    demand   = awq_beats + wq_beats;
+    supply   = fetch_beats + PHI_W'(u_dma.u_wr.inflight) + PHI_W'(u_dma.u_wr.data_count);
+    tag_cost = '0;
+    for (int k = 0; k <= DEC_RD_LAT; k++) begin
+      if (u_dma.u_wr.tag_r[k].valid) tag_cost = tag_cost + PHI_W'(XFER + 2 + DEC_RD_LAT - k);
+    end
+  end
+
+  assign ring_full = u_dma.wr_idx_next == i_cfg_ring_rd_idx;
+
+  always_comb begin
+    frame_beats = PHI_W'(u_dma.frame_beats);
+    beats_new   = '0;
+    bursts_new  = '0;
+    case (u_dma.state_r)
+      ST_SPACE: begin
+        if (u_dma.cmp_r.has_data) begin
+          beats_new  = frame_beats;
+          bursts_new = (frame_beats + PHI_W'(15)) >> 4;
+        end
+      end
+      ST_DATA: begin
+        beats_new  = PHI_W'(u_dma.beats_left_r);
+        bursts_new = (PHI_W'(u_dma.beats_left_r) + PHI_W'(15)) >> 4;
+      end
+      default: ;
+    endcase
+    if (u_dma.state_r inside {ST_SPACE, ST_DATA, ST_DATA_RESP, ST_STATUS}) begin
+      beats_new  = beats_new + PHI_W'(2);
+      bursts_new = bursts_new + 1'b1;
+    end
+    phi_dma = PHI_W'(FETCH) * (beats_new + fetch_beats) + tag_cost +
+        PHI_W'(XFER + 1) * PHI_W'(u_dma.u_wr.data_count) +
+        (u_dma.u_wr.wvalid_r ? PHI_W'(XFER) - PHI_W'(w_wait_r) : '0) +
+        PHI_W'(XFER + 2) * bursts_new + PHI_W'(XFER + 1) * PHI_W'(u_dma.u_wr.u_aw_cmd.count_r) +
+        (u_dma.u_wr.awvalid_r ? PHI_W'(XFER) - PHI_W'(aw_wait_r) : '0) +
+        PHI_W'(RESP) * (bursts_new + PHI_W'(u_dma.u_wr.u_aw_cmd.count_r) +
+        PHI_W'(u_dma.u_wr.awvalid_r) + PHI_W'(u_dma.u_resp.owed_r)) - PHI_W'(b_wait_r) +
+        PHI_W'(u_dma.u_resp.resp_valid_r);
+    case (u_dma.state_r)
+      ST_SPACE:
+      phi_dma = phi_dma + PHI_W'(K_SPACE) + (ring_full ? PHI_W'(RING_WAIT) - PHI_W'(ring_wait_r) : '0);
+      ST_DATA: phi_dma = phi_dma + PHI_W'(K_DATA);
+      ST_DATA_RESP: phi_dma = phi_dma + PHI_W'(K_DATA_RESP);
+      ST_STATUS: phi_dma = phi_dma + PHI_W'(K_STATUS);
+      default: phi_dma = phi_dma + PHI_W'(K_STATUS_RESP);
+    endcase
+  end
+
+  // oldest codeword in the controller
+  logic  [PHI_W-1:0] rest;
+  logic  [PHI_W-1:0] unreleased;
+  logic  [PHI_W-1:0] check_left;
+  logic  [      2:0] head_state;
+  iter_t             head_iters;
+  iter_t             head_limit;
+  logic              head_rel;
+
+  assign head_state = u_ctl.ctx_r[u_ctl.head_r].state;
+  assign head_iters = u_ctl.ctx_r[u_ctl.head_r].iters;
+  assign head_limit = u_ctl.ctx_r[u_ctl.head_r].desc.iter_limit;
+  assign head_rel   = u_ctl.ctx_r[u_ctl.head_r].rel_pend;
+
+  always_comb begin
+    unreleased = '0;
+    for (int i = 0; i < N_CTX; i++) begin
+      if (2'(i) != u_ctl.head_r && !(u_ctl.live[i] && u_ctl.ctx_r[i].state == CTX_DONE &&
+                                    !u_ctl.ctx_r[i].rel_pend))
+        unreleased = unreleased + 1'b1;
+    end
+    // full iterations after the current one
+    rest = (head_iters + 1'b1 >= head_limit) ? '0 : PHI_W'(ITER_COST);
+    check_left = u_ctl.crc_seen_r ? PHI_W'(1) : PHI_W'(CRC_WAIT + 2) - PHI_W'(out_end_r);
+    case (head_state)
+      CTX_WAIT_INNER:
+      phi_ctl = (in_left == '0 ? PHI_W'(1) : in_left + 1'b1) + PHI_W'(PASS + LAST_OUT) + rest;
+      CTX_INNER: phi_ctl = in_left + PHI_W'(LAST_OUT) + rest;
+      CTX_WAIT_OUTER:
+      phi_ctl = (out_left == '0 ? PHI_W'(CRC_WAIT + 1 + 32'(check_wait)) - PHI_W'(out_end_r) :
+          out_left + PHI_W'(CRC_WAIT + 3)) + PHI_W'(PASS + CHECK_MAX + DONE_MAX) + rest;
+      CTX_OUTER: phi_ctl = out_left + PHI_W'(CHECK_MAX + DONE_MAX) + rest;
+      CTX_CHECK: phi_ctl = check_left + PHI_W'(DONE_MAX) + rest;
+      default: phi_ctl = (head_rel ? unreleased + 1'b1 : '0) + PHI_W'(1 + DMA_MAX);
+    endcase
+    if (n_dma) phi = phi_dma;
+    else if (u_ctl.count_r != '0) phi = phi_ctl;
+    else phi = PHI_W'(FRONT_WAIT + 1) - PHI_W'(front_wait_r) + PHI_W'(CTL_MAX);
+  end
+
+  // cycles since the last record while a codeword is unreported, and the age of each
+  // unreported codeword by its place after the oldest
+  logic [PHI_W-1:0] gap_r;
+  logic [AGE_W-1:0] age_r  [POS_MAX];
+  logic [AGE_W-1:0] age_nxt[POS_MAX];
+
+  always_comb begin
+    for (int i = 0; i < POS_MAX; i++) begin
+      if (seq_t'(i) < outstanding && age_r[i] != '1) age_nxt[i] = age_r[i] + 1'b1;
+      else age_nxt[i] = '0;
+    end
+    if (u_dma.commit) begin
+      for (int i = 0; i < POS_MAX - 1; i++) age_nxt[i] = age_nxt[i+1];
+      age_nxt[POS_MAX-1] = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gap_r <= '0;
+      for (int i = 0; i < POS_MAX; i++) age_r[i] <= '0;
+    end else begin
+      gap_r <= (u_dma.commit || outstanding == '0) ? '0 : gap_r + 1'b1;
+      for (int i = 0; i < POS_MAX; i++) age_r[i] <= age_nxt[i];
+    end
+  end
+
+  // every unreported codeword by its place, and the iteration state of every live codeword, with
+  // a codeword in its crc check owning the outer siso bookkeeping
+  logic age_ok;
+  logic ctx_ok;
+
+  always_comb begin
+    age_ok = 1'b1;
+    for (int i = 0; i < POS_MAX; i++) begin
+      if (age_r[i] > AGE_W'(AGE_MAX)) age_ok = 1'b0;
+      if (seq_t'(i) < outstanding) begin
+        if (age_r[i] + AGE_W'((i + 1) * GAP_MAX) > AGE_W'(AGE_MAX) + AGE_W'(gap_r)) age_ok = 1'b0;
+      end else if (age_r[i] != '0) begin
+        age_ok = 1'b0;
+      end
+    end
+    ctx_ok = 1'b1;
+    for (int i = 0; i < N_CTX; i++) begin
+      if (u_ctl.live[i]) begin
+        if (u_ctl.ctx_r[i].state > CTX_DONE) ctx_ok = 1'b0;
+        if (u_ctl.ctx_r[i].desc.iter_limit > ITER_W'(ITER_MAX)) ctx_ok = 1'b0;
+        if (u_ctl.ctx_r[i].state != CTX_DONE &&
+            u_ctl.ctx_r[i].iters >= u_ctl.ctx_r[i].desc.iter_limit)
+          ctx_ok = 1'b0;
+        if (u_ctl.ctx_r[i].state == CTX_CHECK &&
+            (u_ctl.outer_ctx_r != 2'(i) || u_ctl.outer_active_r || out_start))
+          ctx_ok = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      l_record_age : assert (age_r[0] < AGE_W'(AGE_MAX));
+
+      // the simulation checker computes its bound by the same rules
+      l_bound_rules :
+      assert (DMA_MAX == apz_live_bound_pkg::record_limit(
+          FRAME_MAX, 2, 16, DEC_RD_LAT, SLAVE_WAIT, SLAVE_WAIT, RING_WAIT
+      ) && GAP_MAX == apz_live_bound_pkg::gap_limit(
+          DMA_MAX, N_CTX, ITER_MAX, PASS_MAX, CRC_WAIT, FRONT_WAIT
+      ) && AGE_MAX == apz_live_bound_pkg::age_limit(
+          POS_MAX, GAP_MAX
+      ));
+
+      l_outstanding_pos : assert (outstanding <= seq_t'(POS_MAX));
+      l_gap_range : assert (gap_r <= PHI_W'(GAP_MAX));
+      if (outstanding != '0)
+        l_gap_phi :
+        assert (gap_r + phi <= PHI_W'(GAP_MAX));
+        else l_gap_idle : assert (gap_r == '0);
+      l_age_order : assert (age_ok);
+
+      // neighbour counters
+      l_in_len : assert (in_len_r <= 3'(PASS_MAX) && (in_busy_q || in_len_r == '0));
+      l_out_len : assert (out_len_r <= 3'(PASS_MAX) && (out_busy_q || out_len_r == '0));
+      l_aw_wait : assert (aw_wait_r <= 2'(SLAVE_WAIT) && (awvalid || aw_wait_r == '0));
+      l_w_wait : assert (w_wait_r <= 2'(SLAVE_WAIT) && (wvalid || w_wait_r == '0));
+      l_b_wait : assert (b_wait_r <= 2'(SLAVE_WAIT));
+      l_ring_wait : assert (ring_wait_r <= 3'(RING_WAIT));
+      l_front_wait : assert (front_wait_r <= 3'(FRONT_WAIT));
+      l_front_room : assert (front_count + held_count <= seq_t'(N_CHBUF));
+      if (u_ctl.outer_active_r) l_out_end : assert (out_end_r == '0);
+      l_out_end_range : assert (out_end_r <= 2'(CRC_WAIT));
+
+      // no soft reset and no halt
+      l_no_soft : assert (u_job.soft_state_r == SOFT_IDLE && !u_dma.lost_pend_r && !lost_live_r);
+      l_no_halt :
+      assert (!u_dma.halt_err_r && !u_dma.u_resp.timed_out_r && !u_dma.u_resp.resp_err_r);
+      l_dp_run : assert (dp_rst_n && u_dma.u_resp.stale_r == '0);
+
+      // write path
+      l_beats : assert (demand == supply);
+      if (u_dma.u_wr.wvalid_r && !u_dma.u_wr.wlast_r) l_beat_open : assert (u_dma.u_wr.wq_valid);
+      if (u_dma.u_wr.u_fetch_cmd.count_r == '0)
+        l_fetch_idle :
+        assert (u_dma.u_wr.fetch_beat_r == '0);
+        else l_fetch_range : assert (u_dma.u_wr.fetch_beat_r <= u_dma.u_wr.fetch_head.len);
+      if (!u_dma.u_wr.wq_valid)
+        l_beat_idle :
+        assert (u_dma.u_wr.w_beat_r == '0);
+        else l_beat_range : assert (u_dma.u_wr.w_beat_r <= u_dma.u_wr.wq_len);
+      if (u_dma.state_r inside {ST_IDLE, ST_SPACE, ST_STATUS})
+        l_path_idle : assert (demand == '0 && !u_dma.u_wr.wvalid_r);
+      if (u_dma.state_r == ST_DATA)
+        l_data_left : assert (u_dma.beats_left_r != '0 && u_dma.beats_left_r <= u_dma.frame_beats);
+      if (u_dma.state_r inside {ST_DATA_RESP, ST_STATUS, ST_STATUS_RESP})
+        l_data_done : assert (u_dma.beats_left_r == '0 || !u_dma.cmp_r.has_data);
+
+      l_ctx_iters : assert (ctx_ok);
+    end
+  end
+`endif
 
 endmodule

@@ -309,4 +309,7 @@ only `LOSS_COUNT`.
   soft resets, for an iteration limit of at most 2 and under assumed bounds
   on the SISO passes, the decision buffer unit, the front end, software and
   the slave. Its simulation check takes those bounds from the run, so it
-  does not bound the decode time.
+  does not bound the decode time, and it counts a ring read from the write
+  of the entry, so its bound grows in tests whose software leaves entries
+  unread (`test-top-smoke` ends on its own record timeout before the check
+  fires on a DMA that stops taking completions).
