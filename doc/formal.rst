@@ -730,7 +730,7 @@ including the Yosys front end.
        response, and the assertions of ``records`` taken as proved
      - k-induction
      - 3
-     - 306 s
+     - 292 s
      - pass
    * - ``drain_unstalled``
      - drain and soft-reset bounds in unstalled cycles
@@ -750,8 +750,8 @@ including the Yosys front end.
      - 8 s, both tasks
      - pass
 
-The whole target took 385 s with a load average of about 12 on the eight
-cores, 306 s of it in the record response proof, which is longer than all
+The whole target took 357 s with a load average of about 10 on the eight
+cores, 292 s of it in the record response proof, which is longer than all
 the other proofs together. No faster form of it has been found. The
 ``yices`` engine, tried on an earlier form of the wrapper, had not finished
 after ten minutes.
