@@ -6,7 +6,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang -U SYNTHESIS -D FORMAL -D RECORD_RESPONSE -D APZ_N_OUTER=4 --blackboxed-module apz_decbuf apz_pkg.sv apz_regs_pkg.sv apz_ram_pkg.sv apz_crc32_step.sv apz_ram_1r1w_tiled.sv apz_ram_1r1w.sv apz_decbuf.sv apz_iterctl.sv apz_fifo.sv apz_dma_resp.sv apz_dma_wr.sv apz_dma.sv apz_jobmgr.sv apz_siso_env.sv apz_dma_env.sv apz_live_bound_pkg.sv apz_formal_codes.sv apz_records_formal.sv --top apz_records_formal
+read_slang -U SYNTHESIS -D FORMAL -D RECORD_RESPONSE -D APZ_N_OUTER=4 --blackboxed-module apz_decbuf apz_pkg.sv apz_regs_pkg.sv apz_ram_pkg.sv apz_crc32_step.sv apz_ram_1r1w_tiled.sv apz_ram_1r1w.sv apz_decbuf.sv apz_iterctl.sv apz_fifo.sv apz_dma_resp.sv apz_dma_wr.sv apz_dma.sv apz_jobmgr.sv apz_siso_env.sv apz_dma_env.sv apz_live_bound_pkg.sv apz_records_formal.sv --top apz_records_formal
 cutpoint -blackbox
 prep -top apz_records_formal
 memory_map
@@ -32,5 +32,4 @@ chformal -assert2assume apz_records_formal/* apz_records_formal/l_* apz_records_
 apz_siso_env.sv
 apz_dma_env.sv
 ../tb/top/apz_live_bound_pkg.sv
-apz_formal_codes.sv
 apz_records_formal.sv
