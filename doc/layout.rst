@@ -198,14 +198,30 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_iterctl``          whole        17,124 / 20,148  +177.2    +76.2    +20.1    0    97       9.4
 ``apz_inner_prep``       sub-module   5,419 / 6,410    +619.1    +18.9    +28.5    0    34       2.5
 ``apz_inner_fetch``      sub-module   14,716 / 15,407  +274.2    +15.6    +33.5    0    42       6.6
-``apz_regs``             whole        6,126 / 6,755    +161.3    +31.8    +49.9    0    20       3.0
+``apz_regs``             whole        6,014 / 6,651    +238.4    +27.3    +50.1    0    26       2.7
 ``apz_pstat``            whole        5,533 / 5,963    +317.3    +10.7    +31.4    0    25       2.5
 ``apz_inner_extgroup``   sub-module   22,277 / 23,997  +299.1    +37.9    +45.4    0    54       7.9
 ``apz_ingest``           whole        8,182 / 9,028    +360.1    +26.6    +44.5    0    21       3.3
 ``apz_encoder``          whole        8,859 / 9,572    +116.9    +39.1    +5.5     0    31       4.3
 ``apz_inner_extjoin``    sub-module   25,694 / 30,459  +371.8    +46.6    +23.2    0    47       10.1
 ``apz_dma``              whole        9,336 / 10,469   +316.1    +25.7    +42.9    0    27       6.2
+``apz_inner_lanes``      sub-module   25,246 / 27,295  +272.4    +42.0    +39.2    0    43       10.1
+``apz_outer_siso``       4 engines    32,696 / 37,209  +87.7     +29.7    +0.9     0    84       12.6
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
+
+The outer SISO at four engines also has 12 register-file macros, and its
+worst hold at BC (+0.9 ps) is at a data pin of a window-store macro. Its
+hold repair after clock-tree synthesis buffered 484 endpoints with 2,348
+buffers, and the detailed router counted 7,607, 693, 354, 5, 1, 1 and 0
+violations in seven passes (50 of its 84 minutes). It ran with the flow's
+own macro placement, so the boundary weight of the earlier run is not
+needed. The lane datapath ran in two parts. A first run took it through
+global routing and was stopped in detailed routing for time, and a second
+run of the same RTL, which the flow resumed from that global route, did the
+detailed routing and the rest in 33 minutes at 10.1 GB. The steps up to
+global routing had taken 10 minutes of the first run, so the row gives 43.
+Its hold repair buffered 191 endpoints with 107 buffers, and the router
+counted 6,261, 756, 467, 10 and 0 violations in five passes (29 minutes).
 
 With the present constraints the hold repair after clock-tree synthesis
 found no violation in the job manager, where with the earlier minimum delays
@@ -239,17 +255,20 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_ileave_qpp``       sub-module   10,380 / 10,216  +151.8    +36.6    +31.6    0    79
 =======================  ===========  ===============  ========  =======  =======  ===  =======
 
-The iteration controller was laid out before it kept the job and abort flag
-of every codeword waiting in the channel store, which took it from 17,124
-to 17,723 cells in synthesis. The register block was laid out before an
-error-injection arm written during a soft reset was made to be lost, and it
-synthesizes to 6,014 cells now against 6,126. Neither has been laid out
-since.
+The iteration controller was laid out before three changes of its stop
+logic: it keeps the job and abort flag of every codeword waiting in the
+channel store, and it holds an abort or a watchdog expiry that arrives
+after an outer pass has completed for the check of that pass. The first
+took it from 17,124 to 17,723 cells in synthesis. It has not been laid out
+since. Every other row was laid out on the present logic. The register,
+state and checker renames of the house style came later and change no
+logic (equal Yosys cell counts before and after, unit by unit).
 
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
 of the tree, with ``SYN_CORES=6`` for the iteration controller, the channel
-fetch and the lane group and join of the extrinsic tree and ``SYN_CORES=2``
-for the rest. The extrinsic join ran with ``SDC=syn/internal.sdc``, as
+fetch, the lane datapath, the outer SISO and the lane group and join of the
+extrinsic tree and ``SYN_CORES=2`` for the rest. The outer SISO ran with
+``DEFINES=APZ_N_OUTER=4``. The extrinsic join ran with ``SDC=syn/internal.sdc``, as
 explained above. The file list is ``rtl/apz_ctrl.f`` for the job manager and
 the register block, ``rtl/apz_frontend.f`` for the partial statistics, the
 ingest and the channel store, and the unit's own list (``rtl/apz_dma.f``,
@@ -380,42 +399,78 @@ macros, but the unit's own clock insertion of about 465 ps still exceeds the
 later one. The change was not kept, because it did not close the unit, and
 the whole-block netlist is of the design without it.
 
+Macro quads and the unit's own clock
+====================================
+
+A fourth attempt changed two things at once, in flow files that are not in
+the repository. The macros were placed by a script instead of the macro
+placer, in quads of two columns that face a shared channel of 12 um, with
+the upper macro of each column flipped, so that the four clock pins of a
+quad lie within a few microns of one another. The quads form an array of 8
+by 3 in the middle of the core. The minimum port delays (30 ps at the
+inputs and -10 ps at the outputs) were given on a second clock of the
+``i_clk`` port, with the clock pin of one of the unit's own registers as
+their reference pin, so that they start from the unit's propagated clock at
+each corner. A chip clock tree would balance the neighbouring flops with the
+unit's own registers, and the fixed 60 ps of the present constraints models
+a small unit only. The maximum delays kept the ideal edge of ``i_clk``.
+Clock-tree synthesis was given the ``i_clk`` net by name, because it stops
+on two clocks that share a net (CTS-0114).
+
+A copy of the unit with two symbols a row (48 macros, 8,006 cells, a core of
+219 um) was taken through the clock-tree step in a script, timed after
+clock-tree synthesis and again after its hold repair and detailed placement:
+
+============  ==============  ===========  ===========  ==========  =======  ==========
+floorplan     minimum delays  macro clock  register to  port to     hold     worst hold
+                              at BC (ps)   macro hold   macro hold  buffers  after repair
+                                           at BC (ps)   at BC (ps)  added    at BC (ps)
+============  ==============  ===========  ===========  ==========  =======  ==========
+macro placer  60 ps           264 to 391   -68.7        -231.8      not run  not run
+macro placer  unit's tree     264 to 391   -68.7        +12.6       851      -12.5
+quads         60 ps           282 to 300   -29.1        -229.2      2,754    -3.6
+quads         unit's tree     282 to 300   -29.1        +11.5       51       -1.1
+============  ==============  ===========  ===========  ==========  =======  ==========
+
+The minimum delays remove the port paths from the hold repair, and the
+quads cut the spread of the macro clock and the register-to-macro hold, so
+only a few buffers are left to crowd the macro pins, where detailed
+placement had failed at full size. Both copies and their runs used no more
+than 0.9 GB.
+
+The full unit was then taken through ``make pnr UNIT=apz_chstore
+FLIST=rtl/apz_frontend.f SYN_CORES=6`` with both changes. It passed
+clock-tree synthesis for the first time. The hold repair buffered 1,434
+endpoints with 2,038 buffers, detailed placement passed, and after the step
+no hold violation was left and the worst setup slack at WC was +2.4 ps.
+Global routing removed its overflow in extra iterations, its repair fixed
+43 setup endpoints, and timed on the global route the worst setup slack was
++1.5 ps at WC with no hold violation. Detailed routing was killed by the
+out-of-memory killer after 14 minutes, at 14.0 GB and half-way through its
+first pass (2,164 violations), while a testbench build, the whole-block
+synthesis and a proof ran beside it. That is the best the unit has reached,
+and it has no routed figure. Neither change is in ``syn/``, because the
+minimum-delay rule changes the constraints of every unit, which were laid
+out under the present ones, and because the unit has not closed with them.
+The job manager and the register block closed under that rule as well
+(hold +71.5 ps and +66.5 ps at WC, +49.5 ps and +45.9 ps at BC), and one
+extrinsic-memory bank with only +1.0 ps of hold at BC.
+
 Layouts that did not close
 **************************
 
-The flows below failed in clock-tree synthesis, were stopped or were not
-started. A flow stopped for time or for memory is not finished, which says
-nothing about the design. The figures are the best of every run so far.
+The flow below has not closed. A flow stopped for time or for memory is not
+finished, which says nothing about the design. The figures are the best of every run so far.
 
 - The channel store (``make pnr UNIT=apz_chstore FLIST=rtl/apz_frontend.f``,
-  14,965 cells and 96 macros) fails in clock-tree synthesis, as described
-  above. Its best figures are those of the first run, with the earlier
-  minimum port delays: -110 ps of setup at WC and -537 ps of hold at BC left
-  by the repairs, with detailed placement failing on 21 hold buffers. A
-  later run with the present constraints and ``SYN_CORES=4`` reached
-  clock-tree synthesis after 40 minutes (1.1 GB at the peak up to then) and
-  was stopped there to try the clock settings on its placement. A third run,
-  of a copy with a register in front of every macro pin, failed in
-  clock-tree synthesis after 19 minutes, with hold at -650 ps at BC on that
-  placement, as described above.
-- The outer SISO at four engines (``make pnr UNIT=apz_outer_siso
-  FLIST=rtl/apz_outer_siso.f DEFINES=APZ_N_OUTER=4``, 32,696 cells) failed in
-  clock-tree synthesis after 24 minutes. The hold repair inserted 3,260
-  buffers for 491 endpoints, most of them on input ports, and detailed
-  placement could not place four of them at the left edge of the core,
-  where the macro placer had stacked the boundary and window stores against
-  the input pins (DPL-0036). A second run with the macro placer's boundary
-  weight at 0 (``RTLMP_BOUNDARY_WT = 0``) passed clock-tree synthesis and was
-  stopped in global routing for time, so it is not finished. Both runs used
-  the earlier minimum port delays, and no run with the present constraints
-  has been started, for time. The boundary weight is not in ``syn/config.mk``,
-  because it has not yet closed a unit.
-- ``apz_inner_lanes`` (``make pnr UNIT=apz_inner_lanes
-  FLIST=rtl/apz_inner_siso.f``, 25,246 cells) has not finished in two runs,
-  both stopped for time in detailed routing. The first was stopped at the
-  start of detailed routing. The second, with the present constraints and
-  ``SYN_CORES=6``, passed clock-tree synthesis, where the hold repair
-  buffered 191 endpoints with 107 buffers and found no setup violation, and
-  global routing. It was stopped after 23 minutes, with 6,261 violations
-  left by the first pass of the detailed router and 9.6 GB at the peak up to
-  then. No figure of the routed design exists.
+  14,965 cells and 96 macros) has not closed in four attempts. The first,
+  with the earlier minimum port delays, left -110 ps of setup at WC and
+  -537 ps of hold at BC after the repairs, with detailed placement failing
+  on 21 hold buffers. The second, with the present constraints, was stopped
+  at clock-tree synthesis to try the clock settings on its placement. The
+  third, of a copy with a register in front of every macro pin, failed in
+  clock-tree synthesis with -650 ps of hold at BC. The fourth, with the
+  macro quads and the minimum delays on the unit's own clock, passed
+  clock-tree synthesis and global routing with +1.5 ps of setup at WC and no
+  hold violation, and was killed by the out-of-memory killer in detailed
+  routing at 14.0 GB (Macro quads and the unit's own clock).

@@ -87,7 +87,7 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Formal proofs | proved at small sizes, a bounded proof with its depth | all nine proof tasks pass by k-induction at depths 3 to 12, none left as a bounded check (Formal proofs, Results) | `make formal` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 | Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +265.7 ps worst setup after the design repair, -259.4 ps before it (see below) | `make synth` |
-| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by the job manager, iteration controller, partial statistics, register block, ingest, DMA and encoder whole and by twelve sub-modules of the large units (Layout, Results); not closed for the channel store after three attempts, and not finished for the outer SISO at four engines and the inner SISO's lane datapath (known issues) | `make pnr` |
+| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by every unit other than the channel store, whole (job manager, iteration controller, partial statistics, register block, ingest, DMA, encoder, outer SISO at four engines) or by its sub-modules (fourteen of the inner SISO, the outer SISO and the extrinsic memory), worst setup +13.0 ps and worst hold +0.9 ps (Layout, Results); not closed for the channel store after four attempts (known issues) | `make pnr` |
 | Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the present RTL, the decode in four cases: clean frames through the loopback at M = 16, rate 1/2 and M = 32, rate 2/3, and noisy frames on the slot input at M = 16, rate 1/2 (up to 8 iterations, a failure at the limit, an overflow) and at M = 64, rate 2/3 | `make gate-decode`, `make gate` |
 | CI time | about 30 minutes | 1,432 s (24 minutes) | `.ci/run` |
 
@@ -131,23 +131,12 @@ ran the four cases (101,377 cycles) in 210 s (Gate-level checks, Results).
 `syn/constraints.sdc` (separate minimum and maximum delays on every port), and
 `syn/pnr_check.tcl` fails it on an unrouted net, a router violation, a negative
 slack at WC or BC, or a missing or unparsed report line. Units under 40,000
-cells go through whole. The inner SISO (237,628 cells), the extrinsic memory
-(93,032) and the outer SISO (64,389) go through by their sub-modules, and the
-outer SISO also at four engines, because the flow needs about 18 GB at 60,000
-cells. The inner SISO's super-gamma and extrinsic trees are split into lane
-groups and a join, each under 40,000 cells (9,571 and 7,268 cells for the
-super-gamma group and join, 22,277 and 25,694 for the extrinsic group and
-join). The job manager, iteration controller, partial statistics, register
-block, ingest, DMA and encoder closed whole, and the inner SISO's recursion,
-LLR front, control, channel fetch and the groups and joins of both trees,
-the outer SISO's recursion, one extrinsic-memory bank, its address generator
-and its crossbar closed as sub-modules, with every net routed, no router
-violation and no negative slack at WC or BC (worst setup +13.0 ps, worst
-hold +5.5 ps). The minimum port delays include a 60 ps clock insertion delay
-of the neighbouring block (Layout, Flow and constraints). Eighteen of these
-units were laid out under them, and the address generator under the earlier
-minimum delays. The units that have not closed are listed under
-Known issues.
+cells go through whole. The inner SISO, the extrinsic memory and the outer
+SISO go through by their sub-modules, and the outer SISO also whole at four
+engines (Layout, Units past 40,000 cells). Every unit and sub-module has
+closed except the channel store, with every net routed, no router violation
+and no negative slack at WC or BC (worst setup +13.0 ps, worst hold +0.9 ps,
+Layout, Results). The channel store is listed under Known issues.
 
 ## Using it
 
@@ -245,35 +234,26 @@ only `LOSS_COUNT`.
 
 ## Known issues
 
-- Layout (`make pnr`) has not closed for the channel store after three
-  attempts. Its 96 macros are spread over a 308 um core and their clock
-  arrives 348 to 678 ps after the edge at BC, so hold at the macro pins
-  misses by up to -174 ps from registers and -523 ps from the input ports,
-  whose read row, buffer and write symbol reach the macro pins through
-  multiplexers alone. A compact floorplan, denser clock buffering and the
-  clock-tree options of the Layout document brought the register paths to
-  -92 ps but not the port paths, and a larger macro tiling would spread
-  further. A register in front of every macro pin, tried on a copy, removed
-  the port paths to the macros, but its clock tree reached the macros up to
-  1,217 ps after the edge and left -650 ps of hold at BC, so it was not kept
-  (Layout, Clock of the channel store).
-- Layout has not finished for the outer SISO at four engines and the inner
-  SISO's lane datapath. The first run of the outer SISO failed in clock-tree
-  synthesis, where detailed placement could not place four hold buffers
-  (DPL-0036), and its second, with the macro placer's boundary weight at 0,
-  was stopped in global routing for time. Both ran under the earlier minimum
-  port delays, and no run under the present delays has been started. Both
-  runs of the lane datapath were stopped for time in detailed routing, the
-  second after the router's first pass. A stop for time says nothing of the
-  design, but the layout target is unmet until they close (Layout, Layouts
-  that did not close).
+- Layout (`make pnr`) has not closed for the channel store after four
+  attempts. Its 96 macros spread over a 308 um core see the clock 348 to
+  678 ps after the edge at BC, so hold at the macro pins missed by up to
+  -174 ps from registers and -523 ps from the input ports, which reach the
+  macro pins through multiplexers alone, and detailed placement failed on
+  the hold buffers. Clock-tree options, a compact floorplan and a register
+  in front of every macro pin did not close it. The fourth attempt placed
+  the macros in quads around shared channels and gave the minimum port
+  delays the unit's own clock, as a chip clock tree would balance the
+  neighbours. It passed clock-tree synthesis and global routing with +1.5 ps
+  of setup at WC and no hold violation, and was killed by the out-of-memory
+  killer in detailed routing at 14.0 GB with other work beside it. Neither
+  change is in `syn/`, because the minimum-delay rule would change the
+  constraints of every unit laid out so far (Layout, Macro quads and the
+  unit's own clock).
 - No release is marked. A release also passes `make pnr` for every unit,
-  and the three layouts above have not closed or finished.
+  and the channel store has not closed.
 - The extrinsic memory's address generator was laid out under the earlier
-  minimum port delays only. The layouts of the iteration controller and the
-  register block predate the controller's abort record of the codewords
-  waiting in the channel store and the register block's loss of an injection
-  arm written during a soft reset (Layout, Results).
+  minimum port delays only, and the iteration controller before its last
+  three changes of the stop logic (Layout, Results).
 - Lock regain is measured from the first whole marker of clean input, as the
   Performance analysis (Lock time) defines the target, and takes at worst
   1.015 frame periods. Counted instead from the first clean beat, which can
