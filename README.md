@@ -86,7 +86,7 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Line and branch coverage of the RTL | 90% each | 97.6% of lines (1,736 of 1,779) and 95.1% of branch arms (1,329 of 1,397), 9 exclusions; all 43 cover points of the test plan hit | `make coverage` |
 | Formal proofs | proved at small sizes, a bounded proof with its depth | all nine proof tasks pass by k-induction at depths 3 to 12, none left as a bounded check (Formal proofs, Results) | `make formal` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
-| Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +265.7 ps worst setup after the design repair, -259.4 ps before it (see below) | `make synth` |
+| Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +292.1 ps worst setup after the design repair, -283.4 ps before it (see below) | `make synth` |
 | Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by every unit other than the channel store, whole (job manager, iteration controller, partial statistics, register block, ingest, DMA, encoder, outer SISO at four engines) or by its sub-modules (fourteen of the inner SISO, the outer SISO and the extrinsic memory), worst setup +13.0 ps and worst hold +0.9 ps (Layout, Results); not closed for the channel store after four attempts (known issues) | `make pnr` |
 | Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the present RTL, the decode in four cases: clean frames through the loopback at M = 16, rate 1/2 and M = 32, rate 2/3, and noisy frames on the slot input at M = 16, rate 1/2 (up to 8 iterations, a failure at the limit, an overflow) and at M = 64, rate 2/3 | `make gate-decode`, `make gate` |
 | CI time | about 30 minutes | 1,432 s (24 minutes) | `.ci/run` |
@@ -98,16 +98,16 @@ placement:
 
 | figure | result |
 | --- | --- |
-| cells | 455,570, of them 207 macros (96 fakeram7_256x34, 67 fakeregfile_128x64, 44 fakeregfile_64x64) |
-| area, cells and macros | 124,452 um2 |
-| worst setup slack | +265.7 ps, total negative slack 0 |
-| ten worst endpoints | +265.7 to +290.6 ps, all in the inner SISO's forward recursion (`fwd_j` to `g_alpha[*].u_rec.o_metric`) |
-| worst path between two units | +522.9 ps, 72% of the period (inner SISO mode register into the extrinsic memory's write address). No path between units takes more than 80% of the period, so none needed a register stage. |
-| run time and memory | 45 minutes, 3.7 GB peak resident size, beside layout flows and then CI. A run alone on the RTL before the last two fixes took 37 minutes at 3.7 GB. |
+| cells | 451,007, of them 207 macros (96 fakeram7_256x34, 67 fakeregfile_128x64, 44 fakeregfile_64x64) |
+| area, cells and macros | 124,025 um2 |
+| worst setup slack | +292.1 ps, total negative slack 0 |
+| ten worst endpoints | +292.1 to +295.9 ps, all in the inner SISO's forward recursion (`fwd_j` to `g_alpha[*].u_rec.o_metric`) |
+| worst path between two units | +455.1 ps, 76% of the period (outer SISO read step into the extrinsic memory's address generator). No path between units takes more than 80% of the period, so none needed a register stage. |
+| run time and memory | 44 minutes, 3.6 GB peak resident size, beside a layout flow |
 
 The slacks are taken after the design repair that the flow also runs after
 placement, which sizes and buffers the nets that synthesis leaves on one
-small driver. Before it, the worst path is -259.4 ps, on the unbuffered
+small driver. Before it, the worst path is -283.4 ps, on the unbuffered
 fan-out of the channel store's state register to its macro address pins.
 
 Each unit synthesized alone and the layout of the units are in the Layout
@@ -277,18 +277,19 @@ only `LOSS_COUNT`.
   their module stay there (`deadline_t` in `apz_dma_resp`, `fetch_t` and
   `tag_t` in `apz_dma_wr`, `mixed_t` in `apz_ileave_qpp`).
 - The formal proofs assume what the neighbouring units and software do
-  (Formal proofs, Method). The iteration controller assumes the SISO handshake of
-  the interface specification and an answer to a cancel within 7 cycles; the
-  record proof replaces the front end by an in-order queue of at most three
-  codewords, assumes at most 16 unreported codewords and takes the DMA's read
-  of held decision buffers from simulation; the soft-reset bound is proved for
-  a slave that answers within two cycles; the ring proof assumes a constant
-  `RING_ENTRIES` and a read index that software moves by the rules of the
-  interface specification. The record response bound is proved only without
-  soft resets, for an iteration limit of at most 2 and under assumed bounds
-  on the SISO passes, the decision buffer unit, the front end, software and
-  the slave. Its simulation check takes those bounds from the run, so it
-  does not bound the decode time, and it counts a ring read from the write
-  of the entry, so its bound grows in tests whose software leaves entries
-  unread (`test-top-smoke` ends on its own record timeout before the check
-  fires on a DMA that stops taking completions).
+  (Formal proofs, Method). The iteration controller assumes the pass-control
+  handshake as each SISO drives it and an answer to a cancel within 7
+  cycles. The record proof replaces the front end by an in-order queue of at
+  most three codewords, assumes at most 16 unreported codewords and takes
+  the DMA's read of held decision buffers from simulation. The soft-reset
+  bound is proved for a slave that answers within two cycles, and the ring
+  proof assumes a constant `RING_ENTRIES` and a read index that software
+  moves by the rules of the interface specification. The record response
+  bound is proved only without soft resets, for an iteration limit of at
+  most 2 and under assumed bounds on the SISO passes, the decision buffer
+  unit, the front end, software and the slave. Its simulation check takes
+  those bounds from the run, so it does not bound the decode time, and it
+  counts a ring read from the write of the entry, so its bound grows in
+  tests whose software leaves entries unread (`test-top-smoke` ends on its
+  own record timeout before the check fires on a DMA that stops taking
+  completions).
