@@ -117,7 +117,7 @@ document (Synthesis of the units, Results).
 unknown state: after a 16-cycle reset every control output is known in all
 547 cycles checked, and the register reset values and access rules match the
 interface specification. `make gate-decode` rewrites the netlist into Yosys
-gates (1,161,442 of them) for Verilator and runs four decode cases on the RTL
+gates (1,145,699 of them) for Verilator and runs four decode cases on the RTL
 and on the netlist, with the expected results from the C model: clean frames
 through the loopback at M = 16, rate 1/2 and at M = 32, rate 2/3, and frames
 from the model's Poisson channel on the slot input at M = 16, rate 1/2 (frames
@@ -125,7 +125,7 @@ that pass after 4 and 5 iterations, one that fails at the limit of 8 and one
 with an overflowed symbol) and at M = 64, rate 2/3 with erasures (3 iterations
 each). Frames, status records, AXI fields, counters and interrupts are as the
 specification and the model give, in the same cycles on both, and the netlist
-ran the four cases (101,377 cycles) in 210 s (Gate-level checks, Results).
+ran the four cases (101,377 cycles) in 252 s (Gate-level checks, Results).
 
 `make pnr` takes one unit through the OpenROAD flow from `syn/config.mk` and
 `syn/constraints.sdc` (separate minimum and maximum delays on every port), and
