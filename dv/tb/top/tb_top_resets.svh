@@ -322,7 +322,10 @@
     user_frames_sent = 1'b0;
     enc_frames.delete();
 
-    // a write issued in the reset: lost when its access phase ends in the reset, else it acts
+    // a write issued in the reset: lost when its access phase ends in the reset, else it acts.
+    // an access already in its access phase when the reset came may have ended in its first cycle,
+    // so the flag is cleared for the write alone
+    pready_in_reset = 1'b0;
     fork
       begin
         u_apb.write(REG_IRQ_ENABLE, 32'h1FFF, 4'hF, slverr);
