@@ -1844,7 +1844,10 @@ paths, once it passes. A seed that still fails on a path is added to the suite
 as its own ``test-top-mix-<path>-<seed>`` target and listed as a known issue.
 
 The last run of ``make JOBS=2 mix-seeds`` took 1,181 s with two runs at
-once, beside two layout flows and other builds. It was made with every check
+once, beside two layout flows and other builds. It ran on the RTL before the
+iteration controller's last two changes, which hold an abort or a watchdog
+expiry that meets the end of an outer pass for its check (design review R18
+and R19), and it has not been repeated on the present RTL. It was made with every check
 that the test's row in `Tests`_ lists, the runs again of the jobs that the
 soft reset left undecoded and the check that every order and rate and every
 job of the sequence has a record with data among them. Every run passed with

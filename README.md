@@ -187,8 +187,9 @@ gate-decode-unit` and `make pnr` run outside CI. `make mix-seeds` runs the
 random mix on seeds 100 to 139 through the loopback and on the slot input. Its
 last run (`make JOBS=2 mix-seeds`, 1,181 s) passed all 40 seeds on each path,
 in 25 to 48 s a run on the slot input and 19 to 34 s through the loopback,
-and every run decoded each order and rate at least once (Top-level test plan,
-Random mix on further seeds).
+and every run decoded each order and rate at least once. That run was made
+on the RTL before the iteration controller's last two changes and has not
+been repeated (Top-level test plan, Random mix on further seeds).
 
 A plain `make` runs `JOBS` jobs at once (one a core unless set), and the
 Verilator builds and the mutant copies share these job slots. Each testbench is
@@ -271,6 +272,14 @@ only `LOSS_COUNT`.
 - The limit of 8 outstanding write bursts is reached only with responses held
   across soft resets (`test-top-burst-limit`). In normal traffic the DMA keeps
   one record in progress, and at most 5 bursts were seen outstanding.
+- Weaknesses of the testbench found this far: the commit cycle that
+  `test-top-enable-commit` measures from the ports reads one cycle later than
+  the interface specification counts, so the meeting tests take a measured
+  offset; the record-response checker prints one record fewer than it
+  checked; the random mix makes one soft reset a run, so a reset that cuts
+  into the jobs run again at the end is not exercised; and the interleaver
+  keeps simulation-only tracking signals that its bound checker reads, under
+  a lint waiver for unread signals.
 - The history registers that the simulation-only assertions compare with
   keep a `_q` suffix in place of `_r` (for example `dp_q` in the DMA and
   `hold_q` in the job manager), and four structs whose widths are set inside
