@@ -1200,6 +1200,46 @@ counts follow from the fixed seeds and do not change from run to run.
      - 604,800
      - 20, 20
      - 0
+   * - ``test-top-abort-end``
+     - 604,800
+     - 21, 19
+     - 3
+   * - ``test-top-abort-soft``
+     - 1,258,320
+     - 42, 41
+     - 2
+   * - ``test-top-bresp-write``
+     - 90,720
+     - 3, 3
+     - 0
+   * - ``test-top-enable-set``
+     - 362,880
+     - 12, 12
+     - 0
+   * - ``test-top-inj-release``
+     - 181,440
+     - 6, 6
+     - 0
+   * - ``test-top-loopback-commit``
+     - 423,360
+     - 14, 14
+     - 0
+   * - ``test-top-ring-first``
+     - 272,160
+     - 9, 9
+     - 0
+   * - ``test-top-wdog-end``
+     - 604,800
+     - 21, 19
+     - 3
+   * - ``test-top-wdog-write``
+     - 423,360
+     - 14, 14
+     - 1
+   * - ``test-top-wdog-zero``
+     - 362,880
+     - 12, 12
+     - 0
 
 
 Results
@@ -1208,11 +1248,7 @@ Results
 The table below lists every top-level target of ``make test`` with its result
 in the last run of ``.ci/run`` on a fresh clone, the number of checks that
 passed (one number for each run of a target with several runs) and the
-simulation time in seconds, without the build. The random mix now runs again
-the jobs that a soft reset left undecoded and checks every order and rate and
-every job of the sequence. Its rows predate that change, which adds 16 checks
-to every run and, on the slot input on seed 31, two codewords (5,921 checks in
-``make test-top-mix-slot-31``).
+simulation time in seconds, without the build.
 
 .. list-table::
    :header-rows: 1
@@ -1224,575 +1260,575 @@ to every run and, on the slot input on seed 31, two codewords (5,921 checks in
    * - ``test-top-overflow``
      - passes
      - 119
-     - 4
+     - 3
    * - ``test-top-overflow-m32``
      - passes
      - 119
-     - 7
+     - 4
    * - ``test-top-erasure``
      - passes
      - 143
-     - 7
+     - 3
    * - ``test-top-sync-burst``
      - passes
      - 9,911
-     - 8
+     - 6
    * - ``test-top-encoder``
      - passes
      - 70
-     - 11
+     - 7
    * - ``test-top-encoder-modes``
      - passes
      - 34
-     - 11
+     - 8
    * - ``test-top-overflow-nz2``
      - passes
      - 122
-     - 5
+     - 3
    * - ``test-top-overflow-nz8``
      - passes
      - 119
-     - 6
+     - 4
    * - ``test-top-drop-order``
      - passes
      - 1,167
-     - 17
+     - 12
    * - ``test-top-jobs-gap``
      - passes
      - 377
-     - 7
+     - 6
    * - ``test-top-errors-128``
      - passes
      - 119
-     - 11
+     - 10
    * - ``test-top-errors-128-sync``
      - passes
      - 134
-     - 15
+     - 10
    * - ``test-top-errors-128-stall``
      - passes
      - 1,250
-     - 23
+     - 18
    * - ``test-top-jobs``
      - passes
      - 376
-     - 8
+     - 6
    * - ``test-top-jobs-64``
      - passes
      - 838
-     - 10
+     - 8
    * - ``test-top-jobs-abort``
      - passes
      - 361
-     - 8
+     - 6
    * - ``test-top-jobs-flush``
      - passes
      - 842
-     - 11
+     - 8
    * - ``test-top-abort-decoded``
      - passes
      - 373, 301
-     - 9
+     - 8
    * - ``test-top-mix-loopback-31``
      - passes
-     - 3,807
-     - 23
+     - 3,823
+     - 17
    * - ``test-top-mix-loopback-32``
      - passes
-     - 7,395
-     - 26
+     - 7,411
+     - 20
    * - ``test-top-mix-loopback-33``
      - passes
-     - 4,966
-     - 26
+     - 4,982
+     - 19
    * - ``test-top-mix-loopback-100``
      - passes
-     - 3,904
-     - 22
+     - 3,920
+     - 18
    * - ``test-top-mix-loopback-101``
      - passes
-     - 7,794
-     - 24
+     - 7,810
+     - 18
    * - ``test-top-mix-loopback-103``
      - passes
-     - 3,340
-     - 23
+     - 3,356
+     - 17
    * - ``test-top-mix-loopback-104``
      - passes
-     - 5,018
-     - 21
+     - 5,034
+     - 18
    * - ``test-top-mix-loopback-107``
      - passes
-     - 4,716
-     - 22
+     - 4,732
+     - 17
    * - ``test-top-mix-loopback-109``
      - passes
-     - 3,276
-     - 21
+     - 3,292
+     - 17
    * - ``test-top-mix-loopback-110``
      - passes
-     - 3,956
-     - 21
+     - 3,972
+     - 18
    * - ``test-top-mix-loopback-111``
      - passes
-     - 3,090
-     - 24
+     - 3,106
+     - 17
    * - ``test-top-mix-loopback-114``
      - passes
-     - 3,687
-     - 25
+     - 3,703
+     - 18
    * - ``test-top-mix-loopback-115``
      - passes
-     - 5,069
-     - 20
+     - 5,085
+     - 16
    * - ``test-top-mix-loopback-119``
      - passes
-     - 8,755
-     - 30
+     - 8,771
+     - 21
    * - ``test-top-mix-loopback-120``
      - passes
-     - 5,350
-     - 22
+     - 5,366
+     - 17
    * - ``test-top-mix-loopback-121``
      - passes
-     - 9,253
-     - 25
+     - 9,269
+     - 18
    * - ``test-top-mix-loopback-122``
      - passes
-     - 5,987
-     - 27
+     - 6,003
+     - 18
    * - ``test-top-mix-loopback-126``
      - passes
-     - 6,894
-     - 28
+     - 6,910
+     - 19
    * - ``test-top-mix-loopback-127``
      - passes
-     - 5,192
-     - 23
+     - 5,208
+     - 17
    * - ``test-top-mix-loopback-131``
      - passes
-     - 4,809
-     - 25
+     - 4,825
+     - 17
    * - ``test-top-mix-loopback-132``
      - passes
-     - 5,267
-     - 24
+     - 5,283
+     - 18
    * - ``test-top-mix-loopback-133``
      - passes
-     - 4,747
-     - 23
+     - 4,763
+     - 18
    * - ``test-top-mix-loopback-134``
      - passes
-     - 4,155
-     - 22
+     - 4,171
+     - 15
    * - ``test-top-mix-loopback-135``
      - passes
-     - 6,168
-     - 28
+     - 6,184
+     - 20
    * - ``test-top-mix-loopback-137``
      - passes
-     - 6,743
-     - 28
+     - 6,759
+     - 20
    * - ``test-top-mix-slot-31``
      - passes
-     - 5,612
-     - 25
+     - 5,921
+     - 20
    * - ``test-top-mix-slot-32``
      - passes
-     - 6,430
-     - 32
+     - 6,446
+     - 23
    * - ``test-top-mix-slot-33``
      - passes
-     - 7,458
-     - 35
+     - 7,474
+     - 25
    * - ``test-top-mix-slot-100``
      - passes
-     - 7,612
-     - 37
+     - 7,628
+     - 25
    * - ``test-top-mix-slot-101``
      - passes
-     - 7,138
-     - 33
+     - 7,154
+     - 23
    * - ``test-top-mix-slot-103``
      - passes
-     - 6,569
-     - 31
+     - 6,585
+     - 22
    * - ``test-top-mix-slot-104``
      - passes
-     - 6,630
-     - 33
+     - 6,646
+     - 22
    * - ``test-top-mix-slot-107``
      - passes
-     - 6,924
-     - 37
+     - 6,940
+     - 23
    * - ``test-top-mix-slot-109``
      - passes
-     - 6,383
-     - 32
+     - 6,399
+     - 21
    * - ``test-top-mix-slot-110``
      - passes
-     - 7,405
-     - 40
+     - 7,421
+     - 25
    * - ``test-top-mix-slot-111``
      - passes
-     - 6,075
-     - 32
+     - 6,091
+     - 20
    * - ``test-top-mix-slot-114``
      - passes
-     - 6,540
-     - 35
+     - 6,556
+     - 22
    * - ``test-top-mix-slot-115``
      - passes
-     - 6,858
-     - 33
+     - 6,874
+     - 22
    * - ``test-top-mix-slot-119``
      - passes
-     - 6,798
-     - 35
+     - 6,814
+     - 22
    * - ``test-top-mix-slot-120``
      - passes
-     - 6,029
-     - 31
+     - 6,045
+     - 21
    * - ``test-top-mix-slot-121``
      - passes
-     - 6,945
-     - 34
+     - 6,961
+     - 23
    * - ``test-top-mix-slot-122``
      - passes
-     - 6,867
-     - 33
+     - 6,883
+     - 23
    * - ``test-top-mix-slot-126``
      - passes
-     - 7,875
-     - 38
+     - 7,891
+     - 24
    * - ``test-top-mix-slot-127``
      - passes
-     - 6,245
-     - 32
+     - 6,261
+     - 20
    * - ``test-top-mix-slot-131``
      - passes
-     - 7,449
-     - 37
+     - 7,465
+     - 24
    * - ``test-top-mix-slot-132``
      - passes
-     - 6,303
-     - 33
+     - 6,319
+     - 23
    * - ``test-top-mix-slot-133``
      - passes
-     - 7,165
-     - 34
+     - 7,181
+     - 24
    * - ``test-top-mix-slot-134``
      - passes
-     - 6,007
-     - 32
+     - 6,023
+     - 20
    * - ``test-top-mix-slot-135``
      - passes
-     - 6,725
-     - 34
+     - 6,741
+     - 21
    * - ``test-top-mix-slot-137``
      - passes
-     - 6,965
-     - 35
+     - 6,981
+     - 22
    * - ``test-top-slip-m16``
      - passes
      - 6,694
-     - 9
+     - 5
    * - ``test-top-slip-m128-early``
      - passes
      - 14,922
-     - 19
+     - 14
    * - ``test-top-slip-m128-late``
      - passes
      - 14,934
-     - 20
+     - 14
    * - ``test-top-loopback-switch``
      - passes
      - 1,860
-     - 12
+     - 7
    * - ``test-top-lock-time-m32``
      - passes
      - 913
-     - 18
+     - 12
    * - ``test-top-lock-time-m64``
      - passes
      - 1,249
-     - 26
+     - 18
    * - ``test-top-lock-time-m128``
      - passes
      - 1,461
-     - 31
+     - 21
    * - ``test-top-sync-loss``
      - passes
      - 29,247
-     - 26
+     - 17
    * - ``test-top-smoke``
      - passes
      - 86
-     - 3
+     - 2
    * - ``test-top-decode``
      - passes
      - 390
-     - 10
+     - 5
    * - ``test-top-axi-stall``
      - passes
      - 1,272
-     - 21
+     - 15
    * - ``test-top-resets``
      - passes
      - 1,143
-     - 16
+     - 10
    * - ``test-top-errors``
      - passes
      - 191
-     - 6
+     - 4
    * - ``test-top-lock-time``
      - passes
      - 1,063
-     - 20
+     - 12
    * - ``test-top-throughput``
      - passes
      - 783
-     - 15
+     - 10
    * - ``test-top-loopback``
      - passes
      - 497
-     - 7
+     - 3
    * - ``test-top-cancel``
      - passes
      - 547
-     - 9
+     - 6
    * - ``test-top-axi-err``
      - passes
      - 533
-     - 9
+     - 6
    * - ``test-top-bresp-timeout``
      - passes
      - 367
-     - 9
+     - 5
    * - ``test-top-ring-full``
      - passes
      - 289
-     - 10
+     - 7
    * - ``test-top-irq``
      - passes
      - 313
-     - 6
+     - 3
    * - ``test-top-loopback-stall``
      - passes
      - 604
-     - 12
+     - 7
    * - ``test-top-cancel-128``
      - passes
      - 394
-     - 11
+     - 7
    * - ``test-top-modes-slot-16``
      - passes
      - 501
-     - 6
+     - 4
    * - ``test-top-modes-slot-32``
      - passes
      - 913
-     - 14
+     - 9
    * - ``test-top-modes-slot-64``
      - passes
      - 1,381
-     - 21
+     - 13
    * - ``test-top-modes-slot-128``
      - passes
      - 2,216
-     - 28
+     - 20
    * - ``test-top-modes-loopback-16``
      - passes
      - 565
-     - 5
+     - 2
    * - ``test-top-modes-loopback-32``
      - passes
      - 943
-     - 11
+     - 7
    * - ``test-top-modes-loopback-64``
      - passes
      - 1,276
-     - 16
+     - 10
    * - ``test-top-modes-loopback-128``
      - passes
      - 1,879
-     - 23
+     - 17
    * - ``test-top-init``
      - passes
      - 86, 86, 86, 86, 86, 86
-     - 15
+     - 9
    * - ``test-top-params-low``
      - passes
      - 752
-     - 8
+     - 6
    * - ``test-top-params-high``
      - passes
      - 655
-     - 13
+     - 9
    * - ``test-top-reset``
      - passes
      - 840
-     - 11
+     - 8
    * - ``test-top-first-cw``
      - passes
      - 1,427
-     - 20
+     - 13
    * - ``test-top-cancel-late``
      - passes
      - 995
-     - 8
+     - 5
    * - ``test-top-soft-reset``
      - passes
      - 2,990, 3,022, 3,024
-     - 44
+     - 31
    * - ``test-top-ecc``
      - passes
      - 1,257
-     - 9
+     - 5
    * - ``test-top-ecc-128``
      - passes
      - 1,844
-     - 30
+     - 21
    * - ``test-top-cancel-late-128``
      - passes
      - 3,584
-     - 39
+     - 27
    * - ``test-top-faults-16-23``
      - passes
      - 491
-     - 8
+     - 6
    * - ``test-top-faults-32-12``
      - passes
      - 578
-     - 12
+     - 8
    * - ``test-top-faults-32-23``
      - passes
      - 599
-     - 11
+     - 8
    * - ``test-top-faults-64-12``
      - passes
      - 762
-     - 18
+     - 13
    * - ``test-top-faults-64-23``
      - passes
      - 787
-     - 17
+     - 13
    * - ``test-top-faults-128-12``
      - passes
      - 1,121
-     - 26
+     - 20
    * - ``test-top-faults-128-23``
      - passes
      - 1,141
-     - 25
+     - 21
    * - ``test-top-sync-loss-m32``
      - passes
      - 10,462
-     - 11
+     - 8
    * - ``test-top-sync-loss-m64``
      - passes
      - 17,192
-     - 14
+     - 13
    * - ``test-top-fault-mix``
      - passes
      - 465
-     - 9
+     - 6
    * - ``test-top-fault-mix-16-128``
      - passes
      - 667
-     - 12
+     - 10
    * - ``test-top-erased-limit-128``
      - passes
      - 3,917
-     - 39
+     - 33
    * - ``test-top-ecc-32``
      - passes
      - 1,630
-     - 12
+     - 9
    * - ``test-top-ecc-64``
      - passes
      - 1,705
-     - 17
+     - 14
    * - ``test-top-fault-change``
      - passes
      - 476
-     - 11
+     - 10
    * - ``test-top-fault-change-64-32``
      - passes
      - 638
-     - 10
+     - 7
    * - ``test-top-busy-fill``
      - passes
      - 5,257
-     - 4
+     - 2
    * - ``test-top-enable-commit``
      - passes
      - 457
-     - 10
+     - 5
    * - ``test-top-enable-pause``
      - passes
      - 451
-     - 9
+     - 5
    * - ``test-top-enc-soft``
      - passes
      - 48
-     - 4
+     - 3
    * - ``test-top-inj-arm``
      - passes
      - 615
-     - 9
+     - 6
    * - ``test-top-inj-own``
      - passes
      - 245
-     - 4
+     - 3
    * - ``test-top-late-error``
      - passes
      - 875
-     - 12
+     - 8
    * - ``test-top-loss-zero``
      - passes
      - 4,180
-     - 6
+     - 3
    * - ``test-top-resp-drain``
      - passes
      - 732
-     - 13
+     - 7
    * - ``test-top-ring-move``
      - passes
      - 410
-     - 6
+     - 4
    * - ``test-top-soft-stuck``
      - passes
      - 401
-     - 11
+     - 7
    * - ``test-top-sync-reset``
      - passes
      - 198
-     - 6
+     - 3
    * - ``test-top-abort-behind``
      - passes
      - 970
-     - 10
+     - 5
    * - ``test-top-abort-other``
      - passes
      - 784
-     - 9
+     - 5
    * - ``test-top-abort-twice``
      - passes
      - 801
-     - 9
+     - 6
    * - ``test-top-burst-limit``
      - passes
      - 649
-     - 8
+     - 5
    * - ``test-top-collide-inj``
      - passes
      - 358
-     - 6
+     - 4
    * - ``test-top-collide-jobs``
      - passes
      - 609
-     - 13
+     - 8
    * - ``test-top-collide-ring``
      - passes
      - 109
@@ -1800,7 +1836,47 @@ to every run and, on the slot input on seed 31, two codewords (5,921 checks in
    * - ``test-top-collide-soft``
      - passes
      - 519
+     - 6
+   * - ``test-top-abort-end``
+     - passes
+     - 350
+     - 12
+   * - ``test-top-abort-soft``
+     - passes
+     - 952
      - 11
+   * - ``test-top-bresp-write``
+     - passes
+     - 92
+     - 2
+   * - ``test-top-enable-set``
+     - passes
+     - 473
+     - 7
+   * - ``test-top-inj-release``
+     - passes
+     - 358
+     - 4
+   * - ``test-top-loopback-commit``
+     - passes
+     - 822
+     - 11
+   * - ``test-top-ring-first``
+     - passes
+     - 284
+     - 7
+   * - ``test-top-wdog-end``
+     - passes
+     - 368
+     - 10
+   * - ``test-top-wdog-write``
+     - passes
+     - 252
+     - 9
+   * - ``test-top-wdog-zero``
+     - passes
+     - 203
+     - 5
 
 The faults, fault-mix, fault-change, erased-limit and sync-loss tests also
 passed on seeds 12, 13 and 14 (``+seed=`` and ``+verilator+seed+`` set alike)
@@ -2049,8 +2125,8 @@ Coverage results
 ================
 
 In the last run of ``.ci/run`` (``make test`` followed by ``make coverage``),
-with all 173 tests passing, 1,736 of 1,779 design lines (97.6%) and 1,329 of
-1,397 branch arms (95.1%) were hit, with the 9 exclusions applied, and all 43
+with all 183 tests passing, 1,732 of 1,775 design lines (97.6%) and 1,322 of
+1,390 branch arms (95.1%) were hit, with the 9 exclusions applied, and all 43
 cover points were hit.
 
 Most of the branch arms that were not hit are in two groups. In the first are

@@ -83,13 +83,13 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Each reset alone, in mid-traffic, and an access in the first cycle after it | as the interface specification gives | pass for the hard reset and the soft reset | `test-top-reset`, `test-top-resets`, `test-top-soft-reset` |
 | Build ranges | NZ_MAX 2 to 8, LLR_W 5 to 8, 4, 8 and 16 engines | every value passes | `make test`, `make sweep` |
 | One status record for every accepted codeword, in acceptance order | always | order and numbering proved by k-induction at small size and asserted in every simulation; a record within 6,264 cycles of acceptance proved at small size without soft resets and under stated bounds on the neighbours of the record path (Formal proofs, Record response), and asserted in every top-level test with the bound computed by the same rules | `make formal`, `test-top-*` |
-| Line and branch coverage of the RTL | 90% each | 97.6% of lines (1,736 of 1,779) and 95.1% of branch arms (1,329 of 1,397), 9 exclusions; all 43 cover points of the test plan hit | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 97.6% of lines (1,732 of 1,775) and 95.1% of branch arms (1,322 of 1,390), 9 exclusions; all 43 cover points of the test plan hit | `make coverage` |
 | Formal proofs | proved at small sizes, a bounded proof with its depth | all nine proof tasks pass by k-induction at depths 3 to 12, none left as a bounded check (Formal proofs, Results) | `make formal` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 | Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +292.1 ps worst setup after the design repair, -283.4 ps before it (see below) | `make synth` |
 | Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by every unit other than the channel store, whole (job manager, iteration controller, partial statistics, register block, ingest, DMA, encoder, outer SISO at four engines) or by its sub-modules (fourteen of the inner SISO, the outer SISO and the extrinsic memory), worst setup +13.0 ps and worst hold +0.9 ps (Layout, Results); not closed for the channel store after four attempts (known issues) | `make pnr` |
 | Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the present RTL, the decode in four cases: clean frames through the loopback at M = 16, rate 1/2 and M = 32, rate 2/3, and noisy frames on the slot input at M = 16, rate 1/2 (up to 8 iterations, a failure at the limit, an overflow) and at M = 64, rate 2/3 | `make gate-decode`, `make gate` |
-| CI time | about 30 minutes | 1,432 s (24 minutes) | `.ci/run` |
+| CI time | about 30 minutes | 787 s (13 minutes) | `.ci/run` |
 
 Synthesis of the whole block (`make synth`), flat, with every RAM wrapper
 mapped to the ASAP7 macros and timed at the slow corner (RVT, SS, 0.63 V,
@@ -208,11 +208,10 @@ Python 3, coreutils, util-linux and ccache from the distribution when one of
 them is missing, stops when Verilator, slang, Yosys, eqy, SymbiYosys, Bitwuzla
 or Verible is not installed, and runs the test command with one job a core, or
 fewer where there is less than 2.5 GB of memory a job. On an 8-core machine
-`.ci/run` from a fresh clone with an empty HOME took 1,432 s (24 minutes), with
-the gate-level decode build of the netlist beside it. The steps run side by
-side: lint 54 s, elab 225 s, formal 137 s, test 1,146 s (173 passed, 0
-failed, no known issue), coverage 4 s and mutants 286 s (27 killed, 1 proved
-equivalent, 2 waived).
+`.ci/run` from a fresh clone with an empty HOME took 787 s (13 minutes), with
+nothing heavy beside it. The steps run side by side: lint 21 s, elab 85 s,
+formal 317 s, test 718 s (183 passed, 0 failed, no known issue),
+coverage 2 s and mutants 69 s (27 killed, 1 proved equivalent, 2 waived).
 
 Build parameters are set with `+define+APZ_NZ_MAX=`, `APZ_LLR_W`, `APZ_SM_W`,
 `APZ_N_OUTER` and `APZ_WIN_LEN` (defaults 4, 7, 8, 8 and 32). One build ships,
