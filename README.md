@@ -87,7 +87,7 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Formal proofs | proved at small sizes, a bounded proof with its depth | all nine proof tasks pass by k-induction at depths 3 to 12, none left as a bounded check (Formal proofs, Results) | `make formal` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 | Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +292.1 ps worst setup after the design repair, -283.4 ps before it (see below) | `make synth` |
-| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by every unit other than the channel store, whole (job manager, iteration controller, partial statistics, register block, ingest, DMA, encoder, outer SISO at four engines) or by its sub-modules (fourteen of the inner SISO, the outer SISO and the extrinsic memory), worst setup +13.0 ps and worst hold +0.9 ps (Layout, Results); not closed for the channel store after four attempts (known issues) | `make pnr` |
+| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by every unit other than the channel store, whole (job manager, iteration controller, partial statistics, register block, ingest, DMA, encoder, outer SISO at four engines) or by its sub-modules (twelve of the inner SISO, the outer SISO and the extrinsic memory under the present constraints, and the address generator under the earlier ones), worst setup +13.0 ps and worst hold +0.9 ps (Layout, Results); not closed for the channel store after four attempts (known issues) | `make pnr` |
 | Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the present RTL, the decode in four cases: clean frames through the loopback at M = 16, rate 1/2 and M = 32, rate 2/3, and noisy frames on the slot input at M = 16, rate 1/2 (up to 8 iterations, a failure at the limit, an overflow) and at M = 64, rate 2/3 | `make gate-decode`, `make gate` |
 | CI time | about 30 minutes | 787 s (13 minutes) | `.ci/run` |
 
