@@ -734,20 +734,17 @@ module apz_iterctl
 
   // stop flags gained while a completed pass is checked
   always_comb begin
+    logic ends;
     check_wdog     = 1'b0;
     check_abort    = 1'b0;
     flag_unstopped = 1'b0;
     for (int i = 0; i < N_CTX; i++) begin
       if ((ctx_r[i].aborted || ctx_r[i].wdog) && !ctx_r[i].stop) flag_unstopped = 1'b1;
+      ends = crc_seen_r && ((ctx_r[i].desc.early_stop && crc_pass_r) ||
+                            (ctx_r[i].iters + 1'b1 >= ctx_r[i].desc.iter_limit));
       if (live[i] && ctx_r[i].state == CTX_CHECK) begin
-        if (!ctx_r[i].wdog && ctx_nxt[i].wdog && (!crc_seen_r ||
-            (ctx_r[i].desc.early_stop && crc_pass_r) ||
-            (ctx_r[i].iters + 1'b1 >= ctx_r[i].desc.iter_limit)))
-          check_wdog = 1'b1;
-        if (!ctx_r[i].aborted && ctx_nxt[i].aborted && crc_seen_r &&
-            ((ctx_r[i].desc.early_stop && crc_pass_r) ||
-             (ctx_r[i].iters + 1'b1 >= ctx_r[i].desc.iter_limit)))
-          check_abort = 1'b1;
+        if (!ctx_r[i].wdog && ctx_nxt[i].wdog && (!crc_seen_r || ends)) check_wdog = 1'b1;
+        if (!ctx_r[i].aborted && ctx_nxt[i].aborted && ends) check_abort = 1'b1;
       end
     end
   end
