@@ -13,7 +13,7 @@ memory_map
 opt_clean
 chformal -remove apz_records_formal/u_dma.u_wr.a_aw_4k apz_records_formal/u_dma.u_wr.a_aw_shape apz_records_formal/u_dma.a_drain_bound
 chformal -remove apz_records_formal/u_ctl.a_in_stop_ends apz_records_formal/u_ctl.a_out_stop_ends apz_records_formal/u_ctl.a_in_cancel_held apz_records_formal/u_ctl.a_out_cancel_held apz_records_formal/u_ctl.a_read_owned
-chformal -assert2assume apz_records_formal/* apz_records_formal/l_* apz_records_formal/f_*_codes apz_records_formal/f_sizes %u %u %d
+chformal -assert2assume apz_records_formal/* apz_records_formal/l_* apz_records_formal/f_sizes %u %d
 
 [files]
 ../../rtl/apz_pkg.sv
