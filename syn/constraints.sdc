@@ -8,18 +8,35 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R $inputs
 
 # the driving block may spend about 30% of the period after its clock edge
 set_input_delay -max 560 -clock i_clk $inputs
-# the neighbouring blocks hang on the same clock tree, so their flops launch and capture an
-# insertion delay after the ideal edge, as ours do once the clock is propagated. a virtual clock's
-# latency without -source is dropped after the clock tree is built, so the insertion delay is added
-# to the minimum delays instead, and the maximum delays keep the ideal edge. 60 ps is the smallest
-# insertion delay of a unit laid out alone (apz_jobmgr, 63 ps at the fast corner).
-set clock_insertion 60
-
-# fastest arrival is a flop straight to the port: ASAP7 DFFHQN clock-to-q is about 34 ps at the
-# fast corner, rounded down
-set_input_delay -min [expr {$clock_insertion + 30}] -clock i_clk $inputs
 
 # the receiving block keeps about 30% of the period for its own logic ahead of its flops
 set_output_delay -max 560 -clock i_clk [all_outputs]
-# the receiving flop may sit right at the port, and its hold time is under 10 ps at the fast corner
-set_output_delay -min [expr {-($clock_insertion + 10)}] -clock i_clk [all_outputs]
+
+# reference register for the minimum delays, the first by name that is not a RAM macro
+set reference {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match "fake*" [get_property [get_cells -of_objects $pin] ref_name]]} continue
+  if {$reference eq "" || [string compare [get_full_name $pin] [get_full_name $reference]] < 0} {
+    set reference $pin
+  }
+}
+
+# the chip clock tree balances the neighbouring flops with this unit's own, so they launch and
+# capture when this unit's registers do. the minimum delays are therefore taken on a second clock
+# of the same port from the clock pin of one register, whose latency follows this unit's own tree
+# at each corner. a single clock cannot carry this, because the reference pin of a port delay
+# applies to its maximum value as well, and the maximum delays keep the ideal edge.
+# clock-to-q at the fast corner is about 34 ps (DFFHQN), and the hold time of a flop under 10 ps
+if {$reference ne ""} {
+  create_clock -name i_clk_hold -period 1876 -add [get_ports i_clk]
+  set_input_delay -min 30 -clock i_clk_hold -reference_pin $reference -add_delay $inputs
+  set_output_delay -min -10 -clock i_clk_hold -reference_pin $reference -add_delay \
+    [all_outputs]
+
+  # the second clock carries hold checks alone, because its setup checks would repeat those of i_clk
+  set_false_path -setup -from [get_clocks i_clk_hold]
+  set_false_path -setup -to [get_clocks i_clk_hold]
+} else {
+  set_input_delay -min 30 -clock i_clk $inputs
+  set_output_delay -min -10 -clock i_clk [all_outputs]
+}

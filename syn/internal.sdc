@@ -7,11 +7,27 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R $inputs
 # an input leaves a flop: ASAP7 DFFHQN clock-to-q at the slow corner is about 90 ps at a light load
 set_input_delay -max 100 -clock i_clk $inputs
 
-# the enclosing unit's flops sit on the same clock tree, so the minimum delays carry its insertion
-# delay at the fast corner, as the unit constraints explain
-set clock_insertion 60
-set_input_delay -min [expr {$clock_insertion + 30}] -clock i_clk $inputs
-
 # an output feeds the next stage's logic, which keeps about a third of the period
 set_output_delay -max 600 -clock i_clk [all_outputs]
-set_output_delay -min [expr {-($clock_insertion + 10)}] -clock i_clk [all_outputs]
+
+# the enclosing unit's flops sit on the same tree as this module's, so the minimum delays are
+# taken from the clock pin of one of its registers on a second clock, as the unit constraints explain
+set reference {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match "fake*" [get_property [get_cells -of_objects $pin] ref_name]]} continue
+  if {$reference eq "" || [string compare [get_full_name $pin] [get_full_name $reference]] < 0} {
+    set reference $pin
+  }
+}
+
+if {$reference ne ""} {
+  create_clock -name i_clk_hold -period 1876 -add [get_ports i_clk]
+  set_input_delay -min 30 -clock i_clk_hold -reference_pin $reference -add_delay $inputs
+  set_output_delay -min -10 -clock i_clk_hold -reference_pin $reference -add_delay \
+    [all_outputs]
+  set_false_path -setup -from [get_clocks i_clk_hold]
+  set_false_path -setup -to [get_clocks i_clk_hold]
+} else {
+  set_input_delay -min 30 -clock i_clk $inputs
+  set_output_delay -min -10 -clock i_clk [all_outputs]
+}
