@@ -35,3 +35,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# the channel store's 96 macros in quads around shared channels, which keeps every leaf of the
+# macro clock tree a few microns long
+ifeq ($(UNIT),apz_chstore)
+export MACRO_PLACEMENT_TCL = $(APZ_ROOT)/syn/macro_quads.tcl
+endif
+
+# the hold clock of the constraints shares the clock port
+export PRE_CTS_TCL = $(APZ_ROOT)/syn/cts_clock_net.tcl

@@ -1,0 +1,51 @@
+# quads of macros around shared channels, with the four clock pins of a quad together
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set core_lx [expr {[$core xMin] / double($dbu)}]
+set core_ly [expr {[$core yMin] / double($dbu)}]
+set core_w [expr {([$core xMax] - [$core xMin]) / double($dbu)}]
+set core_h [expr {([$core yMax] - [$core yMin]) / double($dbu)}]
+
+set macros {}
+foreach inst [$block getInsts] {
+  if {[$inst isBlock]} { lappend macros [$inst getName] }
+}
+set macros [lsort -dictionary $macros]
+set count [llength $macros]
+if {$count == 0} return
+
+set first [$block findInst [lindex $macros 0]]
+set width [expr {[[$first getMaster] getWidth] / double($dbu)}]
+set height [expr {[[$first getMaster] getHeight] / double($dbu)}]
+set channel 12.0
+set gap 4.32
+set pitch_x [expr {2 * $width + $channel + 4.0}]
+set pitch_y [expr {2 * $height + 2 * $gap}]
+set quads [expr {($count + 3) / 4}]
+set columns [expr {max(1, round(sqrt($quads * $pitch_y / $pitch_x)))}]
+set rows [expr {($quads + $columns - 1) / $columns}]
+set array_w [expr {$columns * $pitch_x - 4.0}]
+set array_h [expr {$rows * $pitch_y - $gap}]
+if {$array_w > $core_w - 8.0 || $array_h > $core_h - 8.0} {
+  error "macro quads: $columns x $rows quads of $array_w by $array_h um do not fit the core"
+}
+set origin_x [expr {$core_lx + ($core_w - $array_w) / 2.0}]
+set origin_y [expr {$core_ly + ($core_h - $array_h) / 2.0}]
+puts "macro quads: $count macros in $columns x $rows quads, $array_w by $array_h um"
+
+set index 0
+foreach name $macros {
+  set quad [expr {$index / 4}]
+  set slot [expr {$index % 4}]
+  set qx [expr {$origin_x + ($quad % $columns) * $pitch_x}]
+  set qy [expr {$origin_y + ($quad / $columns) * $pitch_y}]
+  switch $slot {
+    0 { set x $qx; set y $qy; set orient MY }
+    1 { set x $qx; set y [expr {$qy + $height + $gap}]; set orient R180 }
+    2 { set x [expr {$qx + $width + $channel}]; set y $qy; set orient R0 }
+    3 { set x [expr {$qx + $width + $channel}]; set y [expr {$qy + $height + $gap}]; set orient MX }
+  }
+  place_macro -macro_name $name -location [list $x $y] -orientation $orient
+  incr index
+}
