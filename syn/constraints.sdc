@@ -21,11 +21,9 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
   }
 }
 
-# the chip clock tree balances the neighbouring flops with this unit's own, so they launch and
-# capture when this unit's registers do. the minimum delays are therefore taken on a second clock
-# of the same port from the clock pin of one register, whose latency follows this unit's own tree
-# at each corner. a single clock cannot carry this, because the reference pin of a port delay
-# applies to its maximum value as well, and the maximum delays keep the ideal edge.
+# the chip tree balances the neighbouring flops with this unit's own, so the minimum delays start
+# from the clock at one of this unit's registers, on a second clock of the same port. a reference
+# pin on i_clk would move the maximum delays as well, and those keep the ideal edge.
 # clock-to-q at the fast corner is about 34 ps (DFFHQN), and the hold time of a flop under 10 ps
 if {$reference ne ""} {
   create_clock -name i_clk_hold -period 1876 -add [get_ports i_clk]
