@@ -148,7 +148,13 @@ foreach corner $::env(CORNERS) {
     set slack [get_property [lindex $paths 0] slack]
     set tns 0.0
     set failing 0
+
+    # an endpoint checked on both i_clk and the hold clock comes twice, its worst path first
+    set endpoints [dict create]
     foreach path $paths {
+      set endpoint [get_full_name [get_property $path endpoint]]
+      if {[dict exists $endpoints $endpoint]} continue
+      dict set endpoints $endpoint 1
       set path_slack [get_property $path slack]
       if {$path_slack < 0} {
         set tns [expr {$tns + $path_slack}]
@@ -157,7 +163,7 @@ foreach corner $::env(CORNERS) {
     }
     dict set worst $corner $check $slack
     figure [format "%s %s: worst slack %.1f ps, tns %.1f ps, %d failing of %d endpoints, %s" \
-      $corner $check $slack $tns $failing [llength $paths] \
+      $corner $check $slack $tns $failing [dict size $endpoints] \
       [get_full_name [get_property [lindex $paths 0] endpoint]]]
     if {$slack < 0} { fail "$check slack at $corner is negative" }
 
