@@ -11,6 +11,8 @@ TABLE = "dv/mutants/mutants.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
 # survivors proved equivalent: id, top module, its source files
 EQUIVALENT = "dv/mutants/equivalent.tsv"
+# the files copied for each mutant, listed once before the runs
+SOURCES = []
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\n"
 
 # operator list, tried in order of the shuf draw; each rewrites the first match on the line
@@ -105,22 +107,46 @@ def draw(unit, count, test, files):
 
 def run_one(fields):
     start = time.monotonic()
-    status = run_mutant(fields)
+    try:
+        status = run_mutant(fields)
+    except Exception as error:  # noqa: BLE001 -- a mutant that cannot be run fails with its reason
+        status = f"not run ({type(error).__name__}: {error})"
     return status, round(time.monotonic() - start)
+
+
+def source_files():
+    """the files of the tree that a build reads: those git knows, or every file outside the
+    build folder when the tree is no git work tree"""
+    proc = subprocess.run(["git", "ls-files", "-z", "--cached", "--others", "--exclude-standard"],
+                          capture_output=True)
+    if proc.returncode == 0:
+        return [name for name in proc.stdout.decode().split("\0") if name and os.path.isfile(name)]
+    names = []
+    for root, dirs, files in os.walk("."):
+        dirs[:] = [name for name in dirs if name not in ("build", ".git")]
+        names += [os.path.relpath(os.path.join(root, name)) for name in files]
+    return names
+
+
+def copy_tree(work):
+    for name in SOURCES:
+        os.makedirs(os.path.join(work, os.path.dirname(name)), exist_ok=True)
+        shutil.copy2(name, os.path.join(work, name))
 
 
 def run_mutant(fields):
     ident, unit, path, number, kind, old, new, test = fields
     work = os.path.join("build", "mutants", ident)
     shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+    copy_tree(work)
     target = os.path.join(work, path)
     if not apply_fault(target, target, number, old, new):
         return "line gone"
     proc = subprocess.run(["timeout", "1800", "make", "--no-print-directory", "-C", work] +
                           test.split() + ["BUILD=build"], capture_output=True, text=True)
     output = proc.stdout + proc.stderr
-    with open(os.path.join(work, "mutant.log"), "w") as handle:
+    # the log stays beside the copy, and a killed mutant's copy and build are removed for space
+    with open(work + ".log", "w") as handle:
         handle.write(output)
     # a kill needs the testbench to have run: a failed check, an assertion or the cycle watchdog
     ran = re.search(r"\d+ passed, [1-9]\d* failed|watchdog|Assertion failed|%Fatal|"
@@ -131,7 +157,10 @@ def run_mutant(fields):
         return "SURVIVED"
     if proc.returncode == 124:
         return "timeout (no kill)"
-    return "killed" if ran else "no build (no kill)"
+    if not ran:
+        return "no build (no kill)"
+    shutil.rmtree(work, ignore_errors=True)
+    return "killed"
 
 
 def locate(text, number, old):
@@ -189,6 +218,8 @@ def run(units, jobs):
             fields = row.rstrip("\n").split("\t")
             if fields[1] in units:
                 rows.append(fields)
+    global SOURCES
+    SOURCES = source_files()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         results, seconds = zip(*pool.map(run_one, rows)) if rows else ((), ())
     results = list(results)
