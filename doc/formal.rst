@@ -6,8 +6,16 @@ handshakes are proved with SymbiYosys at small sizes. These are the FIFO
 primitive, the ownership of the channel buffers, extrinsic-memory slots and
 decision buffers, the ring index and response counts of the output DMA, the
 order and completeness of the status records, the time from acceptance to
-the record, and the time a cancel and a soft reset may take. ``make formal`` runs every proof and fails on a missing
-tool, a tool error, a counterexample or an undecided proof. It is part of CI.
+the record, and the time a cancel and a soft reset may take.
+
+Every proof is a task of a SymbiYosys file in ``dv/formal``. Proofs that
+share a wrapper are tasks of one file, which names their source files once.
+``records.sby`` holds the record order proof (``order``), the record
+response proof (``live``) and the reachability run of the record proof
+(``cover``). ``make formal`` runs the default tasks of every file one at a
+time and reports each by file and task name (``records_live``). It fails on
+a missing tool, a tool error, a counterexample or an undecided proof, and it
+is part of CI.
 
 Every property of a unit is written as a concurrent assertion at the end of
 its module, under ``ifndef SYNTHESIS``, so the Verilator tests check it as
@@ -317,7 +325,7 @@ codeword gets its record depends on the decode time and on software reading
 the ring, and the record response proof bounds it under bounds on both. The
 controller's cancel
 assertions and ``a_read_owned`` are removed from this proof, because they are
-proved in the controller proof or assumed there. ``make formal-cover`` shows
+proved in the controller proof or assumed there. ``make formal-cover`` runs the ``cover`` task, which shows
 that both a decoded and a lost-to-reset record are reached, at 17 and 22
 cycles from reset. It took 525 s on the loaded machine, most of it spent
 writing the traces, and is not part of CI.
@@ -328,10 +336,11 @@ Record response (``apz_jobmgr``, ``apz_iterctl``, ``apz_dma``)
 Every codeword that the job manager hands out must get its status record
 within a bounded number of cycles, counted from the descriptor take to the
 cycle in which the response to its status burst arrives and the ring write
-index moves. The proof (``live``) compiles the wrapper of the record proof
-with ``RECORD_RESPONSE`` defined, which excludes soft resets and adds a bound
-on every neighbour that the record path waits for. Within the bounds below, a record is written
-within ``B`` = 6,264 cycles of acceptance at the proof's sizes.
+index moves. The proof (``records_live``) compiles the wrapper of the record
+proof with ``RECORD_RESPONSE`` defined, which excludes soft resets and adds a
+bound on every neighbour that the record path waits for. Within the bounds
+below, a record is written within ``B`` = 9,624 cycles of acceptance at the
+proof's sizes, for every iteration limit that the registers accept.
 
 ===========================  ===============================================
 assumption                   bound
@@ -343,7 +352,8 @@ decision buffer unit         reports the CRC of an outer pass that was not
                              cancelled within 2 cycles of its end, is busy
                              until then and idle from then until the next
                              pass
-iteration limit              1 or 2
+iteration limit              1 to ``ITER_LIMIT_MAX`` (16), as the
+                             registers accept it
 front end                    holds a channel buffer for every codeword it
                              holds, and offers its oldest codeword within 4
                              cycles
@@ -377,11 +387,13 @@ it waits for at most one pass of another codeword before each of its own.
 An iteration then costs at most (``P`` + 1) + ``P`` + (``P`` + 5) + ``P`` +
 4 = 30 cycles, counting the wait for the inner SISO, the inner pass, the
 wait for the outer SISO and the decision buffer unit, the outer pass and the
-CRC check. A finished codeword releases its channel buffer within 4 cycles
-and its completion is taken by the idle DMA in the next. With the offer wait
-of the front end, a record follows the previous one, or the first acceptance
-into an empty pipeline, within ``G`` = 4 + 2 + (4 + 1 + ``R``) + 2 × 30 =
-783 cycles (``l_gap_phi``).
+CRC check. The bound counts every iteration that the codeword's own limit
+still allows after the current one at 30 cycles, so the limit ``L`` of the
+oldest codeword enters it as ``L`` × 30. A finished codeword releases its
+channel buffer within 4 cycles and its completion is taken by the idle DMA in
+the next. With the offer wait of the front end, a record follows the previous
+one, or the first acceptance into an empty pipeline, within ``G`` = 4 + 2 +
+(4 + 1 + ``R``) + 16 × 30 = 1,203 cycles (``l_gap_phi``).
 
 At most eight codewords are unreported (three in the front end, four in the
 controller and one in the DMA), so a codeword has at most seven ahead of it.
@@ -409,7 +421,7 @@ write engine, the controller contexts and the CRC check to the bound. The
 assertions of the record proof, of its wrapper and of the units are proved
 there for every trace of its environment, which contains every trace of this
 one, so this proof takes them as assumptions (``chformal -assert2assume``).
-Only the state encoding and size checks stay assertions. Soft resets are
+Only the ``l_`` assertions and the size check stay assertions. Soft resets are
 left out because their records are written by the lost-to-reset path, whose
 timing depends on how often software resets. The soft-reset bounds below are
 proved separately. A hard reset clears every count.

@@ -546,7 +546,7 @@ module apz_records_formal
 
 `ifdef RECORD_RESPONSE
   // bounded response, in the environment above with no soft reset and with bounded neighbours
-  localparam int unsigned ITER_MAX = 2;
+  localparam int unsigned ITER_MAX = ITER_LIMIT_MAX;
   localparam int unsigned PASS_MAX = 3;
   localparam int unsigned CRC_WAIT = 2;
   localparam int unsigned FRONT_WAIT = 4;
@@ -554,8 +554,8 @@ module apz_records_formal
   localparam int unsigned SLAVE_WAIT = 2;
   localparam int unsigned LEN_W = 4;
   localparam int unsigned FETCH_W = LEN_W + 1 + $bits(decbuf_t) + DEC_ADDR_W + DEC_WORD_W / 8;
-  localparam int unsigned PHI_W = 11;
-  localparam int unsigned AGE_W = 14;
+  localparam int unsigned PHI_W = 12;
+  localparam int unsigned AGE_W = 15;
   localparam int unsigned POS_MAX = 8;
 
   // cost of one address, beat or response, and of a beat still to be fetched
@@ -794,7 +794,8 @@ module apz_records_formal
         unreleased = unreleased + 1'b1;
     end
     // full iterations after the current one
-    rest = (head_iters + 1'b1 >= head_limit) ? '0 : PHI_W'(ITER_COST);
+    rest = (head_iters + 1'b1 >= head_limit) ? '0 :
+        PHI_W'(head_limit - head_iters - 1'b1) * PHI_W'(ITER_COST);
     check_left = u_ctl.crc_seen_r ? PHI_W'(1) : PHI_W'(CRC_WAIT + 2) - PHI_W'(out_end_r);
     case (head_state)
       CTX_WAIT_INNER:

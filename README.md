@@ -82,7 +82,7 @@ decodes (Top-level test plan, Extrinsic comparison).
 | M or rate change between jobs with codewords in flight | no codeword in flight corrupted | every record as the model under its own job, on the slot input and through the loopback, on the 25 seeds of the random mix in CI and on the 40 seeds from 100 to 139 of `make mix-seeds` (Top-level test plan, Random mix on further seeds) | `test-top-jobs`, `-jobs-64`, `-jobs-abort`, `-jobs-flush`, `-jobs-gap`, `test-top-drop-order`, `test-top-mix-*`, `make mix-seeds` |
 | Each reset alone, in mid-traffic, and an access in the first cycle after it | as the interface specification gives | pass for the hard reset and the soft reset | `test-top-reset`, `test-top-resets`, `test-top-soft-reset` |
 | Build ranges | NZ_MAX 2 to 8, LLR_W 5 to 8, 4, 8 and 16 engines | every value passes | `make test`, `make sweep` |
-| One status record for every accepted codeword, in acceptance order | always | order and numbering proved by k-induction at small size and asserted in every simulation; a record within 6,264 cycles of acceptance proved at small size without soft resets and under stated bounds on the neighbours of the record path (Formal proofs, Record response), and asserted in every top-level test with the bound computed by the same rules | `make formal`, `test-top-*` |
+| One status record for every accepted codeword, in acceptance order | always | order and numbering proved by k-induction at small size and asserted in every simulation; a record within 9,624 cycles of acceptance proved at small size for every iteration limit up to 16, without soft resets and under stated bounds on the neighbours of the record path (Formal proofs, Record response), and asserted in every top-level test with the bound computed by the same rules | `make formal`, `test-top-*` |
 | Line and branch coverage of the RTL | 90% each | 97.6% of lines (1,732 of 1,775) and 95.1% of branch arms (1,322 of 1,390), 9 exclusions; all 43 cover points of the test plan hit | `make coverage` |
 | Formal proofs | proved at small sizes, a bounded proof with its depth | all nine proof tasks pass by k-induction at depths 3 to 12, none left as a bounded check (Formal proofs, Results) | `make formal` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
@@ -292,11 +292,10 @@ only `LOSS_COUNT`.
   bound is proved for a slave that answers within two cycles, and the ring
   proof assumes a constant `RING_ENTRIES` and a read index that software
   moves by the rules of the interface specification. The record response
-  bound is proved only without soft resets, for an iteration limit of at
-  most 2 and under assumed bounds on the SISO passes, the decision buffer
-  unit, the front end, software and the slave. Its simulation check takes
-  those bounds from the run, so it does not bound the decode time, and it
-  counts a ring read from the write of the entry, so its bound grows in
-  tests whose software leaves entries unread (`test-top-smoke` ends on its
-  own record timeout before the check fires on a DMA that stops taking
-  completions).
+  bound is proved only without soft resets and under assumed bounds on the
+  SISO passes, the decision buffer unit, the front end, software and the
+  slave. Its simulation check takes those bounds from the run, so it does
+  not bound the decode time, and it counts a ring read from the write of
+  the entry, so its bound grows in tests whose software leaves entries
+  unread (`test-top-smoke` ends on its own record timeout before the check
+  fires on a DMA that stops taking completions).
