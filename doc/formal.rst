@@ -8,8 +8,9 @@ decision buffers, the ring index and response counts of the output DMA, the
 order and completeness of the status records, the time from acceptance to
 the record, and the time a cancel and a soft reset may take.
 
-Every proof is a task of a SymbiYosys file in ``dv/formal``. Proofs that
-share a wrapper are tasks of one file, which names their source files once.
+Each proof is a SymbiYosys file in ``dv/formal`` or a task of one. Proofs
+that share a wrapper are tasks of one file, which names their source files
+once.
 ``records.sby`` holds the record order proof (``order``), the record
 response proof (``live``) and the reachability run of the record proof
 (``cover``). ``make formal`` runs the default tasks of every file one at a
@@ -325,9 +326,9 @@ codeword gets its record depends on the decode time and on software reading
 the ring, and the record response proof bounds it under bounds on both. The
 controller's cancel
 assertions and ``a_read_owned`` are removed from this proof, because they are
-proved in the controller proof or assumed there. ``make formal-cover`` runs the ``cover`` task, which shows
-that both a decoded and a lost-to-reset record are reached, at 17 and 22
-cycles from reset. It took 525 s on the loaded machine, most of it spent
+proved in the controller proof or assumed there. ``make formal-cover`` runs
+the ``cover`` task, which shows that both a decoded and a lost-to-reset
+record are reached, at 17 and 22 cycles from reset. It took 525 s on the loaded machine, most of it spent
 writing the traces, and is not part of CI.
 
 Record response (``apz_jobmgr``, ``apz_iterctl``, ``apz_dma``)
@@ -387,11 +388,11 @@ it waits for at most one pass of another codeword before each of its own.
 An iteration then costs at most (``P`` + 1) + ``P`` + (``P`` + 5) + ``P`` +
 4 = 30 cycles, counting the wait for the inner SISO, the inner pass, the
 wait for the outer SISO and the decision buffer unit, the outer pass and the
-CRC check. The bound counts every iteration that the codeword's own limit
-still allows after the current one at 30 cycles, so the limit ``L`` of the
-oldest codeword enters it as ``L`` × 30. A finished codeword releases its
-channel buffer within 4 cycles and its completion is taken by the idle DMA in
-the next. With the offer wait of the front end, a record follows the previous
+CRC check. The bound on the oldest codeword counts 30 cycles for every
+iteration that its own limit still allows after the current one, and ``G``
+is taken at the largest limit. A finished codeword releases its channel
+buffer within 4 cycles and its completion is taken by the idle DMA in the
+next. With the offer wait of the front end, a record follows the previous
 one, or the first acceptance into an empty pipeline, within ``G`` = 4 + 2 +
 (4 + 1 + ``R``) + 16 × 30 = 1,203 cycles (``l_gap_phi``).
 
@@ -421,10 +422,10 @@ write engine, the controller contexts and the CRC check to the bound. The
 assertions of the record proof, of its wrapper and of the units are proved
 there for every trace of its environment, which contains every trace of this
 one, so this proof takes them as assumptions (``chformal -assert2assume``).
-Only the ``l_`` assertions and the size check stay assertions. Soft resets are
-left out because their records are written by the lost-to-reset path, whose
-timing depends on how often software resets. The soft-reset bounds below are
-proved separately. A hard reset clears every count.
+Only the ``l_`` assertions and the size check stay assertions. Soft resets
+are left out because their records are written by the lost-to-reset path,
+whose timing depends on how often software resets. The soft-reset bounds
+below are proved separately. A hard reset clears every count.
 
 Soft reset (``apz_jobmgr`` with ``apz_dma``)
 ********************************************
@@ -694,7 +695,7 @@ including the Yosys front end.
      - none
      - k-induction
      - 8
-     - 2 s, both depths
+     - 2 s and 1 s
      - pass
    * - ``iterctl``
      - decision buffer, slot and channel buffer ownership, record order,
@@ -704,7 +705,7 @@ including the Yosys front end.
        offers
      - k-induction
      - 6
-     - 13 s
+     - 9 s
      - pass
    * - ``chbuf``
      - channel buffer ownership, offer order
@@ -712,7 +713,7 @@ including the Yosys front end.
      - front-end rules, SISO handshake, DMA as above
      - k-induction
      - 6
-     - 20 s
+     - 13 s
      - pass
    * - ``dma``
      - ring index, response counts, record order
@@ -721,25 +722,26 @@ including the Yosys front end.
        order
      - k-induction
      - 12
-     - 20 s
+     - 10 s
      - pass
-   * - ``records``
+   * - ``records_order``
      - one record a codeword, in acceptance order, lost-to-reset range
      - ``apz_jobmgr``, ``apz_iterctl``, ``apz_dma``
      - in-order front end of three codewords, at most 16 unreported, SISO
        handshake, slave and ring reads as above
      - k-induction
      - 5
-     - 43 s
+     - 24 s
      - pass
-   * - ``live``
-     - record within 6,264 cycles of acceptance
+   * - ``records_live``
+     - record within 9,624 cycles of acceptance, iteration limit 1 to 16
      - ``apz_jobmgr``, ``apz_iterctl``, ``apz_dma``
-     - as ``records`` without soft resets, the neighbour bounds of Record
-       response, and the assertions of ``records`` taken as proved
+     - as ``records_order`` without soft resets, the neighbour bounds of
+       Record response, and the assertions of ``records_order`` taken as
+       proved
      - k-induction
      - 3
-     - 292 s
+     - 335 s
      - pass
    * - ``drain_unstalled``
      - drain and soft-reset bounds in unstalled cycles
@@ -747,7 +749,7 @@ including the Yosys front end.
      - slave and ring reads as above, completions in order
      - k-induction
      - 6
-     - 8 s, both tasks
+     - 4 s
      - pass
    * - ``drain_fair``
      - soft-reset bound of 205 cycles
@@ -756,17 +758,22 @@ including the Yosys front end.
        transfer
      - k-induction
      - 6
-     - 8 s, both tasks
+     - 5 s
      - pass
 
-The whole target took 357 s with a load average of about 10 on the eight
-cores, 292 s of it in the record response proof, which is longer than all
+The whole target took 404 s with a load average of about 17 on the eight
+cores, 335 s of it in the record response proof, which is longer than all
 the other proofs together. No faster form of it has been found. The
 ``yices`` engine, tried on an earlier form of the wrapper, had not finished
-after ten minutes.
+after ten minutes, and a depth of 2 also proves but takes as long. Counting
+the iterations left for limits up to 16, where the earlier form allowed at
+most 2, makes the proof 13% to 18% slower. The two forms took 488 s and
+550 s, and 806 s and 950 s, when run side by side on the loaded machine.
 
 The record response proof was checked against two changes in copies of the
-tree. With ``G`` lowered by 300 cycles, and with a DMA that never takes the
-completion of sequence number 1, the induction step fails on ``l_gap_phi``
-within a minute. The first shows that the assumptions leave the induction
-step satisfiable, the second that a record path that stops fails the proof.
+tree. With ``G`` computed for 15 iterations while the limit may be 16 (30
+cycles short), and with a DMA that never takes the completion of sequence
+number 1, the induction step fails on ``l_gap_phi`` within a minute. The
+first shows that the assumptions leave the induction step satisfiable and
+that the bound needs every iteration the limit allows, the second that a
+record path that stops fails the proof.
