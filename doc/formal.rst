@@ -328,8 +328,8 @@ controller's cancel
 assertions and ``a_read_owned`` are removed from this proof, because they are
 proved in the controller proof or assumed there. ``make formal-cover`` runs
 the ``cover`` task, which shows that both a decoded and a lost-to-reset
-record are reached, at 17 and 22 cycles from reset. It took 525 s on the loaded machine, most of it spent
-writing the traces, and is not part of CI.
+record are reached, at 17 and 22 cycles from reset. It took 217 s on the
+loaded machine, most of it spent writing the traces, and is not part of CI.
 
 Record response (``apz_jobmgr``, ``apz_iterctl``, ``apz_dma``)
 ***************************************************************
