@@ -88,9 +88,14 @@ module apz_iterctl
   logic     [  CTX_W:0] count_r;
   logic     [  CTX_W:0] count_nxt;
   logic     [N_CTX-1:0] live;
+  logic     [N_CTX-1:0] held;
 
+  // live codewords, and those holding a slot
   always_comb begin
-    for (int i = 0; i < N_CTX; i++) live[i] = {1'b0, ctx_idx_t'(i - int'(head_r))} < count_r;
+    for (int i = 0; i < N_CTX; i++) begin
+      live[i] = {1'b0, ctx_idx_t'(i - int'(head_r))} < count_r;
+      held[i] = live[i] && ctx_r[i].bound && ctx_r[i].state != CTX_DONE;
+    end
   end
 
   // resources held by live codewords
@@ -107,10 +112,8 @@ module apz_iterctl
     slot_busy = '0;
     dec_bound = '0;
     for (int i = 0; i < N_CTX; i++) begin
-      if (live[i] && ctx_r[i].bound) begin
-        dec_bound[ctx_r[i].dec] = 1'b1;
-        if (ctx_r[i].state != CTX_DONE) slot_busy[ctx_r[i].slot] = 1'b1;
-      end
+      if (live[i] && ctx_r[i].bound) dec_bound[ctx_r[i].dec] = 1'b1;
+      if (held[i]) slot_busy[ctx_r[i].slot] = 1'b1;
     end
     free_slot_any = 1'b0;
     free_slot     = '0;
@@ -143,8 +146,10 @@ module apz_iterctl
   // errors, aborts and watchdog
   logic [N_CTX-1:0] sec_now;
   logic [N_CTX-1:0] ded_now;
+  logic [N_CTX-1:0] abort_match;
   logic [N_CTX-1:0] abort_now;
   logic [N_CTX-1:0] abort_late;
+  logic [N_CTX-1:0] wdog_expired;
   logic [N_CTX-1:0] wdog_now;
   logic [N_CTX-1:0] wdog_late;
   logic [N_CTX-1:0] stopping;
@@ -152,21 +157,16 @@ module apz_iterctl
 
   always_comb begin
     for (int i = 0; i < N_CTX; i++) begin
-      logic held;
       logic slot_events;
       logic chbuf_events;
-      held = live[i] && ctx_r[i].bound && ctx_r[i].state != CTX_DONE;
       // the first inner pass reads whatever the slot holds and ignores it
-      slot_events = held && (i_il_ecc_slot == ctx_r[i].slot) &&
+      slot_events = held[i] && (i_il_ecc_slot == ctx_r[i].slot) &&
           !(ctx_r[i].state == CTX_INNER && ctx_r[i].iters == '0);
-      chbuf_events = held && (i_ch_ecc_buf == ctx_r[i].chbuf);
+      chbuf_events = held[i] && (i_ch_ecc_buf == ctx_r[i].chbuf);
       sec_now[i] = (i_ch_ecc_sec && chbuf_events) || (i_il_ecc_sec && slot_events);
       ded_now[i] = (i_ch_ecc_ded && chbuf_events) || (i_il_ecc_ded && slot_events);
-      abort_now[i] = held && i_abort && (ctx_r[i].desc.job == i_abort_job) && !pass_ended[i];
-      abort_late[i] = held && i_abort && (ctx_r[i].desc.job == i_abort_job) && pass_ended[i];
-      wdog_now[i] = held && wdog_fire[ctx_r[i].slot] && !pass_ended[i];
-      wdog_late[i] = held && wdog_fire[ctx_r[i].slot] && pass_ended[i];
-      stopping[i] = ctx_r[i].stop || ded_now[i] || abort_now[i] || wdog_now[i];
+      abort_match[i] = held[i] && i_abort && (ctx_r[i].desc.job == i_abort_job);
+      wdog_expired[i] = held[i] && wdog_fire[ctx_r[i].slot];
     end
   end
 
@@ -213,6 +213,9 @@ module apz_iterctl
   logic     outer_active_r;
   ctx_idx_t outer_ctx_r;
   logic     out_cancel_sent_r;
+  logic     out_cancelled;
+  logic     inner_stop;
+  logic     outer_stop;
   logic     crc_seen_r;
   logic     crc_pass_r;
   logic     crc_seen_nxt;
@@ -224,18 +227,34 @@ module apz_iterctl
   ctx_idx_t start_outer_ctx;
   logic     take;
   logic     take_direct;
-  logic     abort_hit;
+  logic     binding;
+  logic     rdy_abort;
   logic     rel_any;
   ctx_idx_t rel_ctx;
   logic     pop;
+  logic     head_hands_over;
+  decbuf_t  head_dec;
 
   // an abort or watchdog expiry from the done of an outer pass on waits for the pass's check, so
   // that a pass that ends the decode keeps its result
+  assign out_cancelled = out_cancel_sent_r || o_out_cancel;
+
   always_comb begin
     for (int i = 0; i < N_CTX; i++) begin
       pass_ended[i] = live[i] && (ctx_r[i].state == CTX_CHECK ||
           (ctx_r[i].state == CTX_OUTER && outer_active_r && i_out_done &&
-           (outer_ctx_r == ctx_idx_t'(i)) && !out_cancel_sent_r && !o_out_cancel));
+           (outer_ctx_r == ctx_idx_t'(i)) && !out_cancelled));
+    end
+  end
+
+  assign abort_now  = abort_match & ~pass_ended;
+  assign abort_late = abort_match & pass_ended;
+  assign wdog_now   = wdog_expired & ~pass_ended;
+  assign wdog_late  = wdog_expired & pass_ended;
+
+  always_comb begin
+    for (int i = 0; i < N_CTX; i++) begin
+      stopping[i] = ctx_r[i].stop || ded_now[i] || abort_now[i] || wdog_now[i];
     end
   end
 
@@ -303,18 +322,23 @@ module apz_iterctl
     end
   end
 
-  assign abort_hit = pend_abort_r[0] || (i_abort && (i_rdy_desc.job == i_abort_job));
-  assign take_direct = i_rdy_sync_lost || abort_hit;
+  // codewords of an aborted job or without sync skip the decode
+  assign rdy_abort = pend_abort_r[0] || (i_abort && (i_rdy_desc.job == i_abort_job));
+  assign take_direct = i_rdy_sync_lost || rdy_abort;
   assign o_rdy_ready = (count_r < (CTX_W + 1)'(N_CTX)) &&
       (take_direct || (free_slot_any && free_dec_any));
   assign take = i_rdy_valid && o_rdy_ready;
-  assign crc_hit     = crc_valid && live[outer_ctx_r] && ctx_r[outer_ctx_r].bound &&
+  assign binding = take && !take_direct;
+
+  assign crc_hit = crc_valid && live[outer_ctx_r] && ctx_r[outer_ctx_r].bound &&
       (ctx_r[outer_ctx_r].state == CTX_OUTER || ctx_r[outer_ctx_r].state == CTX_CHECK) &&
       (crc_buf == ctx_r[outer_ctx_r].dec);
 
   // record of the oldest codeword
   assign o_cmp_valid = (count_r != '0) && (ctx_r[head_r].state == CTX_DONE) && !ctx_r[head_r].rel_pend;
   assign pop = o_cmp_valid && i_cmp_ready;
+  assign head_hands_over = ctx_r[head_r].bound && ctx_r[head_r].has_data;
+  assign head_dec = ctx_r[head_r].dec;
 
   always_comb begin
     o_cmp.desc = ctx_r[head_r].desc;
@@ -372,6 +396,16 @@ module apz_iterctl
   logic [N_CTX-1:0] wdog_pend_r;
   logic [N_CTX-1:0] wdog_pend_nxt;
 
+  // decode ends at this check
+  logic [N_CTX-1:0] last_pass;
+
+  always_comb begin
+    for (int i = 0; i < N_CTX; i++) begin
+      last_pass[i] = (ctx_r[i].desc.early_stop && crc_pass_r) ||
+          (ctx_r[i].iters + 1'b1 >= ctx_r[i].desc.iter_limit);
+    end
+  end
+
   // codeword state
   always_comb begin
     iter_t    iters;
@@ -402,7 +436,7 @@ module apz_iterctl
       if (abort_late[i]) abort_pend_nxt[i] = 1'b1;
       if (wdog_now[i]) ctx_nxt[i].wdog = 1'b1;
       if (wdog_late[i]) wdog_pend_nxt[i] = 1'b1;
-      if (stopping[i] && live[i] && ctx_r[i].state != CTX_DONE) ctx_nxt[i].stop = 1'b1;
+      if (stopping[i]) ctx_nxt[i].stop = 1'b1;
     end
 
     // crc of the outer pass
@@ -422,7 +456,7 @@ module apz_iterctl
       end
     end
     if (outer_active_r && i_out_done) begin
-      if (out_cancel_sent_r || o_out_cancel) begin
+      if (out_cancelled) begin
         // decisions of a cancelled outer pass are partly overwritten
         ctx_nxt[outer_ctx_r].has_data = 1'b0;
         ctx_nxt[outer_ctx_r].state    = CTX_DONE;
@@ -439,8 +473,7 @@ module apz_iterctl
         ctx_nxt[i].iters    = iters;
         ctx_nxt[i].crc_ok   = crc_pass_r;
         ctx_nxt[i].has_data = 1'b1;
-        if (ctx_nxt[i].stop || (ctx_r[i].desc.early_stop && crc_pass_r) ||
-            (iters >= ctx_r[i].desc.iter_limit)) begin
+        if (ctx_nxt[i].stop || last_pass[i]) begin
           ctx_nxt[i].state    = CTX_DONE;
           ctx_nxt[i].rel_pend = 1'b1;
         end else if (abort_pend_nxt[i] || wdog_pend_nxt[i]) begin
@@ -475,7 +508,7 @@ module apz_iterctl
 
     // record hand-over, a buffer without decisions comes straight back
     if (pop) begin
-      if (ctx_r[head_r].bound && ctx_r[head_r].has_data) dec_dma_nxt[ctx_r[head_r].dec] = 1'b1;
+      if (head_hands_over) dec_dma_nxt[head_dec] = 1'b1;
       head_nxt  = head_r + 1'b1;
       count_nxt = count_nxt - 1'b1;
     end
@@ -491,8 +524,8 @@ module apz_iterctl
       ctx_nxt[tail].dec   = free_dec;
       if (take_direct) begin
         ctx_nxt[tail].sync_lost = i_rdy_sync_lost;
-        ctx_nxt[tail].aborted   = abort_hit;
-        ctx_nxt[tail].stop      = abort_hit;
+        ctx_nxt[tail].aborted   = rdy_abort;
+        ctx_nxt[tail].stop      = rdy_abort;
         ctx_nxt[tail].state     = CTX_DONE;
         ctx_nxt[tail].rel_pend  = 1'b1;
       end else begin
@@ -588,8 +621,10 @@ module apz_iterctl
   assign o_out_slot = out_slot_r;
   assign o_out_start = out_start_r;
 
-  assign o_in_cancel = inner_active_r && i_in_busy && ctx_r[inner_ctx_r].stop;
-  assign o_out_cancel = outer_active_r && i_out_busy && ctx_r[outer_ctx_r].stop;
+  assign inner_stop = inner_active_r && ctx_r[inner_ctx_r].stop;
+  assign outer_stop = outer_active_r && ctx_r[outer_ctx_r].stop;
+  assign o_in_cancel = inner_stop && i_in_busy;
+  assign o_out_cancel = outer_stop && i_out_busy;
 
   chbuf_t rel_buf_r;
   logic   rel_valid_r;
@@ -614,7 +649,7 @@ module apz_iterctl
       wdog_count_r <= '0;
     end else begin
       for (int s = 0; s < N_SLOT; s++) begin
-        if (take && !take_direct && free_slot == slot_id_t'(s)) wdog_count_r[s] <= '0;
+        if (binding && free_slot == slot_id_t'(s)) wdog_count_r[s] <= '0;
         else if (slot_busy[s] && wdog_count_r[s] != '1) wdog_count_r[s] <= wdog_count_r[s] + 1'b1;
       end
     end
@@ -655,12 +690,8 @@ module apz_iterctl
   logic                      dec_free_r;
   decbuf_t                   dec_free_buf_q;
   cw_result_t                cmp_q;
-  logic                      head_hands_over;
-  decbuf_t                   head_dec;
   logic                      outer_owns;
   logic                      inner_owns;
-  logic                      inner_stop;
-  logic                      outer_stop;
   logic                      seq_known_r;
   seq_t                      acc_next_q;
   seq_t                      rec_next_q;
@@ -682,14 +713,10 @@ module apz_iterctl
   localparam int unsigned CANCEL_ACK = ILV_RD_LAT + 4;
 
   // array elements are read here, because yosys cannot read them inside an assertion
-  assign head_hands_over = ctx_r[head_r].bound && ctx_r[head_r].has_data;
-  assign head_dec = ctx_r[head_r].dec;
   assign outer_owns = ctx_r[outer_ctx_r].bound && ctx_r[outer_ctx_r].state == CTX_OUTER &&
       ctx_r[outer_ctx_r].dec == out_dec_r && ctx_r[outer_ctx_r].slot == out_slot_r;
   assign inner_owns = ctx_r[inner_ctx_r].bound && ctx_r[inner_ctx_r].state == CTX_INNER &&
       ctx_r[inner_ctx_r].slot == in_slot_r && ctx_r[inner_ctx_r].chbuf == in_buf_r;
-  assign inner_stop = inner_active_r && ctx_r[inner_ctx_r].stop;
-  assign outer_stop = outer_active_r && ctx_r[outer_ctx_r].stop;
 
   always_comb begin
     slot_dup = '0;
@@ -734,17 +761,15 @@ module apz_iterctl
 
   // stop flags gained while a completed pass is checked
   always_comb begin
-    logic ends;
     check_wdog     = 1'b0;
     check_abort    = 1'b0;
     flag_unstopped = 1'b0;
     for (int i = 0; i < N_CTX; i++) begin
       if ((ctx_r[i].aborted || ctx_r[i].wdog) && !ctx_r[i].stop) flag_unstopped = 1'b1;
-      ends = crc_seen_r && ((ctx_r[i].desc.early_stop && crc_pass_r) ||
-                            (ctx_r[i].iters + 1'b1 >= ctx_r[i].desc.iter_limit));
       if (live[i] && ctx_r[i].state == CTX_CHECK) begin
-        if (!ctx_r[i].wdog && ctx_nxt[i].wdog && (!crc_seen_r || ends)) check_wdog = 1'b1;
-        if (!ctx_r[i].aborted && ctx_nxt[i].aborted && ends) check_abort = 1'b1;
+        if (!ctx_r[i].wdog && ctx_nxt[i].wdog && (!crc_seen_r || last_pass[i])) check_wdog = 1'b1;
+        if (!ctx_r[i].aborted && ctx_nxt[i].aborted && crc_seen_r && last_pass[i])
+          check_abort = 1'b1;
       end
     end
   end
@@ -820,7 +845,7 @@ module apz_iterctl
 
   a_dec_take_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(take && !take_direct) || (!dec_bound[free_dec] && !dec_dma_r[free_dec]))
+    !binding || (!dec_bound[free_dec] && !dec_dma_r[free_dec]))
   else $error("apz_iterctl: decision buffer bound while owned");
 
   a_dec_writer :
@@ -900,7 +925,7 @@ module apz_iterctl
   else $error("apz_iterctl: both sisos on one slot");
 
   a_slot_take_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take && !take_direct) ||
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !binding ||
       (!slot_busy[free_slot] && !(inner_active_r && (in_slot_r == free_slot)) &&
        !(outer_active_r && (out_slot_r == free_slot))))
   else $error("apz_iterctl: slot bound while a codeword or a pass holds it");
