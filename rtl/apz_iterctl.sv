@@ -688,15 +688,15 @@ module apz_iterctl
   logic                      cmp_stall_r;
   logic                      rdy_stall_r;
   logic                      dec_free_r;
-  decbuf_t                   dec_free_buf_q;
-  cw_result_t                cmp_q;
+  decbuf_t                   dec_free_buf_r;
+  cw_result_t                cmp_r;
   logic                      outer_owns;
   logic                      inner_owns;
   logic                      seq_known_r;
-  seq_t                      acc_next_q;
-  seq_t                      rec_next_q;
-  logic                      in_cancel_q;
-  logic                      out_cancel_q;
+  seq_t                      acc_next_r;
+  seq_t                      rec_next_r;
+  logic                      in_cancel_r;
+  logic                      out_cancel_r;
   logic       [CANCEL_W-1:0] in_stop_age_r;
   logic       [CANCEL_W-1:0] out_stop_age_r;
   logic                      in_late_r;
@@ -785,31 +785,31 @@ module apz_iterctl
       rdy_stall_r <= i_rdy_valid && !o_rdy_ready;
       dec_free_r  <= i_dec_free_valid;
     end
-    cmp_q          <= o_cmp;
-    dec_free_buf_q <= i_dec_free_buf;
+    cmp_r          <= o_cmp;
+    dec_free_buf_r <= i_dec_free_buf;
   end
 
   // expected sequence numbers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) seq_known_r <= 1'b0;
     else if (take) seq_known_r <= 1'b1;
-    if (take) acc_next_q <= i_rdy_desc.seq + 1'b1;
-    if (pop) rec_next_q <= rec_next_q + 1'b1;
-    else if (take && !seq_known_r) rec_next_q <= i_rdy_desc.seq;
+    if (take) acc_next_r <= i_rdy_desc.seq + 1'b1;
+    if (pop) rec_next_r <= rec_next_r + 1'b1;
+    else if (take && !seq_known_r) rec_next_r <= i_rdy_desc.seq;
   end
 
   // stop age and late cancels
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      in_cancel_q    <= 1'b0;
-      out_cancel_q   <= 1'b0;
+      in_cancel_r    <= 1'b0;
+      out_cancel_r   <= 1'b0;
       in_stop_age_r  <= '0;
       out_stop_age_r <= '0;
       in_late_r      <= 1'b0;
       out_late_r     <= 1'b0;
     end else begin
-      in_cancel_q  <= o_in_cancel;
-      out_cancel_q <= o_out_cancel;
+      in_cancel_r  <= o_in_cancel;
+      out_cancel_r <= o_out_cancel;
       if (!inner_stop) in_stop_age_r <= '0;
       else if (in_stop_age_r != '1) in_stop_age_r <= in_stop_age_r + 1'b1;
       if (!outer_stop) out_stop_age_r <= '0;
@@ -840,7 +840,7 @@ module apz_iterctl
   else $error("apz_iterctl: decision buffer handed to the dma twice");
 
   a_dec_returned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !dec_free_r || !dec_dma_r[dec_free_buf_q])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !dec_free_r || !dec_dma_r[dec_free_buf_r])
   else $error("apz_iterctl: decision buffer returned by the dma but still held");
 
   a_dec_take_free :
@@ -854,7 +854,7 @@ module apz_iterctl
   else $error("apz_iterctl: outer pass writes a decision buffer its codeword does not hold");
 
   a_cmp_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !cmp_stall_r || (o_cmp_valid && (o_cmp == cmp_q)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !cmp_stall_r || (o_cmp_valid && (o_cmp == cmp_r)))
   else $error("apz_iterctl: record changed before it was taken");
 
   a_rdy_stable :
@@ -895,12 +895,12 @@ module apz_iterctl
   // record order
   a_take_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(take && seq_known_r) || (i_rdy_desc.seq == acc_next_q))
+    !(take && seq_known_r) || (i_rdy_desc.seq == acc_next_r))
   else $error("apz_iterctl: codeword offered out of sequence order");
 
   a_cmp_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !pop || (seq_known_r && (o_cmp.desc.seq == rec_next_q)))
+    !pop || (seq_known_r && (o_cmp.desc.seq == rec_next_r)))
   else $error("apz_iterctl: record out of acceptance order");
 
   // channel buffers
@@ -932,11 +932,11 @@ module apz_iterctl
 
   // cancel bounds
   a_in_cancel_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !in_cancel_q || o_in_cancel || !i_in_busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !in_cancel_r || o_in_cancel || !i_in_busy)
   else $error("apz_iterctl: inner cancel dropped while the siso is busy");
 
   a_out_cancel_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_cancel_q || o_out_cancel || !i_out_busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_cancel_r || o_out_cancel || !i_out_busy)
   else $error("apz_iterctl: outer cancel dropped while the siso is busy");
 
   a_in_stop_ends :

@@ -335,7 +335,7 @@ module apz_chbuf_formal
         if (u_ctl.live[i]) begin
           assert (int'(u_ctl.ctx_r[i].dec) < N_DECBUF);
           assert (int'(u_ctl.ctx_r[i].chbuf) < N_CHBUF);
-          assert (u_ctl.ctx_r[i].desc.seq == u_ctl.rec_next_q + seq_t'(offset[i]));
+          assert (u_ctl.ctx_r[i].desc.seq == u_ctl.rec_next_r + seq_t'(offset[i]));
           if (!u_ctl.ctx_r[i].bound) assert (u_ctl.ctx_r[i].state == CTX_DONE);
           if (u_ctl.ctx_r[i].state == CTX_INNER)
             assert (u_ctl.inner_active_r && u_ctl.inner_ctx_r == 2'(i));
@@ -348,8 +348,8 @@ module apz_chbuf_formal
       f_out_active : assert (u_ctl.outer_active_r == (out_start || out_start_q || out_busy_q));
       if (u_ctl.count_r != '0) f_seq_known : assert (u_ctl.seq_known_r);
       if (u_ctl.seq_known_r) begin
-        f_seq_next : assert (u_ctl.acc_next_q == u_ctl.rec_next_q + seq_t'(u_ctl.count_r));
-        f_offer_next : assert (u_ctl.acc_next_q == offer_seq_r);
+        f_seq_next : assert (u_ctl.acc_next_r == u_ctl.rec_next_r + seq_t'(u_ctl.count_r));
+        f_offer_next : assert (u_ctl.acc_next_r == offer_seq_r);
       end
       if (u_ctl.inner_active_r)
         f_inner_live :

@@ -176,7 +176,7 @@ module apz_iterctl_formal
       if (i_dec_rd_valid) assume (int'(i_dec_rd_buf) < N_DECBUF && u_ctl.dec_dma_r[i_dec_rd_buf]);
       if (i_dec_valid) assume (u_ctl.outer_active_r && i_dec_buf == out_dec);
       if (i_rdy_valid) assume (int'(i_rdy_buf) < N_CHBUF && !u_ctl.rdy_buf_held);
-      if (i_rdy_valid && u_ctl.seq_known_r) assume (i_rdy_desc.seq == u_ctl.acc_next_q);
+      if (i_rdy_valid && u_ctl.seq_known_r) assume (i_rdy_desc.seq == u_ctl.acc_next_r);
 
       // every accepted codeword not yet taken holds its own channel buffer
       if (i_rdy_valid) assume (u_ctl.pend_count_r != '0);
@@ -197,7 +197,7 @@ module apz_iterctl_formal
         if (u_ctl.live[i]) begin
           assert (int'(u_ctl.ctx_r[i].dec) < N_DECBUF);
           assert (int'(u_ctl.ctx_r[i].chbuf) < N_CHBUF);
-          assert (u_ctl.ctx_r[i].desc.seq == u_ctl.rec_next_q + seq_t'(offset[i]));
+          assert (u_ctl.ctx_r[i].desc.seq == u_ctl.rec_next_r + seq_t'(offset[i]));
           if (!u_ctl.ctx_r[i].bound) assert (u_ctl.ctx_r[i].state == CTX_DONE);
           if (u_ctl.ctx_r[i].state == CTX_INNER)
             assert (u_ctl.inner_active_r && u_ctl.inner_ctx_r == 2'(i));
@@ -209,9 +209,9 @@ module apz_iterctl_formal
       assert (u_ctl.inner_active_r == (in_start || in_start_q || (in_busy_q && !in_done_q)));
       f_out_active : assert (u_ctl.outer_active_r == (out_start || out_start_q || out_busy_q));
       if (u_ctl.in_cancel_count_r != '0)
-        f_in_cancel : assert (u_ctl.in_cancel_q && (u_ctl.inner_stop || in_done_q));
+        f_in_cancel : assert (u_ctl.in_cancel_r && (u_ctl.inner_stop || in_done_q));
       if (u_ctl.out_cancel_count_r != '0)
-        f_out_cancel : assert (u_ctl.out_cancel_q && u_ctl.outer_stop);
+        f_out_cancel : assert (u_ctl.out_cancel_r && u_ctl.outer_stop);
       if (!u_ctl.in_late_r) begin
         f_in_count : assert (u_ctl.in_cancel_count_r <= CANCEL_W'(CANCEL_ACK));
         if (u_ctl.inner_stop)
@@ -225,7 +225,7 @@ module apz_iterctl_formal
       if (rel_valid) f_rel_range : assert (int'(rel_buf) < N_CHBUF);
       if (u_ctl.count_r != '0) f_seq_known : assert (u_ctl.seq_known_r);
       if (u_ctl.seq_known_r)
-        f_seq_next : assert (u_ctl.acc_next_q == u_ctl.rec_next_q + seq_t'(u_ctl.count_r));
+        f_seq_next : assert (u_ctl.acc_next_r == u_ctl.rec_next_r + seq_t'(u_ctl.count_r));
       if (u_ctl.inner_active_r)
         f_inner_live :
         assert (u_ctl.live[u_ctl.inner_ctx_r] && u_ctl.ctx_r[u_ctl.inner_ctx_r].state == CTX_INNER);

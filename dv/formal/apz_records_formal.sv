@@ -504,8 +504,8 @@ module apz_records_formal
         f_offer_count : assert (offer_seq_r == base_r + seq_t'(u_ctl.count_r));
         f_pend_count : assert (seq_t'(u_ctl.pend_count_r) == front_count);
         if (u_ctl.seq_known_r) begin
-          f_rec_next : assert (u_ctl.rec_next_q == base_r);
-          f_acc_next : assert (u_ctl.acc_next_q == offer_seq_r);
+          f_rec_next : assert (u_ctl.rec_next_r == base_r);
+          f_acc_next : assert (u_ctl.acc_next_r == offer_seq_r);
         end
         if (u_ctl.count_r != '0) f_seq_known : assert (u_ctl.seq_known_r);
         for (int i = 0; i < N_CTX; i++) begin
