@@ -625,13 +625,11 @@ by slot), an abort of the codeword's job or the watchdog sets a stop. A stop
 cancels a running pass with a level on ``o_in_cancel`` or ``o_out_cancel``
 until the SISO is done, and ends a waiting codeword at once. An abort or a
 watchdog expiry that comes in the cycle in which an outer pass reports done,
-or while the context is in CHECK, does not set the stop. The expiry is a
-level and sets it once the context leaves CHECK, and the abort is kept in the
-context. A pass that ends
-the decode then keeps its result, and otherwise the check sends the codeword
-to DONE with its flag instead of back to WAIT_INNER. Extrinsic ECC
-events during the first inner pass are ignored, because that pass does not
-use the memory's contents.
+or while the context is in CHECK, does not set the stop. It is held for the
+context until the check instead. A pass that ends the decode then keeps its
+result, and otherwise the check sends the codeword to DONE with its flag
+instead of back to WAIT_INNER. Extrinsic ECC events during the first inner
+pass are ignored, because that pass does not use the memory's contents.
 
 The watchdog counts per slot from the binding of a codeword. A cancel that is
 not acknowledged within 1,024 cycles raises ``o_wdog_stuck``, which stays high
