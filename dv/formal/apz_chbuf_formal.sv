@@ -290,7 +290,7 @@ module apz_chbuf_formal
     if (i_rst_n && started_r) begin
       if (take_rdy)
         f_abort_exact :
-        assert (u_ctl.abort_hit == (ref_abort_r[rdy_buf] ||
+        assert (u_ctl.rdy_abort == (ref_abort_r[rdy_buf] ||
             (i_abort && rdy_desc.job == i_abort_job)));
     end
   end
