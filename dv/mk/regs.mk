@@ -1,17 +1,21 @@
 # registers and job manager: register map, interrupts, counters, job queue, soft-reset sequence
 
-TESTS += test-regs
+# test-regs-queue fails on the design: a job that ends in the cycle of an accepted push hands over
+# to the pushed job without the cycle of acceptance off between two jobs
+TESTS += test-regs test-regs-queue
+KNOWN_FAIL += test-regs-queue
 LINT_TOPS += apz_regs:rtl/apz_ctrl.f apz_jobmgr:rtl/apz_ctrl.f
 
 REGS_DIR := $(BUILD)/regs
 
-$(REGS_DIR)/Vtb_regs: rtl/apz_ctrl.f $(shell cat rtl/apz_ctrl.f) dv/tb/regs/tb_regs.sv
+$(REGS_DIR)/Vtb_regs: rtl/apz_ctrl.f $(shell cat rtl/apz_ctrl.f) dv/tb/regs/tb_regs.sv \
+		dv/tb/regs/tb_regs_queue.svh
 	mkdir -p $(REGS_DIR)
-	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_regs -Mdir $(REGS_DIR) -o Vtb_regs \
+	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_regs -Mdir $(REGS_DIR) -o Vtb_regs -Idv/tb/regs \
 		-f rtl/apz_ctrl.f dv/tb/regs/tb_regs.sv >$(REGS_DIR).build.log 2>&1 \
 		|| (tail -n 30 $(REGS_DIR).build.log; false)
 
-$(call RESULT,test-regs): $(REGS_DIR)/Vtb_regs
+$(call RESULT,test-regs test-regs-queue): $(REGS_DIR)/Vtb_regs
 
 $(REGS_DIR)/regs_header_test: sw/apz_regs.h dv/tb/regs/regs_header_test.c
 	mkdir -p $(REGS_DIR)
@@ -21,3 +25,8 @@ $(REGS_DIR)/regs_header_test: sw/apz_regs.h dv/tb/regs/regs_header_test.c
 test-regs: $(REGS_DIR)/Vtb_regs $(REGS_DIR)/regs_header_test
 	$(REGS_DIR)/regs_header_test
 	$(REGS_DIR)/Vtb_regs +verilator+seed+1 +verilator+rand+reset+2 $(call COV_RUN,$@)
+
+# job ends that meet a push
+.PHONY: test-regs-queue
+test-regs-queue: $(REGS_DIR)/Vtb_regs
+	$(REGS_DIR)/Vtb_regs +queue +verilator+seed+1 +verilator+rand+reset+2 $(call COV_RUN,$@)

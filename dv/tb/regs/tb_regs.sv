@@ -1282,6 +1282,8 @@ module tb_regs;
     wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
   endtask
 
+  `include "tb_regs_queue.svh"
+
   initial begin
     seq_t seq_model;
     logic [31:0] data;
@@ -1301,6 +1303,15 @@ module tb_regs;
     apb(1'b0, A_ID, 32'h0, 4'h0, data, err);
     check(err === 1'b0 && data == 32'h4150_5A01, "ID read in the first cycle after reset");
     check_reset_values("reset");
+
+    // the job queue ends alone
+    if ($test$plusargs("queue")) begin
+      test_queue_ends(seq_model);
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0 || passed == 0) $fatal(1, "tb_regs queue test failed");
+      $finish;
+      wait (1'b0);
+    end
 
     test_rw();
     test_errors();
