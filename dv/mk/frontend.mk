@@ -2,7 +2,7 @@
 
 FRONTEND_TESTS := test-frontend-pstat test-frontend-acq test-frontend-sync test-frontend-drop \
 	test-frontend-ecc test-frontend-slip test-frontend-order test-frontend-order-gap \
-	test-frontend-input test-frontend-thr
+	test-frontend-input test-frontend-thr test-frontend-provisional
 TESTS += $(FRONTEND_TESTS)
 LINT_TOPS += apz_ingest:rtl/apz_frontend.f apz_pstat:rtl/apz_frontend.f apz_chstore:rtl/apz_frontend.f
 
@@ -10,7 +10,8 @@ FRONTEND_DIR := $(BUILD)/frontend
 FRONTEND_MODEL := $(MODEL_SRCS)
 FRONTEND_TB := dv/tb/apz_model_pkg.sv dv/tb/frontend/tb_frontend.sv
 FRONTEND_DEPS := rtl/apz_frontend.f $(shell cat rtl/apz_frontend.f) $(FRONTEND_TB) \
-	dv/tb/frontend/tb_frontend_tests.svh $(FRONTEND_MODEL) $(wildcard dv/model/*.h)
+	dv/tb/frontend/tb_frontend_tests.svh dv/tb/frontend/tb_frontend_edges.svh $(FRONTEND_MODEL) \
+	$(wildcard dv/model/*.h)
 FRONTEND_RUN := +verilator+seed+7 +verilator+rand+reset+2
 
 # every NZ_MAX of the tested range; the suite runs the default and the ends
@@ -89,3 +90,7 @@ test-frontend-thr:
 test-frontend-acq-every:
 	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
 	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=acq +every_offset +seed=5 $(FRONTEND_RUN) $(call COV_RUN,$@)
+
+test-frontend-provisional:
+	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
+	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=provisional +seed=13 $(FRONTEND_RUN) $(call COV_RUN,$@)

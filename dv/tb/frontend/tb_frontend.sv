@@ -658,6 +658,7 @@ module tb_frontend;
 
   // tests
   `include "tb_frontend_tests.svh"
+  `include "tb_frontend_edges.svh"
 
   initial begin
     string test;
@@ -689,6 +690,7 @@ module tb_frontend;
       "order-gap": test_order_gap(seed);
       "input": test_input_switch(seed);
       "thr":   test_thresholds(seed);
+      "provisional": test_provisional_fill(seed);
       default: check(1'b0, {"unknown test ", test});
     endcase
 

@@ -300,6 +300,7 @@ module tb_iterctl;
   int                 early_one;
   int                 lost;
   bit                 out_deaf;
+  bit                 in_deaf;
 
   // decision word as the dma sees it, from the expected bits
   function automatic logic [DEC_WORD_W-1:0] expected_word(input int c, input int w);
@@ -491,7 +492,8 @@ module tb_iterctl;
     if (!in_active) return;
     if (in_cancel && !in_cancelled) begin
       in_cancelled   = 1'b1;
-      in_cancel_left = $urandom_range(3, 30);
+      in_cancel_left = in_deaf ? -1 : $urandom_range(3, 30);
+      if (in_deaf) in_left = -1;
     end
     if (in_left == in_inject_at) begin
       ch_ecc_ded <= 1'b1;
@@ -747,6 +749,8 @@ module tb_iterctl;
     check(idle, $sformatf("%s: controller idle afterwards", phase));
   endtask
 
+  `include "tb_iterctl_edges.svh"
+
   initial begin
     int seed;
     int first;
@@ -764,6 +768,7 @@ module tb_iterctl;
     early_one = 0;
     lost = 0;
     out_deaf = 1'b0;
+    in_deaf = 1'b0;
     chbuf_used = '0;
     in_active = 1'b0;
     out_active = 1'b0;
@@ -807,6 +812,16 @@ module tb_iterctl;
     wdog_cycles = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+
+    // stops that meet the check of a pass, and stuck sisos
+    if ($test$plusargs("edges")) begin
+      test_edges();
+      $display("%0d codewords", n_cw);
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0 || passed == 0) $fatal(1, "tb_iterctl: failures");
+      $finish;
+      wait (1'b0);
+    end
 
     // normal decoding: limits, early stop at iteration 1, overflow and sync-lost codewords
     plan_cw(1, RATE_1_2, 4, 1'b1, 1);
