@@ -2,7 +2,7 @@
 # the default parameters, the narrowest widths and the widest widths, and in the sweep at the
 # NZ_MAX values between
 
-TESTS += test-inner
+TESTS += test-inner test-inner-cancel
 LINT_TOPS += apz_inner_siso:rtl/apz_inner_siso.f
 
 INNER_DIR := $(BUILD)/inner
@@ -20,14 +20,15 @@ INNER_RUN := +verilator+seed+3 +verilator+rand+reset+2
 SWEEP_TESTS += $(addprefix test-inner-,$(INNER_SWEEP_VARIANTS))
 
 $(INNER_DIR)/%/Vtb_inner: rtl/apz_inner_siso.f $(shell cat rtl/apz_inner_siso.f) \
-		dv/tb/inner/tb_inner.sv dv/tb/apz_model_pkg.sv $(MODEL_SRCS)
+		dv/tb/inner/tb_inner.sv dv/tb/inner/tb_inner_cancel.svh dv/tb/apz_model_pkg.sv $(MODEL_SRCS)
 	mkdir -p $(INNER_DIR)/$*
 	$(VERILATOR) $(VSIM_FLAGS) $(INNER_DEFINES_$*) --top-module tb_inner -Mdir $(INNER_DIR)/$* \
-		-o Vtb_inner -f rtl/apz_inner_siso.f dv/tb/apz_model_pkg.sv dv/tb/inner/tb_inner.sv \
+		-Idv/tb/inner -o Vtb_inner -f rtl/apz_inner_siso.f dv/tb/apz_model_pkg.sv dv/tb/inner/tb_inner.sv \
 		$(abspath $(MODEL_SRCS)) -CFLAGS "-I$(abspath $(MODEL_INC))" >$(INNER_DIR)/$*.build.log 2>&1 \
 		|| (tail -n 30 $(INNER_DIR)/$*.build.log; false)
 
 $(call RESULT,test-inner): $(foreach v,$(INNER_VARIANTS),$(INNER_DIR)/$(v)/Vtb_inner)
+$(call RESULT,test-inner-cancel): $(INNER_DIR)/base/Vtb_inner
 $(call RESULT,$(addprefix test-inner-,$(INNER_SWEEP_VARIANTS))): \
 	$(BUILD)/logs/test-inner-%.result: $(INNER_DIR)/%/Vtb_inner
 
@@ -41,3 +42,7 @@ test-inner: $(foreach v,$(INNER_VARIANTS),$(INNER_DIR)/$(v)/Vtb_inner)
 
 $(addprefix test-inner-,$(INNER_VARIANTS) $(INNER_SWEEP_VARIANTS)): test-inner-%: $(INNER_DIR)/%/Vtb_inner
 	$< $(INNER_RUN) $(call COV_RUN,$@)
+
+# a cancel while a pass initialises
+test-inner-cancel: $(INNER_DIR)/base/Vtb_inner
+	$< +cancel_init $(INNER_RUN) $(call COV_RUN,$@)

@@ -157,6 +157,7 @@ module tb_inner;
   int cycle;
   int compared;
   int saturated;
+  bit cancel_in_init;
 
   function automatic void fail(input string msg);
     pass_errors++;
@@ -300,6 +301,7 @@ module tb_inner;
     checking = 1'b1;
     @(negedge clk);
     start  = 1'b0;
+    if (cancel_in_init) cancel = 1'b1;
 
     waited = 0;
     while (!done) begin
@@ -313,7 +315,7 @@ module tb_inner;
       end
       @(negedge clk);
       waited++;
-      if (cancel_at > 0 && waited > cancel_at + 1) begin
+      if ((cancel_at > 0 || cancel_in_init) && waited > cancel_at + 1) begin
         if (ch_rd_valid || il_rd_valid || il_wr_valid) begin
           fail("request issued after the cancel");
         end
@@ -334,7 +336,7 @@ module tb_inner;
     if (busy) fail("busy after done");
 
     // every entry written exactly once, and read once before it unless first
-    if (cancel_at == 0) begin
+    if (cancel_at == 0 && !cancel_in_init) begin
       for (int k = 1; k < symbols_of(m); k++) begin
         if (apz_m_dbg_inner_alpha(h, p, k) == int'(SM_MAX)) saturated++;
         if (apz_m_dbg_inner_beta(h, p, k) == int'(SM_MAX)) saturated++;
@@ -405,6 +407,8 @@ module tb_inner;
     for (int c = 0; c < 2; c++) apz_m_free(h[c]);
   endtask
 
+  `include "tb_inner_cancel.svh"
+
   initial begin
     rst_n = 1'b0;
     start = 1'b0;
@@ -423,6 +427,17 @@ module tb_inner;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
+    cancel_in_init = 1'b0;
+
+    // cancel while a pass initialises, at every order
+    if ($test$plusargs("cancel_init")) begin
+      for (int m = 4; m <= 7; m++) run_init_cancel(m, 700 + m, m % 2);
+      $display("%0d extrinsics compared", compared);
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0 || passed == 0) $fatal(1, "inner siso cancel test failed");
+      $finish;
+      wait (1'b0);
+    end
 
     // budgets: one pass of the segment length, one window and the pipelines
     run_mode(4, 101, 0, 3000, 100, 0, 1050);
