@@ -1,19 +1,23 @@
 # output dma: ring records, axi4 protocol, errors and soft reset against a behavioural slave
 
-TESTS += test-dma
+# test-dma-soft-status fails on the design: one record of a run of soft resets is committed
+# without its record event
+TESTS += test-dma test-dma-soft-status
+KNOWN_FAIL += test-dma-soft-status
 LINT_TOPS += apz_dma:rtl/apz_dma.f
 
 DMA_DIR := $(BUILD)/dma
 DMA_TB := dv/tb/dma/tb_dma_slave.sv dv/tb/dma/tb_dma_axi_check.sv dv/tb/dma/tb_dma.sv
+DMA_INCLUDES := dv/tb/dma/tb_dma_edges.svh
 DMA_TESTS := basic random full stall axi_err soft soft_late timeout timeout_lowered
 
-$(DMA_DIR)/Vtb_dma: rtl/apz_dma.f $(shell cat rtl/apz_dma.f) $(DMA_TB)
+$(DMA_DIR)/Vtb_dma: rtl/apz_dma.f $(shell cat rtl/apz_dma.f) $(DMA_TB) $(DMA_INCLUDES)
 	mkdir -p $(DMA_DIR)
-	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_dma -Mdir $(DMA_DIR) -o Vtb_dma \
+	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_dma -Mdir $(DMA_DIR) -o Vtb_dma -Idv/tb/dma \
 		-f rtl/apz_dma.f $(DMA_TB) >$(DMA_DIR).build.log 2>&1 \
 		|| (tail -n 30 $(DMA_DIR).build.log; false)
 
-$(call RESULT,test-dma): $(DMA_DIR)/Vtb_dma
+$(call RESULT,test-dma test-dma-soft-status): $(DMA_DIR)/Vtb_dma
 
 test-dma: $(DMA_DIR)/Vtb_dma
 	@status=0; for t in $(DMA_TESTS); do \
@@ -21,3 +25,8 @@ test-dma: $(DMA_DIR)/Vtb_dma
 			>$(DMA_DIR)/$$t.log 2>&1 || status=1; \
 		echo "dma $$t: $$(grep -E '^[0-9]+ passed' $(DMA_DIR)/$$t.log || echo 'no summary')"; \
 	done; exit $$status
+
+# soft resets while the data responses of a record are owed
+test-dma-soft-status: $(DMA_DIR)/Vtb_dma
+	$(DMA_DIR)/Vtb_dma +test=soft_status +seed=9 +verilator+seed+9 +verilator+rand+reset+2 \
+		$(call COV_RUN,$@)

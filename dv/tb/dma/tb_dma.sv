@@ -618,6 +618,8 @@ module tb_dma;
     b_max  = int'($urandom_range(60));
   endfunction
 
+  `include "tb_dma_edges.svh"
+
   string test_name;
   int unsigned seed = 1;
 
@@ -648,6 +650,7 @@ module tb_dma;
       "soft_late": run_soft_late();
       "timeout": run_timeout();
       "timeout_lowered": run_timeout_lowered();
+      "soft_status": run_soft_status();
       default: check(1'b0, {"unknown test ", test_name});
     endcase
     finish_test();

@@ -1,0 +1,24 @@
+// soft resets requested while the responses of a record's data bursts are still owed, so that the
+// drain meets the status write of that record
+task automatic run_soft_status();
+  cfg_entries = 16'd8;
+  hard_reset(1'b1);
+  for (int round = 0; round < 24; round++) begin
+    aw_pct = 100;
+    w_pct  = 100;
+    b_min  = 20;
+    b_max  = 40 + int'($urandom_range(40));
+    sw_pct = 100;
+    traffic(3 + int'($urandom_range(4)), 100);
+    wait_cycles(20 + int'($urandom_range(400)));
+    soft_reset(round % 2 == 1);
+  end
+  b_min = 0;
+  b_max = 10;
+  traffic(6, 60);
+  wait_all_reported(200000);
+  check(lost_seen > 0, "lost-to-reset records written");
+  check(record_events == next_seq, $sformatf("one record event per record, %0d events for %0d records",
+                                            record_events, next_seq));
+  check(int'(oldest) == next_seq, "oldest unreported after the last record");
+endtask
