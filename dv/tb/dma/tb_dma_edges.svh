@@ -1,5 +1,4 @@
-// soft resets requested while the responses of a record's data bursts are still owed, so that the
-// drain meets the status write of that record
+// soft resets requested while the responses of a record's data bursts are still owed
 task automatic run_soft_status();
   cfg_entries = 16'd8;
   hard_reset(1'b1);
