@@ -1993,6 +1993,67 @@ both rates, against the model configured alike, and ``test-top-overflow-nz2``
 and ``test-top-overflow-nz8`` run the overflow test at M = 16 in them. They are
 compiled without C++ optimization, because each runs two short tests.
 
+Rare cases in the unit testbenches
+**********************************
+
+These tests run the unit testbenches on cases that the suite had left out and
+that the top-level tests can reach only by chance. Each runs a binary that
+another unit test already builds, with a run argument that selects the case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 18 12
+
+   * - test
+     - checks
+     - covers
+     - status
+   * - ``test-regs-queue``
+     - A push in the access cycle of the count end of the only job held, a
+       ``JOB_CMD`` write with ``FLUSH`` and ``PUSH``, and one with ``ABORT``
+       of the head id and ``PUSH``. Each ends the old job with its id and
+       ``LAST_END``, sets ``JOB_END`` without ``JOB_REJECT``, keeps acceptance
+       off for at least one cycle (count end and flush) and then offers the
+       pushed job alone at the head, with its own settings and the next
+       sequence number.
+     - Job queue: a job that ends in the cycle of a push
+     - known issue: the pushed job is offered in the cycle after the old
+       job's last, with no cycle of acceptance off
+   * - ``test-iterctl-edges``
+     - An abort or watchdog expiry 3 to 12 cycles after the done of outer
+       pass 1, on a codeword that passes at that pass (result kept, no stop
+       flag) and on one that never passes (stopped after one outer pass). A
+       double-bit error then cancels an inner pass and, in a second run, an
+       outer pass whose SISO never answers. The stuck flag rises 1,024 to
+       1,028 cycles after the cancel, stays high for 2,100 cycles with no
+       record, and the datapath reset clears it before two more codewords
+       decode.
+     - Stop after a completed pass; cancel not acknowledged by either SISO
+     - passes
+   * - ``test-frontend-provisional``
+     - The job's descriptor is withdrawn for three cycles while the
+       provisional codeword behind the first marker is still filling, and the
+       controller takes no codeword. That codeword leaves no record, no
+       codeword is dropped, so its buffer was freed, and the next three are
+       offered as the model gives them, with one lock and no loss.
+     - Job end while a provisional codeword fills
+     - passes
+   * - ``test-inner-cancel``
+     - At every M, a cancel in the cycle after the start of a first pass. No
+       request follows the cancel, done comes within 8 cycles, and a first
+       and a second pass on the same slot then match the model's extrinsics.
+     - Cancel while a pass initialises
+     - passes
+   * - ``test-dma-soft-status``
+     - 24 soft resets, each requested while the responses of a record's data
+       bursts are owed (responses delayed by 20 to 80 cycles), with the
+       lost-to-reset records checked as in ``test-dma``. Every record is
+       read by software with its bytes, and one record event is counted for
+       every record.
+     - Soft reset while data responses are owed
+     - known issue: on seed 9 one record is committed without its record
+       event (100 events for 101 records)
+
 Coverage
 ********
 
@@ -2137,8 +2198,12 @@ SISO's package, ``mode_symbols``, ``mode_segments``, ``mode_frame_beats`` and
 functions run with every M, and Verilator counts each call of the function, but
 it counts none of these items, so 33 lines and 33 arms read as not hit. They are
 not excluded. The second group is the saturation arms of the inner SISO's
-argument and offset clamps and metric and LLR saturation and of the outer ACS,
-which the test inputs do not reach.
+argument and offset clamps and metric and LLR saturation, of the outer ACS,
+engine and recursion, and the 16-bank address split of the extrinsic memory.
+Each of these arms is an ``if`` whose only statement is a ``return``, and the
+C++ that Verilator generates for it holds no increment of its counter in any
+build, so it reads as not hit whatever the inputs. The inner SISO test does
+drive alpha and beta to their positive limit, and it fails when none does.
 
 Testbench components
 ********************
