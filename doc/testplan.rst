@@ -2039,9 +2039,10 @@ another unit test already builds, with a run argument that selects the case.
      - Job end while a provisional codeword fills
      - passes
    * - ``test-inner-cancel``
-     - At every M, a cancel in the cycle after the start of a first pass. No
-       request follows the cancel, done comes within 8 cycles, and a first
-       and a second pass on the same slot then match the model's extrinsics.
+     - At every M, a one-cycle cancel in the cycle after the start of a first
+       pass. No request follows the cancel, done comes within 8 cycles, and a
+       first and a second pass on the same slot then match the model's
+       extrinsics.
      - Cancel while a pass initialises
      - passes
    * - ``test-dma-soft-status``

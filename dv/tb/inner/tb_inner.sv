@@ -315,6 +315,7 @@ module tb_inner;
       end
       @(negedge clk);
       waited++;
+      if (cancel_in_init) cancel = 1'b0;
       if ((cancel_at > 0 || cancel_in_init) && waited > cancel_at + 1) begin
         if (ch_rd_valid || il_rd_valid || il_wr_valid) begin
           fail("request issued after the cancel");

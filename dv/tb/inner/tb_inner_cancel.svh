@@ -1,5 +1,5 @@
-// a cancel in the cycle after the start, while the pass initialises, and a fresh first pass on
-// the same slot behind it
+// a one-cycle cancel in the cycle after the start, while the pass initialises, and a fresh first
+// pass on the same slot behind it
 task automatic run_init_cancel(input int m, input int seed, input int rate23);
   int h;
   int scale;
