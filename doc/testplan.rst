@@ -2054,6 +2054,15 @@ another unit test already builds, with a run argument that selects the case.
      - Soft reset while data responses are owed
      - known issue: on seed 9 one record is committed without its record
        event (100 events for 101 records)
+   * - ``test-dma-soft-resp``, ``test-dma-soft-resp-9``
+     - 12 soft resets, each requested from three cycles before to two cycles
+       after the response to the last data burst of a record returns (every
+       response 60 cycles after its burst), so that the record's status write
+       meets the drain. The checks are those of ``test-dma-soft-status``,
+       with the decision buffers returned only by their owner.
+     - Status write of a record at the start of a soft reset
+     - seed 5 passes. Known issue on seed 9: a decision buffer is returned
+       after the datapath reset, when the DMA no longer owns it
 
 Coverage
 ********

@@ -1,9 +1,11 @@
 # output dma: ring records, axi4 protocol, errors and soft reset against a behavioural slave
 
 # test-dma-soft-status fails on the design: one record of a run of soft resets is committed
-# without its record event
-TESTS += test-dma test-dma-soft-status
-KNOWN_FAIL += test-dma-soft-status
+# without its record event. test-dma-soft-resp-9 fails as well: a decision buffer is returned
+# after the datapath reset, when the dma no longer owns it.
+DMA_EDGE_TESTS := test-dma-soft-status test-dma-soft-resp test-dma-soft-resp-9
+TESTS += test-dma $(DMA_EDGE_TESTS)
+KNOWN_FAIL += test-dma-soft-status test-dma-soft-resp-9
 LINT_TOPS += apz_dma:rtl/apz_dma.f
 
 DMA_DIR := $(BUILD)/dma
@@ -17,7 +19,7 @@ $(DMA_DIR)/Vtb_dma: rtl/apz_dma.f $(shell cat rtl/apz_dma.f) $(DMA_TB) $(DMA_INC
 		-f rtl/apz_dma.f $(DMA_TB) >$(DMA_DIR).build.log 2>&1 \
 		|| (tail -n 30 $(DMA_DIR).build.log; false)
 
-$(call RESULT,test-dma test-dma-soft-status): $(DMA_DIR)/Vtb_dma
+$(call RESULT,test-dma $(DMA_EDGE_TESTS)): $(DMA_DIR)/Vtb_dma
 
 test-dma: $(DMA_DIR)/Vtb_dma
 	@status=0; for t in $(DMA_TESTS); do \
@@ -29,4 +31,13 @@ test-dma: $(DMA_DIR)/Vtb_dma
 # soft resets while the data responses of a record are owed
 test-dma-soft-status: $(DMA_DIR)/Vtb_dma
 	$(DMA_DIR)/Vtb_dma +test=soft_status +seed=9 +verilator+seed+9 +verilator+rand+reset+2 \
+		$(call COV_RUN,$@)
+
+# soft resets from three cycles before to two after the last data response of a record
+test-dma-soft-resp: $(DMA_DIR)/Vtb_dma
+	$(DMA_DIR)/Vtb_dma +test=soft_resp +seed=5 +verilator+seed+5 +verilator+rand+reset+2 \
+		$(call COV_RUN,$@)
+
+test-dma-soft-resp-9: $(DMA_DIR)/Vtb_dma
+	$(DMA_DIR)/Vtb_dma +test=soft_resp +seed=9 +verilator+seed+9 +verilator+rand+reset+2 \
 		$(call COV_RUN,$@)

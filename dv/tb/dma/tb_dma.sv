@@ -651,6 +651,7 @@ module tb_dma;
       "timeout": run_timeout();
       "timeout_lowered": run_timeout_lowered();
       "soft_status": run_soft_status();
+      "soft_resp": run_soft_resp();
       default: check(1'b0, {"unknown test ", test_name});
     endcase
     finish_test();
