@@ -2046,11 +2046,11 @@ another unit test already builds, with a run argument that selects the case.
      - Cancel while a pass initialises
      - passes
    * - ``test-dma-soft-status``
-     - 24 soft resets, each requested while the responses of a record's data
-       bursts are owed (responses delayed by 20 to 80 cycles), with the
-       lost-to-reset records checked as in ``test-dma``. Every record is
-       read by software with its bytes, and one record event is counted for
-       every record.
+     - 24 soft resets at random points of a traffic whose write responses
+       return 20 to 80 cycles after their bursts, so that most meet owed
+       responses, with the lost-to-reset records checked as in ``test-dma``.
+       Every record is read by software with its bytes, and one record event
+       is counted for every record.
      - Soft reset while data responses are owed
      - known issue: on seed 9 one record is committed without its record
        event (100 events for 101 records)
@@ -2059,7 +2059,7 @@ another unit test already builds, with a run argument that selects the case.
        after the response to the last data burst of a record returns (every
        response 60 cycles after its burst), so that the record's status write
        meets the drain. The checks are those of ``test-dma-soft-status``,
-       with the decision buffers returned only by their owner.
+       and a decision buffer is returned only while the DMA owns it.
      - Status write of a record at the start of a soft reset
      - seed 5 passes. Known issue on seed 9: a decision buffer is returned
        after the datapath reset, when the DMA no longer owns it
