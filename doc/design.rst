@@ -543,14 +543,16 @@ assertions check every crossbar for conflicts and that the two sides never use
 one slot at once. The checker ``apz_ileave_check`` tracks in simulation that
 every entry is read in a pass before it is written. It is kept with the
 testbenches in ``dv/tb/ileave`` and bound into ``apz_ileave`` by every
-testbench that holds the extrinsic memory. A first inner pass reads nothing, so
-it is not checked. Its first write is told apart from that of a pass that
-reads by the inner reads of the slot. A pass that reads is still reading when
-it writes for the first time, while a first pass runs its forward recursion
-over a whole window without reads before its first write. A first write with
-no inner read of the slot in the last ``WIN_LEN`` cycles therefore starts an
-unchecked pass, also when it follows a pass that was cancelled after some
-reads and before its first write.
+testbench that holds the extrinsic memory. It computes the entry positions
+from the bank and address of each lane in the first stage, and the pass starts
+from the request ports. A first inner pass reads nothing, so it is not
+checked. Its first write is told apart from that of a pass that reads by the
+inner reads of the slot. A pass that reads is still reading when it writes for
+the first time, while a first pass runs its forward recursion over a whole
+window without reads before its first write. A first write with no inner read
+of the slot in the last ``WIN_LEN`` cycles therefore starts an unchecked pass,
+also when it follows a pass that was cancelled after some reads and before its
+first write.
 
 Packed banks
 ============

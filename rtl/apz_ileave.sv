@@ -512,41 +512,14 @@ module apz_ileave
   assign o_ecc_slot = ecc_slot_r;
 
 `ifndef SYNTHESIS
-  // read-before-write tracking per entry, simulation only, read by the checker that the
-  // testbenches bind here, so lint sees it unread
-  /* verilator lint_off UNUSEDSIGNAL */
-  pos_t [IL_LANES-1:0] in_rd_pos_a;
-  pos_t [IL_LANES-1:0] in_wr_pos_a;
-  pos_t [OL_LANES-1:0] ol_rd_pos_a;
-  pos_t [OL_LANES-1:0] ol_wr_pos_a;
-  logic                ir_a_first_r;
-  logic                or_a_first_r;
-  logic                ol_wr_range;
+  logic ol_wr_range;
 
   always_comb begin
-    for (int n = 0; n < IL_LANES; n++) begin
-      in_rd_pos_a[n] = join_pos(ir_a_addr_r[n], ir_a_bank_r[n]);
-      in_wr_pos_a[n] = join_pos(iw_a_addr_r[n], iw_a_bank_r[n]);
-    end
-    for (int n = 0; n < OL_LANES; n++) begin
-      ol_rd_pos_a[n] = join_pos(or_a_addr_r[n], or_a_bank_r[n]);
-      ol_wr_pos_a[n] = join_pos(ow_a_addr_r[n], ow_a_bank_r[n]);
-    end
     ol_wr_range = 1'b1;
     for (int n = 0; n < OL_LANES; n++) begin
       if (ol_wr_en[n] && (i_ol_wr_pos[n/2][n%2] >= pos_t'(N_CODED))) ol_wr_range = 1'b0;
     end
   end
-
-  // the first write of an inner pass is the end of window 0 of segment 0
-  logic iw_a_first_r;
-
-  always_ff @(posedge i_clk) begin
-    iw_a_first_r <= i_in_wr_valid && (i_in_wr_sym[0] == sym_idx_t'(WIN_LEN - 1));
-    ir_a_first_r <= i_in_rd_valid && (i_in_rd_sym[0] == '0);
-    or_a_first_r <= i_ol_rd_valid && (i_ol_rd_step == '0);
-  end
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // bank conflicts
   a_inner_read_banks :

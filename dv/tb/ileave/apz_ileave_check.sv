@@ -3,26 +3,71 @@ module apz_ileave_check
 #(
     parameter int unsigned OL_LANES = 2 * N_OUTER
 ) (
-    input logic                    i_clk,
-    input logic                    i_rst_n,
-    input logic     [IL_LANES-1:0] i_in_rd_en,
-    input slot_id_t                i_in_rd_slot,
-    input pos_t     [IL_LANES-1:0] i_in_rd_pos,
-    input logic                    i_in_rd_new,
-    input logic     [IL_LANES-1:0] i_in_wr_en,
-    input logic                    i_in_wr_new,
-    input slot_id_t                i_in_wr_slot,
-    input pos_t     [IL_LANES-1:0] i_in_wr_pos,
-    input logic     [OL_LANES-1:0] i_ol_rd_en,
-    input slot_id_t                i_ol_rd_slot,
-    input pos_t     [OL_LANES-1:0] i_ol_rd_pos,
-    input logic                    i_ol_rd_new,
-    input logic     [OL_LANES-1:0] i_ol_wr_en,
-    input slot_id_t                i_ol_wr_slot,
-    input pos_t     [OL_LANES-1:0] i_ol_wr_pos
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // requests at the ports
+    input logic                    i_in_rd_valid,
+    input sym_idx_t [MAX_SEGS-1:0] i_in_rd_sym,
+    input logic                    i_in_wr_valid,
+    input sym_idx_t [MAX_SEGS-1:0] i_in_wr_sym,
+    input logic                    i_ol_rd_valid,
+    input step_t                   i_ol_rd_step,
+
+    // stage a of the four request streams
+    input logic     [IL_LANES-1:0]                 i_in_rd_en,
+    input slot_id_t                                i_in_rd_slot,
+    input logic     [IL_LANES-1:0][   BANK_AW-1:0] i_in_rd_addr,
+    input logic     [IL_LANES-1:0][BANK_IDX_W-1:0] i_in_rd_bank,
+    input logic     [IL_LANES-1:0]                 i_in_wr_en,
+    input slot_id_t                                i_in_wr_slot,
+    input logic     [IL_LANES-1:0][   BANK_AW-1:0] i_in_wr_addr,
+    input logic     [IL_LANES-1:0][BANK_IDX_W-1:0] i_in_wr_bank,
+    input logic     [OL_LANES-1:0]                 i_ol_rd_en,
+    input slot_id_t                                i_ol_rd_slot,
+    input logic     [OL_LANES-1:0][   BANK_AW-1:0] i_ol_rd_addr,
+    input logic     [OL_LANES-1:0][BANK_IDX_W-1:0] i_ol_rd_bank,
+    input logic     [OL_LANES-1:0]                 i_ol_wr_en,
+    input slot_id_t                                i_ol_wr_slot,
+    input logic     [OL_LANES-1:0][   BANK_AW-1:0] i_ol_wr_addr,
+    input logic     [OL_LANES-1:0][BANK_IDX_W-1:0] i_ol_wr_bank
 );
 
   localparam int unsigned IDLE_W = $clog2(WIN_LEN + 1);
+
+  function automatic pos_t join_pos(input logic [BANK_AW-1:0] addr,
+                                    input logic [BANK_IDX_W-1:0] bank);
+    return pos_t'(addr) * pos_t'(N_BANK) + pos_t'(bank);
+  endfunction
+
+  // entry positions of stage a
+  pos_t [IL_LANES-1:0] in_rd_pos;
+  pos_t [IL_LANES-1:0] in_wr_pos;
+  pos_t [OL_LANES-1:0] ol_rd_pos;
+  pos_t [OL_LANES-1:0] ol_wr_pos;
+
+  always_comb begin
+    for (int n = 0; n < IL_LANES; n++) begin
+      in_rd_pos[n] = join_pos(i_in_rd_addr[n], i_in_rd_bank[n]);
+      in_wr_pos[n] = join_pos(i_in_wr_addr[n], i_in_wr_bank[n]);
+    end
+    for (int n = 0; n < OL_LANES; n++) begin
+      ol_rd_pos[n] = join_pos(i_ol_rd_addr[n], i_ol_rd_bank[n]);
+      ol_wr_pos[n] = join_pos(i_ol_wr_addr[n], i_ol_wr_bank[n]);
+    end
+  end
+
+  // pass starts, registered in step with stage a
+  logic in_rd_new_r;
+  logic in_wr_new_r;
+  logic ol_rd_new_r;
+
+  // the first write of an inner pass is the end of window 0 of segment 0
+  always_ff @(posedge i_clk) begin
+    in_rd_new_r <= i_in_rd_valid && (i_in_rd_sym[0] == '0);
+    in_wr_new_r <= i_in_wr_valid && (i_in_wr_sym[0] == sym_idx_t'(WIN_LEN - 1));
+    ol_rd_new_r <= i_ol_rd_valid && (i_ol_rd_step == '0);
+  end
 
   // a pass is checked from its first read, at symbol 0 of segment 0 or outer step 0, and
   // writes from the other side without such a read start an unchecked pass, as does a first
@@ -73,17 +118,17 @@ module apz_ileave_check
         inner_read = inner_read_r[s];
 
         // pass starts
-        if (i_in_rd_new && (|i_in_rd_en) && (i_in_rd_slot == slot_id_t'(s))) begin
+        if (in_rd_new_r && (|i_in_rd_en) && (i_in_rd_slot == slot_id_t'(s))) begin
           seen       = '0;
           checking   = 1'b1;
           outer_side = 1'b0;
           inner_read = 1'b1;
         end
-        if (i_in_wr_new && (|i_in_wr_en) && (i_in_wr_slot == slot_id_t'(s))) begin
+        if (in_wr_new_r && (|i_in_wr_en) && (i_in_wr_slot == slot_id_t'(s))) begin
           if (!inner_read || !inner_recent[s]) checking = 1'b0;
           inner_read = 1'b0;
         end
-        if (i_ol_rd_new && (|i_ol_rd_en) && (i_ol_rd_slot == slot_id_t'(s))) begin
+        if (ol_rd_new_r && (|i_ol_rd_en) && (i_ol_rd_slot == slot_id_t'(s))) begin
           seen       = '0;
           checking   = 1'b1;
           outer_side = 1'b1;
@@ -99,25 +144,25 @@ module apz_ileave_check
 
         // reads
         for (int n = 0; n < IL_LANES; n++) begin
-          if (i_in_rd_en[n] && (i_in_rd_slot == slot_id_t'(s))) seen[i_in_rd_pos[n]] = 1'b1;
+          if (i_in_rd_en[n] && (i_in_rd_slot == slot_id_t'(s))) seen[in_rd_pos[n]] = 1'b1;
         end
         for (int n = 0; n < OL_LANES; n++) begin
-          if (i_ol_rd_en[n] && (i_ol_rd_slot == slot_id_t'(s))) seen[i_ol_rd_pos[n]] = 1'b1;
+          if (i_ol_rd_en[n] && (i_ol_rd_slot == slot_id_t'(s))) seen[ol_rd_pos[n]] = 1'b1;
         end
 
         // writes before reads
         for (int n = 0; n < IL_LANES; n++) begin
           if (checking && i_in_wr_en[n] && (i_in_wr_slot == slot_id_t'(s))) begin
             a_inner_read_first :
-            assert (seen[i_in_wr_pos[n]])
-            else $error("apz_ileave: slot %0d entry %0d written before read", s, i_in_wr_pos[n]);
+            assert (seen[in_wr_pos[n]])
+            else $error("apz_ileave: slot %0d entry %0d written before read", s, in_wr_pos[n]);
           end
         end
         for (int n = 0; n < OL_LANES; n++) begin
           if (checking && i_ol_wr_en[n] && (i_ol_wr_slot == slot_id_t'(s))) begin
             a_outer_read_first :
-            assert (seen[i_ol_wr_pos[n]])
-            else $error("apz_ileave: slot %0d entry %0d written before read", s, i_ol_wr_pos[n]);
+            assert (seen[ol_wr_pos[n]])
+            else $error("apz_ileave: slot %0d entry %0d written before read", s, ol_wr_pos[n]);
           end
         end
 
