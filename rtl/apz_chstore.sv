@@ -361,8 +361,8 @@ module apz_chstore
   buf_state_e               rd_buf_state;
   buf_state_e               rel_buf_state;
   logic                     rdy_stall_r;
-  chbuf_t                   rdy_buf_q;
-  desc_t                    rdy_desc_q;
+  chbuf_t                   rdy_buf_prev_r;
+  desc_t                    rdy_desc_prev_r;
   logic                     open_committed;
   logic       [N_CHBUF-1:0] is_bound;
 
@@ -378,8 +378,8 @@ module apz_chstore
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) rdy_stall_r <= 1'b0;
     else rdy_stall_r <= o_rdy_valid && !i_rdy_ready;
-    rdy_buf_q  <= o_rdy_buf;
-    rdy_desc_q <= o_rdy_desc;
+    rdy_buf_prev_r  <= o_rdy_buf;
+    rdy_desc_prev_r <= o_rdy_desc;
   end
 
   // reads only from bound buffers
@@ -399,7 +399,8 @@ module apz_chstore
 
   a_rdy_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !rdy_stall_r || (o_rdy_valid && (o_rdy_buf == rdy_buf_q) && (o_rdy_desc == rdy_desc_q)))
+    !rdy_stall_r ||
+      (o_rdy_valid && (o_rdy_buf == rdy_buf_prev_r) && (o_rdy_desc == rdy_desc_prev_r)))
   else $error("apz_chstore: ready offer withdrawn or changed");
 
   a_start_free :

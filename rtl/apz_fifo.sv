@@ -65,8 +65,8 @@ module apz_fifo #(
   logic                   stall_r;
   logic                   push_r;
   logic                   pop_r;
-  logic [      CNT_W-1:0] count_q;
-  logic [      WIDTH-1:0] head_q;
+  logic [      CNT_W-1:0] count_prev_r;
+  logic [      WIDTH-1:0] head_prev_r;
   logic [CNT_W+PTR_W-1:0] rd_plus_count;
   logic [CNT_W+PTR_W-1:0] wr_expect;
 
@@ -83,8 +83,8 @@ module apz_fifo #(
       push_r  <= push;
       pop_r   <= pop;
     end
-    count_q <= count_r;
-    head_q  <= o_data;
+    count_prev_r <= count_r;
+    head_prev_r  <= o_data;
   end
 
   assign rd_plus_count = (CNT_W + PTR_W)'(rd_ptr_r) + (CNT_W + PTR_W)'(count_r);
@@ -111,11 +111,12 @@ module apz_fifo #(
 
   a_count_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !check_r || (count_r == count_q + CNT_W'(push_r) - CNT_W'(pop_r)))
+    !check_r || (count_r == count_prev_r + CNT_W'(push_r) - CNT_W'(pop_r)))
   else $error("apz_fifo: count not stepped by the handshakes");
 
   a_head_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !stall_r || (o_valid && (o_data == head_q)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !stall_r || (o_valid && (o_data == head_prev_r)))
   else $error("apz_fifo: head changed while stalled");
 `endif
 

@@ -278,43 +278,43 @@ module apz_jobmgr
 `ifndef SYNTHESIS
   localparam int unsigned SOFT_FIXED = DP_RST_CYCLES + 2;
 
-  logic        desc_valid_q;
-  logic        take_q;
-  desc_t       desc_q;
-  logic        soft_req_q;
-  seq_t        lost_upto_q;
-  logic        hold_q;
-  logic        drained_q;
-  logic        end_head_q;
+  logic        desc_valid_prev_r;
+  logic        take_prev_r;
+  desc_t       desc_prev_r;
+  logic        soft_req_prev_r;
+  seq_t        lost_upto_prev_r;
+  logic        dp_hold_prev_r;
+  logic        drained_prev_r;
+  logic        end_head_prev_r;
   logic  [2:0] hold_run_r;
   logic  [3:0] soft_fixed_r;
 
   // the previous-cycle flags are reset, so a reset of one cycle leaves no stale antecedent
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      desc_valid_q <= 1'b0;
-      take_q       <= 1'b0;
-      soft_req_q   <= 1'b0;
-      hold_q       <= 1'b0;
-      drained_q    <= 1'b0;
-      end_head_q   <= 1'b0;
-      hold_run_r   <= '0;
-      soft_fixed_r <= '0;
+      desc_valid_prev_r <= 1'b0;
+      take_prev_r       <= 1'b0;
+      soft_req_prev_r   <= 1'b0;
+      dp_hold_prev_r    <= 1'b0;
+      drained_prev_r    <= 1'b0;
+      end_head_prev_r   <= 1'b0;
+      hold_run_r        <= '0;
+      soft_fixed_r      <= '0;
     end else begin
-      desc_valid_q <= o_desc_valid;
-      take_q       <= take;
-      soft_req_q   <= o_soft_req;
-      hold_q       <= dp_hold_r;
-      drained_q    <= i_drained;
-      end_head_q   <= end_head;
+      desc_valid_prev_r <= o_desc_valid;
+      take_prev_r       <= take;
+      soft_req_prev_r   <= o_soft_req;
+      dp_hold_prev_r    <= dp_hold_r;
+      drained_prev_r    <= i_drained;
+      end_head_prev_r   <= end_head;
       if (!dp_hold_r) hold_run_r <= '0;
       else if (hold_run_r != '1) hold_run_r <= hold_run_r + 1'b1;
       if (soft_state_r == SOFT_IDLE) soft_fixed_r <= '0;
       else if (soft_state_r != SOFT_DRAIN && soft_fixed_r != '1)
         soft_fixed_r <= soft_fixed_r + 1'b1;
     end
-    desc_q      <= o_desc;
-    lost_upto_q <= o_lost_upto;
+    desc_prev_r      <= o_desc;
+    lost_upto_prev_r <= o_lost_upto;
   end
 
   // queue invariants
@@ -336,12 +336,13 @@ module apz_jobmgr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_desc_take || o_desc_valid);
   a_desc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_desc_valid && desc_valid_q && !take_q) || (o_desc == desc_q));
+    !(o_desc_valid && desc_valid_prev_r && !take_prev_r) || (o_desc == desc_prev_r));
   a_seq_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_desc_valid && desc_valid_q && take_q) || (o_desc.seq == desc_q.seq + SEQ_W'(1)));
+    !(o_desc_valid && desc_valid_prev_r && take_prev_r) ||
+      (o_desc.seq == desc_prev_r.seq + SEQ_W'(1)));
   a_gap_between_jobs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !end_head_q || !o_desc_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !end_head_prev_r || !o_desc_valid);
 
   // soft reset sequence
   a_no_accept_in_soft :
@@ -352,16 +353,18 @@ module apz_jobmgr
     !dp_hold_r || (hold_run_r < 3'(DP_RST_CYCLES)));
   a_hold_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(hold_q && !dp_hold_r) || (hold_run_r == 3'(DP_RST_CYCLES)));
+    !(dp_hold_prev_r && !dp_hold_r) || (hold_run_r == 3'(DP_RST_CYCLES)));
   a_lost_after_release :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(!dp_hold_r && hold_q) || o_lost_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(!dp_hold_r && dp_hold_prev_r) || o_lost_valid);
   a_req_until_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !dp_hold_r || o_soft_req);
   a_hold_after_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(dp_hold_r && !hold_q) || drained_q);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(dp_hold_r && !dp_hold_prev_r) || drained_prev_r);
   a_upto_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_soft_req && soft_req_q) || (o_lost_upto == lost_upto_q));
+    !(o_soft_req && soft_req_prev_r) || (o_lost_upto == lost_upto_prev_r));
 
   // every codeword accepted before the soft reset falls in the lost range
   a_lost_upto_seq :

@@ -554,25 +554,25 @@ module apz_regs
       i_cmp.ecc_ded, i_cmp.aborted, i_cmp.sync_lost, i_cmp.has_data, i_cmp.decbuf};
 
 `ifndef SYNTHESIS
-  logic              setup_q;
-  logic [APB_AW-1:0] paddr_q;
-  logic              pwrite_q;
-  logic [      31:0] pwdata_q;
-  logic [       3:0] pstrb_q;
-  logic              irq_pending_q;
+  logic              setup_prev_r;
+  logic [APB_AW-1:0] paddr_prev_r;
+  logic              pwrite_prev_r;
+  logic [      31:0] pwdata_prev_r;
+  logic [       3:0] pstrb_prev_r;
+  logic              irq_pending_prev_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      setup_q       <= 1'b0;
-      irq_pending_q <= 1'b0;
+      setup_prev_r       <= 1'b0;
+      irq_pending_prev_r <= 1'b0;
     end else begin
-      setup_q       <= setup;
-      irq_pending_q <= |(irq_status_r & irq_enable_r);
+      setup_prev_r       <= setup;
+      irq_pending_prev_r <= |(irq_status_r & irq_enable_r);
     end
-    paddr_q  <= i_apb_paddr;
-    pwrite_q <= i_apb_pwrite;
-    pwdata_q <= i_apb_pwdata;
-    pstrb_q  <= i_apb_pstrb;
+    paddr_prev_r  <= i_apb_paddr;
+    pwrite_prev_r <= i_apb_pwrite;
+    pwdata_prev_r <= i_apb_pwdata;
+    pstrb_prev_r  <= i_apb_pstrb;
   end
 
   // apb protocol
@@ -581,15 +581,15 @@ module apz_regs
   a_setup_then_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> access);
   a_access_after_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> setup_q || $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> setup_prev_r || $past(
       i_apb_psel && i_apb_penable && !apb_pready_r
   ));
   a_stable_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    access |-> (i_apb_paddr == paddr_q) && (i_apb_pwrite == pwrite_q));
+    access |-> (i_apb_paddr == paddr_prev_r) && (i_apb_pwrite == pwrite_prev_r));
   a_wdata_stable_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    access && i_apb_pwrite |-> (i_apb_pwdata == pwdata_q) && (i_apb_pstrb == pstrb_q));
+    access && i_apb_pwrite |-> (i_apb_pwdata == pwdata_prev_r) && (i_apb_pstrb == pstrb_prev_r));
   a_read_strobe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     access && !i_apb_pwrite |-> (i_apb_pstrb == '0));
@@ -600,7 +600,7 @@ module apz_regs
   a_push_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_push |-> i_job_push_ready);
   a_irq_follows_status :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == irq_pending_q);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == irq_pending_prev_r);
 `endif
 
   if (!PARAMS_OK) begin : g_params_check

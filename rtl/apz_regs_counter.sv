@@ -24,16 +24,16 @@ module apz_regs_counter #(
   assign o_count = count_r;
 
 `ifndef SYNTHESIS
-  logic             clear_q;
-  logic [WIDTH-1:0] count_q;
+  logic             clear_prev_r;
+  logic [WIDTH-1:0] count_prev_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      clear_q <= 1'b0;
-      count_q <= '0;
+      clear_prev_r <= 1'b0;
+      count_prev_r <= '0;
     end else begin
-      clear_q <= i_clear;
-      count_q <= count_r;
+      clear_prev_r <= i_clear;
+      count_prev_r <= count_r;
     end
   end
 
@@ -41,7 +41,8 @@ module apz_regs_counter #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (count_r == '1) && !i_clear |=> (count_r == '1));
   a_monotonic :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !clear_q |-> (count_r >= count_q));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !clear_prev_r |-> (count_r >= count_prev_r));
 `endif
 
 endmodule

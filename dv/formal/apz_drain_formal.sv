@@ -269,19 +269,19 @@ module apz_drain_formal
         SOFT_HOLD: begin
           f_soft_hold :
           assert (u_job.soft_fixed_r == 4'd1 + 4'(u_job.hold_r) && u_job.dp_hold_r &&
-              u_job.hold_run_r == 3'(u_job.hold_r) && u_job.hold_q == (u_job.hold_r != '0));
+              u_job.hold_run_r == 3'(u_job.hold_r) && u_job.dp_hold_prev_r == (u_job.hold_r != '0));
           f_hold_work : assert (soft_work_r <= 8'(DRAIN_LIMIT + 2) + 8'(u_job.hold_r));
         end
         SOFT_LOST: begin
           f_soft_lost :
           assert (u_job.soft_fixed_r == 4'd5 && u_job.hold_r == '0 && !u_job.dp_hold_r &&
-              u_job.hold_q && u_job.hold_run_r == 3'd4);
+              u_job.dp_hold_prev_r && u_job.hold_run_r == 3'd4);
           f_lost_work : assert (soft_work_r <= 8'(DRAIN_LIMIT + 6));
         end
         SOFT_IDLE:
         f_soft_idle :
         assert ((u_job.soft_fixed_r == 4'd0 || u_job.soft_fixed_r == 4'd6) &&
-            u_job.hold_r == '0 && !u_job.dp_hold_r && !u_job.hold_q);
+            u_job.hold_r == '0 && !u_job.dp_hold_r && !u_job.dp_hold_prev_r);
         default: f_soft_state : assert (1'b0);
       endcase
       if (u_job.soft_state_r != SOFT_HOLD && u_job.soft_state_r != SOFT_LOST)

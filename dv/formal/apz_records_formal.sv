@@ -446,15 +446,15 @@ module apz_records_formal
         SOFT_HOLD:
         f_soft_hold :
         assert (u_job.soft_fixed_r == 4'd1 + 4'(u_job.hold_r) && u_job.dp_hold_r &&
-            u_job.hold_run_r == 3'(u_job.hold_r) && u_job.hold_q == (u_job.hold_r != '0));
+            u_job.hold_run_r == 3'(u_job.hold_r) && u_job.dp_hold_prev_r == (u_job.hold_r != '0));
         SOFT_LOST:
         f_soft_lost :
         assert (u_job.soft_fixed_r == 4'd5 && u_job.hold_r == '0 && !u_job.dp_hold_r &&
-            u_job.hold_q && u_job.hold_run_r == 3'd4);
+            u_job.dp_hold_prev_r && u_job.hold_run_r == 3'd4);
         SOFT_IDLE:
         f_soft_idle :
         assert ((u_job.soft_fixed_r == 4'd0 || u_job.soft_fixed_r == 4'd6) &&
-            u_job.hold_r == '0 && !u_job.dp_hold_r && !u_job.hold_q);
+            u_job.hold_r == '0 && !u_job.dp_hold_r && !u_job.dp_hold_prev_r);
         default: f_soft_state : assert (1'b0);
       endcase
       if (u_job.soft_state_r != SOFT_HOLD && u_job.soft_state_r != SOFT_LOST)
