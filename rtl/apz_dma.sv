@@ -62,7 +62,6 @@ module apz_dma
     output logic o_ev_timeout
 );
 
-  localparam int unsigned BEAT_BYTES = DEC_WORD_W / 8;
   localparam int unsigned ENTRY_SHIFT = 11;
   localparam int unsigned IDX_W = 16;
   localparam int unsigned ADDR_W = 40;
@@ -70,7 +69,6 @@ module apz_dma
   localparam int unsigned BEATS_W = $clog2(DEC_WORDS + 1);
   localparam int unsigned FRAME_OFFSET = 0;
   localparam int unsigned STATUS_OFFSET = 'h7E0;
-  localparam int unsigned STATUS_BEATS = 2;
   localparam int unsigned OWED_W = 5;
   localparam int unsigned OWED_MAX = 8;
   localparam int unsigned W_AHEAD = 4;
@@ -94,7 +92,7 @@ module apz_dma
   localparam int unsigned REC_LENGTH = 96;
   localparam int unsigned REC_ERASE = 112;
   localparam int unsigned REC_SCALE = 128;
-  localparam int unsigned REC_W = STATUS_BEATS * DEC_WORD_W;
+  localparam int unsigned REC_W = DMA_STATUS_BEATS * DEC_WORD_W;
 
   // the decision buffer number is not part of the record
   /* verilator lint_off UNUSEDSIGNAL */
@@ -147,49 +145,49 @@ module apz_dma
   endfunction
 
   // hard-domain bookkeeping
-  logic       [       IDX_W-1:0]                 wr_idx_r;
-  logic       [       IDX_W-1:0]                 wr_idx_next;
-  seq_t                                          oldest_r;
-  logic                                          lost_pend_r;
-  logic                                          commit;
-  logic                                          lost_done;
+  logic       [           IDX_W-1:0]                 wr_idx_r;
+  logic       [           IDX_W-1:0]                 wr_idx_next;
+  seq_t                                              oldest_r;
+  logic                                              lost_pend_r;
+  logic                                              commit;
+  logic                                              lost_done;
 
   // datapath state
-  dma_state_e                                    state_r;
-  cw_result_t                                    cmp_r;
-  logic                                          lost_r;
-  logic                                          lost_have_r;
-  seq_t                                          lost_upto_r;
-  logic                                          halt_err_r;
-  logic                                          ev_axi_err_r;
-  logic                                          ev_record_r;
-  logic                                          free_valid_r;
-  decbuf_t                                       free_buf_r;
-  logic       [      ADDR_W-1:0]                 entry_addr_r;
-  logic       [      ADDR_W-1:0]                 burst_addr_r;
-  logic       [      ADDR_W-1:0]                 status_addr_r;
-  logic       [     BEATS_W-1:0]                 beats_left_r;
-  logic       [  DEC_ADDR_W-1:0]                 word_r;
-  logic       [      OWED_W-1:0]                 pending_r;
-  logic       [STATUS_BEATS-1:0][DEC_WORD_W-1:0] status_r;
+  dma_state_e                                        state_r;
+  cw_result_t                                        cmp_r;
+  logic                                              lost_r;
+  logic                                              lost_have_r;
+  seq_t                                              lost_upto_r;
+  logic                                              halt_err_r;
+  logic                                              ev_axi_err_r;
+  logic                                              ev_record_r;
+  logic                                              free_valid_r;
+  decbuf_t                                           free_buf_r;
+  logic       [          ADDR_W-1:0]                 entry_addr_r;
+  logic       [          ADDR_W-1:0]                 burst_addr_r;
+  logic       [          ADDR_W-1:0]                 status_addr_r;
+  logic       [         BEATS_W-1:0]                 beats_left_r;
+  logic       [      DEC_ADDR_W-1:0]                 word_r;
+  logic       [          OWED_W-1:0]                 pending_r;
+  logic       [DMA_STATUS_BEATS-1:0][DEC_WORD_W-1:0] status_r;
 
   // write engine and response tracker
-  logic                                          drain;
-  logic                                          halted;
-  logic                                          timed_out;
-  logic       [      OWED_W-1:0]                 owed;
-  logic                                          resp_valid;
-  logic                                          resp_err;
-  logic                                          aw_done;
-  logic                                          wlast_done;
-  logic                                          cmd_valid;
-  logic                                          cmd_ready;
-  logic                                          cmd_done;
-  logic       [      ADDR_W-1:0]                 cmd_addr;
-  logic       [             3:0]                 cmd_len;
-  logic                                          cmd_status;
-  logic       [  DEC_ADDR_W-1:0]                 cmd_word;
-  logic       [  BEAT_BYTES-1:0]                 cmd_last_strb;
+  logic                                              drain;
+  logic                                              halted;
+  logic                                              timed_out;
+  logic       [          OWED_W-1:0]                 owed;
+  logic                                              resp_valid;
+  logic                                              resp_err;
+  logic                                              aw_done;
+  logic                                              wlast_done;
+  logic                                              cmd_valid;
+  logic                                              cmd_ready;
+  logic                                              cmd_done;
+  logic       [          ADDR_W-1:0]                 cmd_addr;
+  logic       [                 3:0]                 cmd_len;
+  logic                                              cmd_status;
+  logic       [      DEC_ADDR_W-1:0]                 cmd_word;
+  logic       [  DMA_BEAT_BYTES-1:0]                 cmd_last_strb;
 
   assign halted = halt_err_r || timed_out;
   assign drain  = i_soft_req || halted;
@@ -201,18 +199,18 @@ module apz_dma
   assign ring_space  = (wr_idx_next != i_cfg_ring_rd_idx);
 
   // frame geometry
-  logic [   BEATS_W-1:0] frame_beats;
-  logic [BEAT_BYTES-1:0] frame_last_strb;
-  logic [   BEATS_W-1:0] burst_beats;
-  logic                  burst_final;
+  logic [       BEATS_W-1:0] frame_beats;
+  logic [DMA_BEAT_BYTES-1:0] frame_last_strb;
+  logic [       BEATS_W-1:0] burst_beats;
+  logic                      burst_final;
 
   always_comb begin
     if (cmp_r.desc.rate == RATE_2_3) begin
-      frame_beats = BEATS_W'((DATA_BYTES_RATE23 + BEAT_BYTES - 1) / BEAT_BYTES);
-      frame_last_strb = BEAT_BYTES'((1 << (DATA_BYTES_RATE23 % BEAT_BYTES)) - 1);
+      frame_beats = BEATS_W'((DATA_BYTES_RATE23 + DMA_BEAT_BYTES - 1) / DMA_BEAT_BYTES);
+      frame_last_strb = DMA_BEAT_BYTES'((1 << (DATA_BYTES_RATE23 % DMA_BEAT_BYTES)) - 1);
     end else begin
-      frame_beats = BEATS_W'((DATA_BYTES_RATE12 + BEAT_BYTES - 1) / BEAT_BYTES);
-      frame_last_strb = BEAT_BYTES'((1 << (DATA_BYTES_RATE12 % BEAT_BYTES)) - 1);
+      frame_beats = BEATS_W'((DATA_BYTES_RATE12 + DMA_BEAT_BYTES - 1) / DMA_BEAT_BYTES);
+      frame_last_strb = DMA_BEAT_BYTES'((1 << (DATA_BYTES_RATE12 % DMA_BEAT_BYTES)) - 1);
     end
   end
 
@@ -233,7 +231,7 @@ module apz_dma
       if (state_r == DMA_STATUS) begin
         cmd_valid = 1'b1;
         cmd_addr = status_addr_r;
-        cmd_len = 4'(STATUS_BEATS - 1);
+        cmd_len = 4'(DMA_STATUS_BEATS - 1);
         cmd_status = 1'b1;
         cmd_word = '0;
         cmd_last_strb = '1;
@@ -377,13 +375,12 @@ module apz_dma
   assign o_oldest_unreported = oldest_r;
 
   apz_dma_wr #(
-      .STATUS_BEATS(STATUS_BEATS),
-      .W_AHEAD     (W_AHEAD),
-      .OWED_W      (OWED_W),
-      .OWED_MAX    (OWED_MAX),
-      .AXI_ID      (AXI_ID),
-      .AXI_CACHE   (AXI_CACHE),
-      .AXI_PROT    (AXI_PROT)
+      .W_AHEAD  (W_AHEAD),
+      .OWED_W   (OWED_W),
+      .OWED_MAX (OWED_MAX),
+      .AXI_ID   (AXI_ID),
+      .AXI_CACHE(AXI_CACHE),
+      .AXI_PROT (AXI_PROT)
   ) u_wr (
       .i_clk          (i_clk),
       .i_rst_n        (dp_rst_n),
@@ -449,13 +446,13 @@ module apz_dma
   endgenerate
 
 `ifndef SYNTHESIS
-  logic             hard_q;
-  logic             dp_q;
-  logic             drained_q;
+  logic             rst_n_prev_r;
+  logic             dp_rst_n_prev_r;
+  logic             drained_prev_r;
   logic             check_r;
   logic             commit_r;
-  logic [IDX_W-1:0] wr_idx_q;
-  logic [IDX_W-1:0] wr_idx_next_q;
+  logic [IDX_W-1:0] wr_idx_prev_r;
+  logic [IDX_W-1:0] wr_idx_next_prev_r;
   logic             reserved;
   logic             slave_stall;
   logic [      7:0] drain_work_r;
@@ -473,20 +470,20 @@ module apz_dma
 
   // previous-cycle values
   always_ff @(posedge i_clk) begin
-    hard_q <= i_rst_n;
+    rst_n_prev_r <= i_rst_n;
     if (!i_rst_n) begin
-      dp_q      <= 1'b0;
-      drained_q <= 1'b0;
-      check_r   <= 1'b0;
-      commit_r  <= 1'b0;
+      dp_rst_n_prev_r <= 1'b0;
+      drained_prev_r  <= 1'b0;
+      check_r         <= 1'b0;
+      commit_r        <= 1'b0;
     end else begin
-      dp_q      <= i_dp_rst_n;
-      drained_q <= o_drained;
-      check_r   <= 1'b1;
-      commit_r  <= commit;
+      dp_rst_n_prev_r <= i_dp_rst_n;
+      drained_prev_r  <= o_drained;
+      check_r         <= 1'b1;
+      commit_r        <= commit;
     end
-    wr_idx_q      <= wr_idx_r;
-    wr_idx_next_q <= wr_idx_next;
+    wr_idx_prev_r      <= wr_idx_r;
+    wr_idx_next_prev_r <= wr_idx_next;
   end
 
   // reserved ring entry
@@ -504,11 +501,12 @@ module apz_dma
 
   a_bready_soft :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(hard_q && (i_soft_req || !i_dp_rst_n)) || o_m_bready)
+    !(rst_n_prev_r && (i_soft_req || !i_dp_rst_n)) || o_m_bready)
   else $error("apz_dma: bready low during a soft reset");
 
   a_dp_reset_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(dp_q && !i_dp_rst_n) || drained_q)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(dp_rst_n_prev_r && !i_dp_rst_n) || drained_prev_r)
   else $error("apz_dma: datapath reset before the write channels drained");
 
   // lost-to-reset records stop at the first number accepted after the soft reset
@@ -533,7 +531,7 @@ module apz_dma
   // ring index
   a_ring_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !check_r || (wr_idx_r == (commit_r ? wr_idx_next_q : wr_idx_q)))
+    !check_r || (wr_idx_r == (commit_r ? wr_idx_next_prev_r : wr_idx_prev_r)))
   else $error("apz_dma: ring write index moved without a committed record");
 
   a_ring_range :

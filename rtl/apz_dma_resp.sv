@@ -1,4 +1,6 @@
-module apz_dma_resp #(
+module apz_dma_resp
+  import apz_pkg::*;
+#(
     parameter int unsigned OWED_W   = 5,
     parameter int unsigned OWED_MAX = 8
 ) (
@@ -93,18 +95,11 @@ module apz_dma_resp #(
   assign o_owed = owed_r;
 
   // response deadlines, oldest first
-  localparam int unsigned TIME_W = 33;
-
-  typedef struct packed {
-    logic              checked;
-    logic [TIME_W-1:0] cycle;
-  } deadline_t;
-
-  logic      [TIME_W-1:0] cycle_r;
-  logic      [TIME_W-1:0] overdue_by;
-  deadline_t              deadline_in;
-  deadline_t              deadline;
-  logic                   deadline_valid;
+  logic          [DMA_TIME_W-1:0] cycle_r;
+  logic          [DMA_TIME_W-1:0] overdue_by;
+  dma_deadline_t                  deadline_in;
+  dma_deadline_t                  deadline;
+  logic                           deadline_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) cycle_r <= '0;
@@ -115,10 +110,10 @@ module apz_dma_resp #(
   // sign of the difference, because a shorter limit written later can queue a passed deadline
   // behind a longer one
   assign deadline_in.checked = (i_cfg_bresp_timeout != '0);
-  assign deadline_in.cycle   = cycle_r + TIME_W'(i_cfg_bresp_timeout);
+  assign deadline_in.cycle   = cycle_r + DMA_TIME_W'(i_cfg_bresp_timeout);
 
   apz_fifo #(
-      .WIDTH($bits(deadline_t)),
+      .WIDTH($bits(dma_deadline_t)),
       .DEPTH(OWED_MAX)
   ) u_deadline (
       .i_clk  (i_clk),
@@ -134,7 +129,7 @@ module apz_dma_resp #(
 
   assign overdue_by = cycle_r - deadline.cycle;
   assign timeout_hit = (i_cfg_bresp_timeout != '0) && deadline_valid && deadline.checked &&
-      !b_done && !overdue_by[TIME_W-1] && !timed_out_r;
+      !b_done && !overdue_by[DMA_TIME_W-1] && !timed_out_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

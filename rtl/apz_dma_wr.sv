@@ -1,7 +1,6 @@
 module apz_dma_wr
   import apz_pkg::*;
 #(
-    parameter int unsigned STATUS_BEATS = 1,
     parameter int unsigned W_AHEAD = 4,
     parameter int unsigned OWED_W = 5,
     parameter int unsigned OWED_MAX = 8,
@@ -15,15 +14,15 @@ module apz_dma_wr
     input logic [OWED_W-1:0] i_owed,
 
     // burst commands in address order
-    input  logic                                       i_cmd_valid,
-    output logic                                       o_cmd_ready,
-    input  logic    [            39:0]                 i_cmd_addr,
-    input  logic    [             3:0]                 i_cmd_len,
-    input  logic                                       i_cmd_status,
-    input  decbuf_t                                    i_cmd_buf,
-    input  logic    [  DEC_ADDR_W-1:0]                 i_cmd_word,
-    input  logic    [            15:0]                 i_cmd_last_strb,
-    input  logic    [STATUS_BEATS-1:0][DEC_WORD_W-1:0] i_status_data,
+    input  logic                                           i_cmd_valid,
+    output logic                                           o_cmd_ready,
+    input  logic    [                39:0]                 i_cmd_addr,
+    input  logic    [                 3:0]                 i_cmd_len,
+    input  logic                                           i_cmd_status,
+    input  decbuf_t                                        i_cmd_buf,
+    input  logic    [      DEC_ADDR_W-1:0]                 i_cmd_word,
+    input  logic    [                15:0]                 i_cmd_last_strb,
+    input  logic    [DMA_STATUS_BEATS-1:0][DEC_WORD_W-1:0] i_status_data,
 
     // decision buffer reads
     output logic                     o_dec_rd_valid,
@@ -52,43 +51,25 @@ module apz_dma_wr
     output logic o_drained
 );
 
-  localparam int unsigned BEAT_BYTES = DEC_WORD_W / 8;
-  localparam int unsigned LEN_W = 4;
   localparam int unsigned CMD_DEPTH = 2;
-  localparam int unsigned AW_CMD_W = 40 + LEN_W;
-  localparam int unsigned STATUS_IDX_W = (STATUS_BEATS > 1) ? $clog2(STATUS_BEATS) : 1;
-  localparam int unsigned FETCH_W = LEN_W + 1 + $bits(decbuf_t) + DEC_ADDR_W + BEAT_BYTES;
+  localparam int unsigned AW_CMD_W = 40 + DMA_LEN_W;
+  localparam int unsigned FETCH_W = $bits(dma_fetch_t);
   localparam int unsigned DATA_DEPTH = DEC_RD_LAT + 4;
   localparam int unsigned DATA_CNT_W = $clog2(DATA_DEPTH + 1);
-  localparam int unsigned DATA_W = DEC_WORD_W + BEAT_BYTES;
+  localparam int unsigned DATA_W = DEC_WORD_W + DMA_BEAT_BYTES;
   localparam int unsigned WQ_CNT_W = $clog2(W_AHEAD + 1);
 
-  typedef struct packed {
-    logic [LEN_W-1:0]      len;
-    logic                  status;
-    decbuf_t               buffer;
-    logic [DEC_ADDR_W-1:0] word;
-    logic [BEAT_BYTES-1:0] last_strb;
-  } fetch_t;
-
-  typedef struct packed {
-    logic                    valid;
-    logic                    status;
-    logic [STATUS_IDX_W-1:0] status_idx;
-    logic [BEAT_BYTES-1:0]   strb;
-  } tag_t;
-
   // address and fetch queues
-  logic                  aw_push_ready;
-  logic                  fetch_push_ready;
-  logic                  aw_head_valid;
-  logic                  aw_head_pop;
-  logic   [AW_CMD_W-1:0] aw_head;
-  logic                  fetch_head_valid;
-  logic                  fetch_head_pop;
-  logic   [ FETCH_W-1:0] fetch_head_bits;
-  fetch_t                fetch_cmd;
-  fetch_t                fetch_head;
+  logic                      aw_push_ready;
+  logic                      fetch_push_ready;
+  logic                      aw_head_valid;
+  logic                      aw_head_pop;
+  logic       [AW_CMD_W-1:0] aw_head;
+  logic                      fetch_head_valid;
+  logic                      fetch_head_pop;
+  logic       [ FETCH_W-1:0] fetch_head_bits;
+  dma_fetch_t                fetch_cmd;
+  dma_fetch_t                fetch_head;
 
   assign o_cmd_ready = aw_push_ready && fetch_push_ready;
   assign fetch_cmd = '{
@@ -133,14 +114,14 @@ module apz_dma_wr
 
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign fetch_head = fetch_t'(fetch_head_bits);
+  assign fetch_head = dma_fetch_t'(fetch_head_bits);
 
   // address channel
-  logic                awvalid_r;
-  logic [        39:0] awaddr_r;
-  logic [   LEN_W-1:0] awlen_r;
-  logic [WQ_CNT_W-1:0] wq_count;
-  logic                aw_done;
+  logic                 awvalid_r;
+  logic [         39:0] awaddr_r;
+  logic [DMA_LEN_W-1:0] awlen_r;
+  logic [ WQ_CNT_W-1:0] wq_count;
+  logic                 aw_done;
 
   assign aw_done = awvalid_r && i_m_awready;
 
@@ -162,7 +143,7 @@ module apz_dma_wr
   assign o_m_awvalid = awvalid_r;
   assign o_m_awaddr = awaddr_r;
   assign o_m_awlen = {4'd0, awlen_r};
-  assign o_m_awsize = 3'($clog2(BEAT_BYTES));
+  assign o_m_awsize = 3'($clog2(DMA_BEAT_BYTES));
   assign o_m_awburst = 2'b01;
   assign o_m_awid = AXI_ID;
   assign o_m_awcache = AXI_CACHE;
@@ -170,16 +151,16 @@ module apz_dma_wr
   assign o_aw_done = aw_done;
 
   // data fetch
-  logic    [     LEN_W-1:0] fetch_beat_r;
-  logic                     fetch_issue;
-  logic                     fetch_last;
-  tag_t                     tag_r        [DEC_RD_LAT+1];
-  tag_t                     tag_in;
-  logic    [DATA_CNT_W-1:0] inflight;
-  logic    [DATA_CNT_W-1:0] data_count;
-  logic                     rd_valid_r;
-  decbuf_t                  rd_buf_r;
-  logic    [DEC_ADDR_W-1:0] rd_word_r;
+  logic     [ DMA_LEN_W-1:0] fetch_beat_r;
+  logic                      fetch_issue;
+  logic                      fetch_last;
+  dma_tag_t                  tag_r        [DEC_RD_LAT+1];
+  dma_tag_t                  tag_in;
+  logic     [DATA_CNT_W-1:0] inflight;
+  logic     [DATA_CNT_W-1:0] data_count;
+  logic                      rd_valid_r;
+  decbuf_t                   rd_buf_r;
+  logic     [DEC_ADDR_W-1:0] rd_word_r;
 
   always_comb begin
     inflight = '0;
@@ -202,7 +183,7 @@ module apz_dma_wr
   assign tag_in = '{
           valid: fetch_issue,
           status: fetch_head.status,
-          status_idx: STATUS_IDX_W'(fetch_beat_r),
+          status_idx: DMA_STATUS_IDX_W'(fetch_beat_r),
           strb: fetch_last ? fetch_head.last_strb : '1
       };
 
@@ -229,12 +210,12 @@ module apz_dma_wr
   assign o_dec_rd_word  = rd_word_r;
 
   // data queue
-  tag_t                  tag_out;
-  logic [DEC_WORD_W-1:0] beat_data;
-  logic                  data_valid;
-  logic                  data_pop;
-  logic [    DATA_W-1:0] data_head;
-  logic                  data_push_ready;
+  dma_tag_t                  tag_out;
+  logic     [DEC_WORD_W-1:0] beat_data;
+  logic                      data_valid;
+  logic                      data_pop;
+  logic     [    DATA_W-1:0] data_head;
+  logic                      data_push_ready;
 
   assign tag_out   = tag_r[DEC_RD_LAT];
   assign beat_data = tag_out.status ? i_status_data[tag_out.status_idx] : i_dec_rd_data;
@@ -255,14 +236,14 @@ module apz_dma_wr
   );
 
   // lengths of accepted bursts whose data is still owed
-  logic             wq_valid;
-  logic             wq_pop;
-  logic [LEN_W-1:0] wq_len;
+  logic                 wq_valid;
+  logic                 wq_pop;
+  logic [DMA_LEN_W-1:0] wq_len;
 
   // the address launch checks the count, so a push always finds room
   /* verilator lint_off PINCONNECTEMPTY */
   apz_fifo #(
-      .WIDTH(LEN_W),
+      .WIDTH(DMA_LEN_W),
       .DEPTH(W_AHEAD)
   ) u_wq (
       .i_clk  (i_clk),
@@ -278,14 +259,14 @@ module apz_dma_wr
   /* verilator lint_on PINCONNECTEMPTY */
 
   // data channel
-  logic                  wvalid_r;
-  logic [DEC_WORD_W-1:0] wdata_r;
-  logic [BEAT_BYTES-1:0] wstrb_r;
-  logic                  wlast_r;
-  logic [     LEN_W-1:0] w_beat_r;
-  logic                  w_free;
-  logic                  w_load;
-  logic                  w_load_last;
+  logic                      wvalid_r;
+  logic [    DEC_WORD_W-1:0] wdata_r;
+  logic [DMA_BEAT_BYTES-1:0] wstrb_r;
+  logic                      wlast_r;
+  logic [     DMA_LEN_W-1:0] w_beat_r;
+  logic                      w_free;
+  logic                      w_load;
+  logic                      w_load_last;
 
   // an offered beat stays as it is, and beats loaded while draining carry no strobes and do not
   // wait for data
@@ -312,7 +293,7 @@ module apz_dma_wr
   always_ff @(posedge i_clk) begin
     if (w_load) begin
       wdata_r <= i_drain ? '0 : data_head[DATA_W-1-:DEC_WORD_W];
-      wstrb_r <= i_drain ? '0 : data_head[BEAT_BYTES-1:0];
+      wstrb_r <= i_drain ? '0 : data_head[DMA_BEAT_BYTES-1:0];
     end
   end
 
@@ -326,8 +307,8 @@ module apz_dma_wr
 `ifndef SYNTHESIS
   // the burst length check keeps a queue, which the prover cannot read
 `ifndef FORMAL
-  logic        [LEN_W-1:0] aw_len_queue [$];
-  int unsigned             w_beats_seen;
+  logic        [DMA_LEN_W-1:0] aw_len_queue [$];
+  int unsigned                 w_beats_seen;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -350,13 +331,13 @@ module apz_dma_wr
   end
 `endif
 
-  logic                  aw_stall_r;
-  logic                  w_stall_r;
-  logic [          39:0] awaddr_q;
-  logic [           7:0] awlen_q;
-  logic [DEC_WORD_W-1:0] wdata_q;
-  logic [BEAT_BYTES-1:0] wstrb_q;
-  logic                  wlast_q;
+  logic                      aw_stall_r;
+  logic                      w_stall_r;
+  logic [              39:0] awaddr_prev_r;
+  logic [               7:0] awlen_prev_r;
+  logic [    DEC_WORD_W-1:0] wdata_prev_r;
+  logic [DMA_BEAT_BYTES-1:0] wstrb_prev_r;
+  logic                      wlast_prev_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -366,21 +347,22 @@ module apz_dma_wr
       aw_stall_r <= o_m_awvalid && !i_m_awready;
       w_stall_r  <= o_m_wvalid && !i_m_wready;
     end
-    awaddr_q <= o_m_awaddr;
-    awlen_q  <= o_m_awlen;
-    wdata_q  <= o_m_wdata;
-    wstrb_q  <= o_m_wstrb;
-    wlast_q  <= o_m_wlast;
+    awaddr_prev_r <= o_m_awaddr;
+    awlen_prev_r  <= o_m_awlen;
+    wdata_prev_r  <= o_m_wdata;
+    wstrb_prev_r  <= o_m_wstrb;
+    wlast_prev_r  <= o_m_wlast;
   end
 
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !aw_stall_r || (o_m_awvalid && (o_m_awaddr == awaddr_q) && (o_m_awlen == awlen_q)))
+    !aw_stall_r || (o_m_awvalid && (o_m_awaddr == awaddr_prev_r) && (o_m_awlen == awlen_prev_r)))
   else $error("apz_dma_wr: address dropped or changed before acceptance");
 
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !w_stall_r || (o_m_wvalid && (o_m_wdata == wdata_q) && (o_m_wstrb == wstrb_q) && (o_m_wlast == wlast_q)))
+    !w_stall_r || (o_m_wvalid && (o_m_wdata == wdata_prev_r) && (o_m_wstrb == wstrb_prev_r) &&
+      (o_m_wlast == wlast_prev_r)))
   else $error("apz_dma_wr: data beat dropped or changed before acceptance");
 
   a_aw_4k :
@@ -390,7 +372,7 @@ module apz_dma_wr
 
   a_aw_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_m_awvalid ||
-      ((o_m_awaddr[3:0] == '0) && (o_m_awlen[7:LEN_W] == '0)))
+      ((o_m_awaddr[3:0] == '0) && (o_m_awlen[7:DMA_LEN_W] == '0)))
   else $error("apz_dma_wr: unaligned or overlong burst");
 
   a_data_room :

@@ -1,16 +1,14 @@
 module apz_ileave_qpp
   import apz_pkg::*;
-#(
-    parameter int unsigned BANK_W = $clog2(N_BANK)
-) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic                                  i_valid,
-    input  rate_e                                 i_rate,
-    input  step_t                                 i_step,
-    output logic  [N_OUTER-1:0][1:0][ BANK_W-1:0] o_bank,
-    output logic  [N_OUTER-1:0][1:0][BANK_AW-1:0] o_addr,
-    output logic  [N_OUTER-1:0][1:0]              o_use
+(
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic                                     i_valid,
+    input  rate_e                                    i_rate,
+    input  step_t                                    i_step,
+    output logic  [N_OUTER-1:0][1:0][BANK_IDX_W-1:0] o_bank,
+    output logic  [N_OUTER-1:0][1:0][   BANK_AW-1:0] o_addr,
+    output logic  [N_OUTER-1:0][1:0]                 o_use
 );
 
   // three generators per engine: rate 1/2 uses x = 2t and 2t + 1, rate 2/3 uses x = 3q,
@@ -20,11 +18,6 @@ module apz_ileave_qpp
   localparam int unsigned L23 = (T_RATE23 + N_OUTER - 1) / N_OUTER;
   localparam int unsigned LAST12 = T_RATE12 - (N_OUTER - 1) * L12;
   localparam int unsigned LAST23 = T_RATE23 - (N_OUTER - 1) * L23;
-
-  typedef struct packed {
-    logic [BANK_AW-1:0] hi;
-    logic [BANK_W-1:0]  lo;
-  } mixed_t;
 
   function automatic int unsigned qpp(input int unsigned x);
     int unsigned xm;
@@ -37,26 +30,26 @@ module apz_ileave_qpp
     return (qpp(x + k) + N_CODED - qpp(x)) % N_CODED;
   endfunction
 
-  function automatic mixed_t to_mixed(input int unsigned v);
-    mixed_t r;
+  function automatic ilv_mixed_t to_mixed(input int unsigned v);
+    ilv_mixed_t r;
     r.hi = BANK_AW'(v / N_BANK);
-    r.lo = BANK_W'(v % N_BANK);
+    r.lo = BANK_IDX_W'(v % N_BANK);
     return r;
   endfunction
 
   // sum mod the codeword length, kept as bank address and bank
-  function automatic mixed_t mixed_add(input mixed_t a, input mixed_t b);
-    logic   [ BANK_W:0] lo_sum;
-    logic   [BANK_AW:0] hi_sum;
-    logic               carry;
-    mixed_t             r;
+  function automatic ilv_mixed_t mixed_add(input ilv_mixed_t a, input ilv_mixed_t b);
+    logic       [BANK_IDX_W:0] lo_sum;
+    logic       [   BANK_AW:0] hi_sum;
+    logic                      carry;
+    ilv_mixed_t                r;
     lo_sum = {1'b0, a.lo} + {1'b0, b.lo};
-    carry  = lo_sum >= (BANK_W + 1)'(N_BANK);
-    if (carry) lo_sum = lo_sum - (BANK_W + 1)'(N_BANK);
+    carry  = lo_sum >= (BANK_IDX_W + 1)'(N_BANK);
+    if (carry) lo_sum = lo_sum - (BANK_IDX_W + 1)'(N_BANK);
     hi_sum = {1'b0, a.hi} + {1'b0, b.hi} + {{BANK_AW{1'b0}}, carry};
     if (hi_sum >= (BANK_AW + 1)'(BANK_DEPTH)) hi_sum = hi_sum - (BANK_AW + 1)'(BANK_DEPTH);
     r.hi = hi_sum[BANK_AW-1:0];
-    r.lo = lo_sum[BANK_W-1:0];
+    r.lo = lo_sum[BANK_IDX_W-1:0];
     return r;
   endfunction
 
@@ -67,8 +60,8 @@ module apz_ileave_qpp
     return 2 * L12 * e + ((g == 1) ? 1 : 0);
   endfunction
 
-  localparam mixed_t STEP12 = to_mixed(1680);
-  localparam mixed_t STEP23 = to_mixed(3780);
+  localparam ilv_mixed_t STEP12 = to_mixed(1680);
+  localparam ilv_mixed_t STEP23 = to_mixed(3780);
 
   logic first;
   logic odd_step;
@@ -82,18 +75,18 @@ module apz_ileave_qpp
     localparam int unsigned STEPS12 = (e == N_OUTER - 1) ? LAST12 : L12;
     localparam int unsigned STEPS23 = (e == N_OUTER - 1) ? LAST23 : L23;
 
-    mixed_t [N_GEN-1:0] pi_r;
-    mixed_t [N_GEN-1:0] delta_r;
-    mixed_t [N_GEN-1:0] pi_cur;
-    mixed_t [N_GEN-1:0] delta_cur;
-    logic   [N_GEN-1:0] advance;
-    logic               in_range;
+    ilv_mixed_t [N_GEN-1:0] pi_r;
+    ilv_mixed_t [N_GEN-1:0] delta_r;
+    ilv_mixed_t [N_GEN-1:0] pi_cur;
+    ilv_mixed_t [N_GEN-1:0] delta_cur;
+    logic       [N_GEN-1:0] advance;
+    logic                   in_range;
 
     for (genvar g = 0; g < N_GEN; g++) begin : g_gen
-      localparam mixed_t PI12 = to_mixed(qpp(start_x(1'b0, e, g)));
-      localparam mixed_t PI23 = to_mixed(qpp(start_x(1'b1, e, g)));
-      localparam mixed_t DELTA12 = to_mixed(qpp_delta(start_x(1'b0, e, g), 2));
-      localparam mixed_t DELTA23 = to_mixed(qpp_delta(start_x(1'b1, e, g), 3));
+      localparam ilv_mixed_t PI12 = to_mixed(qpp(start_x(1'b0, e, g)));
+      localparam ilv_mixed_t PI23 = to_mixed(qpp(start_x(1'b1, e, g)));
+      localparam ilv_mixed_t DELTA12 = to_mixed(qpp_delta(start_x(1'b0, e, g), 2));
+      localparam ilv_mixed_t DELTA23 = to_mixed(qpp_delta(start_x(1'b1, e, g), 3));
 
       // the first step of a pass restarts from the engine's constants
       always_comb begin

@@ -90,6 +90,14 @@ package apz_pkg;
   localparam int unsigned N_BANK = (N_OUTER == 16) ? 48 : 16;
   localparam int unsigned BANK_DEPTH = N_CODED / N_BANK;
   localparam int unsigned BANK_AW = $clog2(BANK_DEPTH);
+  localparam int unsigned BANK_IDX_W = $clog2(N_BANK);
+
+  // output dma bursts, status records and response deadlines
+  localparam int unsigned DMA_BEAT_BYTES = DEC_WORD_W / 8;
+  localparam int unsigned DMA_LEN_W = 4;
+  localparam int unsigned DMA_STATUS_BEATS = 2;
+  localparam int unsigned DMA_STATUS_IDX_W = (DMA_STATUS_BEATS > 1) ? $clog2(DMA_STATUS_BEATS) : 1;
+  localparam int unsigned DMA_TIME_W = 33;
 
   // encoder code-bit buffer: banks of rows of bits
   localparam int unsigned ENC_BANKS = 4;
@@ -423,7 +431,7 @@ package apz_pkg;
     BUF_BOUND = 2'd3
   } buf_state_e;
 
-  // dma states and record flags
+  // dma states, record flags and queue entries
   typedef enum logic [2:0] {
     DMA_IDLE        = 3'd0,
     DMA_SPACE       = 3'd1,
@@ -446,6 +454,32 @@ package apz_pkg;
     logic        crc_ok;
     logic        good;
   } rec_flags_t;
+
+  typedef struct packed {
+    logic [DMA_LEN_W-1:0]      len;
+    logic                      status;
+    decbuf_t                   buffer;
+    logic [DEC_ADDR_W-1:0]     word;
+    logic [DMA_BEAT_BYTES-1:0] last_strb;
+  } dma_fetch_t;
+
+  typedef struct packed {
+    logic                        valid;
+    logic                        status;
+    logic [DMA_STATUS_IDX_W-1:0] status_idx;
+    logic [DMA_BEAT_BYTES-1:0]   strb;
+  } dma_tag_t;
+
+  typedef struct packed {
+    logic                  checked;
+    logic [DMA_TIME_W-1:0] cycle;
+  } dma_deadline_t;
+
+  // interleaver position as bank address and bank
+  typedef struct packed {
+    logic [BANK_AW-1:0]    hi;
+    logic [BANK_IDX_W-1:0] lo;
+  } ilv_mixed_t;
 
   // encoder states and beat bundle
   typedef enum logic [1:0] {
