@@ -276,13 +276,11 @@ only `LOSS_COUNT`.
   meeting tests correct it by a measured offset. The record-response checker
   prints one record fewer than it checked. The random mix makes one soft
   reset a run, so a reset that cuts into the jobs run again at the end is not
-  exercised. The interleaver keeps simulation-only tracking signals that its
-  bound checker reads, under a lint waiver for unread signals.
-- The history registers that the simulation-only assertions compare with
-  keep a `_q` suffix in place of `_r` (for example `dp_q` in the DMA and
-  `hold_q` in the job manager), and four structs whose widths are set inside
-  their module stay there (`deadline_t` in `apz_dma_resp`, `fetch_t` and
-  `tag_t` in `apz_dma_wr`, `mixed_t` in `apz_ileave_qpp`).
+  exercised.
+- The iteration controller still names six history registers of its
+  simulation-only assertions with a `_q` suffix in place of `_r`
+  (`dec_free_buf_q`, `cmp_q`, `acc_next_q`, `rec_next_q`, `in_cancel_q` and
+  `out_cancel_q`).
 - The formal proofs assume what the neighbouring units and software do
   (Formal proofs, Method). The iteration controller assumes the pass-control
   handshake as each SISO drives it and an answer to a cancel within 7
