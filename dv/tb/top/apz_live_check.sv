@@ -191,7 +191,7 @@ bind apz_scppm apz_live_check #(
     .i_rst_n       (i_rst_n),
     .i_n_ctx       (u_iterctl.N_CTX),
     .i_frame_beats (DEC_WORDS),
-    .i_status_beats(u_dma.STATUS_BEATS),
+    .i_status_beats(DMA_STATUS_BEATS),
     .i_max_burst   (u_dma.MAX_BURST),
     .i_desc_take   (desc_take),
     .i_iter_limit  (desc.iter_limit),
