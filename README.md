@@ -277,10 +277,6 @@ only `LOSS_COUNT`.
   prints one record fewer than it checked. The random mix makes one soft
   reset a run, so a reset that cuts into the jobs run again at the end is not
   exercised.
-- The iteration controller still names six history registers of its
-  simulation-only assertions with a `_q` suffix in place of `_r`
-  (`dec_free_buf_q`, `cmp_q`, `acc_next_q`, `rec_next_q`, `in_cancel_q` and
-  `out_cancel_q`).
 - The formal proofs assume what the neighbouring units and software do
   (Formal proofs, Method). The iteration controller assumes the pass-control
   handshake as each SISO drives it and an answer to a cancel within 7
