@@ -30,6 +30,7 @@
   int unsigned     mix_mode_starts = 0;
   int              mix_last_fed_mode = -1;
   int              mix_sync_mode = -1;
+  int              mix_rerun_from = 0;
   bit              mix_loopback = 1'b1;
   bit              mix_feed_on = 1'b0;
   bit              mix_feeder_busy = 1'b0;
@@ -636,6 +637,7 @@
       int first_frame;
       int first_job;
       int copies;
+      mix_rerun_from = mix_plan.size();
       first_frame = mix_first_unreported();
       first_job = (first_frame < mix_sent.size()) ? mix_sent_job[first_frame] : j;
       if (fed_before < first_job) first_job = fed_before;
@@ -686,6 +688,14 @@
       end
     end
     return first;
+  endfunction
+
+  // frames sent since the last soft reset for a job from this one on
+  function automatic int unsigned mix_frames_since_reset(input int from);
+    int unsigned n;
+    n = 0;
+    for (int f = mix_marks[$]; f < mix_sent.size(); f++) if (mix_sent_job[f] >= from) n++;
+    return n;
   endfunction
 
   function automatic int unsigned mix_records_with_data();
@@ -911,8 +921,11 @@
     localparam logic [11:0] REG_CNT_AXI_ERR = 12'h13C;
     localparam logic [11:0] REG_CNT_BRESP_TIMEOUT = 12'h140;
     string           path;
-    int              resets;
-    int unsigned     reset_after[$];
+    int unsigned     reset_after;
+    int              tail_from;
+    int unsigned     tail_frames;
+    int unsigned     tail_after;
+    logic     [31:0] tail_rng;
     int unsigned     count;
     int unsigned     good;
     int unsigned     failed;
@@ -938,19 +951,17 @@
     mix_rng = rng_next(mix_rng);
     setup_ring(2 + mix_rng % 3);
     mix_rng = rng_next(mix_rng);
-    resets = 1;
-    for (int r = 0; r < resets; r++) begin
-      mix_rng = rng_next(mix_rng);
-      reset_after.push_back(((r == 0) ? 3 : reset_after[r-1] + 3) + mix_rng % 4);
-    end
+    tail_rng = mix_rng;
+    mix_rng = rng_next(mix_rng);
+    reset_after = 3 + mix_rng % 4;
     mix_chaos_scale = mix_loopback ? 1 : 4;
     mix_rng = rng_next(mix_rng);
     axi_random(60 + mix_rng % 41, (mix_rng >> 8) % 60, (mix_rng >> 16) % 100);
     mix_rng = rng_next(mix_rng);
     u_data_source.gap_percent = mix_rng % 30;
     u_slot_source.gap_percent = 0;
-    $display("mix: %s input, %0d jobs, ring of %0d entries, soft resets after %p records", path,
-             mix_plan.size(), ring_entries, reset_after);
+    $display("mix: %s input, %0d jobs, ring of %0d entries, first soft reset after %0d records",
+             path, mix_plan.size(), ring_entries, reset_after);
 
     mix_watch = 1'b1;
     mix_rng = rng_next(mix_rng);
@@ -968,13 +979,25 @@
     mix_feed_on = 1'b1;
     if (!mix_loopback) feed_on = 1'b1;
 
-    foreach (reset_after[r]) begin
-      start = cycle;
-      while (mix_records_with_data() < reset_after[r] && mix_fed < mix_plan.size() &&
-             cycle - start < 2_000_000)
-        @(posedge clk);
-      mix_soft_reset();
-    end
+    start = cycle;
+    while (mix_records_with_data() < reset_after && mix_fed < mix_plan.size() &&
+           cycle - start < 2_000_000)
+      @(posedge clk);
+    mix_soft_reset();
+
+    // the second soft reset follows a drawn number of the frames of the jobs run again, or of the
+    // last job when none runs again, so that it can cut into their codewords in flight
+    tail_from = (mix_rerun_from < mix_plan.size()) ? mix_rerun_from : mix_plan.size() - 1;
+    tail_frames = 0;
+    for (int k = tail_from; k < mix_plan.size(); k++) tail_frames += mix_plan[k].job.count;
+    tail_after = 1 + tail_rng % tail_frames;
+    $display("mix: second soft reset after frame %0d of the %0d from job %0d on", tail_after,
+             tail_frames, tail_from);
+    start = cycle;
+    while (mix_frames_since_reset(tail_from) < tail_after && mix_fed < mix_plan.size() &&
+           cycle - start < 2_000_000)
+      @(posedge clk);
+    mix_soft_reset();
 
     // every job fed, every frame taken and every record written
     start = cycle;
