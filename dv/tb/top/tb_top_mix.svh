@@ -512,6 +512,14 @@
     reg_read(REG_JOB_STATUS, queue_before);
     mix_irq_seen = 0;
     mix_resetting = 1'b1;
+
+    // software keeps reading JOB_STATUS through a long drain, and the reset can end the head job,
+    // or the job behind it when the head has just reached its count, before it completes
+    head = (queue_before[1:0] != 0) ? mix_index_of(queue_before[15:8]) : -1;
+    if (head >= 0) begin
+      mix_end_kind[int'(queue_before[15:8])] = -1;
+      if (head + 1 < mix_plan.size()) mix_end_kind[int'(mix_plan[head+1].job.id)] = -1;
+    end
     $display("%0d: soft reset after %0d frames sent, %0d records, JOB_STATUS 0x%08h, AWVALID %0b WVALID %0b",
              cycle, mix_sent.size(), records_valid(), queue_before, awvalid, wvalid);
     reg_write(REG_CTRL, CTRL_ENABLE | (mix_loopback ? CTRL_LOOPBACK : 32'h0) | CTRL_SOFT_RESET);
@@ -554,14 +562,9 @@
     // no codeword accepted since the read ahead of the write means that no job ended by its count
     // there, so the head job then ended at the reset. Otherwise the head may have ended by its
     // count, and the job behind it at the reset.
-    head = (queue_before[1:0] != 0) ? mix_index_of(queue_before[15:8]) : -1;
-    if (head >= 0) begin
-      if (upto == next_before) begin
-        mix_end_kind[int'(queue_before[15:8])] = int'(END_SOFT_RESET);
-      end else begin
-        mix_end_kind[int'(queue_before[15:8])] = -1;
-        if (head + 1 < mix_plan.size()) mix_end_kind[int'(mix_plan[head+1].job.id)] = -1;
-      end
+    if (head >= 0 && upto == next_before) begin
+      mix_end_kind[int'(queue_before[15:8])] = int'(END_SOFT_RESET);
+      if (head + 1 < mix_plan.size()) mix_end_kind.delete(int'(mix_plan[head+1].job.id));
     end
     reg_read(REG_IRQ_STATUS, seen);
     check(((seen | mix_irq_seen) & 32'(1 << IRQ_SOFT_DONE)) != 0,
