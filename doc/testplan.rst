@@ -208,13 +208,13 @@ Tests
      - Simultaneous requests
      - passes
    * - ``test-top-mix-loopback-31``, ``-32``, ``-33`` and 22 seeds from 100 to 137
-     - A sequence of eight jobs, one for every PPM order and rate, drawn from the seed: the orders in random order, the two rates of an order one after the other, each job with its own iteration limit (1 to 4), early stopping, LLR scale (1.0 to 6.0), erasure metric and encoder pulse count (1 to 4). User frames go through the encoder and the loopback, with ``ENC_CTRL`` written for each job once the last frame of the job before has been taken, so M and rate change from one codeword to the next while the earlier ones decode. The first job of an order takes two codewords, because the first codeword after a sync restart is committed at the marker after it. Write data stalls of up to 8,000 cycles, response and address stalls and new ready rates and response delays come at random times. Software runs on ``o_irq``, or polls while the interrupts it needs are masked: it acknowledges ``IRQ_STATUS``, pushes the next job whenever the queue has room, writes the head job's thresholds into its order's fields of ``SYNC_ACQ`` and ``SYNC_LOCK``, reads the ring of 2 to 4 entries, and now and then writes a random ``IRQ_ENABLE`` and reads ``STATUS``. A soft reset comes at a random point once the input is idle, after three to six records with data. The job that waited at the reset then takes its frames from the first one (a job of one codeword is flushed or skipped there, so that a job of two follows the restart). The jobs ahead of it from the first one whose frames were not all sent and reported by the release then run again at the end. They include those whose frames were lost, the job that the reset ended before it took a codeword and the skipped job. A record whose response returns after the release does not count as reported, because it is written again as lost to reset. Every ``IRQ_STATUS`` read is checked against ``o_irq`` in its access phase, and every ``STATUS`` read for reserved bits, ``HALTED`` and ``SOFT_BUSY`` outside a reset. The records are contiguous and in ring order through the wraps, and software reads each once. Every record with data is the next frame sent, past only frames that a soft reset cut off, and matches the model under its own job byte for byte. Each of the eight orders and rates, and each job of the seed's sequence through itself or a copy run at the end, has at least one such record. Lost-to-reset records appear only below ``LOST_UPTO`` of a reset released before them. At the end ``CNT_RECORDS``, ``RING_WR_IDX``, ``NEXT_SEQ``, ``OLDEST_SEQ``, ``JOB_STATUS`` and ``STATUS`` are as the records give, nothing is dropped, no loss of lock is counted, ``CNT_LOCK`` lies between the locks the records need and the sync restarts, and ``CNT_GOOD``, ``CNT_FAILED`` and ``CNT_ENC_FRAMES`` lie within the bounds that the lost codewords leave. ``CNT_OVF_CW`` lies between the records that carry ``OVERFLOW`` and those plus the frames without a record that overflow in the model. The four ECC counters, ``CNT_WDOG``, ``CNT_AXI_ERR`` and ``CNT_BRESP_TIMEOUT`` read 0, and so does ``CNT_ENC_FRAMES`` on the slot input. Over every ``IRQ_STATUS`` read of the run, the last one included, ``RECORD``, ``JOB_END``, ``LOCK`` and ``SOFT_DONE`` are seen, and ``JOB_REJECT``, ``LOSS``, ``DROP``, ``ECC_SEC``, ``ECC_DED``, ``AXI_ERR``, ``TIMEOUT``, ``WDOG_STUCK`` and ``ENC_LEN_ERR`` never are. ``JOB_END`` is found set after an acknowledgement at least once and no more often than jobs were pushed. Every address carries ``AWID`` 0, ``AWCACHE`` 0011 and ``AWPROT`` 0. No burst is raised into an entry, and no write beat of it is accepted ahead of its address, while the ring is full under the last ``RING_RD_IDX`` written before that cycle. From the fourth cycle after the soft-reset write no new burst starts and every write beat first offered has its strobes cleared. The datapath reset lasts 4 cycles with AWVALID, WVALID and ``o_data_tready`` low, and a ``STATUS`` read issued behind the write shows ``SOFT_BUSY``. The frames sent before the reset without a record are as many as its lost-to-reset records, plus at most one provisional codeword and the frames that the ingest did not take whole (cut by the stop of the slot input, or not yet counted in ``CNT_ENC_FRAMES`` through the loopback). The first bursts after the release are the 2-beat status bursts of the lost-to-reset records, one for each. A second status write into one entry is accepted only as the lost-to-reset record of the same ``SEQ``, behind a first write whose response returned after the release of the first reset following its address. Software acknowledges ``IRQ_STATUS`` and reads ``NEXT_SEQ`` and ``JOB_STATUS`` just ahead of the soft-reset write. When ``LOST_UPTO`` equals that ``NEXT_SEQ``, the head job ends at the reset (``LAST_END`` 3, ``LAST_JOB`` its id, one job fewer, ``JOB_END`` set), and with the queue empty ``JOB_STATUS`` keeps its value and ``JOB_END`` stays clear. Every ``JOB_STATUS`` read gives ``LAST_END`` 0 for a job that ended by its count, 1 for the flushed job and 3 for the job ended by the reset. Some ``STATUS`` reads are placed between reads of ``NEXT_SEQ`` and ``OLDEST_SEQ`` and around a ``JOB_STATUS`` read. ``JOB_ACTIVE`` must agree with ``JOB_STATUS.COUNT`` when both ``STATUS`` reads show the same bit, and ``BUSY`` must read 0 when the sequence numbers are equal and unchanged on both sides.
+     - A sequence of eight jobs, one for every PPM order and rate, drawn from the seed: the orders in random order, the two rates of an order one after the other, each job with its own iteration limit (1 to 4), early stopping, LLR scale (1.0 to 6.0), erasure metric and encoder pulse count (1 to 4). User frames go through the encoder and the loopback, with ``ENC_CTRL`` written for each job once the last frame of the job before has been taken, so M and rate change from one codeword to the next while the earlier ones decode. The first job of an order takes two codewords, because the first codeword after a sync restart is committed at the marker after it. Write data stalls of up to 8,000 cycles, response and address stalls and new ready rates and response delays come at random times. Software runs on ``o_irq``, or polls while the interrupts it needs are masked: it acknowledges ``IRQ_STATUS``, pushes the next job whenever the queue has room, writes the head job's thresholds into its order's fields of ``SYNC_ACQ`` and ``SYNC_LOCK``, reads the ring of 2 to 4 entries, and now and then writes a random ``IRQ_ENABLE`` and reads ``STATUS``. A soft reset comes at a random point once the input is idle, after three to six records with data. The job that waited at the reset then takes its frames from the first one (a job of one codeword is flushed or skipped there, so that a job of two follows the restart). The jobs ahead of it from the first one whose frames were not all sent and reported by the release then run again at the end. They include those whose frames were lost, the job that the reset ended before it took a codeword and the skipped job. A record whose response returns after the release does not count as reported, because it is written again as lost to reset. A second soft reset comes in the same way once a number of frames drawn from the seed (from one to all of them) has been sent for the jobs that run again, or for the last job of the sequence when none runs again, so that it can cut into their codewords in flight. The jobs that the second reset leaves undecoded run again at the end in their turn, the copies of a copy included, and these last runs are not cut by a further reset. Every ``IRQ_STATUS`` read is checked against ``o_irq`` in its access phase, and every ``STATUS`` read for reserved bits, ``HALTED`` and ``SOFT_BUSY`` outside a reset. The records are contiguous and in ring order through the wraps, and software reads each once. Every record with data is the next frame sent, past only frames that a soft reset cut off, and matches the model under its own job byte for byte. Each of the eight orders and rates, and each job of the seed's sequence through itself or a copy run at the end, has at least one such record. Lost-to-reset records appear only below ``LOST_UPTO`` of a reset released before them. At the end ``CNT_RECORDS``, ``RING_WR_IDX``, ``NEXT_SEQ``, ``OLDEST_SEQ``, ``JOB_STATUS`` and ``STATUS`` are as the records give, nothing is dropped, no loss of lock is counted, ``CNT_LOCK`` lies between the locks the records need and the sync restarts, and ``CNT_GOOD``, ``CNT_FAILED`` and ``CNT_ENC_FRAMES`` lie within the bounds that the lost codewords leave. ``CNT_OVF_CW`` lies between the records that carry ``OVERFLOW`` and those plus the frames without a record that overflow in the model. The four ECC counters, ``CNT_WDOG``, ``CNT_AXI_ERR`` and ``CNT_BRESP_TIMEOUT`` read 0, and so does ``CNT_ENC_FRAMES`` on the slot input. Over every ``IRQ_STATUS`` read of the run, the last one included, ``RECORD``, ``JOB_END``, ``LOCK`` and ``SOFT_DONE`` are seen, and ``JOB_REJECT``, ``LOSS``, ``DROP``, ``ECC_SEC``, ``ECC_DED``, ``AXI_ERR``, ``TIMEOUT``, ``WDOG_STUCK`` and ``ENC_LEN_ERR`` never are. ``JOB_END`` is found set after an acknowledgement at least once and no more often than jobs were pushed. Every address carries ``AWID`` 0, ``AWCACHE`` 0011 and ``AWPROT`` 0. No burst is raised into an entry, and no write beat of it is accepted ahead of its address, while the ring is full under the last ``RING_RD_IDX`` written before that cycle. From the fourth cycle after the soft-reset write no new burst starts and every write beat first offered has its strobes cleared. The datapath reset lasts 4 cycles with AWVALID, WVALID and ``o_data_tready`` low, and a ``STATUS`` read issued behind the write shows ``SOFT_BUSY``. The frames sent between one reset and the next without a record are as many as the lost-to-reset records of the later one, plus at most one provisional codeword and the frames that the ingest did not take whole (cut by the stop of the slot input, or not yet counted in ``CNT_ENC_FRAMES`` through the loopback). The first bursts after the release are the 2-beat status bursts of the lost-to-reset records, one for each. A second status write into one entry is accepted only as the lost-to-reset record of the same ``SEQ``, behind a first write whose response returned after the release of the first reset following its address. Software acknowledges ``IRQ_STATUS`` and reads ``NEXT_SEQ`` and ``JOB_STATUS`` just ahead of the soft-reset write. When ``LOST_UPTO`` equals that ``NEXT_SEQ``, the head job ends at the reset (``LAST_END`` 3, ``LAST_JOB`` its id, one job fewer, ``JOB_END`` set), and with the queue empty ``JOB_STATUS`` keeps its value and ``JOB_END`` stays clear. Every ``JOB_STATUS`` read gives ``LAST_END`` 0 for a job that ended by its count, 1 for the flushed job and 3 for the job ended by the reset. Some ``STATUS`` reads are placed between reads of ``NEXT_SEQ`` and ``OLDEST_SEQ`` and around a ``JOB_STATUS`` read. ``JOB_ACTIVE`` must agree with ``JOB_STATUS.COUNT`` when both ``STATUS`` reads show the same bit, and ``BUSY`` must read 0 when the sequence numbers are equal and unchanged on both sides.
      - M or rate change between jobs with codewords in flight, under AXI stalls, interrupts, ring wrap and soft resets
-     - passes on seeds 31 to 33 (145,000 to 161,000 cycles a run) and on the 22 further seeds (Random mix on further seeds). Over these and the other seeds of ``make mix-seeds``, write beats were first offered during the drain, with strobes cleared, on seeds 103, 112 and 135 only.
+     - passes on seeds 31 to 33 (163,500 to 180,500 cycles a run) and on the 22 further seeds (Random mix on further seeds). Over these and the other seeds of ``make mix-seeds``, write beats were first offered during a drain, with strobes cleared, on seeds 103, 112, 115 and 135 only.
    * - ``test-top-mix-slot-31``, ``-32``, ``-33`` and 22 seeds from 100 to 137
      - As ``test-top-mix-loopback-*`` on the slot input, with frames from the model's Poisson channel (clean, decodable after several iterations, or failing at the limit, with clean markers) under the nominal SCALE and ERASE, limits of 3 or 4 (up to 5 at M = 64 and 128), stalls a quarter as long, and valid gaps of 45% of the cycles at M = 16 down to 15% at M = 128. The slot input is not back-pressured, so a frame also waits until ``NEXT_SEQ`` less the records written is at most two (one behind a codeword that waits for VERIFY), and no codeword is dropped.
      - M or rate change between jobs on the slot input, under AXI stalls, interrupts, ring wrap and soft resets
-     - passes on seeds 31 to 33 (170,000 to 210,000 cycles a run) and on the 22 further seeds (Random mix on further seeds). No write beat was first offered during a drain on any of these seeds or the other seeds of ``make mix-seeds``.
+     - passes on seeds 31 to 33 (181,000 to 213,500 cycles a run) and on the 22 further seeds (Random mix on further seeds). No write beat was first offered during a drain on any of these seeds or the other seeds of ``make mix-seeds``.
    * - ``test-top-drop-order``
      - Two clean M = 64 frames of a job with a fixed 8 iterations, a 100-cycle input gap behind them, and two M = 32 frames of a job of two codewords. The first M = 32 codeword waits for VERIFY in the third channel buffer, so the second is dropped whole (``CNT_DROP_CW`` 1, ``CNT_DROP_BEAT`` one codeword, ``NEXT_SEQ`` 3). Once the M = 64 records are written, three M = 16 frames of a job of two codewords follow from the expected M = 32 position. The marker misses there, and FLYWHEEL takes the codeword at the old position for the M = 32 job, whose record matches the model's M = 32 decode of those beats and which ends that job. The M = 16 search starts behind that codeword, so the third M = 16 frame's codeword is provisional when the input ends: 20,000 cycles later there are four records, ``NEXT_SEQ`` 4, ``JOB_ACCEPTED`` 0 and ``STATUS.SYNC`` at VERIFY. A fourth M = 16 frame commits it, and both M = 16 records match the model. ``CNT_LOCK`` is 3 and no loss of lock is counted.
      - Codeword dropped before an order change, the last codeword of a stream, an input gap at an order change
@@ -685,25 +685,25 @@ counts follow from the fixed seeds and do not change from run to run.
      - 7, 6 + 7, 6
      - 1 + 1
    * - ``test-top-mix-loopback-31``
-     - 665,088
-     - 22, 21
-     - 1
+     - 708,192
+     - 23, 22
+     - 2
    * - ``test-top-mix-loopback-32``
-     - 967,680
-     - 32, 32
+     - 997,920
+     - 33, 33
      - 0
    * - ``test-top-mix-loopback-33``
-     - 1,010,000
-     - 33, 33
-     - 1
-   * - ``test-top-mix-slot-31``
-     - 1,028,160
+     - 1,054,406
      - 34, 34
+     - 2
+   * - ``test-top-mix-slot-31``
+     - 997,920
+     - 33, 33
      - 0
    * - ``test-top-mix-slot-32``
-     - 1,058,400
-     - 35, 35
-     - 0
+     - 1,098,380
+     - 36, 36
+     - 1
    * - ``test-top-slip-m16``
      - 544,320
      - 18, 18
@@ -1009,184 +1009,184 @@ counts follow from the fixed seeds and do not change from run to run.
      - 19, 19
      - 0
    * - ``test-top-mix-loopback-100``
-     - 725,760
-     - 24, 24
-     - 0
-   * - ``test-top-mix-loopback-101``
-     - 861,070
-     - 28, 28
-     - 1
-   * - ``test-top-mix-loopback-103``
-     - 635,040
-     - 21, 21
-     - 0
-   * - ``test-top-mix-loopback-104``
-     - 443,584
-     - 15, 14
-     - 1
-   * - ``test-top-mix-loopback-107``
-     - 786,240
-     - 26, 26
-     - 0
-   * - ``test-top-mix-loopback-109``
-     - 483,840
-     - 16, 16
-     - 0
-   * - ``test-top-mix-loopback-110``
      - 756,000
      - 25, 25
      - 0
-   * - ``test-top-mix-loopback-111``
-     - 773,672
-     - 26, 25
+   * - ``test-top-mix-loopback-101``
+     - 1,152,352
+     - 38, 37
+     - 3
+   * - ``test-top-mix-loopback-103``
+     - 798,707
+     - 26, 26
      - 1
+   * - ``test-top-mix-loopback-104``
+     - 473,824
+     - 16, 15
+     - 1
+   * - ``test-top-mix-loopback-107``
+     - 941,202
+     - 31, 30
+     - 2
+   * - ``test-top-mix-loopback-109``
+     - 535,848
+     - 18, 17
+     - 1
+   * - ``test-top-mix-loopback-110``
+     - 983,904
+     - 33, 32
+     - 1
+   * - ``test-top-mix-loopback-111``
+     - 845,072
+     - 28, 26
+     - 3
    * - ``test-top-mix-loopback-114``
-     - 1,044,528
-     - 35, 34
+     - 1,074,768
+     - 36, 35
      - 1
    * - ``test-top-mix-loopback-115``
-     - 453,600
-     - 15, 15
+     - 514,080
+     - 17, 17
      - 0
    * - ``test-top-mix-loopback-119``
-     - 962,928
-     - 32, 31
-     - 1
+     - 1,012,752
+     - 34, 32
+     - 2
    * - ``test-top-mix-loopback-120``
-     - 453,600
-     - 15, 15
-     - 0
+     - 479,168
+     - 16, 15
+     - 1
    * - ``test-top-mix-loopback-121``
-     - 831,230
-     - 27, 27
-     - 1
+     - 904,900
+     - 29, 29
+     - 2
    * - ``test-top-mix-loopback-122``
-     - 665,280
-     - 22, 22
-     - 0
-   * - ``test-top-mix-loopback-126``
-     - 1,101,654
-     - 36, 36
-     - 1
-   * - ``test-top-mix-loopback-127``
-     - 483,840
-     - 16, 16
-     - 0
-   * - ``test-top-mix-loopback-131``
      - 695,520
      - 23, 23
      - 0
-   * - ``test-top-mix-loopback-132``
-     - 786,240
-     - 26, 26
-     - 0
-   * - ``test-top-mix-loopback-133``
-     - 1,169,088
-     - 39, 38
-     - 1
-   * - ``test-top-mix-loopback-134``
-     - 647,040
-     - 21, 21
-     - 1
-   * - ``test-top-mix-loopback-135``
-     - 665,280
-     - 22, 22
-     - 0
-   * - ``test-top-mix-loopback-137``
-     - 1,133,064
+   * - ``test-top-mix-loopback-126``
+     - 1,131,894
      - 37, 37
      - 1
+   * - ``test-top-mix-loopback-127``
+     - 538,440
+     - 18, 17
+     - 1
+   * - ``test-top-mix-loopback-131``
+     - 851,375
+     - 28, 28
+     - 1
+   * - ``test-top-mix-loopback-132``
+     - 940,932
+     - 31, 31
+     - 1
+   * - ``test-top-mix-loopback-133``
+     - 1,313,808
+     - 44, 42
+     - 3
+   * - ``test-top-mix-loopback-134``
+     - 1,062,984
+     - 35, 34
+     - 3
+   * - ``test-top-mix-loopback-135``
+     - 738,490
+     - 24, 24
+     - 1
+   * - ``test-top-mix-loopback-137``
+     - 1,163,304
+     - 38, 38
+     - 1
    * - ``test-top-mix-slot-100``
-     - 1,270,080
-     - 42, 42
+     - 1,330,560
+     - 44, 44
      - 0
    * - ``test-top-mix-slot-101``
      - 1,028,160
      - 34, 34
      - 0
    * - ``test-top-mix-slot-103``
-     - 1,118,880
-     - 37, 37
-     - 0
-   * - ``test-top-mix-slot-104``
-     - 1,149,120
-     - 38, 38
-     - 0
-   * - ``test-top-mix-slot-107``
-     - 1,220,904
-     - 40, 40
+     - 1,134,072
+     - 38, 37
      - 1
+   * - ``test-top-mix-slot-104``
+     - 1,150,086
+     - 38, 38
+     - 1
+   * - ``test-top-mix-slot-107``
+     - 1,286,760
+     - 42, 42
+     - 2
    * - ``test-top-mix-slot-109``
-     - 1,173,584
-     - 39, 38
+     - 1,082,864
+     - 36, 35
      - 1
    * - ``test-top-mix-slot-110``
-     - 1,602,720
-     - 53, 53
-     - 0
-   * - ``test-top-mix-slot-111``
-     - 1,028,160
-     - 34, 34
-     - 0
-   * - ``test-top-mix-slot-114``
-     - 1,295,776
-     - 43, 42
+     - 1,769,832
+     - 59, 58
      - 1
+   * - ``test-top-mix-slot-111``
+     - 1,308,230
+     - 43, 43
+     - 1
+   * - ``test-top-mix-slot-114``
+     - 1,379,848
+     - 46, 44
+     - 2
    * - ``test-top-mix-slot-115``
-     - 1,016,448
-     - 34, 33
+     - 1,137,408
+     - 38, 37
      - 1
    * - ``test-top-mix-slot-119``
      - 1,149,120
      - 38, 38
      - 0
    * - ``test-top-mix-slot-120``
-     - 1,088,640
-     - 36, 36
-     - 0
+     - 1,158,409
+     - 38, 38
+     - 1
    * - ``test-top-mix-slot-121``
-     - 1,149,120
-     - 38, 38
-     - 0
+     - 1,174,736
+     - 39, 38
+     - 1
    * - ``test-top-mix-slot-122``
-     - 1,149,120
-     - 38, 38
+     - 1,270,080
+     - 42, 42
      - 0
    * - ``test-top-mix-slot-126``
-     - 1,088,640
-     - 36, 36
+     - 1,149,120
+     - 38, 38
      - 0
    * - ``test-top-mix-slot-127``
      - 1,088,640
      - 36, 36
      - 0
    * - ``test-top-mix-slot-131``
+     - 1,461,761
+     - 48, 48
+     - 1
+   * - ``test-top-mix-slot-132``
+     - 1,212,932
+     - 40, 39
+     - 2
+   * - ``test-top-mix-slot-133``
+     - 1,058,400
+     - 35, 35
+     - 0
+   * - ``test-top-mix-slot-134``
+     - 846,720
+     - 28, 28
+     - 1
+   * - ``test-top-mix-slot-135``
+     - 1,058,400
+     - 35, 35
+     - 0
+   * - ``test-top-mix-slot-137``
      - 1,300,320
      - 43, 43
      - 0
-   * - ``test-top-mix-slot-132``
-     - 1,085,816
-     - 36, 35
-     - 1
-   * - ``test-top-mix-slot-133``
-     - 1,179,360
-     - 39, 39
-     - 0
-   * - ``test-top-mix-slot-134``
-     - 816,480
-     - 27, 27
-     - 0
-   * - ``test-top-mix-slot-135``
-     - 1,088,640
-     - 36, 36
-     - 0
-   * - ``test-top-mix-slot-137``
-     - 1,239,840
-     - 41, 41
-     - 0
    * - ``test-top-mix-slot-33``
-     - 1,270,080
-     - 42, 42
+     - 1,391,040
+     - 46, 46
      - 0
    * - ``test-top-abort-behind``
      - 635,040
@@ -1882,12 +1882,16 @@ The faults, fault-mix, fault-change, erased-limit and sync-loss tests also
 passed on seeds 12, 13 and 14 (``+seed=`` and ``+verilator+seed+`` set alike)
 with their own make targets, and these seeds are not in the suite.
 
-``test-top-mix-slot-31`` compares 1,028,160 extrinsics in 34 passes of each
+``test-top-mix-slot-31`` compares 997,920 extrinsics in 33 passes of each
 SISO. Paced, the first frame of the M = 16 rate 2/3 job waits for the records
-of the codewords before it, and the soft reset comes with five frames sent and
-all five reported. That job is at the head without a codeword, so it ends at
-the reset, and it runs again at the end with two codewords, so 13 codewords
-are decoded. Before the mix test ran such a job again, the run compared
+of the codewords before it, and the first soft reset comes with five frames
+sent and all five reported. That job is at the head without a codeword, so it
+ends at the reset, and it runs again at the end with two codewords. The second
+soft reset comes once both frames of that copy have been sent and before
+either has a record, so the copy runs again with two new frames, and 13
+codewords are decoded. With the first soft reset alone the run compared
+1,028,160 extrinsics in 34 passes of 13 codewords. Before the mix test ran
+such a job again, the run compared
 937,440 extrinsics in 31 passes of 11 codewords (the last run of ``.ci/run``)
 and decoded no codeword at M = 16 and rate 2/3. Earlier still, before the mix
 test gained its checks of interrupts, counters and resets and before the last
@@ -1919,20 +1923,32 @@ A seed that fails here is added to ``TOP_MIX_SEEDS``, and so to CI on both
 paths, once it passes. A seed that still fails on a path is added to the suite
 as its own ``test-top-mix-<path>-<seed>`` target and listed as a known issue.
 
-The last run of ``make JOBS=2 mix-seeds`` took 1,181 s with two runs at
-once, beside two layout flows and other builds. It ran on the RTL before the
-iteration controller's last two changes, which hold an abort or a watchdog
-expiry that meets the end of an outer pass for its check (design review R18
-and R19), and it has not been repeated on the present RTL. It was made with every check
-that the test's row in `Tests`_ lists, the runs again of the jobs that the
-soft reset left undecoded and the check that every order and rate and every
-job of the sequence has a record with data among them. Every run passed with
-no extrinsic mismatch, and a run took 58 to 73 MB. Of the 50 runs of CI, only
-the slot input on seed 31 changed its extrinsic count, which is given in
-`Tests`_. Write beats
-were first offered during the drain on three loopback seeds (103, 112 and 135)
-and on no slot-input seed, so the cleared strobes are checked in the mix on
-those three only.
+The last run of ``make JOBS=2 mix-seeds`` took 1,003 s with two runs at
+once, beside the layout flows and other builds, on the present RTL. It was made
+with every check that the test's row in `Tests`_ lists, with both soft resets
+of a run, the runs again of the jobs that each reset left undecoded and the
+check that every order and rate and every job of the sequence has a record
+with data among them. Every run passed with no extrinsic mismatch, and a run
+took 60 to 85 MB. In every run the second soft reset came with at least one
+frame sent since the first reset and still without a record, and in 36 of the
+40 loopback runs and 23 of the 40 slot-input runs it also left lost-to-reset
+records. The extrinsic counts of the 50 runs of CI are given in `Tests`_.
+Write beats were first offered during a drain on four loopback seeds (103,
+112, 115 and 135) and on no slot-input seed, so the cleared strobes are
+checked in the mix on those four only.
+
+A first run with the second soft reset failed on the loopback with seed 115
+alone. Software read ``JOB_STATUS`` while the second reset drained for about
+4,000 cycles behind a held write channel, and found the head job ended by the
+reset before the testbench had noted that end as possible. The testbench now
+accepts an end by the reset or by the count for the head job and the job
+behind it from the soft-reset write until the reset completes, and the run
+above was made after that change.
+
+The second soft reset adds 14.8% to the simulated cycles and 6.1% to the
+processor time of the 50 runs of CI, against the same seeds with the first
+reset alone (19.2% and 11.2% more cycles through the loopback and on the slot
+input).
 
 .. list-table::
    :header-rows: 1
@@ -1947,14 +1963,14 @@ those three only.
      - 40
      - 40
      - 0
-     - 25 to 48 s
-     - about 167,000 to 227,000
+     - 22 to 35 s
+     - 181,500 to 266,000
    * - loopback
      - 40
      - 40
      - 0
-     - 19 to 34 s
-     - about 134,000 to 206,000
+     - 19 to 32 s
+     - 149,500 to 239,500
 
 An earlier run, made before the ingest dropped the unused correlator restart
 arm and before the mix test's slot input was paced by the codewords still

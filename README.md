@@ -184,12 +184,12 @@ plan, Coverage). `make analysis`, `make fer`, `make sweep`, `make mix-seeds`,
 `make measure-core-throughput`, `make test-frontend-acq-every`, `make
 formal-cover`, `make synth`, `make gate`, `make gate-decode`, `make
 gate-decode-unit` and `make pnr` run outside CI. `make mix-seeds` runs the
-random mix on seeds 100 to 139 through the loopback and on the slot input. Its
-last run (`make JOBS=2 mix-seeds`, 1,181 s) passed all 40 seeds on each path,
-in 25 to 48 s a run on the slot input and 19 to 34 s through the loopback,
-and every run decoded each order and rate at least once. That run was made
-on the RTL before the iteration controller's last two changes and has not
-been repeated (Top-level test plan, Random mix on further seeds).
+random mix, with its two soft resets a run, on seeds 100 to 139 through the
+loopback and on the slot input. Its last run on the present RTL (`make JOBS=2
+mix-seeds`, 1,003 s) passed all 40 seeds on each path, in 22 to 35 s a run on
+the slot input and 19 to 32 s through the loopback, and every run decoded
+each order and rate and each job of its sequence at least once (Top-level
+test plan, Random mix on further seeds).
 
 A plain `make` runs `JOBS` jobs at once (one a core unless set), and the
 Verilator builds and the mutant copies share these job slots. Each testbench is
@@ -274,10 +274,11 @@ only `LOSS_COUNT`.
 - The commit cycle that `test-top-enable-commit` measures from the ports
   reads one cycle later than the interface specification counts, so the
   meeting tests correct it by a measured offset. The record-response checker
-  prints one record fewer than it checked. The random mix makes one soft
-  reset a run, so a reset that cuts into the jobs run again at the end is not
-  exercised. The interleaver keeps simulation-only tracking signals that its
-  bound checker reads, under a lint waiver for unread signals.
+  prints one record fewer than it checked. The random mix makes two soft
+  resets a run, the second among the jobs run again after the first, and the
+  jobs that the second leaves undecoded run again with no further reset. The
+  interleaver keeps simulation-only tracking signals that its bound checker
+  reads, under a lint waiver for unread signals.
 - The history registers that the simulation-only assertions compare with
   keep a `_q` suffix in place of `_r` (for example `dp_q` in the DMA and
   `hold_q` in the job manager), and four structs whose widths are set inside
