@@ -30,6 +30,7 @@
   int unsigned     mix_mode_starts = 0;
   int              mix_last_fed_mode = -1;
   int              mix_sync_mode = -1;
+  int              mix_rerun_from = 0;
   bit              mix_loopback = 1'b1;
   bit              mix_feed_on = 1'b0;
   bit              mix_feeder_busy = 1'b0;
@@ -511,6 +512,14 @@
     reg_read(REG_JOB_STATUS, queue_before);
     mix_irq_seen = 0;
     mix_resetting = 1'b1;
+
+    // software keeps reading JOB_STATUS through a long drain, and the reset can end the head job,
+    // or the job behind it when the head has just reached its count, before it completes
+    head = (queue_before[1:0] != 0) ? mix_index_of(queue_before[15:8]) : -1;
+    if (head >= 0) begin
+      mix_end_kind[int'(queue_before[15:8])] = -1;
+      if (head + 1 < mix_plan.size()) mix_end_kind[int'(mix_plan[head+1].job.id)] = -1;
+    end
     $display("%0d: soft reset after %0d frames sent, %0d records, JOB_STATUS 0x%08h, AWVALID %0b WVALID %0b",
              cycle, mix_sent.size(), records_valid(), queue_before, awvalid, wvalid);
     reg_write(REG_CTRL, CTRL_ENABLE | (mix_loopback ? CTRL_LOOPBACK : 32'h0) | CTRL_SOFT_RESET);
@@ -553,14 +562,9 @@
     // no codeword accepted since the read ahead of the write means that no job ended by its count
     // there, so the head job then ended at the reset. Otherwise the head may have ended by its
     // count, and the job behind it at the reset.
-    head = (queue_before[1:0] != 0) ? mix_index_of(queue_before[15:8]) : -1;
-    if (head >= 0) begin
-      if (upto == next_before) begin
-        mix_end_kind[int'(queue_before[15:8])] = int'(END_SOFT_RESET);
-      end else begin
-        mix_end_kind[int'(queue_before[15:8])] = -1;
-        if (head + 1 < mix_plan.size()) mix_end_kind[int'(mix_plan[head+1].job.id)] = -1;
-      end
+    if (head >= 0 && upto == next_before) begin
+      mix_end_kind[int'(queue_before[15:8])] = int'(END_SOFT_RESET);
+      if (head + 1 < mix_plan.size()) mix_end_kind.delete(int'(mix_plan[head+1].job.id));
     end
     reg_read(REG_IRQ_STATUS, seen);
     check(((seen | mix_irq_seen) & 32'(1 << IRQ_SOFT_DONE)) != 0,
@@ -636,6 +640,7 @@
       int first_frame;
       int first_job;
       int copies;
+      mix_rerun_from = mix_plan.size();
       first_frame = mix_first_unreported();
       first_job = (first_frame < mix_sent.size()) ? mix_sent_job[first_frame] : j;
       if (fed_before < first_job) first_job = fed_before;
@@ -686,6 +691,14 @@
       end
     end
     return first;
+  endfunction
+
+  // frames sent since the last soft reset for a job from this one on
+  function automatic int unsigned mix_frames_since_reset(input int from);
+    int unsigned n;
+    n = 0;
+    for (int f = mix_marks[$]; f < mix_sent.size(); f++) if (mix_sent_job[f] >= from) n++;
+    return n;
   endfunction
 
   function automatic int unsigned mix_records_with_data();
@@ -911,8 +924,11 @@
     localparam logic [11:0] REG_CNT_AXI_ERR = 12'h13C;
     localparam logic [11:0] REG_CNT_BRESP_TIMEOUT = 12'h140;
     string           path;
-    int              resets;
-    int unsigned     reset_after[$];
+    int unsigned     reset_after;
+    int              tail_from;
+    int unsigned     tail_frames;
+    int unsigned     tail_after;
+    logic     [31:0] tail_rng;
     int unsigned     count;
     int unsigned     good;
     int unsigned     failed;
@@ -938,19 +954,17 @@
     mix_rng = rng_next(mix_rng);
     setup_ring(2 + mix_rng % 3);
     mix_rng = rng_next(mix_rng);
-    resets = 1;
-    for (int r = 0; r < resets; r++) begin
-      mix_rng = rng_next(mix_rng);
-      reset_after.push_back(((r == 0) ? 3 : reset_after[r-1] + 3) + mix_rng % 4);
-    end
+    tail_rng = mix_rng;
+    mix_rng = rng_next(mix_rng);
+    reset_after = 3 + mix_rng % 4;
     mix_chaos_scale = mix_loopback ? 1 : 4;
     mix_rng = rng_next(mix_rng);
     axi_random(60 + mix_rng % 41, (mix_rng >> 8) % 60, (mix_rng >> 16) % 100);
     mix_rng = rng_next(mix_rng);
     u_data_source.gap_percent = mix_rng % 30;
     u_slot_source.gap_percent = 0;
-    $display("mix: %s input, %0d jobs, ring of %0d entries, soft resets after %p records", path,
-             mix_plan.size(), ring_entries, reset_after);
+    $display("mix: %s input, %0d jobs, ring of %0d entries, first soft reset after %0d records",
+             path, mix_plan.size(), ring_entries, reset_after);
 
     mix_watch = 1'b1;
     mix_rng = rng_next(mix_rng);
@@ -968,13 +982,25 @@
     mix_feed_on = 1'b1;
     if (!mix_loopback) feed_on = 1'b1;
 
-    foreach (reset_after[r]) begin
-      start = cycle;
-      while (mix_records_with_data() < reset_after[r] && mix_fed < mix_plan.size() &&
-             cycle - start < 2_000_000)
-        @(posedge clk);
-      mix_soft_reset();
-    end
+    start = cycle;
+    while (mix_records_with_data() < reset_after && mix_fed < mix_plan.size() &&
+           cycle - start < 2_000_000)
+      @(posedge clk);
+    mix_soft_reset();
+
+    // the second soft reset follows a drawn number of the frames of the jobs run again, or of the
+    // last job when none runs again, so that it can cut into their codewords in flight
+    tail_from = (mix_rerun_from < mix_plan.size()) ? mix_rerun_from : mix_plan.size() - 1;
+    tail_frames = 0;
+    for (int k = tail_from; k < mix_plan.size(); k++) tail_frames += mix_plan[k].job.count;
+    tail_after = 1 + tail_rng % tail_frames;
+    $display("mix: second soft reset after frame %0d of the %0d from job %0d on", tail_after,
+             tail_frames, tail_from);
+    start = cycle;
+    while (mix_frames_since_reset(tail_from) < tail_after && mix_fed < mix_plan.size() &&
+           cycle - start < 2_000_000)
+      @(posedge clk);
+    mix_soft_reset();
 
     // every job fed, every frame taken and every record written
     start = cycle;
