@@ -2013,12 +2013,10 @@ another unit test already builds, with a run argument that selects the case.
        ``JOB_CMD`` write with ``FLUSH`` and ``PUSH``, and one with ``ABORT``
        of the head id and ``PUSH``. Each ends the old job with its id and
        ``LAST_END``, sets ``JOB_END`` without ``JOB_REJECT``, keeps acceptance
-       off for at least one cycle (count end and flush) and then offers the
-       pushed job alone at the head, with its own settings and the next
-       sequence number.
+       off in the cycle after the write and then offers the pushed job alone
+       at the head, with its own settings and the next sequence number.
      - Job queue: a job that ends in the cycle of a push
-     - known issue: the pushed job is offered in the cycle after the old
-       job's last, with no cycle of acceptance off
+     - passes
    * - ``test-iterctl-edges``
      - An abort or watchdog expiry 3 to 12 cycles after the done of outer
        pass 1, on a codeword that passes at that pass (result kept, no stop

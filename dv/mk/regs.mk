@@ -1,9 +1,6 @@
 # registers and job manager: register map, interrupts, counters, job queue, soft-reset sequence
 
-# test-regs-queue fails on the design: a job that ends in the cycle of an accepted push hands over
-# to the pushed job without the cycle of acceptance off between two jobs
 TESTS += test-regs test-regs-queue
-KNOWN_FAIL += test-regs-queue
 LINT_TOPS += apz_regs:rtl/apz_ctrl.f apz_jobmgr:rtl/apz_ctrl.f
 
 REGS_DIR := $(BUILD)/regs

@@ -1,10 +1,9 @@
 // a job that ends in the cycle of a push leaves the queue with the pushed job alone
 task automatic check_new_head(input logic [7:0] id, input int mode, input int limit,
-                              input seq_t seq_model, input bit gap_first, input string what);
+                              input seq_t seq_model, input logic valid_after_write,
+                              input string what);
   int gap;
-  if (gap_first)
-    check(desc_valid === 1'b0, $sformatf(
-          "%s: no descriptor in the cycle after the write, job 0x%02h offered", what, desc.job));
+  check(valid_after_write === 1'b0, {what, ": no descriptor in the cycle after the write"});
   gap = 0;
   while (!(desc_valid && desc.job == id) && gap < 10) begin
     step();
@@ -18,6 +17,8 @@ task automatic check_new_head(input logic [7:0] id, input int mode, input int li
 endtask
 
 task automatic test_queue_ends(inout seq_t seq_model);
+  logic valid_after_write;
+
   wr(A_CTRL, 32'h1);
   wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
   mon_clear();
@@ -31,16 +32,18 @@ task automatic test_queue_ends(inout seq_t seq_model);
     wr(A_JOB_CMD, 32'h1);
     begin
       step();
+      check(desc_valid === 1'b1, "old job offered in the access cycle");
       desc_take = 1'b1;
       step();
       desc_take = 1'b0;
       seq_model++;
     end
   join
+  valid_after_write = desc_valid;
   check_last(8'h31, 0, "count end in the push cycle");
   rd_check(A_IRQ_STATUS, 32'(1) << I_JOB_END, "JOB_END and no JOB_REJECT");
   check(mon_job_end_pulses == 1, "one job end for the count end");
-  check_new_head(8'h32, 2, 6, seq_model, 1'b1, "count end in the push cycle");
+  check_new_head(8'h32, 2, 6, seq_model, valid_after_write, "count end in the push cycle");
   take(seq_model);
   wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
 
@@ -49,9 +52,10 @@ task automatic test_queue_ends(inout seq_t seq_model);
   wr(A_JOB_CFG, job_cfg_word(1, 0, 0, 3, 8'h33));
   wr(A_JOB_COUNT, 32'h0);
   wr(A_JOB_CMD, 32'h3);
+  valid_after_write = desc_valid;
   check_last(8'h32, 1, "flush with a push");
   rd_check(A_IRQ_STATUS, 32'(1) << I_JOB_END, "JOB_END and no JOB_REJECT on flush and push");
-  check_new_head(8'h33, 1, 3, seq_model, 1'b1, "flush with a push");
+  check_new_head(8'h33, 1, 3, seq_model, valid_after_write, "flush with a push");
   take(seq_model);
 
   // abort of the head id and push in one write
@@ -60,7 +64,8 @@ task automatic test_queue_ends(inout seq_t seq_model);
   wr(A_JOB_CFG, job_cfg_word(3, 1, 1, 16, 8'h34));
   wr(A_JOB_COUNT, 32'h2);
   wr(A_JOB_CMD, 32'h0000_3305);
-  check_new_head(8'h34, 3, 16, seq_model, 1'b0, "abort with a push");
+  valid_after_write = desc_valid;
+  check_new_head(8'h34, 3, 16, seq_model, valid_after_write, "abort with a push");
   check(mon_abort_pulses == 1 && mon_abort_job == 8'h33, "abort pulse with the head id");
   check_last(8'h33, 2, "abort with a push");
   take(seq_model);
