@@ -4,7 +4,7 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported the
 faults they could show. A second reading of the plan against the requirements
-added the cases R1 to R6, and R7 to R20 were found later, by the tests, by a
+added the cases R1 to R6, and R7 to R19 were found later, by the tests, by a
 code review and by reading the units against the specification. Every fix below
 is part of the code and decoder specification or the interface specification.
 The last column names the make targets or runs that cover it and what they
@@ -386,18 +386,3 @@ documents it names.
        stops the codeword with ``WATCHDOG``.
      - ``test-top-wdog-end`` (failed before the fix, passes with it),
        ``test-top-abort-end``, ``test-top-wdog-write``, ``test-iterctl``
-   * - R20
-     - A job held alone ends in the access cycle of a ``JOB_CMD`` write that
-       pushes the next job, by its count (its last codeword committed in that
-       cycle) or by ``FLUSH`` in the same write. The queue test reported the
-       pushed job offered in the next cycle, with no cycle of acceptance off
-       between the two jobs.
-     - none
-     - None needed. Every job end clears ``i_desc_valid`` for the next cycle,
-       so the pushed job is offered from the second cycle after the write.
-       The test had sampled acceptance after two register reads and now
-       samples it in the cycle after the write.
-     - ``test-regs-queue`` (passes), and the job manager's assertion that no
-       descriptor is offered in the cycle after a job end. With that cycle
-       removed from the job manager and assertions off, the test fails in all
-       three of its cases.
