@@ -151,6 +151,11 @@ module apz_dma
   logic       [       IDX_W-1:0]                 wr_idx_next;
   seq_t                                          oldest_r;
   logic                                          lost_pend_r;
+  logic                                          status_owed_r;
+  logic                                          status_ok_r;
+  logic                                          closing;
+  logic                                          ev_record_r;
+  logic                                          ev_axi_err_r;
   logic                                          commit;
   logic                                          lost_done;
 
@@ -161,8 +166,6 @@ module apz_dma
   logic                                          lost_have_r;
   seq_t                                          lost_upto_r;
   logic                                          halt_err_r;
-  logic                                          ev_axi_err_r;
-  logic                                          ev_record_r;
   logic                                          free_valid_r;
   decbuf_t                                       free_buf_r;
   logic       [      ADDR_W-1:0]                 entry_addr_r;
@@ -180,6 +183,9 @@ module apz_dma
   logic       [      OWED_W-1:0]                 owed;
   logic                                          resp_valid;
   logic                                          resp_err;
+  logic                                          resp_live;
+  logic                                          resp_live_err;
+  logic                                          w_cleared;
   logic                                          aw_done;
   logic                                          wlast_done;
   logic                                          cmd_valid;
@@ -249,10 +255,11 @@ module apz_dma
 
   assign lost_done = (state_r == DMA_IDLE) && lost_pend_r && lost_have_r && (oldest_r == lost_upto_r);
   assign start_lost = (state_r == DMA_IDLE) && lost_pend_r && lost_have_r && (oldest_r != lost_upto_r) &&
-      i_cfg_enable && !drain;
+      i_cfg_enable && !drain && !closing;
   assign take_cmp = i_cmp_valid && o_cmp_ready;
-  assign o_cmp_ready = dp_rst_n && (state_r == DMA_IDLE) && !lost_pend_r && i_cfg_enable && !drain;
-  assign commit = (state_r == DMA_STATUS_RESP) && (pending_r == '0) && !halted;
+  assign o_cmp_ready = dp_rst_n && (state_r == DMA_IDLE) && !lost_pend_r && i_cfg_enable && !drain &&
+      !closing;
+  assign commit = status_ok_r && !halted;
 
   always_ff @(posedge i_clk) begin
     if (!dp_rst_n) begin
@@ -331,18 +338,14 @@ module apz_dma
     end
   end
 
-  // errors and events
+  // halt and buffer return
   always_ff @(posedge i_clk) begin
     if (!dp_rst_n) begin
       halt_err_r   <= 1'b0;
-      ev_axi_err_r <= 1'b0;
-      ev_record_r  <= 1'b0;
       free_valid_r <= 1'b0;
     end else begin
       halt_err_r   <= halt_err_r || (resp_valid && resp_err);
-      ev_axi_err_r <= resp_valid && resp_err;
-      ev_record_r  <= commit;
-      free_valid_r <= commit && !lost_r && cmp_r.has_data;
+      free_valid_r <= commit && (state_r == DMA_STATUS_RESP) && !lost_r && cmp_r.has_data;
     end
   end
 
@@ -354,16 +357,39 @@ module apz_dma
   assign o_halted = halted;
   assign o_ev_axi_err = ev_axi_err_r;
   assign o_ev_record = ev_record_r;
-  assign o_dec_free_valid = free_valid_r;
+  // the datapath reset hands every decision buffer back to the iteration controller, so a return
+  // that falls in its first cycle is dropped
+  assign o_dec_free_valid = free_valid_r && dp_rst_n;
   assign o_dec_free_buf = free_buf_r;
 
-  // ring index, oldest unreported number and the lost-record flag outlive the soft reset
+  // status write in flight, kept through the soft reset because a response that returns before
+  // the datapath reset is released still completes its record. A beat sent with its strobes
+  // cleared leaves the record unwritten, and the release drops whatever is still owed.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      status_owed_r <= 1'b0;
+      status_ok_r   <= 1'b0;
+    end else begin
+      if (dp_rst_n && aw_done && (state_r == DMA_STATUS_RESP)) status_owed_r <= 1'b1;
+      else if (resp_live || w_cleared || (dp_rst_n && (state_r != DMA_STATUS_RESP)))
+        status_owed_r <= 1'b0;
+      status_ok_r <= status_owed_r && resp_live && !resp_live_err;
+    end
+  end
+
+  assign closing = status_owed_r || status_ok_r;
+
+  // ring index, oldest unreported number, events and the lost-record flag outlive the soft reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_idx_r <= '0;
       oldest_r <= '0;
       lost_pend_r <= 1'b0;
+      ev_record_r <= 1'b0;
+      ev_axi_err_r <= 1'b0;
     end else begin
+      ev_record_r  <= commit;
+      ev_axi_err_r <= resp_live && resp_live_err;
       if (commit) begin
         wr_idx_r <= wr_idx_next;
         oldest_r <= oldest_r + 1'b1;
@@ -418,6 +444,7 @@ module apz_dma
       .o_m_wlast      (o_m_wlast),
       .o_aw_done      (aw_done),
       .o_wlast_done   (wlast_done),
+      .o_w_cleared    (w_cleared),
       .o_drained      (o_drained)
   );
 
@@ -437,6 +464,8 @@ module apz_dma
       .i_m_bid            (i_m_bid),
       .o_resp_valid       (resp_valid),
       .o_resp_err         (resp_err),
+      .o_resp_live        (resp_live),
+      .o_resp_live_err    (resp_live_err),
       .o_owed             (owed),
       .o_timed_out        (timed_out),
       .o_ev_timeout       (o_ev_timeout)
@@ -543,6 +572,15 @@ module apz_dma
   a_ring_reserved :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n) !reserved || (wr_idx_next != i_cfg_ring_rd_idx))
   else $error("apz_dma: ring entry written while the ring is full");
+
+  a_record_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !check_r || (o_ev_record == commit_r))
+  else $error("apz_dma: record committed without its record event");
+
+  a_free_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_dec_free_valid || (commit_r && dp_q && dp_rst_n))
+  else $error("apz_dma: decision buffer returned across a datapath reset");
 
   a_ring_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !commit || (wr_idx_next != i_cfg_ring_rd_idx))

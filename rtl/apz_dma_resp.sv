@@ -23,6 +23,8 @@ module apz_dma_resp #(
     // responses passed on to the datapath, stale ones removed
     output logic              o_resp_valid,
     output logic              o_resp_err,
+    output logic              o_resp_live,
+    output logic              o_resp_live_err,
     output logic [OWED_W-1:0] o_owed,
     output logic              o_timed_out,
     output logic              o_ev_timeout
@@ -37,9 +39,14 @@ module apz_dma_resp #(
   logic [            OWED_W-1:0] due_nxt;
   logic [            OWED_W-1:0] stale_r;
   logic [            OWED_W-1:0] stale_nxt;
+  logic [            OWED_W-1:0] older_r;
+  logic [            OWED_W-1:0] older_nxt;
   logic                          deliver;
+  logic                          live;
   logic                          resp_valid_r;
   logic                          resp_err_r;
+  logic                          resp_live_r;
+  logic                          resp_live_err_r;
   logic                          deadline_ready;
   logic [$clog2(OWED_MAX+1)-1:0] deadline_count;
   logic                          timed_out_r;
@@ -72,24 +79,44 @@ module apz_dma_resp #(
 
   assign deliver = b_done && i_dp_rst_n && (stale_r == '0);
 
+  // a response that returns while the datapath is in reset still counts for its record, so the
+  // bursts of earlier resets are told apart by their own count, which the reset does not reload
+  always_comb begin
+    older_nxt = stale_nxt;
+    if (!i_dp_rst_n) begin
+      older_nxt = older_r;
+      if (b_done && (older_r != '0)) older_nxt = older_r - 1'b1;
+    end
+  end
+
+  assign live = b_done && (i_dp_rst_n ? (stale_r == '0) : (older_r == '0));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       owed_r <= '0;
       due_r <= '0;
       stale_r <= '0;
+      older_r <= '0;
       resp_valid_r <= 1'b0;
       resp_err_r <= 1'b0;
+      resp_live_r <= 1'b0;
+      resp_live_err_r <= 1'b0;
     end else begin
       owed_r <= owed_nxt;
       due_r <= due_nxt;
       stale_r <= stale_nxt;
+      older_r <= older_nxt;
       resp_valid_r <= deliver;
       resp_err_r <= deliver && (i_m_bresp != RESP_OKAY);
+      resp_live_r <= live;
+      resp_live_err_r <= live && (i_m_bresp != RESP_OKAY);
     end
   end
 
   assign o_resp_valid = resp_valid_r;
   assign o_resp_err = resp_err_r;
+  assign o_resp_live = resp_live_r;
+  assign o_resp_live_err = resp_live_err_r;
   assign o_owed = owed_r;
 
   // response deadlines, oldest first
@@ -173,6 +200,14 @@ module apz_dma_resp #(
   a_count_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (due_r <= owed_r) && (stale_r <= owed_r))
   else $error("apz_dma_resp: response counts out of order");
+
+  a_older_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) older_r <= owed_r)
+  else $error("apz_dma_resp: earlier-reset responses above the owed count");
+
+  a_live_delivered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(deliver && !live))
+  else $error("apz_dma_resp: response passed to the datapath but not to the record logic");
 `endif
 
 endmodule

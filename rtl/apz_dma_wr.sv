@@ -49,6 +49,7 @@ module apz_dma_wr
 
     output logic o_aw_done,
     output logic o_wlast_done,
+    output logic o_w_cleared,
     output logic o_drained
 );
 
@@ -321,6 +322,7 @@ module apz_dma_wr
   assign o_m_wstrb = wstrb_r;
   assign o_m_wlast = wlast_r;
   assign o_wlast_done = wvalid_r && i_m_wready && wlast_r;
+  assign o_w_cleared = w_load && i_drain;
   assign o_drained = i_drain && !awvalid_r && !wq_valid && !wvalid_r;
 
 `ifndef SYNTHESIS

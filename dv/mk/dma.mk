@@ -1,11 +1,7 @@
 # output dma: ring records, axi4 protocol, errors and soft reset against a behavioural slave
 
-# test-dma-soft-status fails on the design: one record of a run of soft resets is committed
-# without its record event. test-dma-soft-resp-9 fails as well: a decision buffer is returned
-# after the datapath reset, when the dma no longer owns it.
 DMA_EDGE_TESTS := test-dma-soft-status test-dma-soft-resp test-dma-soft-resp-9
 TESTS += test-dma $(DMA_EDGE_TESTS)
-KNOWN_FAIL += test-dma-soft-status test-dma-soft-resp-9
 LINT_TOPS += apz_dma:rtl/apz_dma.f
 
 DMA_DIR := $(BUILD)/dma

@@ -579,6 +579,9 @@ module tb_dma;
     lost_upto  <= seq_t'(upto);
     @(posedge clk);
     lost_valid <= 1'b0;
+
+    // a status response taken in the last reset cycle moves the oldest number two cycles later
+    repeat (2) @(posedge clk);
     unreported = int'(seq_t'(upto) - oldest);
     oldest_abs = upto - unreported;
     check(oldest_abs >= sw_seq, "oldest unreported number already read by software");
