@@ -4,7 +4,7 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported the
 faults they could show. A second reading of the plan against the requirements
-added the cases R1 to R6, and R7 to R19 were found later, by the tests, by a
+added the cases R1 to R6, and R7 to R20 were found later, by the tests, by a
 code review and by reading the units against the specification. Every fix below
 is part of the code and decoder specification or the interface specification.
 The last column names the make targets or runs that cover it and what they
@@ -386,3 +386,23 @@ documents it names.
        stops the codeword with ``WATCHDOG``.
      - ``test-top-wdog-end`` (failed before the fix, passes with it),
        ``test-top-abort-end``, ``test-top-wdog-write``, ``test-iterctl``
+   * - R20
+     - A soft reset requested while the status write of a record was in
+       flight. A response taken two cycles before the datapath reset
+       advanced ``RING_WR_IDX`` with no record event, one taken later,
+       though still before the release, was dropped and its codeword
+       reported lost, and a status write whose beats the drain had sent
+       with cleared strobes could complete a record that was never
+       written. A record committed in the last cycle before the reset
+       returned its decision buffer in the first reset cycle.
+     - wrong status
+     - The status write in flight and its response are tracked outside the
+       datapath reset, so every status response taken before the release
+       completes its record with the event, and a beat sent with cleared
+       strobes cancels the record. A decision buffer is returned only for a
+       record committed with the datapath out of reset, and never in a
+       reset cycle. Assertions in the DMA check the event of every commit
+       and that no return crosses a datapath reset.
+     - ``test-dma-soft-status``, ``test-dma-soft-resp`` and
+       ``test-dma-soft-resp-9`` (two of them failed before the fix, all
+       pass with it), ``test-dma``, ``test-top-soft-reset``

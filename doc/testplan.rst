@@ -2052,8 +2052,7 @@ another unit test already builds, with a run argument that selects the case.
        Every record is read by software with its bytes, and one record event
        is counted for every record.
      - Soft reset while data responses are owed
-     - known issue: on seed 9 one record is committed without its record
-       event (100 events for 101 records)
+     - passes on seeds 9 and 1
    * - ``test-dma-soft-resp``, ``test-dma-soft-resp-9``
      - 12 soft resets, each requested from three cycles before to two cycles
        after the response to the last data burst of a record returns (every
@@ -2061,8 +2060,7 @@ another unit test already builds, with a run argument that selects the case.
        meets the drain. The checks are those of ``test-dma-soft-status``,
        and a decision buffer is returned only while the DMA owns it.
      - Status write of a record at the start of a soft reset
-     - seed 5 passes. Known issue on seed 9: a decision buffer is returned
-       after the datapath reset, when the DMA no longer owns it
+     - passes on seeds 5, 2 and 9
 
 Coverage
 ********

@@ -153,6 +153,7 @@ module apz_dma
   logic                                          lost_pend_r;
   logic                                          status_owed_r;
   logic                                          status_ok_r;
+  logic                                          status_cut_r;
   logic                                          closing;
   logic                                          ev_record_r;
   logic                                          ev_axi_err_r;
@@ -368,12 +369,16 @@ module apz_dma
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       status_owed_r <= 1'b0;
+      status_cut_r  <= 1'b0;
       status_ok_r   <= 1'b0;
     end else begin
-      if (dp_rst_n && aw_done && (state_r == DMA_STATUS_RESP)) status_owed_r <= 1'b1;
-      else if (resp_live || w_cleared || (dp_rst_n && (state_r != DMA_STATUS_RESP)))
-        status_owed_r <= 1'b0;
-      status_ok_r <= status_owed_r && resp_live && !resp_live_err;
+      if (dp_rst_n && cmd_done && cmd_status) status_owed_r <= 1'b1;
+      else if (resp_live || (dp_rst_n && (state_r != DMA_STATUS_RESP))) status_owed_r <= 1'b0;
+
+      if (dp_rst_n && cmd_done && cmd_status) status_cut_r <= 1'b0;
+      else if (status_owed_r && w_cleared) status_cut_r <= 1'b1;
+
+      status_ok_r <= status_owed_r && !status_cut_r && resp_live && !resp_live_err;
     end
   end
 
@@ -480,6 +485,7 @@ module apz_dma
 `ifndef SYNTHESIS
   logic             hard_q;
   logic             dp_q;
+  logic             dp_qq;
   logic             drained_q;
   logic             check_r;
   logic             commit_r;
@@ -505,11 +511,13 @@ module apz_dma
     hard_q <= i_rst_n;
     if (!i_rst_n) begin
       dp_q      <= 1'b0;
+      dp_qq     <= 1'b0;
       drained_q <= 1'b0;
       check_r   <= 1'b0;
       commit_r  <= 1'b0;
     end else begin
       dp_q      <= i_dp_rst_n;
+      dp_qq     <= dp_q;
       drained_q <= o_drained;
       check_r   <= 1'b1;
       commit_r  <= commit;
@@ -576,6 +584,43 @@ module apz_dma
   a_record_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !check_r || (o_ev_record == commit_r))
   else $error("apz_dma: record committed without its record event");
+
+  a_status_resp_one :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n)
+    (state_r != DMA_STATUS_RESP) || (pending_r <= OWED_W'(1)))
+  else $error("apz_dma: status record waits on more than its own response");
+
+  a_status_cut :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n)
+    !(status_cut_r && (state_r == DMA_STATUS_RESP)) || lost_pend_r || halted)
+  else $error("apz_dma: status write cut with no drain");
+
+  a_status_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !closing || ((status_r[0][REC_SEQ+:SEQ_W] == oldest_r) && (wr_idx_next != i_cfg_ring_rd_idx)))
+  else $error("apz_dma: status write in flight for a record other than the oldest");
+
+  a_status_owed :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n)
+    !status_owed_r || (state_r == DMA_STATUS_RESP) || (state_r == DMA_IDLE))
+  else $error("apz_dma: status write in flight outside its record");
+
+  a_status_steps :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n) (state_r != DMA_STATUS_RESP) || halted ||
+      ((status_owed_r == (pending_r == OWED_W'(1))) &&
+       (status_ok_r == ((pending_r == '0) && !status_cut_r))))
+  else $error("apz_dma: status write out of step with its response");
+
+  // a status write outlives its record only into the two cycles after the datapath reset
+  a_status_window :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n)
+    !(closing && (state_r == DMA_IDLE)) || !(dp_q && dp_qq))
+  else $error("apz_dma: status write in flight with no record");
+
+  a_status_ok :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n) !status_ok_r ||
+      (((state_r == DMA_STATUS_RESP) || (state_r == DMA_IDLE)) && (pending_r == '0)))
+  else $error("apz_dma: status response outside its record");
 
   a_free_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -206,7 +206,7 @@ module apz_dma_resp #(
   else $error("apz_dma_resp: earlier-reset responses above the owed count");
 
   a_live_delivered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(deliver && !live))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!deliver || live) && (!resp_valid_r || resp_live_r))
   else $error("apz_dma_resp: response passed to the datapath but not to the record logic");
 `endif
 

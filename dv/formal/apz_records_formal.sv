@@ -474,6 +474,12 @@ module apz_records_formal
       // a record is written only for an accepted codeword
       if (u_dma.commit) f_record_accepted : assert (outstanding != '0);
 
+      // a status write that outlives the datapath reset belongs to the lost range
+      if (u_dma.closing && u_dma.state_r == DMA_IDLE)
+        f_closing_lost :
+        assert (u_dma.lost_pend_r && u_job.lost_upto_r != oldest &&
+            u_job.lost_upto_r - oldest <= outstanding);
+
       // every accepted, unreported codeword is in the front end, the controller, the dma or
       // the lost range, once and in order
       if (u_job.soft_state_r == SOFT_HOLD && u_job.hold_r != '0)

@@ -24,15 +24,21 @@ test-dma: $(DMA_DIR)/Vtb_dma
 		echo "dma $$t: $$(grep -E '^[0-9]+ passed' $(DMA_DIR)/$$t.log || echo 'no summary')"; \
 	done; exit $$status
 
-# soft resets while the data responses of a record are owed
+# soft resets while the data responses of a record are owed. Seed 1 commits records in the reset
+# cycles, seed 9 one after the release and both cancel status writes sent with cleared strobes.
 test-dma-soft-status: $(DMA_DIR)/Vtb_dma
-	$(DMA_DIR)/Vtb_dma +test=soft_status +seed=9 +verilator+seed+9 +verilator+rand+reset+2 \
-		$(call COV_RUN,$@)
+	@for seed in 9 1; do \
+		$(DMA_DIR)/Vtb_dma +test=soft_status +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+			$(call COV_RUN,$@.$$seed) || exit 1; \
+	done
 
-# soft resets from three cycles before to two after the last data response of a record
+# soft resets from three cycles before to two after the last data response of a record. Seed 2
+# commits records in the reset cycles.
 test-dma-soft-resp: $(DMA_DIR)/Vtb_dma
-	$(DMA_DIR)/Vtb_dma +test=soft_resp +seed=5 +verilator+seed+5 +verilator+rand+reset+2 \
-		$(call COV_RUN,$@)
+	@for seed in 5 2; do \
+		$(DMA_DIR)/Vtb_dma +test=soft_resp +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+			$(call COV_RUN,$@.$$seed) || exit 1; \
+	done
 
 test-dma-soft-resp-9: $(DMA_DIR)/Vtb_dma
 	$(DMA_DIR)/Vtb_dma +test=soft_resp +seed=9 +verilator+seed+9 +verilator+rand+reset+2 \
