@@ -398,8 +398,8 @@ documents it names.
      - wrong status
      - The status write in flight and its response are tracked outside the
        datapath reset, so every status response taken before the release
-       completes its record with the event, and a beat sent with cleared
-       strobes cancels the record. A decision buffer is returned only for a
+       completes its record with the event, an error response in that window
+       counts, and a beat sent with cleared strobes cancels the record. A decision buffer is returned only for a
        record committed with the datapath out of reset, and never in a
        reset cycle. Assertions in the DMA check the event of every commit
        and that no return crosses a datapath reset.
