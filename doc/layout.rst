@@ -21,35 +21,60 @@ wrapper is laid out as it is built.
 setting                   value
 ========================  ===============================================
 clock ``i_clk``           1,876 ps (533 MHz)
-input delay               560 ps maximum, 90 ps minimum, from a
-                          ``BUFx2_ASAP7_75t_R``
-output delay              560 ps maximum, -70 ps minimum
+input delay               560 ps maximum on ``i_clk``, 30 ps minimum on
+                          ``i_clk_hold``, from a ``BUFx2_ASAP7_75t_R``
+output delay              560 ps maximum on ``i_clk``, -10 ps minimum on
+                          ``i_clk_hold``
 core utilization          40 %, placement density 0.60
 macro halo                2 um
+channel store macros      in quads (``syn/macro_quads.tcl``)
 setup corner (WC)         RVT SS libraries
 hold corner (BC)          RVT FF libraries
 ========================  ===============================================
 
 The maximum delays leave about 70 % of the period to the unit at each
-boundary, and the minimum delays model a flop that sits right at the port of
-the neighbouring unit (30 ps of clock-to-q at an input, 10 ps of hold time at
-an output). The neighbouring unit is clocked from the same tree, so its flop
-launches and captures an insertion delay after the ideal clock edge, as the
-unit's own flops do once the clock is propagated. Both minimum delays are
-therefore moved by 60 ps, the smallest insertion delay of a unit laid out
-alone (``apz_jobmgr``, 63 ps at BC). Without it, the hold repair after
-clock-tree synthesis must delay every input path by about the unit's own
-insertion delay. A clock latency on a virtual clock would be the usual way
-to say this, but the flow drops a virtual clock's latency without
-``-source`` once the clock is propagated. The maximum delays still refer to
-the ideal edge.
+boundary and refer to the ideal edge of ``i_clk``. The minimum delays model
+a flop that sits right at the port of the neighbouring unit (30 ps of
+clock-to-q at an input, 10 ps of hold time at an output). A chip clock tree
+balances that flop with the unit's own registers, so it launches and
+captures when they do, a latency that grows with the unit's own tree and
+differs between the corners. The minimum delays are therefore given on a
+second clock, ``i_clk_hold``, defined on the same port, with the clock pin
+of one of the unit's registers as their reference pin (the first by name
+that is not a RAM macro). The timer adds that pin's propagated latency at
+each corner, and before clock-tree synthesis the latency is zero. The second
+clock carries hold checks only. A reference pin on ``i_clk`` itself would
+not do, because a port delay takes one reference pin for its minimum and
+maximum values alike. A unit without registers (the crossbar) keeps the
+minimum delays on ``i_clk``.
+
+Clock-tree synthesis stops on two clocks that share a net (CTS-0114) when it
+finds the clock nets from the constraints, so ``syn/cts_clock_net.tcl``
+names the ``i_clk`` net to it through the flow's ``PRE_CTS_TCL`` hook, with
+the flow's default tree options. The reference register stands for the
+whole tree of the unit, so the skew between it and the unit's other sinks is
+not covered by the minimum delays.
+
+The channel store's 96 macros are placed by ``syn/macro_quads.tcl`` instead
+of the macro placer, in quads of two columns that face a shared channel of
+12 um, with the upper macro of each column flipped, so that the four clock
+pins of a quad lie within a few microns of one another. The quads form an
+array of 8 by 3 in the middle of the core, and the clock tree needs one
+short leaf a quad (Clock of the channel store).
+
+Earlier constraints put both minimum delays on ``i_clk`` and moved them by a
+fixed 60 ps, the smallest insertion delay of a unit laid out alone
+(``apz_jobmgr``, 63 ps at BC), to 90 ps and -70 ps. That held for small
+units but not for the channel store, whose macros saw the clock 348 to 678
+ps after the edge at BC.
 
 Both corners are timed on the routed design with the parasitics the flow
 extracts, and both setup and hold are checked at both.
 
 After the flow, ``syn/pnr_check.tcl`` reads its reports and times the routed
 design once more at each corner, because the finish report gives only the
-worst slack over both corners. It prints one line a figure and writes them
+worst slack over both corners. An endpoint that is checked on both clocks is counted
+once. It prints one line a figure and writes them
 to ``pnr_check.txt`` in the flow's reports. ``make pnr-check`` with the same
 variables runs the check alone on an existing flow output. ``make pnr`` fails
 when any of these holds:
@@ -177,34 +202,70 @@ global route overflow and no router violation, and no endpoint failed at
 either corner. The run time is the wall time of the flow on the shared
 8-core machine, with two to six threads a flow and other work running, and
 the peak memory is the largest resident size of any step, both as measured
-by ``/usr/bin/time -v`` around ``make pnr``. The flows of the encoder and
-the extrinsic join were held for 45 minutes while the whole block was
-synthesized, and their minutes leave out that pause (76 and 92 minutes by
-``/usr/bin/time``).
+by ``/usr/bin/time -v`` around ``make pnr``.
 
-These units were laid out with the present constraints:
+These units were laid out with the present constraints and flow
+configuration:
 
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes  peak GB
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
-``apz_jobmgr``           whole        1,535 / 1,773    +533.5    +19.8    +46.5    0    12       1.5
-``apz_inner_rec``        sub-module   725 / 864        +119.7    +69.2    +21.8    0    8        1.2
-``apz_inner_ctrl``       sub-module   795 / 1,068      +521.6    +20.7    +29.9    0    7        1.3
-``apz_ileave_xbar``      sub-module   2,389 / 2,864    +13.0     +165.5   +85.3    0    29       2.9
-``apz_ileave_wbuf``      sub-module   1,542 / 1,898    +451.8    +25.7    +34.4    0    22       2.8
-``apz_outer_recursion``  sub-module   1,905 / 2,356    +251.4    +5.7     +42.7    0    15       1.7
-``apz_inner_sgjoin``     sub-module   7,268 / 8,158    +392.1    +19.9    +30.4    0    52       3.5
-``apz_inner_sggroup``    sub-module   9,571 / 10,415   +376.1    +16.7    +38.4    0    56       3.0
-``apz_iterctl``          whole        17,124 / 20,148  +177.2    +76.2    +20.1    0    97       9.4
-``apz_inner_prep``       sub-module   5,419 / 6,410    +619.1    +18.9    +28.5    0    34       2.5
-``apz_inner_fetch``      sub-module   14,716 / 15,407  +274.2    +15.6    +33.5    0    42       6.6
-``apz_regs``             whole        6,014 / 6,651    +238.4    +27.3    +50.1    0    26       2.7
-``apz_pstat``            whole        5,533 / 5,963    +317.3    +10.7    +31.4    0    25       2.5
-``apz_inner_extgroup``   sub-module   22,277 / 23,997  +299.1    +37.9    +45.4    0    54       7.9
-``apz_ingest``           whole        8,182 / 9,028    +360.1    +26.6    +44.5    0    21       3.3
-``apz_encoder``          whole        8,859 / 9,572    +116.9    +39.1    +5.5     0    31       4.3
-``apz_inner_extjoin``    sub-module   25,694 / 30,459  +371.8    +46.6    +23.2    0    47       10.1
+``apz_jobmgr``           whole        1,535 / 1,773    +533.5    +71.5    +49.5    0    5        1.6
+``apz_inner_rec``        sub-module   725 / 864        +119.7    +71.9    +49.0    0    3        1.2
+``apz_inner_ctrl``       sub-module   796 / 1,067      +513.6    +49.1    +33.8    0    5        1.3
+``apz_ileave_xbar``      sub-module   2,389 / 2,864    +13.0     +165.5   +85.3    0    21       2.8
+``apz_ileave_wbuf``      sub-module   1,495 / 1,877    +475.7    +38.9    +1.0     0    12       1.8
+``apz_outer_recursion``  sub-module   1,905 / 2,170    +242.8    +18.5    +24.5    0    9        3.3
+``apz_inner_sgjoin``     sub-module   7,268 / 7,902    +398.3    +32.3    +28.0    0    14       2.9
+``apz_inner_sggroup``    sub-module   9,571 / 10,400   +375.6    +46.4    +33.9    0    14       3.2
+``apz_inner_prep``       sub-module   5,662 / 6,586    +640.8    +50.6    +32.5    0    17       2.6
+``apz_pstat``            whole        5,533 / 5,791    +318.9    +15.0    +21.7    0    14       2.6
+``apz_ingest``           whole        8,182 / 8,954    +378.5    +54.8    +40.4    0    16       3.3
+``apz_regs``             whole        5,937 / 6,595    +252.3    +66.5    +45.9    0    21       2.7
+``apz_encoder``          whole        8,114 / 9,009    +263.2    +48.5    +2.4     0    34       4.1
+``apz_inner_fetch``      sub-module   14,718 / 15,139  +296.2    +20.4    +24.2    0    28       6.7
+``apz_iterctl``          whole        17,307 / 19,047  +247.5    +46.9    +33.8    0    46       9.2
+``apz_chstore``          whole        14,965 / 42,298  +0.4      +92.1    +30.9    0    65       16.5
+=======================  ===========  ===============  ========  =======  =======  ===  =======  =======
+
+The hold repair after clock-tree synthesis found no violation in any of
+these units but the encoder, where it buffered 6 endpoints with 6 buffers,
+and the channel store, where it buffered 1,434 endpoints with 2,038 buffers
+(Macro quads and the unit's own clock). Under the earlier 60 ps minimum
+delays it had buffered 1,381 endpoints with 1,297 buffers in the iteration
+controller, 667 with 270 in the channel fetch, 234 with 333 in the DMA and
+117 with 318 in the encoder. The worst hold slacks at BC of the extrinsic
+memory bank (+1.0 ps) and of the encoder (+2.4 ps) are at address pins of
+their register-file macros. The worst setup slack of the channel store
+(+0.4 ps at WC) is at a register of the read symbol.
+
+The iteration controller's first run was killed by the out-of-memory
+killer in detailed routing at 9.2 GB, while another flow and testbench
+builds ran beside it. The flow was resumed from its global route, and the
+row gives the 19 minutes of the first run up to that point and the 27 of
+the second. The channel store ran the same way (34 and 31 minutes). It
+and the register block were laid out from a tree that differs from the
+present one in units they do not contain and in the renames below.
+
+The iteration controller was laid out from its text before a rewrite for
+readability, which defines each abort and watchdog event once. An eqy proof
+of the two texts (``read_slang`` of ``rtl/apz_iterctl.f``, SAT strategy of
+depth 5, with the decision buffers as a black box of the same text on both
+sides) found them equivalent. The register renames and the types moved into
+the package give equal Yosys cell counts, cell by cell, in every unit they
+touch, and eqy also proved those changes equivalent in the address
+generator and the DMA.
+
+These units were laid out with the earlier constraints, whose minimum delays
+added a fixed 60 ps of insertion delay on ``i_clk`` (Flow and constraints),
+and have not been laid out again under the present ones, for time:
+
+=======================  ===========  ===============  ========  =======  =======  ===  =======  =======
+unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes  peak GB
+=======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 ``apz_dma``              whole        9,336 / 10,469   +316.1    +25.7    +42.9    0    27       6.2
+``apz_inner_extgroup``   sub-module   22,277 / 23,997  +299.1    +37.9    +45.4    0    54       7.9
+``apz_inner_extjoin``    sub-module   25,694 / 30,459  +371.8    +46.6    +23.2    0    47       10.1
 ``apz_inner_lanes``      sub-module   25,246 / 27,295  +272.4    +42.0    +39.2    0    43       10.1
 ``apz_outer_siso``       4 engines    32,696 / 37,209  +87.7     +29.7    +0.9     0    84       12.6
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
@@ -212,42 +273,12 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 The outer SISO at four engines also has 12 register-file macros, and its
 worst hold at BC (+0.9 ps) is at a data pin of a window-store macro. Its
 hold repair after clock-tree synthesis buffered 484 endpoints with 2,348
-buffers, and the detailed router counted 7,607, 693, 354, 5, 1, 1 and 0
-violations in seven passes (50 of its 84 minutes). It ran with the flow's
-own macro placement, so the boundary weight of the earlier run is not
-needed. The lane datapath ran in two parts. A first run took it through
-global routing and was stopped in detailed routing for time, and a second
-run of the same RTL, which the flow resumed from that global route, did the
-detailed routing and the rest in 33 minutes at 10.1 GB. The steps up to
-global routing had taken 10 minutes of the first run, so the row gives 43.
-Its hold repair buffered 191 endpoints with 107 buffers, and the router
-counted 6,261, 756, 467, 10 and 0 violations in five passes (29 minutes).
+buffers. In the lane group and join of the extrinsic tree it buffered 410
+endpoints with 1,028 buffers and 787 with 3,718.
 
-With the present constraints the hold repair after clock-tree synthesis
-found no violation in the job manager, where with the earlier minimum delays
-of 30 ps and -10 ps it had buffered 119 endpoints with 134 buffers. In the
-LLR front it buffered 26 endpoints with 33 buffers, and the routed front has
-6,410 cells against 7,191 under the earlier delays. In the register block it
-buffered 4 endpoints with 4 buffers, in the partial statistics 63 endpoints
-with 172 buffers, in the ingest 74 endpoints with 74 buffers, in the DMA 234
-endpoints with 333 buffers and in the encoder 117 endpoints with 318
-buffers. The encoder's worst hold at BC (+5.5 ps) and its worst setup at WC
-(+116.9 ps) are both at pins of its register-file macros.
-
-In the iteration controller, the channel fetch and the lane group and join
-of the extrinsic tree the hold repair buffered many endpoints (1,381 with
-1,297 buffers in the controller, 667 with 270 in the fetch, 410 with 1,028
-in the lane group, 787 with 3,718 in the join), and detailed routing took
-most of the run and set the peak memory. The router counted 5,138, 637, 494,
-7 and 0 violations in five passes of the controller (68 of its 97 minutes),
-3,830, 487, 233, 7 and 0 in five passes of the fetch (25 of its 42
-minutes), 5,504, 554, 334, 20, 2, 2 and 0 in seven passes of the lane group
-(40 of its 54 minutes) and 7,500, 855, 533, 7, 1, 1 and 0 in seven passes of
-the join (30 of its 47 minutes).
-
-The address generator of the extrinsic memory was laid out with the earlier
-minimum port delays (30 ps at the inputs and -10 ps at the outputs) and the
-same maximum delays, and has not been laid out again, for time:
+The address generator of the extrinsic memory was laid out with minimum
+delays of 30 ps and -10 ps on the ideal edge and the same maximum delays,
+and has not been laid out again, for time:
 
 =======================  ===========  ===============  ========  =======  =======  ===  =======
 unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes
@@ -255,18 +286,9 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_ileave_qpp``       sub-module   10,380 / 10,216  +151.8    +36.6    +31.6    0    79
 =======================  ===========  ===============  ========  =======  =======  ===  =======
 
-The iteration controller was laid out before three changes of its stop
-logic: it keeps the job and abort flag of every codeword waiting in the
-channel store, and it holds an abort or a watchdog expiry that arrives
-after an outer pass has completed for the check of that pass. The first
-took it from 17,124 to 17,723 cells in synthesis. It has not been laid out
-since. Every other row was laid out on the present logic. The register,
-state and checker renames of the house style came later and change no
-logic (equal Yosys cell counts before and after, unit by unit).
-
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
-of the tree, with ``SYN_CORES=6`` for the iteration controller, the channel
-fetch, the lane datapath, the outer SISO and the lane group and join of the
+of the tree, with ``SYN_CORES=6`` for the channel store, the iteration
+controller, the channel fetch, the lane datapath, the outer SISO and the lane group and join of the
 extrinsic tree and ``SYN_CORES=2`` for the rest. The outer SISO ran with
 ``DEFINES=APZ_N_OUTER=4``. The extrinsic join ran with ``SDC=syn/internal.sdc``, as
 explained above. The file list is ``rtl/apz_ctrl.f`` for the job manager and
@@ -314,6 +336,10 @@ placement of every unit laid out so far.
 Clock of the channel store
 **************************
 
+The channel store closed only with its macros in quads and the minimum
+delays on its own clock. With the flow's macro placer and the earlier 60 ps
+minimum delays it did not close in three attempts, for the reasons below.
+
 The channel store keeps its three buffers in 96 ``fakeram7_256x34`` macros:
 36,006 um\ :sup:`2` of macros (57,099 um\ :sup:`2` with their halos) beside
 1,859 um\ :sup:`2` of standard cells. At 40 % utilization the core is 308 um
@@ -339,7 +365,7 @@ about 500 ps left (RSZ-0066), and detailed placement fails on the hold
 buffers it did insert, which crowd the macro pins.
 
 The settings below were tried on the placed design of a later run with the
-present constraints, timed after clock-tree synthesis and before any repair.
+earlier 60 ps minimum delays, timed after clock-tree synthesis and before any repair.
 The compact floorplan used 55 % utilization (a core of 262 um), a
 macro-placer boundary weight of 0 and a placement that was neither timing-
 nor routability-driven.
@@ -376,7 +402,7 @@ to give the macros a clock close to that of the logic that drives them: a
 register between the input ports and the macro pins (a change of the RTL
 and of the channel store's read latency), or a floorplan that places the
 macros in a compact array around the clock entry with the registers beside
-their pins. The floorplan was not tried.
+their pins. The floorplan is the subject of Macro quads and the unit's own clock.
 
 The register was tried on a copy of the design that is not in the
 repository. Every macro address, write-enable and write-data pin was driven
@@ -402,20 +428,12 @@ the whole-block netlist is of the design without it.
 Macro quads and the unit's own clock
 ====================================
 
-A fourth attempt changed two things at once, in flow files that are not in
-the repository. The macros were placed by a script instead of the macro
-placer, in quads of two columns that face a shared channel of 12 um, with
-the upper macro of each column flipped, so that the four clock pins of a
-quad lie within a few microns of one another. The quads form an array of 8
-by 3 in the middle of the core. The minimum port delays (30 ps at the
-inputs and -10 ps at the outputs) were given on a second clock of the
-``i_clk`` port, with the clock pin of one of the unit's own registers as
-their reference pin, so that they start from the unit's propagated clock at
-each corner. A chip clock tree would balance the neighbouring flops with the
-unit's own registers, and the fixed 60 ps of the present constraints models
-a small unit only. The maximum delays kept the ideal edge of ``i_clk``.
-Clock-tree synthesis was given the ``i_clk`` net by name, because it stops
-on two clocks that share a net (CTS-0114).
+The fourth attempt changed two things at once, and both are now in the flow
+configuration and the constraints (Flow and constraints). The macros are
+placed in quads around shared channels, and the minimum port delays start
+from the unit's own propagated clock at each corner, as a chip clock tree
+that balances the neighbouring flops with the unit's own registers would
+give them.
 
 A copy of the unit with two symbols a row (48 macros, 8,006 cells, a core of
 219 um) was taken through the clock-tree step in a script, timed after
@@ -439,38 +457,14 @@ placement had failed at full size. Both copies and their runs used no more
 than 0.9 GB.
 
 The full unit was then taken through ``make pnr UNIT=apz_chstore
-FLIST=rtl/apz_frontend.f SYN_CORES=6`` with both changes. It passed
-clock-tree synthesis for the first time. The hold repair buffered 1,434
-endpoints with 2,038 buffers, detailed placement passed, and after the step
-no hold violation was left and the worst setup slack at WC was +2.4 ps.
-Global routing removed its overflow in extra iterations, its repair fixed
-43 setup endpoints, and timed on the global route the worst setup slack was
-+1.5 ps at WC with no hold violation. Detailed routing was killed by the
-out-of-memory killer after 14 minutes, at 14.0 GB and half-way through its
-first pass (2,164 violations), while a testbench build, the whole-block
-synthesis and a proof ran beside it. That is the best the unit has reached,
-and it has no routed figure. Neither change is in ``syn/``, because the
-minimum-delay rule changes the constraints of every unit, which were laid
-out under the present ones, and because the unit has not closed with them.
-The job manager and the register block closed under that rule as well
-(hold +71.5 ps and +66.5 ps at WC, +49.5 ps and +45.9 ps at BC), and one
-extrinsic-memory bank with only +1.0 ps of hold at BC.
-
-Layouts that did not close
-**************************
-
-The flow below has not closed. A flow stopped for time or for memory is not
-finished, which says nothing about the design. The figures are the best of every run so far.
-
-- The channel store (``make pnr UNIT=apz_chstore FLIST=rtl/apz_frontend.f``,
-  14,965 cells and 96 macros) has not closed in four attempts. The first,
-  with the earlier minimum port delays, left -110 ps of setup at WC and
-  -537 ps of hold at BC after the repairs, with detailed placement failing
-  on 21 hold buffers. The second, with the present constraints, was stopped
-  at clock-tree synthesis to try the clock settings on its placement. The
-  third, of a copy with a register in front of every macro pin, failed in
-  clock-tree synthesis with -650 ps of hold at BC. The fourth, with the
-  macro quads and the minimum delays on the unit's own clock, passed
-  clock-tree synthesis and global routing with +1.5 ps of setup at WC and no
-  hold violation, and was killed by the out-of-memory killer in detailed
-  routing at 14.0 GB (Macro quads and the unit's own clock).
+FLIST=rtl/apz_frontend.f SYN_CORES=6`` with both changes, and it closed. The
+hold repair after clock-tree synthesis buffered 1,434 endpoints with 2,038
+buffers, detailed placement passed, global routing removed its overflow in
+extra iterations, and the detailed router counted 5,767, 899, 554, 41, 2, 2
+and 0 violations in seven passes. The worst setup slack at WC is +0.4 ps, at
+a register of the read symbol (``o_rd_sym``), and the worst hold slack +92.1
+ps at WC and +30.9 ps at BC. Detailed routing needs about 16.5 GB, so the
+flow must run with nothing heavy beside it. A first run with the same
+settings was killed by the out-of-memory killer in detailed routing at 14.0
+GB while a testbench build, the whole-block synthesis and a proof ran beside
+it, and the flow was resumed from its global route on an idle machine.
