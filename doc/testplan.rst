@@ -264,9 +264,9 @@ Tests
      - Corner case at M = 32 and 64: single and double-bit errors in both memories
      - passes at M = 32 and 64
    * - ``test-top-enable-commit``
-     - At M = 16 on clean input with a job of no count, the cycle in which a codeword is committed is found from ``NEXT_SEQ`` reads back to back on three codewords, each read at another phase, and must be the same number of cycles after the codeword's first beat on all three (a commit in cycle c shows in a read whose setup phase is in cycle c + 1 or later). A write clearing ``CTRL.ENABLE`` whose access phase is in the commit cycle of a later codeword leaves that codeword accepted, and one whose access phase is one cycle earlier leaves it out. ``CTRL.ENABLE`` is set again in mid-codeword each time, the next codeword is accepted, and the eleven records match the model with nothing dropped and one lock.
+     - At M = 16 on clean input with a job of no count, the cycle in which a codeword is committed is found from ``NEXT_SEQ`` reads back to back on three codewords, each read at another phase, and must be the fourth cycle after the codeword's first beat on all three, as the interface specification gives it (a commit in cycle c shows in a read whose setup phase is in cycle c + 1 or later). A write clearing ``CTRL.ENABLE`` whose access phase is in the commit cycle of a later codeword leaves that codeword accepted, and one whose access phase is one cycle earlier leaves it out. ``CTRL.ENABLE`` is set again in mid-codeword each time, the next codeword is accepted, and the eleven records match the model with nothing dropped and one lock.
      - ``CTRL.ENABLE`` cleared in the cycle of a commit
-     - passes (457 checks)
+     - passes (458 checks)
    * - ``test-top-sync-reset``
      - From the hard reset, with no job pushed and ``JOB_CFG`` at its reset value, clean M = 16 frames put ``STATUS.SYNC`` at VERIFY after the first marker and LOCK after the second, with ``CNT_LOCK`` and ``IRQ_STATUS.LOCK`` set and nothing accepted or dropped. A job of M = 16 pushed in mid-codeword takes the codewords from the next one on without a restart of sync, and the three records match the model.
      - Sync order before the first push after the hard reset

@@ -1,6 +1,6 @@
 package apz_binding_pkg;
 
-  // cycle in which each sequence number was bound to a slot, counted from the first clock edge
+  // cycle in which each sequence number was bound to a slot, in the testbench cycle count
   longint unsigned bound_cycle[int];
 
 endpackage

@@ -151,7 +151,15 @@ module tb_top;
   int unsigned  seed = 1;
   logic  [31:0] rng = 32'h1;
 
-  always #1 clk = !clk;
+  // one cycle count for every monitor. It is stepped in the clock process ahead of the rising
+  // edge, so every block triggered by that edge reads the same value whatever its order.
+  longint unsigned cycle = 0;
+
+  always begin
+    #1;
+    if (!clk) cycle++;
+    clk = !clk;
+  end
 
   apz_scppm u_dut (
       .i_clk        (clk),

@@ -1,6 +1,4 @@
-  // access phase of one write placed at a cycle, and the datapath reset around it, counted as
-  // rules_cycle is
-  longint unsigned collide_cycle = 0;
+  // access phase of one write placed at a cycle, and the datapath reset around it
   longint unsigned collide_access = 0;
   longint unsigned collide_release = 0;
   logic     [11:0] collide_addr = '0;
@@ -12,20 +10,19 @@
   logic            collide_ready_prev = 1'b1;
 
   always @(posedge clk) begin
-    collide_cycle++;
     if (rst_n) begin
       if (collide_after) begin
         collide_ready_next = slot_tready;
         collide_after = 1'b0;
       end
       if (collide_watch && psel && penable && pready && pwrite && paddr == collide_addr) begin
-        collide_access = collide_cycle;
+        collide_access = cycle;
         collide_slverr = pslverr;
         collide_ready_access = slot_tready;
         collide_after = 1'b1;
         collide_watch = 1'b0;
       end
-      if (slot_tready && !collide_ready_prev) collide_release = collide_cycle;
+      if (slot_tready && !collide_ready_prev) collide_release = cycle;
       collide_ready_prev = slot_tready;
     end else begin
       collide_ready_prev = 1'b1;
@@ -501,7 +498,7 @@
     collide_write_at(REG_RING_RD_IDX, 0, access, "unchanged read index");
     collide_settle("unchanged read index");
     wait_cycles(2_000);
-    check_eq(rules_starts_between(access - 6_000, rules_cycle), 0,
+    check_eq(rules_starts_between(access - 6_000, cycle), 0,
              "records started after a write that frees no entry");
     check_eq(records_valid(), 1, "records after a write that frees no entry");
 

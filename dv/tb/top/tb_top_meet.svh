@@ -5,30 +5,6 @@
   bit invert = 1'b0;
   initial invert = $test$plusargs("invert");
 
-  // cycle of the last beat of each planned frame, counted as the APB access phases are, so that a
-  // commit can be set against the beats as the interface specification counts them
-  longint unsigned beat_cycle = 0;
-  longint unsigned beats_counted = 0;
-  longint unsigned frame_end_access[$];
-
-  always @(posedge clk) begin
-    beat_cycle++;
-    if (!rst_n) begin
-      beats_counted = 0;
-    end else if (slot_tvalid && slot_tready) begin
-      beats_counted++;
-      if (frame_end_beat.size() > frame_end_access.size() &&
-          beats_counted == frame_end_beat[frame_end_access.size()])
-        frame_end_access.push_back(beat_cycle);
-    end
-  end
-
-  // cycles that frame_end_cycle lags the count of the APB access phases, from frame k
-  function automatic int unsigned frame_end_lag(input int k);
-    if (frame_end_access.size() <= k || frame_end_cycle.size() <= k) return 0;
-    return int'(frame_end_access[k] - frame_end_cycle[k]);
-  endfunction
-
   // access phases of logged APB writes to one address
   function automatic void logged_writes(input logic [11:0] addr, ref longint unsigned cycles[$]);
     cycles.delete();
@@ -765,7 +741,7 @@
     for (int k = 2; k < 5; k++) rules_measure_commit(k, k - 2);
     $display("commit %0d to %0d cycles after the first beat", rules_commit_low, rules_commit_high);
     check_eq(rules_commit_high, rules_commit_low, "commit cycle not found exactly or not the same for every codeword");
-    check_eq(rules_commit_low - int'(frame_end_lag(1)), marker_beats(MODE_M16) + 4,
+    check_eq(rules_commit_low, marker_beats(MODE_M16) + 4,
              "commit cycle against the first beat after the marker");
     latency = rules_commit_low;
 
@@ -874,7 +850,7 @@
     $display("provisional commit %0d to %0d cycles after the first beat of the next frame",
              rules_commit_low, rules_commit_high);
     check_eq(rules_commit_high, rules_commit_low, "provisional commit cycle not found exactly or not the same for every group");
-    check_eq(rules_commit_low - int'(frame_end_lag(1)), marker_beats(MODE_M16) + 3,
+    check_eq(rules_commit_low, marker_beats(MODE_M16) + 3,
              "provisional commit cycle against the last beat of the next marker");
     latency = rules_commit_low;
     reg_check(REG_NEXT_SEQ, 32'hFFFF, 9, "NEXT_SEQ after the measured groups");

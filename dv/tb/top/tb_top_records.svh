@@ -175,7 +175,6 @@
   bit          apb_log_on = 1'b0;
   apb_access_t apb_log[$];
 
-  longint unsigned cycle = 0;
   int unsigned     reset_cycles = 0;
   int unsigned     hard_epoch = 0;
   int unsigned     first_burst = 0;
@@ -290,7 +289,6 @@
 
   always @(posedge clk) begin
     aw_t aw;
-    cycle++;
     reset_cycles = rst_n ? 0 : reset_cycles + 1;
     if (!rst_n) begin
       aw_q.delete();

@@ -5,7 +5,6 @@
   localparam int unsigned IRQ_RESPONSE_TIMEOUT = 9;
 
   // apb access phases, datapath reset windows and record starts, sampled at one edge
-  longint unsigned rules_cycle = 0;
   longint unsigned rules_soft_write = 0;
   longint unsigned rules_dp_start = 0;
   longint unsigned rules_inj_access = 0;
@@ -22,22 +21,21 @@
   int unsigned     rules_ready_low = 0;
 
   always @(posedge clk) begin
-    rules_cycle++;
     if (rst_n) begin
       rules_dp_cycles = slot_tready ? 0 : rules_dp_cycles + 1;
-      if (!slot_tready && rules_ready_prev) rules_dp_start = rules_cycle;
+      if (!slot_tready && rules_ready_prev) rules_dp_start = cycle;
       if (!slot_tready) rules_ready_low++;
       if (psel && penable && pready && pwrite) begin
-        if (paddr == REG_CTRL) rules_ctrl_access = rules_cycle;
-        if (paddr == REG_CTRL && pwdata[2]) rules_soft_write = rules_cycle;
+        if (paddr == REG_CTRL) rules_ctrl_access = cycle;
+        if (paddr == REG_CTRL && pwdata[2]) rules_soft_write = cycle;
         if (paddr == REG_INJ_CMD) begin
-          rules_inj_access = rules_cycle;
+          rules_inj_access = cycle;
           rules_inj_in_reset = !slot_tready;
           rules_inj_reset_cycle = rules_dp_cycles;
         end
       end
       if (awvalid && !rules_aw_wait_prev && awaddr[10:0] == 11'd0)
-        rules_record_start.push_back(rules_cycle);
+        rules_record_start.push_back(cycle);
       if (rules_aw_watch && (!awvalid || awaddr != rules_aw_addr)) rules_aw_changes++;
       rules_ready_prev = slot_tready;
       rules_aw_wait_prev = awvalid && !awready;
@@ -126,7 +124,7 @@
     reg_check(REG_JOB_STATUS, 32'h0000_FF03, {16'd0, second_job.id, 8'd1},
               "JOB_STATUS while CTRL.ENABLE is 0");
     reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW while CTRL.ENABLE is 0");
-    check_eq(rules_starts_between(off_access + 1, rules_cycle), 0,
+    check_eq(rules_starts_between(off_access + 1, cycle), 0,
              "records whose first address was raised from the second cycle after the access phase clearing CTRL.ENABLE");
     reg_check(REG_STATUS, 32'h3, SYNC_LOCK, "STATUS.SYNC while CTRL.ENABLE is 0");
     check_eq(records_valid(), starts_before, "records started before CTRL.ENABLE was cleared and not finished");
@@ -160,7 +158,7 @@
               "first record held back not written within 2,000 cycles of CTRL.ENABLE (its decode had not ended)");
       end
     end
-    check(rules_starts_between(on_access, rules_cycle) != 0, "no record started after CTRL.ENABLE was set");
+    check(rules_starts_between(on_access, cycle) != 0, "no record started after CTRL.ENABLE was set");
     reg_check(REG_NEXT_SEQ, 32'hFFFF, 6, "NEXT_SEQ at the end");
     reg_check(REG_JOB_ACCEPTED, 32'hFFFF_FFFF, 4, "JOB_ACCEPTED at the end");
     reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW at the end");
@@ -1294,6 +1292,7 @@
     for (int k = 2; k < 5; k++) rules_measure_commit(k, k - 2);
     $display("commit %0d to %0d cycles after the first beat", rules_commit_low, rules_commit_high);
     check_eq(rules_commit_high, rules_commit_low, "commit cycle not found exactly or not the same for every codeword");
+    check_eq(rules_commit_low, marker_beats(MODE_M16) + 4, "commit cycle against the first beat after the marker");
     latency = rules_commit_low;
 
     // cleared in the commit cycle of frame IN_CYCLE, set again in mid-codeword
