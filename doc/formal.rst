@@ -537,7 +537,10 @@ time, which the SISO tests and the throughput target cover. It applies from
 a cycle with no unreported codeword on, and is off from a disabled ring, a
 soft reset or a halt of the DMA until the next such cycle. At the end of a
 run the checker prints how many records it checked, the longest age and gap
-and their bounds.
+and their bounds, and how many codewords it checked that still had no record
+in the last cycle. ``test-top-smoke`` stops as soon as the testbench sees its
+third record, before the oldest unreported number moves, so the checker
+shows two records and one such codeword.
 
 The five top-level tests below were run with the checker and passed. The
 bounds differ between tests because each takes its neighbour bounds from its

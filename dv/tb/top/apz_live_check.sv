@@ -40,14 +40,19 @@ module apz_live_check
 
   // cycle of acceptance of every unreported codeword, oldest first
   longint unsigned                  cycle_r;
-  longint unsigned                  taken       [$];
+  longint unsigned                  taken           [$];
   seq_t                             oldest_q;
   int unsigned                      front_r;
   int unsigned                      due_r;
   logic                             clean_r;
 
+  // records checked against the bounds, and how close they came
+  int unsigned                      checked = 0;
+  longint unsigned                  longest = 0;
+  longint unsigned                  longest_gap = 0;
+
   // longest wait seen of every neighbour, each as in the record proof
-  int unsigned                      pass_run_r  [2];
+  int unsigned                      pass_run_r      [2];
   int unsigned                      crc_run_r;
   int unsigned                      front_run_r;
   int unsigned                      ring_run_r;
@@ -92,11 +97,22 @@ module apz_live_check
       iter_max    <= 0;
       gap_r       <= 0;
       out_busy_q  <= 1'b0;
+      clean_r     <= 1'b0;
     end else begin
+      logic empty_before;
+      empty_before = (taken.size() == 0);
       cycle_r <= cycle_r + 1;
 
-      // records move the oldest unreported number, one at a time
-      if (i_oldest != oldest_q && taken.size() != 0) void'(taken.pop_front());
+      // records move the oldest unreported number, one at a time. The statistics are taken here,
+      // before the pop, because a block at the same edge could see the queue either way.
+      if (i_oldest != oldest_q && taken.size() != 0) begin
+        if (clean_r) begin
+          checked <= checked + 1;
+          if (cycle_r - taken[0] > longest) longest <= cycle_r - taken[0];
+          if (gap_r > longest_gap) longest_gap <= gap_r;
+        end
+        void'(taken.pop_front());
+      end
       if (i_desc_take) taken.push_back(cycle_r);
       if (i_desc_take && int'(i_iter_limit) > iter_max) iter_max <= int'(i_iter_limit);
       gap_r <= (i_oldest != oldest_q || taken.size() == 0) ? 0 : gap_r + 1;
@@ -119,17 +135,16 @@ module apz_live_check
       slave_wait <= most(slave_wait, most(aw_run_r, w_run_r));
       resp_wait <= most(resp_wait, b_run_r);
       out_busy_q <= i_out_busy;
+
+      // the bound holds from an empty pipeline on, while the ring is enabled and neither a soft
+      // reset nor an error halt takes records out of the normal path. A pipeline empty before or
+      // after this edge counts, so that a codeword taken at the edge is checked from its take.
+      if (!i_enable || i_soft_busy || i_halted) clean_r <= 1'b0;
+      else if (empty_before || taken.size() == 0) clean_r <= 1'b1;
     end
     oldest_q <= i_oldest;
     rd_idx_q <= i_ring_rd_idx;
     wr_idx_q <= i_ring_wr_idx;
-  end
-
-  // the bound holds from an empty pipeline on, while the ring is enabled and neither a soft reset
-  // nor an error halt takes records out of the normal path
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_enable || i_soft_busy || i_halted) clean_r <= 1'b0;
-    else if (taken.size() == 0) clean_r <= 1'b1;
   end
 
   int unsigned record;
@@ -155,30 +170,38 @@ module apz_live_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !clean_r || (age < longint'(bound)))
   else $error("apz_live_check: codeword unreported for %0d cycles, bound %0d", age, bound);
 
-  // oldest ages checked, so that a run shows how close it came
-  longint unsigned longest;
-  longint unsigned longest_gap;
-  int unsigned     checked;
-
-  initial begin
-    longest = 0;
-    longest_gap = 0;
-    checked = 0;
-  end
-
-  always @(posedge i_clk) begin
-    if (i_rst_n && clean_r && i_oldest != oldest_q && taken.size() != 0) begin
-      checked <= checked + 1;
-      if (age > longest) longest <= age;
-      if (gap_r > longest_gap) longest_gap <= gap_r;
-    end
-  end
-
+  // a record in the last cycle of the run is counted here, because the edge that would take it
+  // never comes. Codewords still without a record were checked up to the end and are listed apart.
   final begin
-    if (checked != 0) begin
-      $display("records within the age bound: %0d, longest %0d cycles (bound %0d)", checked,
-               longest, bound);
-      $display("longest gap between records: %0d cycles (bound %0d)", longest_gap, gap);
+    int unsigned     records;
+    int unsigned     waiting;
+    longint unsigned age_most;
+    longint unsigned gap_most;
+    records  = checked;
+    waiting  = 0;
+    age_most = longest;
+    gap_most = longest_gap;
+    if (i_rst_n && clean_r && taken.size() != 0) begin
+      waiting = taken.size();
+      if (i_oldest != oldest_q) begin
+        records++;
+        waiting--;
+        if (age > age_most) age_most = age;
+        if (gap_r > gap_most) gap_most = gap_r;
+      end
+    end
+    if (records != 0) begin
+      $display("records within the age bound: %0d, longest %0d cycles (bound %0d)", records,
+               age_most, bound);
+      $display("longest gap between records: %0d cycles (bound %0d)", gap_most, gap);
+    end
+    if (waiting != 0) begin
+      int              first;
+      longint unsigned first_waiting;
+      first = int'(records - checked);
+      first_waiting = taken[first];
+      $display("codewords without a record at the end: %0d, the oldest taken %0d cycles before",
+               waiting, cycle_r - first_waiting);
     end
   end
 

@@ -271,9 +271,8 @@ only `LOSS_COUNT`.
 - The limit of 8 outstanding write bursts is reached only with responses held
   across soft resets (`test-top-burst-limit`). In normal traffic the DMA keeps
   one record in progress, and at most 5 bursts were seen outstanding.
-- The record-response checker prints one record fewer than it checked. The
-  random mix makes one soft reset a run, so a reset that cuts into the jobs
-  run again at the end is not exercised. The interleaver keeps
+- The random mix makes one soft reset a run, so a reset that cuts into the
+  jobs run again at the end is not exercised. The interleaver keeps
   simulation-only tracking signals that its bound checker reads, under a lint
   waiver for unread signals.
 - The history registers that the simulation-only assertions compare with
