@@ -271,12 +271,12 @@ only `LOSS_COUNT`.
 - The limit of 8 outstanding write bursts is reached only with responses held
   across soft resets (`test-top-burst-limit`). In normal traffic the DMA keeps
   one record in progress, and at most 5 bursts were seen outstanding.
-- The commit cycle that `test-top-enable-commit` measures from the ports
-  reads one cycle later than the interface specification counts, so the
-  meeting tests correct it by a measured offset. The record-response checker
-  prints one record fewer than it checked. The random mix makes two soft
-  resets a run, the second among the jobs run again after the first, and the
-  jobs that the second leaves undecoded run again with no further reset.
+- The random mix makes two soft resets a run, the second among the jobs run
+  again after the first, and the jobs that the second leaves undecoded run
+  again with no further reset. Tests that stop on the record they wait for
+  (`test-top-smoke`) end before the design moves `OLDEST_SEQ`, so the
+  record-response checker never sees that last record and reports its
+  codeword apart.
 - The formal proofs assume what the neighbouring units and software do
   (Formal proofs, Method). The iteration controller assumes the pass-control
   handshake as each SISO drives it and an answer to a cancel within 7
