@@ -87,7 +87,7 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Formal proofs | proved at small sizes, a bounded proof with its depth | all nine proof tasks pass by k-induction at depths 3 to 12, none left as a bounded check (Formal proofs, Results) | `make formal` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 | Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +292.1 ps worst setup after the design repair, -283.4 ps before it (see below) | `make synth` |
-| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by every unit other than the channel store, whole (job manager, iteration controller, partial statistics, register block, ingest, DMA, encoder, outer SISO at four engines) or by its sub-modules (twelve of the inner SISO, the outer SISO and the extrinsic memory under the present constraints, and the address generator under the earlier ones), worst setup +13.0 ps and worst hold +0.9 ps (Layout, Results); not closed for the channel store after four attempts (known issues) | `make pnr` |
+| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by every unit, whole (job manager, register block, partial statistics, ingest, channel store, iteration controller, DMA, encoder, outer SISO at four engines) or by its sub-modules (thirteen of the inner SISO, the outer SISO and the extrinsic memory), worst setup +0.4 ps and worst hold +0.9 ps (Layout, Results). Eighteen of the 22 were laid out under the present constraints, and the outer SISO, the lane group and join of the extrinsic tree and the address generator under earlier minimum delays (known issues) | `make pnr` |
 | Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the present RTL, the decode in four cases: clean frames through the loopback at M = 16, rate 1/2 and M = 32, rate 2/3, and noisy frames on the slot input at M = 16, rate 1/2 (up to 8 iterations, a failure at the limit, an overflow) and at M = 64, rate 2/3 | `make gate-decode`, `make gate` |
 | CI time | about 30 minutes | 787 s (13 minutes) | `.ci/run` |
 
@@ -128,15 +128,16 @@ specification and the model give, in the same cycles on both, and the netlist
 ran the four cases (101,377 cycles) in 252 s (Gate-level checks, Results).
 
 `make pnr` takes one unit through the OpenROAD flow from `syn/config.mk` and
-`syn/constraints.sdc` (separate minimum and maximum delays on every port), and
+`syn/constraints.sdc` (separate minimum and maximum delays on every port, the
+minimum delays taken from the unit's own propagated clock), and
 `syn/pnr_check.tcl` fails it on an unrouted net, a router violation, a negative
 slack at WC or BC, or a missing or unparsed report line. Units under 40,000
 cells go through whole. The inner SISO, the extrinsic memory and the outer
 SISO go through by their sub-modules, and the outer SISO also whole at four
-engines (Layout, Units past 40,000 cells). Every unit and sub-module has
-closed except the channel store, with every net routed, no router violation
-and no negative slack at WC or BC (worst setup +13.0 ps, worst hold +0.9 ps,
-Layout, Results). The channel store is listed under Known issues.
+engines (Layout, Units past 40,000 cells). The channel store's macros are
+placed in quads around shared channels. Every unit and sub-module has closed,
+with every net routed, no router violation and no negative slack at WC or BC
+(worst setup +0.4 ps, worst hold +0.9 ps, Layout, Results).
 
 ## Using it
 
@@ -234,26 +235,12 @@ only `LOSS_COUNT`.
 
 ## Known issues
 
-- Layout (`make pnr`) has not closed for the channel store after four
-  attempts. Its 96 macros spread over a 308 um core see the clock 348 to
-  678 ps after the edge at BC, so hold at the macro pins missed by up to
-  -174 ps from registers and -523 ps from the input ports, which reach the
-  macro pins through multiplexers alone, and detailed placement failed on
-  the hold buffers. Clock-tree options, a compact floorplan and a register
-  in front of every macro pin did not close it. The fourth attempt placed
-  the macros in quads around shared channels and gave the minimum port
-  delays the unit's own clock, as a chip clock tree would balance the
-  neighbours. It passed clock-tree synthesis and global routing with +1.5 ps
-  of setup at WC and no hold violation, and was killed by the out-of-memory
-  killer in detailed routing at 14.0 GB with other work beside it. Neither
-  change is in `syn/`, because the minimum-delay rule would change the
-  constraints of every unit laid out so far (Layout, Macro quads and the
-  unit's own clock).
-- No release is marked. A release also passes `make pnr` for every unit,
-  and the channel store has not closed.
-- The extrinsic memory's address generator was laid out under the earlier
-  minimum port delays only, and the iteration controller before its last
-  three changes of the stop logic (Layout, Results).
+- No release is marked. A release passes `make pnr` for every unit under
+  one set of constraints, and four of the 22 layouts predate the present
+  minimum-delay rule: the outer SISO at four engines and the lane group and
+  join of the extrinsic tree were laid out with a fixed 60 ps insertion delay
+  in the minimum delays, and the address generator with none (Layout,
+  Results). Each closed under its constraints.
 - Lock regain is measured from the first whole marker of clean input, as the
   Performance analysis (Lock time) defines the target, and takes at worst
   1.015 frame periods. Counted instead from the first clean beat, which can
