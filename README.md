@@ -264,6 +264,12 @@ only `LOSS_COUNT`.
   (`test-top-smoke`) end before the design moves `OLDEST_SEQ`, so the
   record-response checker never sees that last record and reports its
   codeword apart.
+- No top-level test writes `JOB_CMD` with `FLUSH` and `PUSH` while a
+  provisional codeword waits for VERIFY, the one case in which the gap
+  between jobs decides whether that codeword is discarded. The job queue's
+  unit test and assertion check the gap itself. In `test-ileave` the
+  interleaver checker's read-before-write rule caught a write position moved
+  by a planted fault only from M = 32 on.
 - The formal proofs assume what the neighbouring units and software do
   (Formal proofs, Method). The iteration controller assumes the pass-control
   handshake as each SISO drives it and an answer to a cancel within 7
