@@ -399,10 +399,11 @@ documents it names.
      - The status write in flight and its response are tracked outside the
        datapath reset, so every status response taken before the release
        completes its record with the event, an error response in that window
-       counts, and a beat sent with cleared strobes cancels the record. A decision buffer is returned only for a
-       record committed with the datapath out of reset, and never in a
-       reset cycle. Assertions in the DMA check the event of every commit
-       and that no return crosses a datapath reset.
+       counts, and a beat sent with cleared strobes cancels the record. A
+       decision buffer is returned only for a record committed with the
+       datapath out of reset, and never in a reset cycle. Assertions in the
+       DMA check the event of every commit and that no return crosses a
+       datapath reset.
      - ``test-dma-soft-status``, ``test-dma-soft-resp`` and
        ``test-dma-soft-resp-9`` (two of them failed before the fix, all
        pass with it), ``test-dma``, ``test-top-soft-reset``

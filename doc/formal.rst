@@ -10,8 +10,7 @@ the record, and the time a cancel and a soft reset may take.
 
 Each proof is a SymbiYosys file in ``dv/formal`` or a task of one. Proofs
 that share a wrapper are tasks of one file, which names their source files
-once.
-``records.sby`` holds the record order proof (``order``), the record
+once. ``records.sby`` holds the record order proof (``order``), the record
 response proof (``live``) and the reachability run of the record proof
 (``cover``). ``make formal`` runs the default tasks of every file one at a
 time and reports each by file and task name (``records_live``). It fails on

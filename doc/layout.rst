@@ -73,11 +73,11 @@ extracts, and both setup and hold are checked at both.
 
 After the flow, ``syn/pnr_check.tcl`` reads its reports and times the routed
 design once more at each corner, because the finish report gives only the
-worst slack over both corners. An endpoint that is checked on both clocks is counted
-once. It prints one line a figure and writes them
-to ``pnr_check.txt`` in the flow's reports. ``make pnr-check`` with the same
-variables runs the check alone on an existing flow output. ``make pnr`` fails
-when any of these holds:
+worst slack over both corners. An endpoint that is checked on both clocks is
+counted once. It prints one line a figure and writes them to
+``pnr_check.txt`` in the flow's reports. ``make pnr-check`` with the same
+variables runs the check alone on an existing flow output. ``make pnr``
+fails when any of these holds:
 
 - a signal net with two or more pins has no wires, or the last global route
   has overflow,
@@ -172,14 +172,15 @@ unit                cells    macros  worst slack (ps)   minutes  peak GB
 ==================  =======  ======  =================  =======  =======
 
 No unit misses timing. The tightest unit is the channel store, whose worst
-path runs from the input ``i_sym[25]`` through the check-bit encoder, a chain
-of ten cells, to the gathered code word ``code_r[0][0]``, and its worst path
-from a macro output to a register has +641.5 ps. Before the design repair
-the worst path is -689.0 ps, from ``i_sym_valid`` to the macro address pins.
-The next two are the inner SISO, whose worst path runs from the register
-``fwd_j[2]`` into the forward recursion (``g_alpha[3].u_rec.o_metric``), and
-the iteration controller, whose worst path runs from the input
-``i_wdog_cycles[7]`` to the register ``o_out_desc[46]``. The worst path of the encoder starts and ends at one
+path runs from the input ``i_sym[25]`` through the check-bit encoder, a
+chain of ten cells, to the gathered code word ``code_r[0][0]``, and its
+worst path from a macro output to a register has +641.5 ps. Before the
+design repair the worst path is -689.0 ps, from ``i_sym_valid`` to the macro
+address pins. The next two are the inner SISO, whose worst path runs from
+the register ``fwd_j[2]`` into the forward recursion
+(``g_alpha[3].u_rec.o_metric``), and the iteration controller, whose worst
+path runs from the input ``i_wdog_cycles[7]`` to the register
+``o_out_desc[46]``. The worst path of the encoder starts and ends at one
 write-data register (``u_coder.o_wr_data[3]``). Its output reaches 128
 write-data pins of the register-file macros, because the RAM wrapper repeats
 the write data in every lane of a packed macro word, and it takes 1,131 ps
@@ -288,12 +289,13 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
 of the tree, with ``SYN_CORES=6`` for the channel store, the iteration
-controller, the channel fetch, the lane datapath, the outer SISO and the lane group and join of the
-extrinsic tree and ``SYN_CORES=2`` for the rest. The outer SISO ran with
-``DEFINES=APZ_N_OUTER=4``. The extrinsic join ran with ``SDC=syn/internal.sdc``, as
-explained above. The file list is ``rtl/apz_ctrl.f`` for the job manager and
-the register block, ``rtl/apz_frontend.f`` for the partial statistics, the
-ingest and the channel store, and the unit's own list (``rtl/apz_dma.f``,
+controller, the channel fetch, the lane datapath, the outer SISO and the
+lane group and join of the extrinsic tree and ``SYN_CORES=2`` for the rest.
+The outer SISO ran with ``DEFINES=APZ_N_OUTER=4``. The extrinsic join ran
+with ``SDC=syn/internal.sdc``, as explained above. The file list is
+``rtl/apz_ctrl.f`` for the job manager and the register block,
+``rtl/apz_frontend.f`` for the partial statistics, the ingest and the
+channel store, and the unit's own list (``rtl/apz_dma.f``,
 ``rtl/apz_encoder.f``, ``rtl/apz_iterctl.f``, ``rtl/apz_inner_siso.f``,
 ``rtl/apz_ileave.f``, ``rtl/apz_outer_siso.f``) for the others.
 
@@ -365,9 +367,9 @@ about 500 ps left (RSZ-0066), and detailed placement fails on the hold
 buffers it did insert, which crowd the macro pins.
 
 The settings below were tried on the placed design of a later run with the
-earlier 60 ps minimum delays, timed after clock-tree synthesis and before any repair.
-The compact floorplan used 55 % utilization (a core of 262 um), a
-macro-placer boundary weight of 0 and a placement that was neither timing-
+earlier 60 ps minimum delays, timed after clock-tree synthesis and before
+any repair. The compact floorplan used 55 % utilization (a core of 262 um),
+a macro-placer boundary weight of 0 and a placement that was neither timing-
 nor routability-driven.
 
 ================================  ===========  =============  ============  ============
@@ -399,31 +401,32 @@ pins further, because ``fakeram7_2048x39`` needs seven macros a buffer, 21
 in all, of 71,127 um\ :sup:`2` (87,165 um\ :sup:`2` with halos), twice the
 area of the present tiling, so the tiling is left as it is. What remains is
 to give the macros a clock close to that of the logic that drives them: a
-register between the input ports and the macro pins (a change of the RTL
-and of the channel store's read latency), or a floorplan that places the
-macros in a compact array around the clock entry with the registers beside
-their pins. The floorplan is the subject of Macro quads and the unit's own clock.
+register between the input ports and the macro pins (a change of the RTL and
+of the channel store's read latency), or a floorplan that places the macros
+in a compact array around the clock entry with the registers beside their
+pins. The floorplan is the subject of Macro quads and the unit's own clock.
 
 The register was tried on a copy of the design that is not in the
 repository. Every macro address, write-enable and write-data pin was driven
 from a flop of the channel store (the chip enable through one AND3 of the
 wrapper's tile decode), which made the read latency 3 cycles. Synthesized
 alone the unit grew from 14,965 to 18,290 cells at +666.6 ps, and the 105
-top-level tests run on it passed, with the same 8,833 cycles a codeword. Its ``make
-pnr`` failed in clock-tree synthesis after 19 minutes (1.1 GB at the peak),
-where detailed placement could not place one leaf buffer of the register
-tree (DPL-0036), which clock-tree synthesis had put in a gap of 5.7 um
-between two macros, about 1.7 um once their halos are taken off. Timed on that placement with the propagated clock, the
-macro clock pins came 1,217 ps after the edge at BC, behind a leaf buffer of
-350 ps and 378 ps of wire, while the registers saw about 465 ps. Hold
-missed by up to 650 ps at BC and 620 ps at WC on at least 2,000 endpoints
-(the count stopped there), of which 847 were macro pins and the others
-were fed from input ports, which now reach the new registers. Setup missed
-by 525 ps at WC on 247 endpoints. The register removes the port paths to the
-macros, but the unit's own clock insertion of about 465 ps still exceeds the
-60 ps that the minimum port delays assume, and the macro tree stays the
-later one. The change was not kept, because it did not close the unit, and
-the whole-block netlist is of the design without it.
+top-level tests run on it passed, with the same 8,833 cycles a codeword. Its
+``make pnr`` failed in clock-tree synthesis after 19 minutes (1.1 GB at the
+peak), where detailed placement could not place one leaf buffer of the
+register tree (DPL-0036), which clock-tree synthesis had put in a gap of 5.7
+um between two macros, about 1.7 um once their halos are taken off. Timed on
+that placement with the propagated clock, the macro clock pins came 1,217 ps
+after the edge at BC, behind a leaf buffer of 350 ps and 378 ps of wire,
+while the registers saw about 465 ps. Hold missed by up to 650 ps at BC and
+620 ps at WC on at least 2,000 endpoints (the count stopped there), of which
+847 were macro pins and the others were fed from input ports, which now
+reach the new registers. Setup missed by 525 ps at WC on 247 endpoints. The
+register removes the port paths to the macros, but the unit's own clock
+insertion of about 465 ps still exceeds the 60 ps that the earlier minimum
+port delays assumed, and the macro tree stays the later one. The change was not
+kept, because it did not close the unit, and the whole-block netlist is of
+the design without it.
 
 Macro quads and the unit's own clock
 ====================================

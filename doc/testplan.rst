@@ -1932,7 +1932,8 @@ with data among them. Every run passed with no extrinsic mismatch, and a run
 took 60 to 85 MB. In every run the second soft reset came with at least one
 frame sent since the first reset and still without a record, and in 36 of the
 40 loopback runs and 23 of the 40 slot-input runs it also left lost-to-reset
-records. The extrinsic counts of the 50 runs of CI are given in `Tests`_.
+records. The extrinsic counts of the 50 runs of CI are given in
+`Extrinsic comparison`_.
 Write beats were first offered during a drain on four loopback seeds (103,
 112, 115 and 135) and on no slot-input seed, so the cleared strobes are
 checked in the mix on those four only.

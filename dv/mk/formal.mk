@@ -32,6 +32,6 @@ FORMAL_RUN = @for tool in $(FORMAL_TOOLS); do \
 formal:
 	$(call FORMAL_RUN,$(FORMAL_JOBS))
 
-# reachability of both record kinds in the record proof, about ten minutes, outside CI
+# reachability of both record kinds in the record proof, outside CI
 formal-cover:
 	$(call FORMAL_RUN,$(FORMAL_COVER_JOBS))
