@@ -150,10 +150,12 @@ of its steps, both from ``/usr/bin/time -v``. The units ran one at a time
 with one thread under ``nice -n 19``, beside layout flows on the shared
 8-core machine.
 
-The channel store, the iteration controller, the register block and the DMA
-were synthesized on the present RTL. The other rows were measured on an
-earlier tree, and the layout runs of the partial statistics, the ingest and
-the encoder synthesized the same cell counts from the present RTL.
+Every row was measured on an earlier tree than the present one. The layout
+runs (Results) synthesized the same cell counts for the job manager, the
+partial statistics, the ingest, the DMA and the channel store. The register
+block, the encoder and the iteration controller were laid out from later
+RTL, which synthesized to 5,937, 8,114 and 17,307 cells, and the DMA has
+changed since both of its runs (Design review, R20).
 
 ==================  =======  ======  =================  =======  =======
 unit                cells    macros  worst slack (ps)   minutes  peak GB
