@@ -260,11 +260,11 @@ only `LOSS_COUNT`.
   across soft resets (`test-top-burst-limit`). In normal traffic the DMA keeps
   one record in progress, and at most 5 bursts were seen outstanding.
 - The random mix makes two soft resets a run, the second among the jobs run
-  again after the first, and the jobs that the second leaves undecoded run
-  again with no further reset. Tests that stop on the record they wait for
-  (`test-top-smoke`) end before the design moves `OLDEST_SEQ`, so the
-  record-response checker never sees that last record and reports its
-  codeword apart.
+  again after the first. The jobs that the second leaves undecoded run again
+  with no further reset, so a reset among them is not exercised.
+- Tests that stop on the record they wait for (`test-top-smoke`) end before
+  the design moves `OLDEST_SEQ`, so the record-response checker never sees
+  that last record and reports its codeword apart.
 - No top-level test writes `JOB_CMD` with `FLUSH` and `PUSH` while a
   provisional codeword waits for VERIFY, the one case in which the gap
   between jobs decides whether that codeword is discarded. The job queue's
