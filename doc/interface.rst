@@ -310,8 +310,8 @@ acceptance in ``c + 3``. The first codeword after a new marker position is
 taken provisionally in VERIFY and committed only by the marker after it, in
 cycle ``m + 4`` when the last beat of that marker is taken in cycle ``m``. The
 codeword behind it is committed no earlier than ``m + 7``, so one whose first
-beat directly follows the marker is committed three cycles after its check. A stream
-that ends behind such a codeword leaves it without a record, with
+beat directly follows the marker is committed three cycles after its check. A
+stream that ends behind such a codeword leaves it without a record, with
 ``STATUS.SYNC`` at VERIFY, until software sends the next marker of the same M
 (normally with the next frame).
 
