@@ -732,9 +732,9 @@ Output DMA
 
 ``apz_dma`` writes one ring entry per completion. It writes the frame beats
 when the result has data, and then the status record once every frame
-response has returned. The ring, the record layout and the bus rules are given in the
-interface specification, sections "Ring", "Status record" and "AXI4 write
-master".
+response has returned. The ring, the record layout and the bus rules are
+given in the interface specification, sections "Ring", "Status record" and
+"AXI4 write master".
 
 The record sequencer has the states IDLE, SPACE, DATA, DATA_RESP, STATUS and
 STATUS_RESP. SPACE waits for a free ring entry and builds the 32-byte status
@@ -753,8 +753,13 @@ word always finds room. Up to 4 accepted bursts may still owe data, and up to
 beats loaded while draining go out with ``WSTRB`` cleared.
 
 ``apz_dma_resp`` keeps ``BREADY`` high from the hard reset on and counts the
-outstanding and due responses. Responses owed when the datapath is reset are
-counted off as stale and never reach the sequencer. Each burst's response
+outstanding and due responses. Responses still owed when the datapath reset
+is released are counted off as stale and never reach the sequencer. The
+record's status write and its response are tracked outside the datapath
+reset, so a status response taken before the release completes its record
+with the event, and a status write sent with cleared strobes completes none.
+A decision buffer is returned only for a record committed with the datapath
+out of reset, and never in a reset cycle. Each burst's response
 deadline is fixed when its last beat is accepted, and the deadlines wait in
 order in a FIFO with a flag saying whether the check was enabled. The timeout
 tests whether the oldest deadline has passed, not whether it equals the cycle
