@@ -261,12 +261,12 @@ A write response that returns before the datapath reset is released is handled
 as in normal operation, and an error response then halts the DMA and counts
 until the soft reset clears the halt. A status write that the drain sent with
 any beat's strobes cleared holds no record, so its response commits nothing
-and its codeword gets a lost-to-reset record in step 5. Write responses that are still owed when
-the reset ends are counted off and discarded as they arrive, so a late
-response is never taken for a burst of a later frame. A response that never
-arrives keeps its count owed, and only the hard reset clears it. An address
-that the interconnect never accepts keeps the soft reset in step 3 for good,
-which also needs the hard reset.
+and its codeword gets a lost-to-reset record in step 5. Write responses that
+are still owed when the reset ends are counted off and discarded as they
+arrive, so a late response is never taken for a burst of a later frame. A
+response that never arrives keeps its count owed, and only the hard reset
+clears it. An address that the interconnect never accepts keeps the soft
+reset in step 3 for good, which also needs the hard reset.
 
 The job at the head of the queue ends at the soft reset (``JOB_STATUS``
 records the reason), and a queued second job stays and starts when the soft
@@ -310,8 +310,8 @@ acceptance in ``c + 3``. The first codeword after a new marker position is
 taken provisionally in VERIFY and committed only by the marker after it, in
 cycle ``m + 4`` when the last beat of that marker is taken in cycle ``m``. The
 codeword behind it is committed no earlier than ``m + 7``, so one whose first
-beat directly follows the marker is committed three cycles after its check. A stream
-that ends behind such a codeword leaves it without a record, with
+beat directly follows the marker is committed three cycles after its check. A
+stream that ends behind such a codeword leaves it without a record, with
 ``STATUS.SYNC`` at VERIFY, until software sends the next marker of the same M
 (normally with the next frame).
 
