@@ -155,7 +155,8 @@ runs (Results) synthesized the same cell counts for the job manager, the
 partial statistics, the ingest, the DMA and the channel store. The register
 block, the encoder and the iteration controller were laid out from later
 RTL, which synthesized to 5,937, 8,114 and 17,307 cells, and the DMA has
-changed since both of its runs (Design review, R20).
+changed since its row (Design review, R20). Its layout run synthesized 9,359
+cells from the present RTL.
 
 ==================  =======  ======  =================  =======  =======
 unit                cells    macros  worst slack (ps)   minutes  peak GB
@@ -229,6 +230,8 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_inner_fetch``      sub-module   14,718 / 15,139  +296.2    +20.4    +24.2    0    28       6.7
 ``apz_iterctl``          whole        17,307 / 19,047  +247.5    +46.9    +33.8    0    46       9.2
 ``apz_chstore``          whole        14,965 / 42,298  +0.4      +92.1    +30.9    0    65       16.5
+``apz_dma``              whole        9,359 / 10,166   +362.2    +57.3    +40.3    0    21       6.2
+``apz_inner_lanes``      sub-module   25,509 / 27,479  +275.4    +91.8    +46.0    0    29       10.2
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 
 The hold repair after clock-tree synthesis found no violation in any of
@@ -266,10 +269,8 @@ and have not been laid out again under the present ones, for time:
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes  peak GB
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
-``apz_dma``              whole        9,336 / 10,469   +316.1    +25.7    +42.9    0    27       6.2
 ``apz_inner_extgroup``   sub-module   22,277 / 23,997  +299.1    +37.9    +45.4    0    54       7.9
 ``apz_inner_extjoin``    sub-module   25,694 / 30,459  +371.8    +46.6    +23.2    0    47       10.1
-``apz_inner_lanes``      sub-module   25,246 / 27,295  +272.4    +42.0    +39.2    0    43       10.1
 ``apz_outer_siso``       4 engines    32,696 / 37,209  +87.7     +29.7    +0.9     0    84       12.6
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 

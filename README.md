@@ -87,7 +87,7 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Formal proofs | proved at small sizes, a bounded proof with its depth | all nine proof tasks pass by k-induction at depths 3 to 12, none left as a bounded check (Formal proofs, Results) | `make formal` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 | Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +292.1 ps worst setup after the design repair, -283.4 ps before it (see below) | `make synth` |
-| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by every unit, whole (job manager, register block, partial statistics, ingest, channel store, iteration controller, DMA, encoder, outer SISO at four engines) or by its sub-modules (thirteen of the inner SISO, the outer SISO and the extrinsic memory), worst setup +0.4 ps and worst hold +0.9 ps (Layout, Results). Sixteen of the 22 were laid out under the present constraints, and the DMA, the outer SISO at four engines, the lane datapath, the lane group and join of the extrinsic tree and the address generator under earlier minimum delays (known issues) | `make pnr` |
+| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by every unit, whole (job manager, register block, partial statistics, ingest, channel store, iteration controller, DMA, encoder, outer SISO at four engines) or by its sub-modules (thirteen of the inner SISO, the outer SISO and the extrinsic memory), worst setup +0.4 ps and worst hold +0.9 ps (Layout, Results). Eighteen of the 22 were laid out under the present constraints, and the outer SISO at four engines, the lane group and join of the extrinsic tree and the address generator under earlier minimum delays (known issues) | `make pnr` |
 | Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the present RTL, the decode in four cases: clean frames through the loopback at M = 16, rate 1/2 and M = 32, rate 2/3, and noisy frames on the slot input at M = 16, rate 1/2 (up to 8 iterations, a failure at the limit, an overflow) and at M = 64, rate 2/3 | `make gate-decode`, `make gate` |
 | CI time | about 30 minutes | 787 s (13 minutes) | `.ci/run` |
 
@@ -236,12 +236,11 @@ only `LOSS_COUNT`.
 ## Known issues
 
 - No release is marked. A release passes `make pnr` for every unit under
-  one set of constraints, and six of the 22 layouts predate the present
-  minimum-delay rule. The DMA, the outer SISO at four engines, the lane
-  datapath of the inner SISO and the lane group and join of its extrinsic
-  tree were laid out with a fixed 60 ps insertion delay in the minimum
-  delays, and the address generator with none (Layout, Results). Each
-  closed under its constraints.
+  one set of constraints, and four of the 22 layouts predate the present
+  minimum-delay rule. The outer SISO at four engines and the lane group and
+  join of the inner SISO's extrinsic tree were laid out with a fixed 60 ps
+  insertion delay in the minimum delays, and the address generator with
+  none (Layout, Results). Each closed under its constraints.
 - Lock regain is measured from the first whole marker of clean input, as the
   Performance analysis (Lock time) defines the target, and takes at worst
   1.015 frame periods. Counted instead from the first clean beat, which can
