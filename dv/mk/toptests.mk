@@ -70,10 +70,10 @@ $(foreach b,$(TOP_PARAM_BUILDS),$(BUILD)/top_$(b)/Vtb_top): $(BUILD)/top_%/Vtb_t
 		-CFLAGS "-I$(abspath $(MODEL_INC))" >$(BUILD)/top_$*.build.log 2>&1 \
 		|| (tail -n 30 $(BUILD)/top_$*.build.log; false)
 
-# the builds of other parameters take turns under one lock, because a compile of the testbench
-# needs about 7 GB
+# every build of the testbench takes the lock of the main build, because one compile needs about
+# 7 GB
 $(addprefix test-top-params-,$(TOP_PARAM_BUILDS)): test-top-params-%:
-	@mkdir -p $(BUILD) && flock $(BUILD)/top_params.lock $(MAKE) --no-print-directory $(BUILD)/top_$*/Vtb_top
+	@mkdir -p $(BUILD) && flock $(TOP_DIR).lock $(MAKE) --no-print-directory $(BUILD)/top_$*/Vtb_top
 	$(BUILD)/top_$*/Vtb_top +test=modes +path=slot +mode=0 +rate=2 +seed=17 +verilator+seed+17 \
 		+verilator+rand+reset+2 $(call COV_RUN,$@)
 
