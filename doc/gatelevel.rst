@@ -228,7 +228,9 @@ seed 7). Each netlist run is limited to ``GATE_MEMORY`` and to
 Results
 *******
 
-Both checks ran on the whole-block synthesis (``make synth``) of the present
+Both checks ran on the whole-block synthesis (``make synth``) of the RTL
+before the DMA's soft-reset change (Design review, R20) and the iteration
+controller's rewrite, and have not been run on the netlist of the present
 RTL. The decode
 was run with ``make gate-decode``, first on the RTL and then on that netlist.
 Times are wall-clock times on a shared machine with the runs at low priority,

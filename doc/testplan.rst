@@ -1924,7 +1924,8 @@ paths, once it passes. A seed that still fails on a path is added to the suite
 as its own ``test-top-mix-<path>-<seed>`` target and listed as a known issue.
 
 The last run of ``make JOBS=2 mix-seeds`` took 1,003 s with two runs at
-once, beside the layout flows and other builds, on the present RTL. It was made
+once, beside the layout flows and other builds, on the RTL before the DMA's
+soft-reset change (Design review, R20). It was made
 with every check that the test's row in `Tests`_ lists, with both soft resets
 of a run, the runs again of the jobs that each reset left undecoded and the
 check that every order and rate and every job of the sequence has a record

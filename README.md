@@ -86,9 +86,9 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Line and branch coverage of the RTL | 90% each | 97.6% of lines (1,732 of 1,775) and 95.1% of branch arms (1,322 of 1,390), 9 exclusions; all 43 cover points of the test plan hit | `make coverage` |
 | Formal proofs | proved at small sizes, a bounded proof with its depth | all nine proof tasks pass by k-induction at depths 3 to 12, none left as a bounded check (Formal proofs, Results) | `make formal` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
-| Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +292.1 ps worst setup after the design repair, -283.4 ps before it (see below) | `make synth` |
+| Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +187.7 ps worst setup after the design repair, -298.3 ps before it (see below) | `make synth` |
 | Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by every unit, whole (job manager, register block, partial statistics, ingest, channel store, iteration controller, DMA, encoder, outer SISO at four engines) or by its sub-modules (thirteen of the inner SISO, the outer SISO and the extrinsic memory), worst setup +0.4 ps and worst hold +0.9 ps (Layout, Results). Eighteen of the 22 were laid out under the present constraints, and the outer SISO at four engines, the lane group and join of the extrinsic tree and the address generator under earlier minimum delays (known issues) | `make pnr` |
-| Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the present RTL, the decode in four cases: clean frames through the loopback at M = 16, rate 1/2 and M = 32, rate 2/3, and noisy frames on the slot input at M = 16, rate 1/2 (up to 8 iterations, a failure at the limit, an overflow) and at M = 64, rate 2/3 | `make gate-decode`, `make gate` |
+| Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the RTL before the DMA's soft-reset change (Design review, R20) and the controller's rewrite, which has not been run on the present netlist (known issues), the decode in four cases: clean frames through the loopback at M = 16, rate 1/2 and M = 32, rate 2/3, and noisy frames on the slot input at M = 16, rate 1/2 (up to 8 iterations, a failure at the limit, an overflow) and at M = 64, rate 2/3 | `make gate-decode`, `make gate` |
 | CI time | about 30 minutes | 787 s (13 minutes) | `.ci/run` |
 
 Synthesis of the whole block (`make synth`), flat, with every RAM wrapper
@@ -98,20 +98,24 @@ placement:
 
 | figure | result |
 | --- | --- |
-| cells | 451,007, of them 207 macros (96 fakeram7_256x34, 67 fakeregfile_128x64, 44 fakeregfile_64x64) |
-| area, cells and macros | 124,025 um2 |
-| worst setup slack | +292.1 ps, total negative slack 0 |
-| ten worst endpoints | +292.1 to +295.9 ps, all in the inner SISO's forward recursion (`fwd_j` to `g_alpha[*].u_rec.o_metric`) |
-| worst path between two units | +455.1 ps, 76% of the period (outer SISO read step into the extrinsic memory's address generator). No path between units takes more than 80% of the period, so none needed a register stage. |
-| run time and memory | 44 minutes, 3.6 GB peak resident size, beside a layout flow |
+| cells | 448,895, of them 207 macros (96 fakeram7_256x34, 67 fakeregfile_128x64, 44 fakeregfile_64x64) |
+| area, cells and macros | 123,732 um2 |
+| worst setup slack | +187.7 ps, total negative slack 0 |
+| ten worst endpoints | +187.7 to +192.8 ps, all in the inner SISO's forward recursion (`fwd_j` to `g_alpha[*].u_rec.o_metric`) |
+| worst path between two units | +474.7 ps, 75% of the period (outer SISO read step into the extrinsic memory's address generator). No path between units takes more than 80% of the period, so none needed a register stage. |
+| run time and memory | 30 minutes, 3.7 GB peak resident size, beside layout flows |
 
 The slacks are taken after the design repair that the flow also runs after
 placement, which sizes and buffers the nets that synthesis leaves on one
-small driver. Before it, the worst path is -283.4 ps, on the unbuffered
+small driver. Before it, the worst path is -298.3 ps, on the unbuffered
 fan-out of the channel store's state register to its macro address pins.
 
 Each unit synthesized alone and the layout of the units are in the Layout
 document (Synthesis of the units, Results).
+
+The runs below were made on the netlist of the RTL before the DMA's
+soft-reset change and the iteration controller's rewrite (451,007 cells), and
+not yet on the netlist of the present RTL described above.
 
 `make gate` runs the synthesized netlist of the whole block in Icarus from
 unknown state: after a 16-cycle reset every control output is known in all
@@ -186,8 +190,8 @@ plan, Coverage). `make analysis`, `make fer`, `make sweep`, `make mix-seeds`,
 formal-cover`, `make synth`, `make gate`, `make gate-decode`, `make
 gate-decode-unit` and `make pnr` run outside CI. `make mix-seeds` runs the
 random mix, with its two soft resets a run, on seeds 100 to 139 through the
-loopback and on the slot input. Its last run on the present RTL (`make JOBS=2
-mix-seeds`, 1,003 s) passed all 40 seeds on each path, in 22 to 35 s a run on
+loopback and on the slot input. Its last run (`make JOBS=2 mix-seeds`, 1,003
+s), on the RTL before the DMA's soft-reset change (Design review, R20), passed all 40 seeds on each path, in 22 to 35 s a run on
 the slot input and 19 to 32 s through the loopback, and every run decoded
 each order and rate and each job of its sequence at least once (Top-level
 test plan, Random mix on further seeds).
@@ -208,7 +212,7 @@ which differ from the tree in one line. `.ci/run` installs GNU make, gcc, g++,
 Python 3, coreutils, util-linux and ccache from the distribution when one of
 them is missing, stops when Verilator, slang, Yosys, eqy, SymbiYosys, Bitwuzla
 or Verible is not installed, and runs the test command with one job a core, or
-fewer where there is less than 2.5 GB of memory a job. On an 8-core machine
+fewer where there is less than 4 GB of memory a job. On an 8-core machine
 `.ci/run` from a fresh clone with an empty HOME took 787 s (13 minutes), with
 nothing heavy beside it. The steps run side by side: lint 21 s, elab 85 s,
 formal 317 s, test 718 s (183 passed, 0 failed, no known issue),
@@ -241,6 +245,11 @@ only `LOSS_COUNT`.
   join of the inner SISO's extrinsic tree were laid out with a fixed 60 ps
   insertion delay in the minimum delays, and the address generator with
   none (Layout, Results). Each closed under its constraints.
+- `make gate` and `make gate-decode` have not been run on the netlist of the
+  present RTL. They passed on the netlist before the DMA's soft-reset change
+  (Design review, R20) and the iteration controller's rewrite, which eqy
+  proved equal to the text before it. The DMA change is covered at RTL by its
+  unit tests, the formal proofs and the top-level suite.
 - Lock regain is measured from the first whole marker of clean input, as the
   Performance analysis (Lock time) defines the target, and takes at worst
   1.015 frame periods. Counted instead from the first clean beat, which can
