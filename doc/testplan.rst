@@ -1264,7 +1264,7 @@ simulation time in seconds, without the build.
    * - ``test-top-overflow-m32``
      - passes
      - 119
-     - 4
+     - 5
    * - ``test-top-erasure``
      - passes
      - 143
@@ -1288,27 +1288,27 @@ simulation time in seconds, without the build.
    * - ``test-top-overflow-nz8``
      - passes
      - 119
-     - 4
+     - 5
    * - ``test-top-drop-order``
      - passes
      - 1,167
-     - 12
+     - 13
    * - ``test-top-jobs-gap``
      - passes
      - 377
-     - 6
+     - 7
    * - ``test-top-errors-128``
      - passes
      - 119
-     - 10
+     - 8
    * - ``test-top-errors-128-sync``
      - passes
      - 134
-     - 10
+     - 11
    * - ``test-top-errors-128-stall``
      - passes
      - 1,250
-     - 18
+     - 17
    * - ``test-top-jobs``
      - passes
      - 376
@@ -1316,7 +1316,7 @@ simulation time in seconds, without the build.
    * - ``test-top-jobs-64``
      - passes
      - 838
-     - 8
+     - 7
    * - ``test-top-jobs-abort``
      - passes
      - 361
@@ -1324,210 +1324,210 @@ simulation time in seconds, without the build.
    * - ``test-top-jobs-flush``
      - passes
      - 842
-     - 8
+     - 7
    * - ``test-top-abort-decoded``
      - passes
      - 373, 301
-     - 8
+     - 6
    * - ``test-top-mix-loopback-31``
      - passes
-     - 3,823
-     - 17
+     - 4,243
+     - 18
    * - ``test-top-mix-loopback-32``
      - passes
-     - 7,411
-     - 20
+     - 7,792
+     - 19
    * - ``test-top-mix-loopback-33``
      - passes
-     - 4,982
-     - 19
+     - 5,490
+     - 20
    * - ``test-top-mix-loopback-100``
      - passes
-     - 3,920
-     - 18
+     - 4,219
+     - 19
    * - ``test-top-mix-loopback-101``
      - passes
-     - 7,810
-     - 18
+     - 8,807
+     - 22
    * - ``test-top-mix-loopback-103``
      - passes
-     - 3,356
-     - 17
+     - 4,056
+     - 21
    * - ``test-top-mix-loopback-104``
      - passes
-     - 5,034
+     - 5,626
      - 18
    * - ``test-top-mix-loopback-107``
      - passes
-     - 4,732
-     - 17
+     - 5,203
+     - 18
    * - ``test-top-mix-loopback-109``
      - passes
-     - 3,292
-     - 17
+     - 3,930
+     - 21
    * - ``test-top-mix-loopback-110``
      - passes
-     - 3,972
-     - 18
+     - 4,706
+     - 21
    * - ``test-top-mix-loopback-111``
      - passes
-     - 3,106
-     - 17
+     - 4,929
+     - 20
    * - ``test-top-mix-loopback-114``
      - passes
-     - 3,703
-     - 18
+     - 4,040
+     - 19
    * - ``test-top-mix-loopback-115``
      - passes
-     - 5,085
-     - 16
+     - 11,495
+     - 18
    * - ``test-top-mix-loopback-119``
      - passes
-     - 8,771
-     - 21
+     - 9,549
+     - 20
    * - ``test-top-mix-loopback-120``
      - passes
-     - 5,366
-     - 17
+     - 5,589
+     - 16
    * - ``test-top-mix-loopback-121``
      - passes
-     - 9,269
-     - 18
+     - 5,412
+     - 19
    * - ``test-top-mix-loopback-122``
      - passes
-     - 6,003
-     - 18
+     - 7,036
+     - 20
    * - ``test-top-mix-loopback-126``
      - passes
-     - 6,910
-     - 19
+     - 7,398
+     - 22
    * - ``test-top-mix-loopback-127``
      - passes
-     - 5,208
+     - 5,635
      - 17
    * - ``test-top-mix-loopback-131``
      - passes
-     - 4,825
-     - 17
+     - 8,366
+     - 20
    * - ``test-top-mix-loopback-132``
      - passes
-     - 5,283
-     - 18
+     - 7,339
+     - 20
    * - ``test-top-mix-loopback-133``
      - passes
-     - 4,763
-     - 18
+     - 4,992
+     - 19
    * - ``test-top-mix-loopback-134``
      - passes
-     - 4,171
-     - 15
+     - 5,790
+     - 22
    * - ``test-top-mix-loopback-135``
      - passes
-     - 6,184
+     - 7,323
      - 20
    * - ``test-top-mix-loopback-137``
      - passes
-     - 6,759
-     - 20
+     - 8,085
+     - 21
    * - ``test-top-mix-slot-31``
      - passes
-     - 5,921
+     - 6,408
      - 20
    * - ``test-top-mix-slot-32``
      - passes
-     - 6,446
-     - 23
+     - 6,965
+     - 22
    * - ``test-top-mix-slot-33``
      - passes
-     - 7,474
-     - 25
+     - 7,658
+     - 23
    * - ``test-top-mix-slot-100``
      - passes
-     - 7,628
-     - 25
+     - 8,490
+     - 26
    * - ``test-top-mix-slot-101``
      - passes
-     - 7,154
-     - 23
+     - 7,374
+     - 22
    * - ``test-top-mix-slot-103``
      - passes
-     - 6,585
-     - 22
+     - 8,030
+     - 25
    * - ``test-top-mix-slot-104``
      - passes
-     - 6,646
-     - 22
+     - 7,472
+     - 23
    * - ``test-top-mix-slot-107``
      - passes
-     - 6,940
-     - 23
+     - 7,743
+     - 25
    * - ``test-top-mix-slot-109``
      - passes
-     - 6,399
+     - 6,642
      - 21
    * - ``test-top-mix-slot-110``
      - passes
-     - 7,421
-     - 25
+     - 8,476
+     - 27
    * - ``test-top-mix-slot-111``
      - passes
-     - 6,091
-     - 20
+     - 8,819
+     - 26
    * - ``test-top-mix-slot-114``
      - passes
-     - 6,556
-     - 22
+     - 6,942
+     - 23
    * - ``test-top-mix-slot-115``
      - passes
-     - 6,874
-     - 22
+     - 7,709
+     - 24
    * - ``test-top-mix-slot-119``
      - passes
-     - 6,814
-     - 22
+     - 6,603
+     - 21
    * - ``test-top-mix-slot-120``
      - passes
-     - 6,045
-     - 21
+     - 7,836
+     - 25
    * - ``test-top-mix-slot-121``
      - passes
-     - 6,961
-     - 23
+     - 7,593
+     - 22
    * - ``test-top-mix-slot-122``
      - passes
-     - 6,883
-     - 23
+     - 7,253
+     - 22
    * - ``test-top-mix-slot-126``
      - passes
-     - 7,891
+     - 8,258
      - 24
    * - ``test-top-mix-slot-127``
      - passes
-     - 6,261
+     - 7,270
      - 20
    * - ``test-top-mix-slot-131``
      - passes
-     - 7,465
-     - 24
+     - 9,245
+     - 29
    * - ``test-top-mix-slot-132``
      - passes
-     - 6,319
+     - 7,745
      - 23
    * - ``test-top-mix-slot-133``
      - passes
-     - 7,181
-     - 24
+     - 6,417
+     - 20
    * - ``test-top-mix-slot-134``
      - passes
-     - 6,023
-     - 20
+     - 7,328
+     - 24
    * - ``test-top-mix-slot-135``
      - passes
-     - 6,741
-     - 21
+     - 7,588
+     - 22
    * - ``test-top-mix-slot-137``
      - passes
-     - 6,981
+     - 7,340
      - 22
    * - ``test-top-slip-m16``
      - passes
@@ -1548,19 +1548,19 @@ simulation time in seconds, without the build.
    * - ``test-top-lock-time-m32``
      - passes
      - 913
-     - 12
+     - 11
    * - ``test-top-lock-time-m64``
      - passes
      - 1,249
-     - 18
+     - 20
    * - ``test-top-lock-time-m128``
      - passes
      - 1,461
-     - 21
+     - 22
    * - ``test-top-sync-loss``
      - passes
      - 29,247
-     - 17
+     - 19
    * - ``test-top-smoke``
      - passes
      - 86
@@ -1584,11 +1584,11 @@ simulation time in seconds, without the build.
    * - ``test-top-lock-time``
      - passes
      - 1,063
-     - 12
+     - 11
    * - ``test-top-throughput``
      - passes
      - 783
-     - 10
+     - 9
    * - ``test-top-loopback``
      - passes
      - 497
@@ -1608,7 +1608,7 @@ simulation time in seconds, without the build.
    * - ``test-top-ring-full``
      - passes
      - 289
-     - 7
+     - 6
    * - ``test-top-irq``
      - passes
      - 313
@@ -1620,15 +1620,15 @@ simulation time in seconds, without the build.
    * - ``test-top-cancel-128``
      - passes
      - 394
-     - 7
+     - 6
    * - ``test-top-modes-slot-16``
      - passes
      - 501
-     - 4
+     - 3
    * - ``test-top-modes-slot-32``
      - passes
      - 913
-     - 9
+     - 8
    * - ``test-top-modes-slot-64``
      - passes
      - 1,381
@@ -1636,11 +1636,11 @@ simulation time in seconds, without the build.
    * - ``test-top-modes-slot-128``
      - passes
      - 2,216
-     - 20
+     - 21
    * - ``test-top-modes-loopback-16``
      - passes
      - 565
-     - 2
+     - 3
    * - ``test-top-modes-loopback-32``
      - passes
      - 943
@@ -1648,11 +1648,11 @@ simulation time in seconds, without the build.
    * - ``test-top-modes-loopback-64``
      - passes
      - 1,276
-     - 10
+     - 11
    * - ``test-top-modes-loopback-128``
      - passes
      - 1,879
-     - 17
+     - 16
    * - ``test-top-init``
      - passes
      - 86, 86, 86, 86, 86, 86
@@ -1668,7 +1668,7 @@ simulation time in seconds, without the build.
    * - ``test-top-reset``
      - passes
      - 840
-     - 8
+     - 7
    * - ``test-top-first-cw``
      - passes
      - 1,427
@@ -1680,7 +1680,7 @@ simulation time in seconds, without the build.
    * - ``test-top-soft-reset``
      - passes
      - 2,990, 3,022, 3,024
-     - 31
+     - 30
    * - ``test-top-ecc``
      - passes
      - 1,257
@@ -1692,11 +1692,11 @@ simulation time in seconds, without the build.
    * - ``test-top-cancel-late-128``
      - passes
      - 3,584
-     - 27
+     - 26
    * - ``test-top-faults-16-23``
      - passes
      - 491
-     - 6
+     - 5
    * - ``test-top-faults-32-12``
      - passes
      - 578
@@ -1708,27 +1708,27 @@ simulation time in seconds, without the build.
    * - ``test-top-faults-64-12``
      - passes
      - 762
-     - 13
+     - 12
    * - ``test-top-faults-64-23``
      - passes
      - 787
-     - 13
+     - 12
    * - ``test-top-faults-128-12``
      - passes
      - 1,121
-     - 20
+     - 19
    * - ``test-top-faults-128-23``
      - passes
      - 1,141
-     - 21
+     - 20
    * - ``test-top-sync-loss-m32``
      - passes
      - 10,462
-     - 8
+     - 6
    * - ``test-top-sync-loss-m64``
      - passes
      - 17,192
-     - 13
+     - 12
    * - ``test-top-fault-mix``
      - passes
      - 465
@@ -1740,7 +1740,7 @@ simulation time in seconds, without the build.
    * - ``test-top-erased-limit-128``
      - passes
      - 3,917
-     - 33
+     - 28
    * - ``test-top-ecc-32``
      - passes
      - 1,630
@@ -1752,7 +1752,7 @@ simulation time in seconds, without the build.
    * - ``test-top-fault-change``
      - passes
      - 476
-     - 10
+     - 7
    * - ``test-top-fault-change-64-32``
      - passes
      - 638
@@ -1760,11 +1760,11 @@ simulation time in seconds, without the build.
    * - ``test-top-busy-fill``
      - passes
      - 5,257
-     - 2
+     - 1
    * - ``test-top-enable-commit``
      - passes
-     - 457
-     - 5
+     - 458
+     - 6
    * - ``test-top-enable-pause``
      - passes
      - 451
@@ -1772,11 +1772,11 @@ simulation time in seconds, without the build.
    * - ``test-top-enc-soft``
      - passes
      - 48
-     - 3
+     - 2
    * - ``test-top-inj-arm``
      - passes
      - 615
-     - 6
+     - 5
    * - ``test-top-inj-own``
      - passes
      - 245
@@ -1784,7 +1784,7 @@ simulation time in seconds, without the build.
    * - ``test-top-late-error``
      - passes
      - 875
-     - 8
+     - 7
    * - ``test-top-loss-zero``
      - passes
      - 4,180
@@ -1800,15 +1800,15 @@ simulation time in seconds, without the build.
    * - ``test-top-soft-stuck``
      - passes
      - 401
-     - 7
+     - 6
    * - ``test-top-sync-reset``
      - passes
      - 198
-     - 3
+     - 2
    * - ``test-top-abort-behind``
      - passes
      - 970
-     - 5
+     - 6
    * - ``test-top-abort-other``
      - passes
      - 784
@@ -1816,15 +1816,15 @@ simulation time in seconds, without the build.
    * - ``test-top-abort-twice``
      - passes
      - 801
-     - 6
+     - 5
    * - ``test-top-burst-limit``
      - passes
      - 649
-     - 5
+     - 4
    * - ``test-top-collide-inj``
      - passes
      - 358
-     - 4
+     - 3
    * - ``test-top-collide-jobs``
      - passes
      - 609
@@ -1840,11 +1840,11 @@ simulation time in seconds, without the build.
    * - ``test-top-abort-end``
      - passes
      - 350
-     - 12
+     - 10
    * - ``test-top-abort-soft``
      - passes
      - 952
-     - 11
+     - 10
    * - ``test-top-bresp-write``
      - passes
      - 92
@@ -1860,11 +1860,11 @@ simulation time in seconds, without the build.
    * - ``test-top-loopback-commit``
      - passes
      - 822
-     - 11
+     - 9
    * - ``test-top-ring-first``
      - passes
      - 284
-     - 7
+     - 6
    * - ``test-top-wdog-end``
      - passes
      - 368
@@ -1872,7 +1872,7 @@ simulation time in seconds, without the build.
    * - ``test-top-wdog-write``
      - passes
      - 252
-     - 9
+     - 7
    * - ``test-top-wdog-zero``
      - passes
      - 203
@@ -2210,8 +2210,8 @@ Coverage results
 ================
 
 In the last run of ``.ci/run`` (``make test`` followed by ``make coverage``),
-with all 183 tests passing, 1,732 of 1,775 design lines (97.6%) and 1,322 of
-1,390 branch arms (95.1%) were hit, with the 9 exclusions applied, and all 43
+with all 190 tests passing, 1,733 of 1,768 design lines (98.0%) and 1,339 of
+1,402 branch arms (95.5%) were hit, with the 10 exclusions applied, and all 43
 cover points were hit.
 
 Most of the branch arms that were not hit are in two groups. In the first are

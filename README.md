@@ -83,13 +83,13 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Each reset alone, in mid-traffic, and an access in the first cycle after it | as the interface specification gives | pass for the hard reset and the soft reset | `test-top-reset`, `test-top-resets`, `test-top-soft-reset` |
 | Build ranges | NZ_MAX 2 to 8, LLR_W 5 to 8, 4, 8 and 16 engines | every value passes | `make test`, `make sweep` |
 | One status record for every accepted codeword, in acceptance order | always | order and numbering proved by k-induction at small size and asserted in every simulation; a record within 9,624 cycles of acceptance proved at small size for every iteration limit up to 16, without soft resets and under stated bounds on the neighbours of the record path (Formal proofs, Record response), and asserted in every top-level test with the bound computed by the same rules | `make formal`, `test-top-*` |
-| Line and branch coverage of the RTL | 90% each | 97.6% of lines (1,732 of 1,775) and 95.1% of branch arms (1,322 of 1,390), 9 exclusions; all 43 cover points of the test plan hit | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 98.0% of lines (1,733 of 1,768) and 95.5% of branch arms (1,339 of 1,402), 10 exclusions; all 43 cover points of the test plan hit | `make coverage` |
 | Formal proofs | proved at small sizes, a bounded proof with its depth | all nine proof tasks pass by k-induction at depths 3 to 12, none left as a bounded check (Formal proofs, Results) | `make formal` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 | Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +187.7 ps worst setup after the design repair, -298.3 ps before it (see below) | `make synth` |
 | Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by every unit, whole (job manager, register block, partial statistics, ingest, channel store, iteration controller, DMA, encoder, outer SISO at four engines) or by its sub-modules (thirteen of the inner SISO, the outer SISO and the extrinsic memory), worst setup +0.4 ps and worst hold +0.9 ps (Layout, Results). Eighteen of the 22 were laid out under the present constraints, and the outer SISO at four engines, the lane group and join of the extrinsic tree and the address generator under earlier minimum delays (known issues) | `make pnr` |
 | Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the RTL before the DMA's soft-reset change (Design review, R20) and the controller's rewrite, which has not been run on the present netlist (known issues), the decode in four cases: clean frames through the loopback at M = 16, rate 1/2 and M = 32, rate 2/3, and noisy frames on the slot input at M = 16, rate 1/2 (up to 8 iterations, a failure at the limit, an overflow) and at M = 64, rate 2/3 | `make gate-decode`, `make gate` |
-| CI time | about 30 minutes | 787 s (13 minutes) | `.ci/run` |
+| CI time | about 30 minutes | 1,005 s (17 minutes) | `.ci/run` |
 
 Synthesis of the whole block (`make synth`), flat, with every RAM wrapper
 mapped to the ASAP7 macros and timed at the slow corner (RVT, SS, 0.63 V,
@@ -213,10 +213,10 @@ Python 3, coreutils, util-linux and ccache from the distribution when one of
 them is missing, stops when Verilator, slang, Yosys, eqy, SymbiYosys, Bitwuzla
 or Verible is not installed, and runs the test command with one job a core, or
 fewer where there is less than 4 GB of memory a job. On an 8-core machine
-`.ci/run` from a fresh clone with an empty HOME took 787 s (13 minutes), with
-nothing heavy beside it. The steps run side by side: lint 21 s, elab 85 s,
-formal 317 s, test 718 s (183 passed, 0 failed, no known issue),
-coverage 2 s and mutants 69 s (27 killed, 1 proved equivalent, 2 waived).
+`.ci/run` from a fresh clone with an empty HOME took 1,005 s (17 minutes), with
+nothing heavy beside it. The steps run side by side: lint 25 s, elab 85 s,
+formal 251 s, test 947 s (190 passed, 0 failed, no known issue),
+coverage 2 s and mutants 58 s (27 killed, 1 proved equivalent, 2 waived).
 
 Build parameters are set with `+define+APZ_NZ_MAX=`, `APZ_LLR_W`, `APZ_SM_W`,
 `APZ_N_OUTER` and `APZ_WIN_LEN` (defaults 4, 7, 8, 8 and 32). One build ships,
