@@ -11,8 +11,6 @@ TABLE = "dv/mutants/mutants.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
 # survivors proved equivalent: id, top module, its source files
 EQUIVALENT = "dv/mutants/equivalent.tsv"
-# the files copied for each mutant, listed once before the runs
-SOURCES = []
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\n"
 
 # operator list, tried in order of the shuf draw; each rewrites the first match on the line
@@ -105,10 +103,10 @@ def draw(unit, count, test, files):
             next_id += 1
 
 
-def run_one(fields):
+def run_one(fields, sources):
     start = time.monotonic()
     try:
-        status = run_mutant(fields)
+        status = run_mutant(fields, sources)
     except Exception as error:  # noqa: BLE001 -- a mutant that cannot be run fails with its reason
         status = f"not run ({type(error).__name__}: {error})"
     return status, round(time.monotonic() - start)
@@ -128,17 +126,17 @@ def source_files():
     return names
 
 
-def copy_tree(work):
-    for name in SOURCES:
+def copy_tree(work, sources):
+    for name in sources:
         os.makedirs(os.path.join(work, os.path.dirname(name)), exist_ok=True)
         shutil.copy2(name, os.path.join(work, name))
 
 
-def run_mutant(fields):
+def run_mutant(fields, sources):
     ident, unit, path, number, kind, old, new, test = fields
     work = os.path.join("build", "mutants", ident)
     shutil.rmtree(work, ignore_errors=True)
-    copy_tree(work)
+    copy_tree(work, sources)
     target = os.path.join(work, path)
     if not apply_fault(target, target, number, old, new):
         return "line gone"
@@ -218,10 +216,10 @@ def run(units, jobs):
             fields = row.rstrip("\n").split("\t")
             if fields[1] in units:
                 rows.append(fields)
-    global SOURCES
-    SOURCES = source_files()
+    sources = source_files()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        results, seconds = zip(*pool.map(run_one, rows)) if rows else ((), ())
+        runs = pool.map(lambda fields: run_one(fields, sources), rows)
+        results, seconds = zip(*runs) if rows else ((), ())
     results = list(results)
     waived = {}
     if os.path.exists(WAIVERS):
