@@ -392,7 +392,7 @@ module apz_dma
       ev_axi_err_r <= 1'b0;
     end else begin
       ev_record_r  <= commit;
-      ev_axi_err_r <= resp_live && resp_live_err;
+      ev_axi_err_r <= resp_live_err;
       if (commit) begin
         wr_idx_r <= wr_idx_next;
         oldest_r <= oldest_r + 1'b1;

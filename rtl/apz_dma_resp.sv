@@ -43,12 +43,10 @@ module apz_dma_resp
   logic [            OWED_W-1:0] stale_nxt;
   logic [            OWED_W-1:0] older_r;
   logic [            OWED_W-1:0] older_nxt;
-  logic                          deliver;
   logic                          live;
-  logic                          resp_valid_r;
-  logic                          resp_err_r;
   logic                          resp_live_r;
   logic                          resp_live_err_r;
+  logic                          resp_dp_run_r;
   logic                          deadline_ready;
   logic [$clog2(OWED_MAX+1)-1:0] deadline_count;
   logic                          timed_out_r;
@@ -79,8 +77,6 @@ module apz_dma_resp
     else if (b_done && (stale_r != '0)) stale_nxt = stale_r - 1'b1;
   end
 
-  assign deliver = b_done && i_dp_rst_n && (stale_r == '0);
-
   // a response that returns while the datapath is in reset still counts for its record, so the
   // bursts of earlier resets are told apart by their own count, which the reset does not reload
   always_comb begin
@@ -99,24 +95,24 @@ module apz_dma_resp
       due_r <= '0;
       stale_r <= '0;
       older_r <= '0;
-      resp_valid_r <= 1'b0;
-      resp_err_r <= 1'b0;
       resp_live_r <= 1'b0;
       resp_live_err_r <= 1'b0;
+      resp_dp_run_r <= 1'b0;
     end else begin
       owed_r <= owed_nxt;
       due_r <= due_nxt;
       stale_r <= stale_nxt;
       older_r <= older_nxt;
-      resp_valid_r <= deliver;
-      resp_err_r <= deliver && (i_m_bresp != RESP_OKAY);
       resp_live_r <= live;
       resp_live_err_r <= live && (i_m_bresp != RESP_OKAY);
+      resp_dp_run_r <= i_dp_rst_n;
     end
   end
 
-  assign o_resp_valid = resp_valid_r;
-  assign o_resp_err = resp_err_r;
+  // a live response that arrives with the datapath out of reset is one the datapath takes, so
+  // the datapath pair is the live pair gated by the datapath reset of the arrival cycle
+  assign o_resp_valid = resp_live_r && resp_dp_run_r;
+  assign o_resp_err = resp_live_err_r && resp_dp_run_r;
   assign o_resp_live = resp_live_r;
   assign o_resp_live_err = resp_live_err_r;
   assign o_owed = owed_r;
@@ -200,9 +196,11 @@ module apz_dma_resp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) older_r <= owed_r)
   else $error("apz_dma_resp: earlier-reset responses above the owed count");
 
-  a_live_delivered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!deliver || live) && (!resp_valid_r || resp_live_r))
-  else $error("apz_dma_resp: response passed to the datapath but not to the record logic");
+  a_resp_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resp_valid == $past(
+      b_done && i_dp_rst_n && (stale_r == '0)
+  ))
+  else $error("apz_dma_resp: response passed to the datapath outside its own epoch");
 `endif
 
 endmodule

@@ -689,7 +689,7 @@ module apz_iterctl
   logic                      rdy_stall_r;
   logic                      dec_free_r;
   decbuf_t                   dec_free_buf_r;
-  cw_result_t                cmp_r;
+  cw_result_t                cmp_prev_r;
   logic                      outer_owns;
   logic                      inner_owns;
   logic                      seq_known_r;
@@ -785,7 +785,7 @@ module apz_iterctl
       rdy_stall_r <= i_rdy_valid && !o_rdy_ready;
       dec_free_r  <= i_dec_free_valid;
     end
-    cmp_r          <= o_cmp;
+    cmp_prev_r     <= o_cmp;
     dec_free_buf_r <= i_dec_free_buf;
   end
 
@@ -854,7 +854,7 @@ module apz_iterctl
   else $error("apz_iterctl: outer pass writes a decision buffer its codeword does not hold");
 
   a_cmp_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !cmp_stall_r || (o_cmp_valid && (o_cmp == cmp_r)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !cmp_stall_r || (o_cmp_valid && (o_cmp == cmp_prev_r)))
   else $error("apz_iterctl: record changed before it was taken");
 
   a_rdy_stable :

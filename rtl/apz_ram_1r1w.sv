@@ -49,8 +49,8 @@ module apz_ram_1r1w #(
   assert property (@(posedge i_clk) !(i_re && i_we && i_raddr == i_waddr))
   else $error("apz_ram_1r1w: read and write of address %0d in one cycle", i_raddr);
 
-  assert property (@(posedge i_clk) (i_re |-> int'(i_raddr) < DEPTH) and (i_we |-> int'(i_waddr) <
-                                                                          DEPTH))
+  assert property (@(posedge i_clk)
+    (!i_re || int'(i_raddr) < DEPTH) && (!i_we || int'(i_waddr) < DEPTH))
   else $error("apz_ram_1r1w: address out of range");
 `endif
 

@@ -202,7 +202,9 @@ def prove(ident, top, files, path, number, old, new):
         for section, sources in (("gold", gold), ("gate", " ".join(gate))):
             handle.write(f"[{section}]\nread_slang -D SYNTHESIS {sources} --top {top}\n"
                          f"prep -top {top}\nmemory_map\n\n")
-        handle.write("[strategy sat]\nuse sat\ndepth 5\n")
+        # the sat strategy also proves partitions whose registers differ, so every partition goes
+        # through smtbmc by k-induction instead
+        handle.write("[strategy sby]\nuse sby\nengine smtbmc yices\ndepth 5\n")
     proc = subprocess.run(["timeout", "600", "eqy", "-f", "mutant.eqy"], cwd=work,
                           capture_output=True, text=True)
     return proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout

@@ -162,7 +162,7 @@ module apz_dma_formal
 
   assign dp_rst_n = i_rst_n && i_dp_rst_n;
   assign in_flight = OUT_W'(u_dma.u_wr.u_aw_cmd.count_r) + OUT_W'(u_dma.u_wr.awvalid_r) +
-      u_dma.u_resp.owed_r - u_dma.u_resp.stale_r + OUT_W'(u_dma.u_resp.resp_valid_r);
+      u_dma.u_resp.owed_r - u_dma.u_resp.stale_r + OUT_W'(u_dma.resp_valid);
   assign reserved = u_dma.state_r inside {DMA_DATA, DMA_DATA_RESP, DMA_STATUS, DMA_STATUS_RESP};
 
   always_comb begin

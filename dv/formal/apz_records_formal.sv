@@ -413,7 +413,7 @@ module apz_records_formal
 
   assign n_dma = (u_dma.state_r != DMA_IDLE) && !u_dma.lost_r;
   assign in_flight = OUT_W'(u_dma.u_wr.u_aw_cmd.count_r) + OUT_W'(u_dma.u_wr.awvalid_r) +
-      u_dma.u_resp.owed_r - u_dma.u_resp.stale_r + OUT_W'(u_dma.u_resp.resp_valid_r);
+      u_dma.u_resp.owed_r - u_dma.u_resp.stale_r + OUT_W'(u_dma.resp_valid);
   assign reserved = u_dma.state_r inside {DMA_DATA, DMA_DATA_RESP, DMA_STATUS, DMA_STATUS_RESP};
 
   always_comb begin
@@ -767,7 +767,7 @@ module apz_records_formal
         (u_dma.u_wr.awvalid_r ? PHI_W'(XFER) - PHI_W'(aw_wait_r) : '0) +
         PHI_W'(RESP) * (bursts_new + PHI_W'(u_dma.u_wr.u_aw_cmd.count_r) +
         PHI_W'(u_dma.u_wr.awvalid_r) + PHI_W'(u_dma.u_resp.owed_r)) - PHI_W'(b_wait_r) +
-        PHI_W'(u_dma.u_resp.resp_valid_r);
+        PHI_W'(u_dma.resp_valid);
     case (u_dma.state_r)
       DMA_SPACE:
       phi_dma = phi_dma + PHI_W'(K_SPACE) + (ring_full ? PHI_W'(RING_WAIT) - PHI_W'(ring_wait_r) : '0);
@@ -913,7 +913,7 @@ module apz_records_formal
       // no soft reset and no halt
       l_no_soft : assert (u_job.soft_state_r == SOFT_IDLE && !u_dma.lost_pend_r && !lost_live_r);
       l_no_halt :
-      assert (!u_dma.halt_err_r && !u_dma.u_resp.timed_out_r && !u_dma.u_resp.resp_err_r);
+      assert (!u_dma.halt_err_r && !u_dma.u_resp.timed_out_r && !u_dma.resp_err);
       l_dp_run : assert (dp_rst_n && u_dma.u_resp.stale_r == '0);
 
       // write path
