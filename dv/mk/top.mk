@@ -3,6 +3,12 @@
 LINT_TOPS += apz_scppm:rtl/apz_scppm.f
 
 TOP_DIR := $(BUILD)/top
+# every whole-block testbench build takes this lock, since each compile needs about 7 GB; set it
+# to one file to share the lock between trees
+TOP_LOCK ?= $(TOP_DIR).lock
+# the compile of every whole-block testbench also takes this lock of its own tree, because a result
+# file reaches its binary as a prerequisite, outside TOP_LOCK
+TOP_COMPILE_LOCK := $(BUILD)/top-compile.lock
 TOP_TB := dv/tb/apz_model_pkg.sv $(TBCOMMON_SRCS) dv/tb/top/tb_top.sv \
 	dv/tb/top/apz_soft_bound_pkg.sv dv/tb/top/apz_soft_check.sv dv/tb/top/apz_record_check.sv \
 	dv/tb/top/apz_live_bound_pkg.sv dv/tb/top/apz_live_check.sv \
@@ -37,7 +43,7 @@ TOP_FLAGS += dv/cov/apz_cov_top.vlt
 endif
 
 # the tests share the binary, so its build is serialized when they run in parallel
-TOP_BINARY = @mkdir -p $(BUILD) && flock $(TOP_DIR).lock $(MAKE) --no-print-directory $(TOP_DIR)/Vtb_top
+TOP_BINARY = @mkdir -p $(BUILD) && flock $(TOP_LOCK) $(MAKE) --no-print-directory $(TOP_DIR)/Vtb_top
 
 # a test that runs the testbench test of the same name on seed 11. Make searches no pattern rule
 # for a phony target, and every test is phony, so each fragment instantiates this rule for its
@@ -53,7 +59,7 @@ endef
 $(TOP_DIR)/Vtb_top: $(TOP_TB) rtl/apz_pkg.sv rtl/apz_scppm.sv $(TOP_RTL) $(MODEL_SRCS) \
 		$(wildcard dv/cov/*.vlt)
 	mkdir -p $(TOP_DIR)
-	$(VERILATOR) $(TOP_FLAGS) --top-module tb_top -Mdir $(TOP_DIR) -o Vtb_top \
+	flock $(TOP_COMPILE_LOCK) $(VERILATOR) $(TOP_FLAGS) --top-module tb_top -Mdir $(TOP_DIR) -o Vtb_top \
 		-f rtl/apz_scppm.f $(TOP_TB) $(abspath $(MODEL_SRCS)) \
 		-CFLAGS "-I$(abspath $(MODEL_INC))" >$(TOP_DIR).build.log 2>&1 \
 		|| (tail -n 30 $(TOP_DIR).build.log; false)

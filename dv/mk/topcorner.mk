@@ -25,7 +25,7 @@ define TOP_CORNER_PARAM_RULE
 $(call RESULT,test-top-$(1)): $(BUILD)/top_$(2)/Vtb_top
 .PHONY: test-top-$(1)
 test-top-$(1):
-	@mkdir -p $(BUILD) && flock $(TOP_DIR).lock $(MAKE) --no-print-directory $(BUILD)/top_$(2)/Vtb_top
+	@mkdir -p $(BUILD) && flock $(TOP_LOCK) $(MAKE) --no-print-directory $(BUILD)/top_$(2)/Vtb_top
 	$(BUILD)/top_$(2)/Vtb_top +test=overflow +seed=11 +verilator+seed+11 +verilator+rand+reset+2 \
 		$$(call COV_RUN,test-top-$(1))
 endef

@@ -6,6 +6,8 @@ TOP_MIX_SEEDS := 31 32 33 100 101 103 104 107 109 110 111 114 115 119 120 121 12
 	134 135 137
 TOP_MIX_TESTS := $(foreach p,loopback slot,$(addprefix mix-$(p)-,$(TOP_MIX_SEEDS)))
 TOP_MIX_KNOWN_FAIL :=
+# runs that must make a soft reset among the jobs run again after a reset that came among reruns
+TOP_MIX_CHAIN := loopback-100 slot-31
 
 TESTS += $(addprefix test-top-,$(TOP_MIX_TESTS))
 KNOWN_FAIL += $(addprefix test-top-,$(TOP_MIX_KNOWN_FAIL))
@@ -15,7 +17,8 @@ $(call RESULT,$(addprefix test-top-,$(TOP_MIX_TESTS))): $(TOP_DIR)/Vtb_top
 $(addprefix test-top-,$(TOP_MIX_TESTS)): test-top-mix-%:
 	$(TOP_BINARY)
 	$(TOP_DIR)/Vtb_top +test=mix +path=$(firstword $(subst -, ,$*)) +seed=$(lastword $(subst -, ,$*)) \
-		+verilator+seed+$(lastword $(subst -, ,$*)) +verilator+rand+reset+2 $(call COV_RUN,$@)
+		+verilator+seed+$(lastword $(subst -, ,$*)) +verilator+rand+reset+2 \
+		$(if $(filter $*,$(TOP_MIX_CHAIN)),+mix_chain) $(call COV_RUN,$@)
 
 # wider mix outside ci: both paths on seeds 100 to 139, side by side on the job slots; a seed
 # that fails here and passes on the design joins TOP_MIX_SEEDS
@@ -45,7 +48,10 @@ mix-seeds:
 			[[ -n $$result ]] && run=$$((run + 1)); \
 			if [[ $$result == PASS ]]; then passed=$$((passed + 1)); else failed+=($$seed); fi; \
 		done; \
-		echo "$$path: $(words $(TOP_MIX_WIDE_SEEDS)) seeds, $$run run, $$passed passed, $${#failed[@]} failed"; \
+		logs=$$(printf "$(BUILD)/logs/test-top-mix-$$path-%s.log " $(TOP_MIX_WIDE_SEEDS)); \
+		three=$$(cat $$logs 2>/dev/null | grep -c "^mix: 3 soft resets"); \
+		chain=$$(cat $$logs 2>/dev/null | grep -c "reruns of reruns reached"); \
+		echo "$$path: $(words $(TOP_MIX_WIDE_SEEDS)) seeds, $$run run, $$passed passed, $${#failed[@]} failed, $$three with three soft resets, $$chain with a reset among reruns of reruns"; \
 		for seed in $${failed[@]}; do \
 			echo "  FAIL test-top-mix-$$path-$$seed, log $(BUILD)/logs/test-top-mix-$$path-$$seed.log"; \
 		done; \

@@ -523,6 +523,23 @@ module tb_ileave;
              reads, slot, passed - start_passed);
   endtask
 
+  // inner read of one symbol of every segment at M = 16, outside a pass
+  task automatic direct_read(input int slot, input int sym);
+    rd_exp_t e;
+    in_rd_valid = 1'b1;
+    in_rd_slot  = slot_id_t'(slot);
+    in_rd_mode  = MODE_M16;
+    for (int t = 0; t < MAX_SEGS; t++) in_rd_sym[t] = sym_idx_t'(945 * t + sym);
+    e.due   = cyc + LAT;
+    e.outer = 1'b0;
+    e.step  = sym;
+    e.lanes = IL_LANES;
+    for (int n = 0; n < IL_LANES; n++) begin
+      expect_entry(slot, 4 * (945 * (n / 4) + sym) + n % 4, e.due, e.exp_llr[n], e.exp_chk[n]);
+    end
+    in_q.push_back(e);
+  endtask
+
   initial begin
     int seed;
     passed      = 0;
@@ -562,16 +579,23 @@ module tb_ileave;
     cancel_then_first(1, MODE_M16, 40);
     cancel_then_first(0, MODE_M128, 70);
 
-    // a write is seen by a read issued in the next cycle, on both sides
+    // a write is seen by a read issued in the next cycle, on both sides. Each symbol is read
+    // before it is written, as in a pass, so that the checker finds every entry read by its lane.
     for (int k = 0; k < 8; k++) begin
       int sym;
       sym = int'($urandom_range(0, 900));
       @(negedge clk);
       check_returns();
       check_ecc();
-      in_rd_valid = 1'b0;
       ol_rd_valid = 1'b0;
       ol_wr_valid = 1'b0;
+      in_wr_valid = 1'b0;
+      direct_read(k % 2, sym);
+
+      @(negedge clk);
+      check_returns();
+      check_ecc();
+      in_rd_valid = 1'b0;
       in_wr_valid = 1'b1;
       in_wr_slot  = slot_id_t'(k % 2);
       in_wr_mode  = MODE_M16;
@@ -585,25 +609,12 @@ module tb_ileave;
         ref_ok[k%2][pos] = 1'b1;
         note_write(k % 2, pos);
       end
+
       @(negedge clk);
       check_returns();
       check_ecc();
       in_wr_valid = 1'b0;
-      in_rd_valid = 1'b1;
-      in_rd_slot  = slot_id_t'(k % 2);
-      in_rd_mode  = MODE_M16;
-      for (int t = 0; t < MAX_SEGS; t++) in_rd_sym[t] = sym_idx_t'(945 * t + sym);
-      begin
-        rd_exp_t e;
-        e.due   = cyc + LAT;
-        e.outer = 1'b0;
-        e.step  = sym;
-        e.lanes = IL_LANES;
-        for (int n = 0; n < IL_LANES; n++) begin
-          expect_entry(k % 2, 4 * (945 * (n / 4) + sym) + n % 4, e.due, e.exp_llr[n], e.exp_chk[n]);
-        end
-        in_q.push_back(e);
-      end
+      direct_read(k % 2, sym);
     end
     @(negedge clk);
     check_returns();

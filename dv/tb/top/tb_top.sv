@@ -461,6 +461,7 @@ module tb_top;
       "wdog-zero": test_stop_at_pass(STOP_WDOG_ZERO);
       "enable-set": test_enable_set();
       "loopback-commit": test_loopback_commit();
+      "flush-provisional": test_flush_provisional();
       "bresp-write": test_bresp_write();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -916,6 +916,170 @@
     free_frames(frames);
   endtask
 
+  // JOB_CMD with FLUSH and PUSH next to the commit of a provisional codeword. Sync is restarted
+  // between groups of three frames as in test_loopback_commit, and the write ends an unbounded job
+  // and queues the next, with acceptance off for at least the cycle after its access phase. In the
+  // commit cycle the codeword is kept by the flushed job. From one cycle earlier on, the head job's
+  // descriptor falls while the codeword waits, so it is discarded, even where the new job is
+  // already at the head in the commit cycle.
+  localparam int unsigned FLUSH_GAP_LONG = 3;
+
+  // whether the codeword behind the provisional one is accepted, for a write placed ahead cycles
+  // before the commit and a gap of the given length between the jobs. Its first beat is checked
+  // in the commit cycle and it commits three cycles later.
+  function automatic bit flush_behind_taken(input int ahead, input int unsigned gap);
+    if (ahead == 0) return gap <= 2;
+    return ahead > int'(gap);
+  endfunction
+
+  task automatic test_flush_provisional();
+    localparam int CASES = 4;
+    localparam int GROUPS = CASES + 1;
+    localparam int FRAMES = 3 * GROUPS;
+    int              ahead[CASES] = '{0, 1, 2, 3};
+    bit              behind[CASES];
+    int              frame_of_seq[$];
+    int              job_of_seq[$];
+    top_frame        frames[$];
+    top_record       list  [$];
+    job_t            jobs  [GROUPS];
+    int unsigned     latency;
+    int unsigned     gaps_matching;
+    logic     [31:0] data;
+    logic     [31:0] seq_before;
+    u_watchdog.set_limit(400_000);
+
+    // every job without a count, each with its own settings in the record
+    for (int k = 0; k < GROUPS; k++)
+      jobs[k] = make_job(8'(8'hD0 + k), 2 + k % 3, 1, 16 + 4 * k, 40 - 2 * k, 0);
+    for (int i = 0; i < FRAMES; i++) frames.push_back(new_frame(seed * 100 + i, 0, 0));
+    axi_random(100, 0, 0);
+    u_slot_source.gap_percent = 0;
+    setup_ring(16);
+    push_job(jobs[0]);
+    reg_write(REG_IRQ_STATUS, 32'h1FFF);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    plan_frame_ends(frames, 0, FRAMES);
+    feed_on = 1'b1;
+
+    // a first group, and the provisional commit against the last beat of the next marker
+    for (int i = 0; i < 3; i++) begin
+      feed_frame(frames[i].h);
+      frame_of_seq.push_back(i);
+      job_of_seq.push_back(0);
+    end
+    rules_commit_low = -1_000_000;
+    rules_commit_high = 1_000_000;
+    rules_measure_commit(1, 0);
+    latency = marker_beats(MODE_M16) + 3;
+    check(rules_commit_low <= int'(latency) && rules_commit_high >= int'(latency), $sformatf(
+          "provisional commit %0d to %0d cycles after the first beat of the next frame, expected %0d",
+          rules_commit_low, rules_commit_high, latency));
+    start_consumer();
+    loopback_restart("group 0");
+
+    // the write placed against the commit of the first frame of a group
+    for (int p = 0; p < CASES; p++) begin
+      int              first;
+      longint unsigned commit;
+      int              taken;
+      int              kept;
+      int              accepted;
+      bit              kept_expected;
+      string           what;
+      first = 3 * (p + 1);
+      if (ahead[p] == 0) what = "FLUSH and PUSH in the commit cycle";
+      else if (ahead[p] == 1) what = "FLUSH and PUSH one cycle before the commit";
+      else what = $sformatf("FLUSH and PUSH %0d cycles before the commit", ahead[p]);
+      what = $sformatf("%s of the provisional codeword of frame %0d", what, first);
+      consumer_stop();
+      collide_stage(jobs[p+1]);
+      reg_write(REG_IRQ_STATUS, 32'h1FFF);
+      reg_read(REG_NEXT_SEQ, seq_before);
+      for (int i = first; i < first + 3; i++) feed_frame(frames[i].h);
+      wait_frame_end(first);
+      commit = frame_end_cycle[first] + 1 + latency;
+      collide_write_at(REG_JOB_CMD, JOB_CMD_FLUSH | CMD_PUSH, commit - ahead[p], what);
+      collide_settle(what);
+      check_eq(collide_slverr, 0, $sformatf("%s: PSLVERR", what));
+      start_consumer();
+      feed_wait_empty(100_000);
+      wait_cycles(200);
+
+      // the flushed job keeps the codeword only when the write meets its commit
+      reg_check(REG_JOB_STATUS, 32'h07FF_FF03, collide_job_status(1, jobs[p+1].id, jobs[p].id,
+                END_BY_FLUSH), $sformatf("%s: JOB_STATUS", what));
+      reg_check(REG_IRQ_STATUS, 32'((1 << IRQ_JOB_REJECT) | (1 << IRQ_JOB_END)), 32'(1 << IRQ_JOB_END),
+                $sformatf("%s: IRQ_STATUS.JOB_END and JOB_REJECT", what));
+      reg_check(REG_STATUS, 32'h3, SYNC_LOCK, $sformatf("%s: STATUS.SYNC", what));
+      reg_read(REG_NEXT_SEQ, data);
+      taken = int'(data[15:0]) - int'(seq_before[15:0]);
+      reg_read(REG_JOB_ACCEPTED, data);
+      accepted = int'(data);
+      kept = taken - accepted;
+      kept_expected = ahead[p] == 0 || (invert && ahead[p] == 1);
+      $display("%s: %0d codewords accepted, %0d by the flushed job and %0d by the new one", what,
+               taken, kept, accepted);
+      check_eq(kept, int'(kept_expected), $sformatf("%s: provisional codeword kept by the flushed job",
+                                                    what));
+      check(accepted == 1 || accepted == 2, $sformatf(
+            "%s: %0d codewords accepted by the new job, expected the last one or two of the group",
+            what, accepted));
+      behind[p] = accepted == 2;
+      if (ahead[p] == 1)
+        check(!behind[p], $sformatf("%s: codeword behind it accepted, its first beat checked in the gap",
+                                    what));
+
+      // records: the flushed job's codeword first, then the last of the group for the new job
+      for (int i = 0; i < kept && i < 3; i++) begin
+        frame_of_seq.push_back(first + i);
+        job_of_seq.push_back(p);
+      end
+      for (int i = 3 - accepted; i < 3; i++) begin
+        if (i < 0) continue;
+        frame_of_seq.push_back(first + i);
+        job_of_seq.push_back(p + 1);
+      end
+      loopback_restart($sformatf("group %0d", p + 1));
+    end
+
+    // the codewords behind the provisional ones against one gap between the jobs
+    gaps_matching = 0;
+    for (int unsigned gap = 1; gap <= FLUSH_GAP_LONG; gap++) begin
+      bit    agrees;
+      string cycles;
+      agrees = 1'b1;
+      if (gap == 1) cycles = "1 cycle";
+      else if (gap == FLUSH_GAP_LONG) cycles = $sformatf("%0d cycles or more", gap);
+      else cycles = $sformatf("%0d cycles", gap);
+      foreach (ahead[p]) if (flush_behind_taken(ahead[p], gap) != behind[p]) agrees = 1'b0;
+      if (agrees) begin
+        $display("codewords behind the provisional ones taken as with acceptance off for %s between the jobs",
+                 cycles);
+        gaps_matching++;
+      end
+    end
+    check(gaps_matching == 1, $sformatf(
+          "codewords behind the provisional ones taken %p, which no single gap between the jobs gives",
+          behind));
+
+    wait_records(frame_of_seq.size(), 100_000, "flush-provisional");
+    wait_cycles(1_000);
+    consumer_stop();
+    check_sequence(0, 0, frame_of_seq.size(), list);
+    if (list.size() == frame_of_seq.size())
+      foreach (list[i])
+        check_decoded(list[i], frames[frame_of_seq[i]], jobs[job_of_seq[i]], i, $sformatf(
+                      "seq %0d (frame %0d, job 0x%02h)", i, frame_of_seq[i], jobs[job_of_seq[i]].id));
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
+    reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, GROUPS, "CNT_LOCK");
+    reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, 0, "CNT_LOCK_LOSS");
+    free_frames(frames);
+  endtask
+
   // BRESP_TIMEOUT written in the cycle in which the last W beat of a status burst is accepted, and
   // one cycle earlier. The beats are let through one at a time and the burst's response is
   // withheld. The earlier write holds the burst to the new limit, so a response after the old one

@@ -31,6 +31,8 @@
   int              mix_last_fed_mode = -1;
   int              mix_sync_mode = -1;
   int              mix_rerun_from = 0;
+  bit              mix_left_undecoded[$];
+  bit              mix_among_rerun[$];
   bit              mix_loopback = 1'b1;
   bit              mix_feed_on = 1'b0;
   bit              mix_feeder_busy = 1'b0;
@@ -502,6 +504,11 @@
     end
     mix_rng = rng_next(mix_rng);
     wait_cycles(mix_rng % 6_000);
+
+    // whether frames of the jobs that the reset before left undecoded have gone out since it
+    if (mix_marks.size() != 0 && mix_left_undecoded[$])
+      mix_among_rerun.push_back(mix_frames_since_reset(mix_rerun_from) != 0);
+    else mix_among_rerun.push_back(1'b0);
     mix_marks.push_back(mix_sent.size());
 
     // the sequence number, then the interrupts acknowledged and the queue, just ahead of the write
@@ -655,6 +662,7 @@
         $display("job %0d (id 0x%02h): job %0d again, %0d codewords", mix_plan.size() - 1,
                  entry.job.id, k, entry.job.count);
       end
+      mix_left_undecoded.push_back(copies != 0);
       if (copies == 0 && j == mix_plan.size()) begin
         mix_job_t entry;
         entry = mix_plan[$];
@@ -929,6 +937,11 @@
     int unsigned     tail_frames;
     int unsigned     tail_after;
     logic     [31:0] tail_rng;
+    int unsigned     resets;
+    bit              chain;
+    bit              chain_needed;
+    string           among;
+    string           reached;
     int unsigned     count;
     int unsigned     good;
     int unsigned     failed;
@@ -963,8 +976,13 @@
     mix_rng = rng_next(mix_rng);
     u_data_source.gap_percent = mix_rng % 30;
     u_slot_source.gap_percent = 0;
-    $display("mix: %s input, %0d jobs, ring of %0d entries, first soft reset after %0d records",
-             path, mix_plan.size(), ring_entries, reset_after);
+
+    // a third reset on about half the seeds, drawn apart from the stream above so that the runs
+    // up to the second reset stay as they were
+    resets = (rng_next(tail_rng ^ 32'h3C96_A55A) % 2 == 0) ? 3 : 2;
+    chain_needed = $test$plusargs("mix_chain");
+    $display("mix: %s input, %0d jobs, ring of %0d entries, %0d soft resets, the first after %0d records",
+             path, mix_plan.size(), ring_entries, resets, reset_after);
 
     mix_watch = 1'b1;
     mix_rng = rng_next(mix_rng);
@@ -988,19 +1006,36 @@
       @(posedge clk);
     mix_soft_reset();
 
-    // the second soft reset follows a drawn number of the frames of the jobs run again, or of the
+    // each later soft reset follows a drawn number of the frames of the jobs run again, or of the
     // last job when none runs again, so that it can cut into their codewords in flight
-    tail_from = (mix_rerun_from < mix_plan.size()) ? mix_rerun_from : mix_plan.size() - 1;
-    tail_frames = 0;
-    for (int k = tail_from; k < mix_plan.size(); k++) tail_frames += mix_plan[k].job.count;
-    tail_after = 1 + tail_rng % tail_frames;
-    $display("mix: second soft reset after frame %0d of the %0d from job %0d on", tail_after,
-             tail_frames, tail_from);
-    start = cycle;
-    while (mix_frames_since_reset(tail_from) < tail_after && mix_fed < mix_plan.size() &&
-           cycle - start < 2_000_000)
-      @(posedge clk);
-    mix_soft_reset();
+    for (int r = 1; r < int'(resets); r++) begin
+      tail_from = (mix_rerun_from < mix_plan.size()) ? mix_rerun_from : mix_plan.size() - 1;
+      tail_frames = 0;
+      for (int k = tail_from; k < mix_plan.size(); k++) tail_frames += mix_plan[k].job.count;
+      tail_after = 1 + tail_rng % tail_frames;
+      $display("mix: soft reset %0d after frame %0d of the %0d from job %0d on", r, tail_after,
+               tail_frames, tail_from);
+      start = cycle;
+      while (mix_frames_since_reset(tail_from) < tail_after && mix_fed < mix_plan.size() &&
+             cycle - start < 2_000_000)
+        @(posedge clk);
+      mix_soft_reset();
+      tail_rng = rng_next(tail_rng);
+    end
+
+    // a reset among the jobs run again after one that came among the reruns of the reset before
+    chain = 1'b0;
+    for (int r = 2; r < mix_among_rerun.size(); r++)
+      if (mix_among_rerun[r] && mix_among_rerun[r-1]) chain = 1'b1;
+    among = "";
+    foreach (mix_among_rerun[r]) if (mix_among_rerun[r]) among = $sformatf("%s %0d", among, r);
+    if (among == "") among = " none";
+    reached = "not reached";
+    if (chain) reached = "reached";
+    $display("mix: %0d soft resets, those among the jobs that the reset before left undecoded:%s, a reset among reruns of reruns %s",
+             mix_marks.size(), among, reached);
+    if (chain_needed)
+      check(chain, "mix: no soft reset among the jobs run again after a reset among reruns");
 
     // every job fed, every frame taken and every record written
     start = cycle;
