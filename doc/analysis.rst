@@ -3,12 +3,16 @@ Alpheratz-SCPPM performance analysis
 
 The marker thresholds, the background range of the default ``NZ_MAX`` and the
 word widths of the fixed-point decoder in the code and decoder specification
-rest on the figures below. ``make analysis`` computes the marker and overflow
-figures (programs ``dv/checks/sync_analysis.c`` and
-``dv/checks/overflow_analysis.c``), and ``make fer`` compares the fixed-point
-decoder with the floating-point one (``dv/checks/fer_compare.c``). Neither
-target is part of CI. The marker Monte Carlo runs and the frame-error run use
-the C reference model's encoder, Poisson channel and decoders.
+rest on the figures below, which also give the thresholds and background
+limits for two to four combined apertures. ``make analysis`` computes the
+marker and overflow figures for one to four apertures (programs
+``dv/checks/sync_analysis.c`` and ``dv/checks/overflow_analysis.c``), and
+``make fer`` compares the fixed-point decoder with the floating-point one
+(``dv/checks/fer_compare.c``). Neither target is part of CI. The Monte Carlo
+runs and the frame-error run use the C reference model's encoder, Poisson
+channel, partial statistics and decoders. ``make analysis`` takes about three
+minutes on one core of a loaded machine, nearly all of it in the marker Monte
+Carlo runs.
 
 Marker correlation
 ******************
@@ -180,6 +184,110 @@ expected number of markers from the first complete one to lock is
 ``(1 + pa (1 - pl)) / (pa pl)``, which gives 1.555 frame periods at M = 16 and
 ``Ks = 1`` and at most 1.517 at the other orders.
 
+Apertures
+=========
+
+With aperture combining the correlator counts a marker slot as a hit when it
+holds a nonzero count, not erased, in any enabled aperture. The apertures are
+taken at equal background ``Kb`` each. A slot without a pulse is empty only
+when it is empty in every aperture, so in ``K`` apertures it fires with
+probability ``1 - (1 - (1 - exp(-Kb)))^K = 1 - exp(-K Kb)``. The pulse of a
+data symbol lies in the same slot of every aperture, so more apertures add
+background hits but no pulse hits. With a bright signal a random data slot is
+nonzero with probability
+
+``q = 1/M + (1 - 1/M) (1 - exp(-K Kb))``
+
+and the marker slots that a candidate meets outside the marker's pulses fire
+with ``1 - exp(-K Kb)``. Apart from these two probabilities the false-hit
+figures are the sums described under Method above. A marker pulse is missed
+only when it is empty in every aperture, so detection is the binomial tail
+with probability ``1 - exp(-(S + K Kb))``, where ``S`` is the signal summed
+over the apertures.
+
+The thresholds below follow the rule of the section Thresholds at
+``Kb = 0.01`` per aperture with a bright signal. The misses are at ``S = 1``,
+the signal of the one-aperture figures shared by the apertures, which is the
+hardest case for a given total. With ``Ks = 1`` in aperture 0 and 0.8, 0.6 and
+0.4 of that in apertures 1 to 3, every miss probability of the table is below
+1e-5. The last column is the mean time to LOCK in frame periods from a
+uniformly drawn start of clean input at ``S = 1``, as in the section Lock
+time.
+
+===  =========  ===========  ==================  ===================  ============  ====================  ====================  ===============
+M    apertures  ``ACQ_THR``  false hits a frame  miss at ``ACQ_THR``  ``LOCK_THR``  false hit a position  miss at ``LOCK_THR``  periods to LOCK
+===  =========  ===========  ==================  ===================  ============  ====================  ====================  ===============
+16   1          16           3.7e-7              3.96e-2              13            1.3e-7                2.41e-3               1.555
+16   2          17           1.8e-7              7.43e-2              13            5.2e-7                2.10e-3               1.593
+16   3          17           9.7e-7              6.84e-2              14            2.3e-7                5.36e-3               1.593
+16   4          18           3.9e-7              1.20e-1              14            7.4e-7                4.73e-3               1.655
+32   1          14           5.9e-8              6.87e-3              10            3.7e-7                4.90e-5               1.517
+32   2          15           6.3e-8              1.56e-2              11            2.6e-7                1.73e-4               1.527
+32   3          15           7.3e-7              1.40e-2              12            1.5e-7                5.51e-4               1.526
+32   4          16           4.3e-7              2.96e-2              12            7.4e-7                4.72e-4               1.542
+64   1          12           1.2e-7              7.49e-4              9             7.3e-8                1.01e-5               1.513
+64   2          13           2.6e-7              2.10e-3              10            9.0e-8                4.08e-5               1.515
+64   3          14           3.0e-7              5.36e-3              10            8.3e-7                3.39e-5               1.518
+64   4          15           2.6e-7              1.25e-2              11            5.3e-7                1.24e-4               1.525
+128  1          11           8.4e-8              2.05e-4              8             6.9e-8                1.80e-6               1.515
+128  2          12           4.3e-7              6.43e-4              9             1.4e-7                8.32e-6               1.515
+128  3          13           7.9e-7              1.83e-3              10            1.5e-7                3.39e-5               1.516
+128  4          14           8.7e-7              4.73e-3              11            1.2e-7                1.24e-4               1.520
+===  =========  ===========  ==================  ===================  ============  ====================  ====================  ===============
+
+The rows for one aperture are the specification's values and figures.
+``make analysis`` fails when a computed threshold differs from this table or
+falls with more apertures. The registers reset to these values at every
+``N_APERTURE``, and software that enables more apertures writes the values for
+their number to ``SYNC_ACQ`` and ``SYNC_LOCK``. Left at the reset values, the
+thresholds give more false hits with more apertures, up to 4.2e-5 a frame at
+M = 16 and 2.1e-3 at M = 128 with four apertures, and up to 8.7e-5 at one
+position. With the values of the table the mean time to LOCK stays below 1.7
+frame periods at ``S = 1``, and the worst case without a miss is that of the
+section Lock time.
+
+The Monte Carlo run draws every aperture as a channel draw of its own from the
+same encoded frame, at ``Ks = 30, 24, 18`` and 12 (bright) and ``Kb = 0.01``
+each, and sums the counts slot by slot. It runs fewer frames than the run for
+one aperture, so it checks a threshold only where at least 400 positions are
+expected, which puts the band of 0.8 to 1.25 four standard deviations or more
+from the expected count. The highest threshold checked in each run is below.
+
+===  =========  ======  =========  =================  =========  =================  =======
+M    apertures  frames  threshold  positions a frame  exact      frames with a hit  exact
+===  =========  ======  =========  =================  =========  =================  =======
+16   2          600     9          2.762e+00          2.855e+00  0.94333            0.94250
+16   3          600     10         1.350e+00          1.347e+00  0.73833            0.73999
+16   4          600     10         2.870e+00          2.889e+00  0.94500            0.94442
+32   2          400     8          9.125e-01          1.013e+00  0.61000            0.63822
+32   3          400     8          2.905e+00          3.093e+00  0.95500            0.95520
+32   4          400     9          1.452e+00          1.537e+00  0.77000            0.78561
+64   2          240     6          7.733e+00          7.953e+00  0.99583            0.99965
+64   3          240     7          4.537e+00          4.595e+00  0.99583            0.98991
+64   4          240     8          2.408e+00          2.487e+00  0.92500            0.91689
+128  2          160     6          3.544e+00          3.653e+00  0.98125            0.97411
+128  3          160     7          2.569e+00          2.515e+00  0.95000            0.91914
+128  4          160     7          1.064e+01          1.014e+01  1.00000            0.99996
+===  =========  ======  =========  =================  =========  =================  =======
+
+The lower thresholds of each run agree within 5%. Above these thresholds each
+run counts a few positions or none, and they scatter on both sides of the
+exact figures. The largest excess is one position at 16 in the run for four
+apertures at M = 16, where 0.025 were expected.
+
+Detection does not depend on M, so it was measured at M = 16 alone, on 1,000
+markers for each number of apertures at ``S = 1``, split in the proportions of
+the relative signals 1.0, 0.8, 0.6 and 0.4 (in thousandths 556 and 444, then
+417, 333 and 250, then 357, 286, 214 and 143).
+
+=========  ===========  =================  ============  =================
+apertures  ``ACQ_THR``  detection (exact)  ``LOCK_THR``  detection (exact)
+=========  ===========  =================  ============  =================
+2          17           0.934 (0.926)      13            0.998 (0.998)
+3          17           0.929 (0.932)      14            0.990 (0.995)
+4          18           0.883 (0.880)      14            0.998 (0.995)
+=========  ===========  =================  ============  =================
+
 Partial-statistics overflow
 ***************************
 
@@ -272,6 +380,74 @@ M    NZ_MAX 2  NZ_MAX 3  NZ_MAX 4  NZ_MAX 5  NZ_MAX 6  NZ_MAX 7  NZ_MAX 8
 The default ``NZ_MAX = 4`` keeps the overflow below 1e-3 per codeword up to a
 background of 3.9e-3 photons per slot at M = 16, 1.9e-3 at M = 32, 9.5e-4 at
 M = 64 and 4.8e-4 at M = 128.
+
+Apertures
+=========
+
+With aperture combining a slot of a symbol fired when it fired in any enabled
+aperture, and the symbol overflows when more than ``NZ_MAX`` of its slots
+fired. The apertures have equal background ``Kb`` each, and each sees its own
+pulse in the same slot. Aperture 0 takes ``Ks = 2`` as above and apertures 1
+to 3 take 0.8, 0.6 and 0.4 of that, the relative signals that the frame-error
+comparison uses for four apertures. ``K`` apertures take the first ``K`` of
+them, so the summed signal ``S`` is 2.0, 3.6, 4.8 and 5.6. The pulse slot
+fires with probability ``1 - exp(-(S + K Kb))`` and every other slot with
+``1 - exp(-K Kb)``, and the overflow is the binomial tail of one aperture with
+these two probabilities. The table gives the background per aperture at which
+the overflow probability reaches 1e-3 per codeword.
+
+===  =========  ========  ========  ========  ========  ========  ========  ========
+M    apertures  NZ_MAX 2  NZ_MAX 3  NZ_MAX 4  NZ_MAX 5  NZ_MAX 6  NZ_MAX 7  NZ_MAX 8
+===  =========  ========  ========  ========  ========  ========  ========  ========
+16   1          5.40e-05  8.79e-04  3.91e-03  1.03e-02  2.06e-02  3.53e-02  5.48e-02
+16   2          2.55e-05  4.22e-04  1.90e-03  5.01e-03  1.01e-02  1.74e-02  2.70e-02
+16   3          1.68e-05  2.80e-04  1.26e-03  3.33e-03  6.70e-03  1.15e-02  1.80e-02
+16   4          1.26e-05  2.10e-04  9.43e-04  2.49e-03  5.02e-03  8.65e-03  1.35e-02
+32   1          2.87e-05  4.41e-04  1.89e-03  4.79e-03  9.30e-03  1.55e-02  2.32e-02
+32   2          1.35e-05  2.12e-04  9.16e-04  2.34e-03  4.56e-03  7.60e-03  1.14e-02
+32   3          8.93e-06  1.41e-04  6.08e-04  1.55e-03  3.03e-03  5.05e-03  7.61e-03
+32   4          6.68e-06  1.05e-04  4.55e-04  1.16e-03  2.27e-03  3.79e-03  5.70e-03
+64   1          1.53e-05  2.27e-04  9.48e-04  2.36e-03  4.52e-03  7.40e-03  1.10e-02
+64   2          7.23e-06  1.09e-04  4.60e-04  1.15e-03  2.21e-03  3.64e-03  5.40e-03
+64   3          4.77e-06  7.22e-05  3.05e-04  7.66e-04  1.47e-03  2.42e-03  3.59e-03
+64   4          3.57e-06  5.41e-05  2.29e-04  5.74e-04  1.10e-03  1.81e-03  2.69e-03
+128  1          8.19e-06  1.18e-04  4.83e-04  1.19e-03  2.25e-03  3.66e-03  5.39e-03
+128  2          3.86e-06  5.65e-05  2.34e-04  5.81e-04  1.10e-03  1.80e-03  2.66e-03
+128  3          2.55e-06  3.74e-05  1.55e-04  3.86e-04  7.34e-04  1.20e-03  1.77e-03
+128  4          1.91e-06  2.80e-05  1.16e-04  2.89e-04  5.50e-04  8.97e-04  1.32e-03
+===  =========  ========  ========  ========  ========  ========  ========  ========
+
+At the default ``NZ_MAX = 4`` the limit per aperture falls from 3.91e-3
+photons per slot with one aperture to 1.90e-3, 1.26e-3 and 9.43e-4 with two,
+three and four at M = 16, and from 4.83e-4 to 2.34e-4, 1.55e-4 and 1.16e-4 at
+M = 128. It lies 3% to 3.5% below the one-aperture limit divided by the number
+of apertures, because the summed signal fires the pulse slot more often. The
+signal model matters little. Apertures that share ``S = 2`` have limits up to
+3.6% higher, and a pulse that always fires gives limits 3.6% lower with one
+aperture and at most 0.7% lower with two or more.
+
+At the one-aperture limit of each order, two apertures overflow 1.7% of
+codewords, three 8.1% to 8.2% and four 22.5% to 22.9%. At M = 16 and 3.9e-3
+photons per slot in each of four apertures the overflow is 22.7% of codewords
+(20.2% when the apertures share ``S = 2``, and 22.8% with a pulse that always
+fires).
+
+The Monte Carlo run encodes codewords with the model, draws its channel once
+for each aperture at the signals above, sums the counts slot by slot and
+counts the symbols that the model's partial statistics flag at ``NZ_MAX = 4``.
+The model's channel takes photon rates in thousandths, so the run next to the
+four-aperture figure at M = 16 is at ``Kb = 0.004``. Both counts must lie
+within four standard deviations of the exact figures. ``make analysis`` also
+fails when a limit misses the target, does not grow with ``NZ_MAX`` or does
+not fall with more apertures.
+
+===  =========  =====  =========  ==========================  ============================
+M    apertures  Kb     codewords  symbols overflowed (exact)  codewords overflowed (exact)
+===  =========  =====  =========  ==========================  ============================
+16   4          0.004  1,000      278 (283.7)                 0.238 (0.247)
+64   3          0.001  300        31 (31.2)                   0.097 (0.099)
+128  2          0.002  300        1,140 (1,123.0)             0.977 (0.976)
+===  =========  =====  =========  ==========================  ============================
 
 Fixed-point loss
 ****************

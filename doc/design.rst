@@ -21,7 +21,7 @@ Block overview
   data AXIS --> encoder --+--> tx AXIS
                           | loopback
                           v
-  slot AXIS ----------> ingest --> pstat --> chstore <-----------------+
+  ap AXIS -> combine -> ingest --> pstat --> chstore <-----------------+
                           ^                     |                      | ready,
               descriptors |        rows of four |                      | release
                           |             symbols v                      |
@@ -38,6 +38,9 @@ Block overview
                                                                              v
                                                      ring <-- AXI4 write <-- dma
 
+``ap AXIS`` stands for the ``N_APERTURE`` aperture inputs, which the combiner
+aligns and passes to the ingest as one combined stream.
+
 Every unit is one top module with its helper modules, each in its own file.
 Each unit has a file list that builds it alone, and ``apz_scppm.f`` builds the
 whole block.
@@ -45,6 +48,7 @@ whole block.
 =====================  ======================  ===========================================
 unit                   file list               modules
 =====================  ======================  ===========================================
+Aperture combiner      ``apz_combine.f``       ``apz_combine``, ``apz_combine_lane``
 Ingest and sync        ``apz_frontend.f``      ``apz_ingest``, ``apz_ingest_corr``
 Compressor             ``apz_frontend.f``      ``apz_pstat``
 Channel store          ``apz_frontend.f``      ``apz_chstore``
@@ -96,8 +100,9 @@ There are two resets. The hard reset is the port ``i_rst_n``. The datapath
 reset ``dp_rst_n`` is made by the job manager as ``i_rst_n`` and not the
 soft-reset hold, so it is low during the hard reset and for the four hold
 cycles of a soft reset. The register block and the job manager see only the
-hard reset. The ingest, compressor, channel store, both SISOs, the extrinsic
-memory and the iteration controller see only the datapath reset. The encoder
+hard reset. The aperture combiner, ingest, compressor, channel store, both
+SISOs, the extrinsic memory and the iteration controller see only the
+datapath reset. The encoder
 and the output DMA take both, because part of their state must survive a soft
 reset. The soft-reset sequence itself is given in the interface
 specification, section "Soft-reset sequence".
@@ -165,6 +170,110 @@ the reads at once, drops the SISO's internal pipeline and makes no further
 write. ``o_done`` then follows once the reads in flight have returned, that is
 after the read latency. A cancel that meets the final write of a pass lets the
 pass complete normally.
+
+Aperture combiner
+*****************
+
+``apz_combine`` lines up the slot streams of the enabled apertures on the
+common timebase and hands the ingest one combined beat a cycle, with the
+counts, erasure mask and absent flag of every aperture. The rules it follows,
+its constants and ``COMBINE_LAT`` are given in the interface specification,
+sections "Aperture inputs" and "Aperture combining". Its input ready is the
+datapath reset itself, so no aperture is ever back-pressured.
+
+The unit holds one ``apz_combine_lane`` for each aperture and a shared part,
+which keeps the next combined number ``T``, decides when it leaves and
+registers the output. The enable mask and the delays are latched in reset and
+on ``i_restart`` only, so a register write in between changes nothing.
+
+Lanes
+=====
+
+A beat passes three stages of its lane before the buffer.
+
+#. The input register forms the delayed number, keeps the undelayed number
+   beside it and rotates the lanes by ``D_LANE``. A stored entry then holds
+   its lanes in combined order, and only the lanes below ``D_LANE`` have to
+   come from the previous beat later. A beat of an aperture that is not
+   enabled is not marked present.
+#. The compare stage forms the distances of the delayed and the undelayed
+   number from ``T`` and from ``T + 1``, because ``T`` can move on by one while
+   the beat waits, and compares the delayed number with the last number
+   ``L_a``. The window, order and force tests are registered as single bits.
+#. The decision stage applies the pairing rules. A late beat raises its event,
+   and a beat in the window is written into the skew buffer at its delayed
+   number modulo ``AP_SKEW_BEATS`` and its valid flag is set. The lane tells
+   the shared part whether it lets ``T`` leave (beat ``T`` held or arriving,
+   ``L_a`` after ``T``, or the aperture not enabled) and whether it forces
+   ``T`` out. The lead ``L_a - T`` and the undelayed lead ``L_a - D_BEAT - T``
+   are kept in registers and stepped with ``T``, so neither test needs a
+   subtraction in the decision cycle. The force reads the undelayed lead, so
+   the whole-beat delay does not use up the skew that the buffer absorbs.
+
+The skew buffer is an ``apz_ram_1r1w`` of ``AP_SKEW_BEATS`` entries of 80 bits
+(16 counts and the erasure mask). The valid flags, ``L_a``, the leads and the
+previous beat are flops. When ``T`` leaves, the lane reads its entry and
+clears the valid flag. A beat that completes ``T`` in its own decision cycle
+would be written and read at one address in that cycle, which the
+register-file macro leaves undefined, so it passes the buffer in a bypass
+register instead.
+
+The output stage takes the entry, or count 0 with every lane erased when the
+beat was not stored, and replaces the lanes below ``D_LANE`` with the upper
+lanes of the previous beat, or erased lanes when that beat is missing. It
+registers the aperture's counts, mask and absent flag, counts the absent run
+up to ``AP_ABSENT_RUN`` and raises the run event once when the count reaches
+it. An aperture that is not enabled gives count 0 with every lane erased and
+is never absent.
+
+Timebase and output
+===================
+
+The shared part defines ``T`` from the first beats after a restart, taking
+the earliest delayed number among the lanes that present one in that cycle.
+It forms the distance of every lane's delayed and undelayed number from every
+other lane's delayed number in parallel, so that the choice of the earliest
+lane only selects among them.
+``T`` leaves when every lane lets it or one lane forces it, once a cycle at
+most, and the lanes are told in the same cycle. The decision falls in the
+second cycle after a beat is taken, the buffer is read in that cycle, and the
+lanes are merged in the next one and registered on the output, which gives
+``COMBINE_LAT``. The late events are delayed to the same timing, and the
+absent events are the absent flags of the beat on the output.
+
+Restart
+=======
+
+The restart pulse runs down a chain of four registers beside the beats, and
+each stage clears its own state when the pulse reaches it. The compare stage
+forgets ``T``, the decision stage clears the valid flags, ``L_a`` and ``T``,
+the output stage drops the previous beat, and the absent runs and
+``o_absent_now`` are cleared last. Beats taken up to the restart cycle are
+thus handled with the old configuration through every stage, and the first
+beats that meet the cleared state are those taken after it, which the input
+stage has already prepared with the new enable mask and delays. No stage needs
+a flush of the buffer RAM, because every entry is void without its valid
+flag.
+
+Assertions check that a beat in the window meets a held entry only when the
+entry holds its own number, so no held beat is written over, and that every
+entry leaves with the number it was stored with and lies in the window while
+held. A beat that follows its aperture's last number by one, with the
+undelayed lead under ``AP_FORCE_BEATS`` and a delay under ``AP_FORCE_BEATS``
+beats, must land in the window, and the force must keep that lead under
+``AP_FORCE_BEATS``. Further assertions check that the output numbers are
+consecutive between restarts, that ``T`` is defined once per restart, and that
+the inputs are ready exactly when the unit is out of reset.
+
+Skew buffer mapping
+===================
+
+An aperture's skew buffer holds 5,120 bits, above the 4,096 from which
+``apz_ram_1r1w`` maps an array to register-file macros. At 80 bits one entry
+fills a macro word, so nothing is packed, and ``apz_ram_pkg`` picks
+``fakeregfile_64x64``: two macros side by side cover the buffer with less
+placed area, halos included, than four ``fakeregfile_32x46`` or two
+``fakeregfile_128x64``. The shipped build has eight (see `Memories`_).
 
 Ingest and sync
 ***************
@@ -541,18 +650,21 @@ The banking keeps every access set of one cycle in distinct banks, as the code
 and decoder specification shows in section "Extrinsic memory layout", and
 assertions check every crossbar for conflicts and that the two sides never use
 one slot at once. The checker ``apz_ileave_check`` tracks in simulation that
-every entry is read in a pass before it is written. It is kept with the
-testbenches in ``dv/tb/ileave`` and bound into ``apz_ileave`` by every
-testbench that holds the extrinsic memory. It computes the entry positions
-from the bank and address of each lane in the first stage, and the pass starts
-from the request ports. A first inner pass reads nothing, so it is not
-checked. Its first write is told apart from that of a pass that reads by the
-inner reads of the slot. A pass that reads is still reading when it writes for
-the first time, while a first pass runs its forward recursion over a whole
-window without reads before its first write. A first write with no inner read
-of the slot in the last ``WIN_LEN`` cycles therefore starts an unchecked pass,
-also when it follows a pass that was cancelled after some reads and before its
-first write.
+every entry is read in a pass before it is written, and that an inner write
+goes to an entry that the same lane read for the same symbol. The second rule
+catches a write moved onto an entry that the pass has already read, which at
+M = 16 can be any entry of another segment up to the symbol being read. The
+checker is kept with the testbenches in ``dv/tb/ileave`` and bound into
+``apz_ileave`` by every testbench that holds the extrinsic memory. It computes
+the entry positions from the bank and address of each lane in the first stage,
+and the pass starts and the symbol of each lane from the request ports. A
+first inner pass reads nothing, so it is not checked. Its first write is told
+apart from that of a pass that reads by the inner reads of the slot. A pass
+that reads is still reading when it writes for the first time, while a first
+pass runs its forward recursion over a whole window without reads before its
+first write. A first write with no inner read of the slot in the last
+``WIN_LEN`` cycles therefore starts an unchecked pass, also when it follows a
+pass that was cancelled after some reads and before its first write.
 
 Packed banks
 ============
@@ -758,6 +870,11 @@ is released are counted off as stale and never reach the sequencer. The
 record's status write and its response are tracked outside the datapath
 reset, so a status response taken before the release completes its record
 with the event, and a status write sent with cleared strobes completes none.
+A response that counts for a record is registered once, with a flag for an
+error response, and the record logic and the error event take it from that
+register. The sequencer takes the same response only if the datapath was out
+of reset in the cycle it arrived, which a registered copy of the datapath
+reset tells.
 A decision buffer is returned only for a record committed with the datapath
 out of reset, and never in a reset cycle. Each burst's response
 deadline is fixed when its last beat is accepted, and the deadlines wait in
@@ -860,6 +977,9 @@ the tiling rules above. Queues, row gathers and pair lists are flops.
 ====================  ==================  ==============================  ==================================
 memory                wrapper             ASAP7 mapping                   organization and size
 ====================  ==================  ==============================  ==================================
+Skew buffers          ``apz_ram_1r1w``    ``fakeregfile_64x64``, 2 per    4 apertures of 64 entries of 80
+                                          aperture, 8 in all              bits (16 counts and the erasure
+                                                                          mask), 20,480 bits
 Channel store         ``apz_ram_1p``      ``fakeram7_256x34``, 4 by 8     3 buffers of 945 rows of 272 bits
                                           per buffer, 96 in all           (4 symbols of 60 data and 8 check
                                                                           bits), 771,120 bits

@@ -5,12 +5,15 @@ The architecture plan was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported the
 faults they could show. A second reading of the plan against the requirements
 added the cases R1 to R6, and R7 to R20 were found later, by the tests, by a
-code review and by reading the units against the specification. Every fix below
-is part of the code and decoder specification or the interface specification.
-The last column names the make targets or runs that cover it and what they
-showed. Every test of ``make test`` named there passes on the present RTL,
-and so do ``make elab``, ``make formal``, ``make analysis`` and
-``test-frontend-acq-every``. The figures of ``make synth``, ``make fer`` and
+code review and by reading the units against the specification. The cases A1
+to A5 come from a review of aperture combining by a reviewer who had no part
+in that change. Every fix below is part of the code and decoder specification
+or the interface specification. The last column names the make targets or
+runs that cover it and what they showed. Every test of ``make test`` named in
+the rows 1 to R20 passes on the present RTL, and so do ``make elab``, ``make
+formal``, ``make analysis`` and ``test-frontend-acq-every``. The rows A1 to A5
+name the tests and runs that must cover them, and their results are given
+there once they have run. The figures of ``make synth``, ``make fer`` and
 ``make mix-seeds``, which run outside CI, are those of the README and the
 documents it names.
 
@@ -407,3 +410,85 @@ documents it names.
      - ``test-dma-soft-status``, ``test-dma-soft-resp`` and
        ``test-dma-soft-resp-9`` (two of them failed before the fix, all
        pass with it), ``test-dma``, ``test-top-soft-reset``
+   * - A1
+     - Beats were paired by arrival. At a restart with every delay 0, aperture
+       1 runs 4 beats behind aperture 0, both first beats become one combined
+       beat, and aperture 1's pulses land 4 symbols late for good, within the
+       skew limit and unflagged. A slip on one aperture does the same, and the
+       pairing depends on cycle timing that the C model cannot know.
+     - coding loss, model mismatch
+     - Every beat carries the beat number of the common timebase in TUSER,
+       and beats are paired by their delayed number (number plus the whole
+       beats of the aperture's delay).
+     - ``test-combine`` (``skew``: arrival skew up to 32 beats and independent
+       gaps at every restart, delays with lane shifts and one of 31 whole
+       beats, with no late or absent beat; ``jump``: numbers that jump forward
+       and back on one aperture and round the circle onto a number still
+       held), against the combiner of the C model cycle by cycle; the combiner proof of ``make formal`` (no beat lost,
+       duplicated or reordered, equal delayed numbers paired);
+       ``test-top-ap-skew`` (four apertures of unequal signal and delays not
+       all multiples of 16 slots, bit-exact in extrinsics and decisions) and
+       ``test-top-ap-jump``
+   * - A2
+     - A restart waited for a cycle in which every enabled aperture presents a
+       beat. With aperture 3 switched off, or two apertures valid on
+       alternate cycles, that cycle never comes, and reception stops without
+       a fault or an interrupt.
+     - hang
+     - The timebase starts at the first delayed number that any enabled
+       aperture presents. An aperture that lacks beat ``T`` when another has
+       presented the undelayed number ``T + AP_FORCE_BEATS`` is absent, its
+       beat is erased and counted, and ``AP_ABSENT_RUN`` absent beats in a row
+       raise the interrupt. The delay is not counted against that lead, so a
+       delay of 31 whole beats and 32 beats of arrival skew fit the buffer
+       together.
+     - ``test-combine`` (``silent``: a restart with one enabled aperture
+       silent, its return and the absent run; ``alternate``: apertures valid
+       on alternate cycles; ``restart``: restarts under traffic);
+       ``test-top-ap-silent`` (decoding goes on, the counters, ``AP_STATUS``,
+       ``IRQ_STATUS.AP_ABSENT`` and the records' ``ABSENT`` field as the model
+       gives); ``test-top-ap-restart`` (``AP_CTRL`` writes and soft resets in
+       mid-traffic and in the first cycle after a reset, lock within two
+       codewords after each restart)
+   * - A3
+     - Every aperture's background makes combined slots nonzero. At M = 16
+       and 3.9e-3 photons a slot per aperture, the one-aperture limit, four
+       apertures overflow about 22% of codewords at ``NZ_MAX`` = 4.
+     - target condition
+     - ``NZ_MAX`` stays 4 by default, as the requirements fix it. The
+       performance analysis and the README give the background per aperture
+       up to which overflow stays below 1e-3 a codeword for one to four
+       apertures, and the error-rate run uses a background below the
+       four-aperture limit.
+     - ``make analysis`` (overflow table for one to four apertures at every
+       M); ``make fer`` with four apertures
+   * - A4
+     - Partial erasures contributed nothing. Aperture 0 (Ks 3, Kb 0.01)
+       counts 1 in slot 5 and is dead in slots 6 to 15 while aperture 1 sees
+       nothing, so slots 6 to 15 got 0 where the likelihood gives them Ks,
+       and the pulse probability there fell from 0.40 to 0.03. Dead time
+       starts a burst after every detection, so this is common.
+     - coding loss
+     - One erasure span per aperture with its own ``E_a``, added by the inner
+       SISO for each span that holds a slot. Exact for one run of erased
+       slots per aperture in a symbol, with a rule of stated cost for two.
+     - ``test-frontend-pstat`` (pair metrics and the spans of four
+       apertures); ``test-top-ap-deadtime`` (dead-time erasures after
+       detections, a burst on one aperture and on all, two runs in one
+       symbol, bit-exact against the model); ``make fer`` with four apertures
+       and dead-time erasures, within 0.2 dB of exact floating-point
+       combining
+   * - A5
+     - Weights were registers applied at whatever beat a write landed on,
+       while the scale and erasure metric bind per codeword. After a job
+       change one or two codewords were combined with the old weights and
+       scaled with the new scale, and the erasure metric stayed summed over
+       an aperture that had dropped out. The model cannot place such a write.
+     - coding loss, model mismatch
+     - Combining moves into the compressor, after sync. Every job gives each
+       aperture its own ``SCALE_a`` and ``E_a``, which a codeword takes with
+       its job. An absent aperture is erased, so the erasure metrics need no
+       set of active apertures.
+     - ``test-top-ap-jobs`` (jobs with different ``SCALE_a`` and ``E_a`` back
+       to back, an aperture stopped in mid-codeword, bit-exact against the
+       model)

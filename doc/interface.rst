@@ -1,10 +1,11 @@
 Alpheratz-SCPPM interface specification
 #######################################
 
-Alpheratz-SCPPM (top module ``apz_scppm``) decodes codewords from a slot
-stream and writes the decoded frames with a status record each into a ring in
-memory. It also encodes user frames into a slot stream, which leaves the block
-or, in loopback, feeds its own decoder. Software controls it through APB4
+Alpheratz-SCPPM (top module ``apz_scppm``) decodes codewords from the slot
+streams of its apertures, which it combines slot by slot, and writes the
+decoded frames with a status record each into a ring in memory. It also
+encodes user frames into a slot stream, which leaves the block or, in
+loopback, feeds its own decoder. Software controls it through APB4
 registers. The code, the slot stream format and the decoder arithmetic are
 defined in the code and decoder specification. This document specifies what is
 seen at the ports and in the registers.
@@ -14,6 +15,11 @@ Every reset is synchronous and active low.
 
 Ports
 *****
+
+``apz_scppm`` has one parameter, ``N_APERTURE``, the number of aperture inputs
+(code and decoder specification, Parameters). Aperture ``a`` takes bits
+``64a + 63 .. 64a`` of ``i_ap_tdata``, bits ``32a + 31 .. 32a`` of
+``i_ap_tuser`` and bit ``a`` of ``i_ap_tvalid`` and ``o_ap_tready``.
 
 .. list-table::
    :header-rows: 1
@@ -31,22 +37,24 @@ Ports
      - in
      - 1
      - hard reset, synchronous, active low
-   * - ``i_slot_tvalid``
+   * - ``i_ap_tvalid``
      - in
-     - 1
-     - slot input beat valid
-   * - ``o_slot_tready``
+     - ``N_APERTURE``
+     - aperture beat valid
+   * - ``o_ap_tready``
      - out
-     - 1
-     - slot input ready, high whenever the datapath is out of reset
-   * - ``i_slot_tdata``
+     - ``N_APERTURE``
+     - aperture input ready, every bit high whenever the datapath is out of
+       reset
+   * - ``i_ap_tdata``
      - in
-     - 64
-     - 16 slot counts, lane ``i`` in bits ``4i+3 .. 4i``
-   * - ``i_slot_tuser``
+     - 64 per aperture
+     - 16 slot counts, lane ``i`` in bits ``4i+3 .. 4i`` of the aperture's word
+   * - ``i_ap_tuser``
      - in
-     - 16
-     - erasure mask, bit ``i`` marks lane ``i`` erased
+     - 32 per aperture
+     - bits 15..0 the erasure mask, bit ``i`` marking lane ``i`` erased, and
+       bits 31..16 the beat number
    * - ``i_data_tvalid``
      - in
      - 1
@@ -78,7 +86,7 @@ Ports
    * - ``o_tx_tdata``
      - out
      - 64
-     - 16 slot counts, same lane order as the slot input
+     - 16 slot counts, same lane order as the aperture inputs
    * - ``o_tx_tlast``
      - out
      - 1
@@ -211,17 +219,17 @@ empty, the next sequence number and the oldest unreported sequence number are
 in the first cycle after ``i_rst_n`` is sampled high.
 
 The soft reset is requested by software through ``CTRL.SOFT_RESET``. It resets
-every datapath unit (ingest and sync, compressor, channel store, both SISOs,
-interleaver, iteration controller, encoder, and the frame and burst state of
-the output DMA). It keeps the registers and their settings, the job queue, the
-error counters, the interrupt status, the ring pointers, the next sequence
-number, the oldest unreported sequence number and the count of outstanding
-write responses. The datapath reset (internal signal ``dp_rst_n``) is low
+every datapath unit (aperture combiner, ingest and sync, compressor, channel
+store, both SISOs, interleaver, iteration controller, encoder, and the frame
+and burst state of the output DMA). It keeps the registers and their
+settings, the job queue, the error counters, the interrupt status, the ring
+pointers, the next sequence number, the oldest unreported sequence number and
+the count of outstanding write responses. The datapath reset (internal signal ``dp_rst_n``) is low
 during the hard reset and during the soft-reset hold below, so the datapath
 leaves a hard reset in the same cycle as the register block.
 
 No port accepts a transfer while the logic behind it is in reset.
-``o_slot_tready`` and ``o_data_tready`` are low while the datapath reset is
+``o_ap_tready`` and ``o_data_tready`` are low while the datapath reset is
 asserted. With ``ENC_CTRL.ENABLE`` at 1, ``o_data_tready`` is high in the
 first cycle after the datapath reset. ``PREADY`` is low from the first clock
 edge that samples ``i_rst_n`` low until the first edge that samples it high,
@@ -229,8 +237,8 @@ so it is high again in the first cycle after the reset. The encoder offers no
 new beat on ``o_tx`` from the cycle after the write to ``CTRL.SOFT_RESET``
 until the soft reset is complete. A beat already offered in that cycle is held
 unchanged until it is accepted, even through the datapath reset, and
-``o_tx_tvalid`` is otherwise low. Slot beats offered while the datapath reset
-is asserted are not taken and not counted.
+``o_tx_tvalid`` is otherwise low. Aperture beats offered while the datapath
+reset is asserted are not taken and not counted.
 
 Soft-reset sequence
 ===================
@@ -274,21 +282,282 @@ reset is complete. The encoder discards the rest of a user frame that the soft
 reset interrupted. After the reset it takes and drops beats up to and
 including the next TLAST, and then encodes the frame after it. A frame whose
 TLAST was taken before the soft reset is lost with its codeword, and the next
-frame is encoded whole. Sync returns to SEARCH, which is not counted as a loss
-of lock.
+frame is encoded whole. The combiner restarts as the datapath reset ends (see
+`Restart`_), and sync returns to SEARCH, which is not counted as a loss of
+lock.
+
+Aperture inputs
+***************
+
+The block receives the slot stream through ``N_APERTURE`` apertures, each with
+its own detector array, and combines their counts slot by slot. Each of the
+``N_APERTURE`` inputs carries 16 slots a beat in the format of the code and
+decoder specification, with the erasure mask in TUSER bits 15..0 and the beat
+number in bits 31..16. Aperture 0 is the aperture of one-aperture operation.
+
+The beat number is the front end's common slot timebase. The time-tagger
+array stamps every beat of every aperture with it, and it rises by one a beat,
+modulo 2^16. Beats of different apertures with one number hold slots detected
+at the same time, so beats are paired by number and never by the cycle in
+which they arrive. Each aperture may deliver its beats earlier or later than
+the others and with gaps of its own.
+
+An input takes a beat in every cycle in which its TVALID is high and the
+datapath is out of reset. It is never back-pressured, so every bit of
+``o_ap_tready`` is high in every such cycle. A cycle with TVALID low carries
+nothing. There is no TLAST. Beats of an aperture that ``AP_CTRL`` does not
+enable are taken and ignored, and never counted.
+
+Two beat numbers are compared modulo 2^16. ``diff(x, y)`` is ``(x - y) mod
+2^16`` read as a signed 16-bit number, and ``x`` is after ``y`` when
+``diff(x, y)`` is positive.
+
+.. list-table:: Combiner constants
+   :header-rows: 1
+
+   * - constant
+     - value
+     - meaning
+   * - ``AP_SKEW_BEATS``
+     - 64
+     - beats that an aperture can hold from the next combined beat on (the
+       window)
+   * - ``AP_FORCE_BEATS``
+     - 32
+     - lead of an aperture's undelayed number at which a combined beat leaves
+       without the apertures that lack it
+   * - ``AP_ABSENT_RUN``
+     - 32
+     - combined beats in a row at which an aperture is absent that raise
+       ``IRQ_STATUS.AP_ABSENT``
+   * - ``COMBINE_LAT``
+     - 4
+     - cycles from the cycle in which a combined beat leaves to the cycle in
+       which it reaches the ingest
+
+Aperture combining
+******************
+
+Delay
+=====
+
+Each aperture has a delay ``D`` of 0 to 511 slots (``AP_DELAY0`` to
+``AP_DELAY3``), which absorbs its fixed path offset. The delay makes the
+aperture later: combined slot ``t`` takes the aperture's slot ``t - D``. With
+``D_BEAT = D div 16`` and ``D_LANE = D mod 16``, an input beat with number
+``n`` has the delayed number ``u = (n + D_BEAT) mod 2^16``. Lane ``l`` of
+combined beat ``T`` takes, from aperture ``a``,
+
+* for ``l >= D_LANE``, lane ``l - D_LANE`` of the aperture's beat whose delayed
+  number is ``T``;
+* for ``l < D_LANE``, lane ``16 + l - D_LANE`` of the aperture's beat whose
+  delayed number is ``T - 1`` (the previous beat).
+
+A lane whose source beat is missing has count 0 and is erased. After a
+restart the previous beat of the first combined beat is missing.
+
+Pairing
+=======
+
+For each enabled aperture ``a`` the combiner keeps ``L_a``, the delayed number
+of the last beat that the aperture presented since the last restart, and a
+buffer of ``AP_SKEW_BEATS`` beats. ``T`` is the number of the next combined
+beat. ``T`` and every ``L_a`` are undefined after a restart. A beat of an
+enabled aperture with delayed number ``u`` is handled in the cycle in which it
+is taken, by these steps in order.
+
+#. When ``T`` is undefined, the beat defines it, ``T = u``. When several
+   enabled apertures present a beat in that cycle, ``T`` is the earliest of
+   their delayed numbers.
+#. When ``L_a`` is defined and ``u`` is not after ``L_a``, the beat is late,
+   and ``L_a`` keeps its value.
+#. Otherwise ``L_a`` becomes ``u``. The beat is stored when
+   ``0 <= diff(u, T) < AP_SKEW_BEATS`` (the window) and the aperture's
+   buffer does not already hold a beat with the number ``u``. It is late when
+   ``u`` is before ``T``, beyond the window or already held. Numbers that
+   jump around the modular circle can come back to a number that is held.
+
+A late beat is discarded and counted.
+
+Leaving
+=======
+
+The condition of combined beat ``T`` holds when, for every enabled aperture
+``a``, beat ``T`` of ``a`` is stored or ``L_a`` is defined and after ``T``, or
+when some enabled aperture has ``diff(L_a - D_BEAT_a, T) >= AP_FORCE_BEATS``.
+The second test takes the aperture's last number without its delay, so the
+delay is not counted as lead. The condition is evaluated with the beats taken
+in that cycle. Beat ``T`` leaves in the first cycle in which its condition
+holds and beat ``T - 1`` has left in an earlier cycle, so combined beats leave
+one a cycle at most, in increasing order. Beat ``T`` reaches the ingest
+``COMBINE_LAT`` cycles after it leaves. With a single enabled aperture, a beat
+that arrives in order therefore reaches the ingest ``COMBINE_LAT`` cycles
+after it is taken.
+
+An enabled aperture is absent at ``T`` when its beat ``T`` was not stored. Its
+lanes of ``T`` then have count 0 and are erased, except the lanes that come
+from its beat ``T - 1``. An aperture that is not enabled has count 0 and every
+lane erased in every combined beat, and it is never absent. A number that every
+enabled aperture lacks becomes a beat with every lane erased, so the combined
+beats after a restart carry consecutive numbers from the first ``T`` on and
+keep the slot timing. While no aperture is enabled no combined beat leaves.
+
+Absent and late beats
+=====================
+
+Three events are kept for each aperture:
+
+* late, once for every late beat;
+* absent, once for every combined beat that reaches the ingest with the
+  aperture absent;
+* absent run, once when the aperture has been absent at ``AP_ABSENT_RUN``
+  consecutive combined beats since the last restart. A longer run raises it
+  no second time, and a beat at which the aperture is present ends the run.
+
+``AP_LATE_CNT0`` to ``AP_LATE_CNT3`` and ``AP_ABSENT_CNT0`` to
+``AP_ABSENT_CNT3`` count the late and absent events, and the absent run of any
+aperture sets ``IRQ_STATUS.AP_ABSENT``. ``AP_STATUS.ABSENT`` shows the
+apertures that were absent at the last combined beat that reached the ingest.
+A late beat taken in cycle ``c`` shows in its counter from cycle
+``c + COMBINE_LAT + 2`` at the latest, unless a datapath reset discards it
+(see `Restart`_). An absence shows in its counter, in ``AP_STATUS`` and in
+``IRQ_STATUS`` from the second cycle after its combined beat reaches the
+ingest at the latest. The combiner counts whether or not ``CTRL.LOOPBACK`` is
+set.
+
+The status record of a codeword lists in ``ABSENT`` the apertures that were
+absent at one or more of its beats, from the beat after the marker to the last
+beat of the codeword.
+
+Limits
+======
+
+The combiner waits for a missing beat only until an enabled aperture presents
+an undelayed number ``AP_FORCE_BEATS`` past it. For no aperture to be absent in
+normal operation, every enabled aperture must present its beat ``T`` no later
+than the cycle in which another presents the undelayed number
+``T + AP_FORCE_BEATS``. Arrival skew is counted on the numbers as stamped. An
+aperture that presents number ``n + 32`` no earlier than the cycle in which
+another presents ``n`` arrives at most 32 beats ahead of it, and up to 32 beats
+of arrival skew meet the condition whatever the delays, because the delays do
+not count as lead. An aperture delayed by 31 whole beats that arrives 32 beats
+ahead of an aperture of delay 0 holds delayed numbers up to ``T + 63``, the
+last entry of the window, so the buffer holds the largest delay and the
+largest arrival skew together. A wrong delay shifts an aperture's slots
+against the others' but, within that skew, makes no beat absent or late.
+
+An aperture whose undelayed numbers run ``AP_FORCE_BEATS`` or more past a beat
+that another aperture lacks, through arrival skew or a corrupted number, makes
+the combined beats leave without the other aperture. The other aperture is
+then absent and its beats late for as long as the lead lasts.
+
+An aperture that loses beats jumps forward in its numbers and is absent at
+the numbers it lost. After a jump back, its beats are late until its numbers
+pass the last one it presented. Combined beats leave one a cycle at most, so
+numbers that jump forward without a matching gap in TVALID leave the combined
+stream behind by the jump, and it catches up only in cycles without new beats.
+A beat that arrives ``AP_SKEW_BEATS`` or more numbers past ``T`` meanwhile is
+late.
+
+Restart
+=======
+
+The combiner restarts
+
+* at every write to ``AP_CTRL``, whatever its data and ``PSTRB``, in cycle
+  ``R = A + 1``, where ``A`` is the access phase of the write;
+* as the hard reset ends, and as the datapath reset of a soft reset ends.
+
+At a write of ``AP_CTRL`` the beats taken up to cycle ``R`` are handled with
+the configuration before the restart, and combined beats that leave up to
+``R`` still reach the ingest, up to cycle ``R + COMBINE_LAT``. At the end of
+cycle ``R`` the combiner discards every beat it holds and every combined beat
+that has not left, makes ``T`` and every ``L_a`` undefined, drops the previous
+beats and ends every absent run. It takes the enable mask of ``AP_CTRL`` and
+the delays of ``AP_DELAY0`` to ``AP_DELAY3`` as they are in cycle ``R``, so a
+write of ``AP_DELAY`` takes effect at the next restart. Beats taken from
+``R + 1`` on are handled with the new configuration, and its first combined
+beat reaches the ingest in ``R + 1 + COMBINE_LAT`` or later. ``AP_STATUS`` and
+``MARKER_BEAT`` read 0 once the last combined beat of the old configuration
+has reached the ingest, until new combined beats and hits set them.
+
+A hard or soft reset discards everything that the combiner holds, as a
+restart does, and every combined beat that would reach the ingest in a cycle
+of the datapath reset or later, with its absent and absent run events. The
+beats taken in the ``COMBINE_LAT - 1`` cycles before the first cycle of the
+datapath reset are discarded with the rest, and a late beat among them raises
+no late event. A late beat taken earlier is counted. After the reset the
+combiner starts with the values that ``AP_CTRL`` and ``AP_DELAY`` hold in the
+last cycle of the reset, and the beat taken in the first cycle after the reset
+is handled with them.
+
+The ingest acts on the restart of an ``AP_CTRL`` write in cycle
+``R + COMBINE_LAT + 1``, after the last combined beat of the old configuration.
+It acts as at a switch of ``CTRL.LOOPBACK`` (see `Slot input`_). Sync restarts
+in SEARCH, which is not counted as a loss of lock and does not set
+``IRQ_STATUS.LOSS``, and the correlation starts with the first combined beat
+of the new configuration. A codeword whose first beat was checked before that
+cycle is filling, and it is accepted and reported failed with ``SYNC_LOST``
+without a decode. A provisional codeword that is committed no later than that
+cycle is accepted and decoded normally, and a later one is discarded without
+a record and takes no sequence number. In loopback an ``AP_CTRL`` write
+restarts the combiner alone and leaves sync and the encoder's codewords as
+they are.
+
+Alignment
+=========
+
+``MARKER_BEAT.BEAT`` holds the number of the combined beat on which a marker
+starts (its first beat). It is written at every hit that sync acts on, that
+is a hit at ``ACQ_THR`` that enters VERIFY and a hit at ``LOCK_THR`` at the
+expected position, in the cycle in which ``STATUS.SYNC`` shows the state that
+follows the hit, and ``MARKER_BEAT.VALID`` is set with it. Hits on the
+encoder's stream in loopback leave it as it is.
+
+Software aligns the apertures when their front ends start and whenever a path
+offset changes. It needs clean signal on every aperture and a job of the
+link's M at the head of the queue, or pushed last, so that sync searches at
+that order.
+
+#. For each aperture ``a`` in turn, with every other aperture disabled, and for
+   ``s`` from 0 to 15 in turn, software writes ``s`` to ``AP_DELAYa`` and then
+   ``1 << a`` to ``AP_CTRL``, and waits up to three frame periods for
+   ``STATUS.SYNC`` to read LOCK. The first ``s`` that locks is the aperture's
+   lane shift ``s_a``, with which its symbols start on lane 0 of the combined
+   beat. Software then reads ``MARKER_BEAT.BEAT`` as ``n_a`` and notes the
+   time of the read on its own timer.
+#. For every aperture it forms ``d_a = n_a - n_0`` in beats, unwrapped as
+   below, and reduces it modulo the frame period ``P`` (code and decoder
+   specification, Slot stream and marker) into ``-P/2 <= d_a < P/2``.
+#. With ``d_max`` the largest ``d_a``, it writes
+   ``D_a = 16 (d_max - d_a) + s_a`` to ``AP_DELAYa`` for every aperture,
+   sets the sync thresholds for the number of apertures (code and decoder
+   specification, Correlation metric) and enables the apertures with one
+   ``AP_CTRL`` write.
+
+The marker of every aperture then starts on lane 0 of one combined beat. Every
+``d_max - d_a`` must be 31 or less for ``D_a`` to fit the delay field, and the
+limits above apply to the delays found.
+
+``MARKER_BEAT`` holds 16 bits, and two readings are at least one restart
+apart, so the readings give ``d_a`` only modulo 2^16. Software adds the
+multiple of 2^16 that brings ``d_a`` closest to the time between the two reads,
+counted in beats of the link. While sync is in LOCK the last check at the
+expected position was a hit, so the marker whose number a read returns
+started at least one marker and less than one frame period and one marker
+before the read. The lags of two reads therefore differ by less than ``P``,
+and the result is exact when software's timing error stays below
+``2^15 - P`` beats.
 
 Slot input
 **********
 
-The slot input carries 16 slots a beat in the format of the code and decoder
-specification. It is never back-pressured, so ``o_slot_tready`` is high in every
-cycle in which the datapath is out of reset. A beat is taken in every cycle
-with ``i_slot_tvalid`` high. A cycle with
-``i_slot_tvalid`` low carries no slots and advances no slot timing. Lane
-``i`` is erased when ``i_slot_tuser[i]`` is 1. An erased slot contributes
+The ingest takes the combined stream, one combined beat in every cycle in
+which one reaches it (see `Leaving`_), or in loopback the encoder's stream. In
+this section a beat is taken in the cycle in which it reaches the ingest. A
+cycle without a beat advances no slot timing. An erased slot contributes
 nothing to the marker correlation, whatever its count, and is decoded with
-the job's erasure metric. There is no TLAST on this input. Codeword timing
-comes from the marker.
+the erasure metric of its aperture. Codeword timing comes from the marker.
 
 The ingest searches for the marker of the PPM order of the job at the head of
 the queue (or of the last job, when the queue is empty). Before the first push
@@ -305,7 +574,7 @@ accepted nor counted.
 
 A codeword is committed, and takes its sequence number, in LOCK and FLYWHEEL
 in cycle ``c + 4`` when its first beat (the beat after the last marker beat) is
-taken at the slot input in cycle ``c``. Its first beat is checked for
+taken in cycle ``c``. Its first beat is checked for
 acceptance in ``c + 3``. The first codeword after a new marker position is
 taken provisionally in VERIFY and committed only by the marker after it, in
 cycle ``m + 4`` when the last beat of that marker is taken in cycle ``m``. The
@@ -347,9 +616,12 @@ specification.
 In loopback (``CTRL.LOOPBACK`` = 1) the ingest takes the encoder's stream
 instead, and the encoder is back-pressured between codewords, and while sync
 searches, when no channel buffer is free, so no codeword is dropped. The
-external slot input is then ignored. ``o_slot_tready`` stays high, and its
-beats are discarded without being counted. ``o_tx_tvalid`` stays low.
-``CTRL.LOOPBACK`` may only change while the encoder is idle.
+encoder's stream is decoded as aperture 0 alone with every other aperture
+disabled, so its records have ``ABSENT`` = 0. The combined stream is then
+ignored. The aperture inputs stay ready and the combiner keeps running and
+counting on them, but the ingest discards its beats without counting them.
+``o_tx_tvalid`` stays low. ``CTRL.LOOPBACK`` may only change while the
+encoder is idle.
 
 A change of ``CTRL.LOOPBACK`` restarts sync in SEARCH on the newly selected
 input, and the correlation starts with the first beat taken from it. A
@@ -400,10 +672,10 @@ Jobs
 ****
 
 Decoder work is organised in jobs. A job gives the PPM order M, the code rate,
-the iteration limit (1 to 16), early stopping, the LLR scale, the erasure
-metric, a codeword count and an 8-bit job id. Software writes them into
-``JOB_CFG``, ``JOB_LLR`` and ``JOB_COUNT`` and pushes them with
-``JOB_CMD.PUSH``. The queue holds two jobs, the head job, which accepts
+the iteration limit (1 to 16), early stopping, an LLR scale and an erasure
+metric for every aperture, a codeword count and an 8-bit job id. Software
+writes them into ``JOB_CFG``, ``JOB_LLR`` (aperture 0), ``JOB_LLR_AP1`` to
+``JOB_LLR_AP3`` and ``JOB_COUNT`` and pushes them with ``JOB_CMD.PUSH``. The queue holds two jobs, the head job, which accepts
 codewords, and one waiting job. ``JOB_STATUS.COUNT`` gives the number of jobs
 held (0, 1 or 2).
 
@@ -415,7 +687,11 @@ its first address at the latest in the next cycle, and sync keeps following
 the input. Every accepted codeword takes the next sequence number (16 bits,
 wrapping, starting from 0 after the hard reset) and carries the head job's
 settings to its status record, so a later job, or a change of the job
-registers, never affects a codeword already accepted. A job ends in one of
+registers, never affects a codeword already accepted. The counts of a codeword
+are combined with the scales of the job that accepts it. A provisional
+codeword is combined while it fills and committed a frame later, with the
+scales of the head job at its first beat, which stay in force because the
+codeword is discarded when the head job ends or acceptance stops. A job ends in one of
 four ways, and the waiting job then becomes the head:
 
 .. list-table::
@@ -590,13 +866,19 @@ Multi-byte fields are little-endian.
    * - 0x0E
      - 2
      - ``ERASE``
-     - the job's erasure metric (12 bits)
+     - the job's erasure metric of aperture 0 (12 bits)
    * - 0x10
      - 1
      - ``SCALE``
-     - the job's LLR scale
+     - the job's LLR scale of aperture 0
    * - 0x11
-     - 15
+     - 1
+     - ``ABSENT``
+     - bit ``a`` set when aperture ``a`` was absent at one or more beats of
+       the codeword (see `Absent and late beats`_). The bits of apertures at
+       and above ``N_APERTURE`` and bits 7..4 are 0.
+   * - 0x12
+     - 14
      - reserved
      - written as 0
 
@@ -689,7 +971,8 @@ and completes in the first cycle after ``i_rst_n`` is sampled high, with a
 read returning the reset value.
 A read returns the value that the register held in the setup-phase cycle of
 the transfer. Reads have no side effects. A write changes only the bytes whose
-``PSTRB`` bit is set (counters are the exception, see below), and for
+``PSTRB`` bit is set (counters are the exception, see below), every write of
+``AP_CTRL`` restarts the combiner whatever ``PSTRB`` holds, and for
 ``JOB_CMD`` and ``INJ_CMD`` a byte without its ``PSTRB`` bit counts as 0.
 ``PSLVERR`` is high in the access phase of:
 
@@ -698,7 +981,10 @@ the transfer. Reads have no side effects. A write changes only the bytes whose
 * a ``JOB_CMD`` write with ``PUSH`` set that the queue refuses (see
   ``JOB_CMD``).
 
-Reserved bits read as 0 and ignore writes. The access types are RW
+Reserved bits read as 0 and ignore writes. The registers, fields and
+counters of apertures at and above ``N_APERTURE`` (``AP_CTRL.ENABLE`` bits,
+``AP_DELAYa``, ``JOB_LLR_APa``, ``AP_ABSENT_CNTa`` and ``AP_LATE_CNTa``) read
+as 0 and ignore writes without ``PSLVERR``. The access types are RW
 (read-write), RO (read-only), W1C (write 1 to clear), WO (write-only, reads
 0 without error), W1S (write 1 to start) and WC (counter, read as a value,
 and any write clears the whole counter).
@@ -717,7 +1003,7 @@ and any write clears the whole counter).
    * - 0x004
      - ``PARAMS``
      - RO
-     - the build's parameters, 0x2008_0874 in the shipped build
+     - the build's parameters, 0x2008_4874 in the shipped build
    * - 0x008
      - ``CTRL``
      - RW, W1S
@@ -814,8 +1100,36 @@ and any write clears the whole counter).
      - ``ENC_CTRL``
      - RW
      - 0x0000_1000
+   * - 0x080
+     - ``AP_CTRL``
+     - RW
+     - 0x0000_0001
+   * - 0x084
+     - ``AP_STATUS``
+     - RO
+     - 0x0000_0000
+   * - 0x088
+     - ``MARKER_BEAT``
+     - RO
+     - 0x0000_0000
+   * - 0x090 .. 0x09C
+     - ``AP_DELAY0`` .. ``AP_DELAY3``
+     - RW
+     - 0x0000_0000
+   * - 0x0A4 .. 0x0AC
+     - ``JOB_LLR_AP1`` .. ``JOB_LLR_AP3``
+     - RW
+     - 0x0028_0010
    * - 0x100 .. 0x140
      - error counters
+     - WC
+     - 0x0000_0000
+   * - 0x150 .. 0x15C
+     - ``AP_ABSENT_CNT0`` .. ``AP_ABSENT_CNT3``
+     - WC
+     - 0x0000_0000
+   * - 0x160 .. 0x16C
+     - ``AP_LATE_CNT0`` .. ``AP_LATE_CNT3``
      - WC
      - 0x0000_0000
 
@@ -844,6 +1158,10 @@ Fields
      - ``SM_W``
      - 11..8
      - alpha and beta width
+   * -
+     - ``N_APERTURE``
+     - 15..12
+     - aperture inputs
    * -
      - ``N_OUTER``
      - 20..16
@@ -891,7 +1209,7 @@ Fields
      - the queue holds a head job
    * - ``IRQ_STATUS``, ``IRQ_ENABLE``
      - one bit a source
-     - 12..0
+     - 13..0
      - see `Interrupts`_
    * - ``JOB_CFG``
      - ``MODE``
@@ -916,11 +1234,17 @@ Fields
    * - ``JOB_LLR``
      - ``SCALE``
      - 7..0
-     - LLR scale per photon, unsigned with 3 fraction bits (reset 16, 2.0)
+     - LLR scale per photon of aperture 0, unsigned with 3 fraction bits
+       (reset 16, 2.0)
    * -
      - ``ERASE``
      - 27..16
-     - erasure metric, unsigned with 3 fraction bits (reset 40, 5.0)
+     - erasure metric of aperture 0, unsigned with 3 fraction bits (reset 40,
+       5.0)
+   * - ``JOB_LLR_APa``
+     - ``SCALE``, ``ERASE``
+     - 7..0, 27..16
+     - the same for aperture ``a``, 1 to 3, with the same reset values
    * - ``JOB_COUNT``
      - ``COUNT``
      - 31..0
@@ -928,7 +1252,8 @@ Fields
    * - ``JOB_CMD``
      - ``PUSH``
      - 0
-     - push ``JOB_CFG``, ``JOB_LLR`` and ``JOB_COUNT`` as a new job
+     - push ``JOB_CFG``, ``JOB_LLR``, ``JOB_LLR_AP1`` to ``JOB_LLR_AP3`` and
+       ``JOB_COUNT`` as a new job
    * -
      - ``FLUSH``
      - 1
@@ -1069,6 +1394,30 @@ Fields
      - ``PULSE``
      - 15..12
      - count sent in a pulse slot (reset 1)
+   * - ``AP_CTRL``
+     - ``ENABLE``
+     - 3..0
+     - bit ``a`` enables aperture ``a`` (reset 1, aperture 0 alone). Every
+       write restarts the combiner (see `Restart`_).
+   * - ``AP_STATUS``
+     - ``ABSENT``
+     - 3..0
+     - bit ``a`` set when aperture ``a`` was absent at the last combined beat
+       (see `Absent and late beats`_)
+   * - ``MARKER_BEAT``
+     - ``BEAT``
+     - 15..0
+     - beat number of the first combined beat of the last marker hit (see
+       `Alignment`_)
+   * -
+     - ``VALID``
+     - 16
+     - a hit has set ``BEAT`` since the last restart of the combiner
+   * - ``AP_DELAYa``
+     - ``DELAY``
+     - 8..0
+     - delay of aperture ``a`` in slots, taken at the next restart (see
+       `Delay`_)
 
 Job queue
 =========
@@ -1122,8 +1471,8 @@ becomes nonzero and low in the cycle after it becomes zero.
    * - 4
      - ``LOSS``
      - sync dropped lock (LOSS_COUNT misses, or a re-acquisition). A sync
-       restart for a new M, at a soft reset or at a switch of
-       ``CTRL.LOOPBACK`` does not set it.
+       restart for a new M, at a soft reset, at a switch of
+       ``CTRL.LOOPBACK`` or at a restart of the combiner does not set it.
    * - 5
      - ``DROP``
      - a codeword was dropped
@@ -1148,6 +1497,9 @@ becomes nonzero and low in the cycle after it becomes zero.
    * - 12
      - ``ENC_LEN_ERR``
      - a user frame had the wrong length
+   * - 13
+     - ``AP_ABSENT``
+     - an aperture was absent at ``AP_ABSENT_RUN`` combined beats in a row
 
 Error counters
 ==============
@@ -1169,7 +1521,7 @@ because the datapath is held).
      - codewords dropped at their marker for want of a channel buffer
    * - 0x104
      - ``CNT_DROP_BEAT``
-     - slot beats of dropped codewords
+     - combined beats of dropped codewords
    * - 0x108
      - ``CNT_LOCK``
      - entries into LOCK from VERIFY
@@ -1219,6 +1571,22 @@ because the datapath is held).
 ``CNT_OVF_CW``, ``CNT_GOOD``, ``CNT_FAILED`` and ``CNT_WDOG`` count when the
 iteration controller hands the codeword's result to the DMA, which can be
 earlier than its record.
+
+The aperture counters follow the same rules, one of each kind for every
+aperture ``a`` (see `Absent and late beats`_).
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - counts
+   * - 0x150 + 4 ``a``
+     - ``AP_ABSENT_CNTa``
+     - combined beats that reached the ingest with aperture ``a`` absent
+   * - 0x160 + 4 ``a``
+     - ``AP_LATE_CNTa``
+     - late beats of aperture ``a``
 
 Error injection
 ===============
@@ -1341,6 +1709,50 @@ Simultaneous requests
        expires in ``A + 1``. A codeword already stopped, or whose decode has
        ended, keeps its result. While the value is 0 no codeword expires, and
        the count from binding goes on.
+   * - ``AP_CTRL`` write (access phase ``A``) and beats at the aperture
+       inputs
+     - The combiner restarts in ``A + 1``. Beats taken up to ``A + 1`` are
+       handled with the old enable mask and delays, and the combined beats
+       that leave up to ``A + 1`` reach the ingest. Everything else that the
+       combiner holds is discarded, and beats taken from ``A + 2`` on use the
+       new values (see `Restart`_).
+   * - ``AP_CTRL`` write (access phase ``A``) and a filling codeword or the
+       commit (cycle ``C``) of a provisional codeword
+     - The ingest acts in ``I = A + COMBINE_LAT + 2``. With ``C`` <= ``I``
+       the provisional codeword is accepted and decoded normally, and with
+       ``C`` > ``I`` it is discarded without a record and takes no sequence
+       number. A codeword whose first beat was checked before ``I`` is
+       accepted and reported with ``SYNC_LOST``. Sync restarts in SEARCH in
+       ``I`` without ``IRQ_STATUS.LOSS``.
+   * - ``AP_CTRL`` write while a codeword fills ahead of a change of M
+     - The restart ends the codeword with ``SYNC_LOST`` as above, and sync
+       restarts in SEARCH at the head job's M.
+   * - ``AP_CTRL`` write and a switch of ``CTRL.LOOPBACK``
+     - Each acts as given for it, the restart on sync only when the ingest
+       takes the combined stream in ``I``. Sync ends in SEARCH on the input
+       selected last. In loopback the write restarts the combiner alone.
+   * - two ``AP_CTRL`` writes in a row
+     - each restarts the combiner, and the values of the last one hold
+   * - ``AP_DELAY`` write while beats are combined
+     - no effect until the next restart
+   * - ``AP_CTRL`` write during a soft reset
+     - The register takes the value at once. A write before the datapath
+       reset restarts the combiner and the ingest as above, and the soft reset
+       then discards the codewords in flight as always. A write whose restart
+       cycle ``A + 1`` falls in the datapath reset has no effect beyond the
+       reset's own restart. The combiner leaves the reset with the values that
+       ``AP_CTRL`` and ``AP_DELAY`` hold in its last cycle.
+   * - ``AP_CTRL`` write in the first cycle after a hard or soft reset
+     - as any ``AP_CTRL`` write, the beats taken in that cycle and the next
+       being handled with the values held in the reset
+   * - soft-reset write and beats at the aperture inputs
+     - The combiner goes on until the datapath reset, which discards what it
+       holds and the beats taken in the ``COMBINE_LAT - 1`` cycles before it,
+       late or not, without late events (see `Restart`_). Beats offered in the
+       datapath reset are not taken, and the first beat taken after it starts
+       the combiner anew.
+   * - a marker hit and the restart of sync in one cycle ``I``
+     - the restart wins, the hit is not acted on and ``MARKER_BEAT`` reads 0
 
 Rules for the units
 *******************
@@ -1379,6 +1791,27 @@ The top-level behaviour above relies on these rules between units.
   iteration controller frees any buffer it bound to it.
 * The channel store and the interleaver treat ``i_inj_arm`` as a one-cycle
   pulse that arms them, with ``i_inj_double`` sampled in the same cycle.
+* The register block pulses the combiner's ``i_restart``, and the same
+  restart to the ingest, for one cycle in the cycle after the access phase of
+  every ``AP_CTRL`` write, and drives ``i_cfg_enable`` and ``i_cfg_delay`` from ``AP_CTRL`` and
+  ``AP_DELAY0`` to ``AP_DELAY3``.
+* The combiner takes ``i_cfg_enable`` and ``i_cfg_delay`` in reset and on
+  ``i_restart`` only, and ``o_ap_tready`` is high in every cycle out of
+  reset. ``o_valid`` offers a combined beat in the cycle in which it reaches
+  the ingest, without a ready, and the beats since the last restart or reset
+  carry consecutive numbers on ``o_beat_num``. For an aperture that is not
+  enabled ``o_data`` is 0, ``o_erased`` all ones and ``o_absent`` 0.
+  ``o_absent`` is high only with ``o_valid``.
+* ``o_ev_late`` pulses once for every late beat, except the late beats that
+  a datapath reset discards. ``o_ev_absent`` and
+  ``o_ev_absent_run`` pulse with the combined beat on ``o_valid`` that they
+  belong to. ``o_absent_now`` holds ``o_absent`` of the last combined beat
+  since the last restart or reset, and is 0 before the first.
+* The ingest takes every beat on ``o_valid`` while it takes the combined
+  stream, acts on a restart ``COMBINE_LAT + 1`` cycles after ``i_restart``,
+  gathers ``o_absent`` over the beats of every codeword into its ``ABSENT``
+  field and sets ``MARKER_BEAT``. For the encoder's stream it forms aperture
+  0 from that stream and presents the other apertures as not enabled.
 * Every unit's event outputs are one-cycle pulses, one per event, except
   ``o_wdog_stuck``, which is a level. An interrupt status bit sets in every
   cycle in which its event input is high.

@@ -17,7 +17,8 @@ Bits are numbered from 0 in transmission order. A word written as an integer
 from bits ``b_0 .. b_(n-1)`` has ``b_0`` as its most significant bit. ``M`` is
 the PPM order and ``m = log2 M`` (4, 5, 6 or 7). ``mod`` is the non-negative
 remainder. ``sat_n(x)`` clamps an integer to the symmetric range
-``-(2^(n-1) - 1) .. 2^(n-1) - 1``.
+``-(2^(n-1) - 1) .. 2^(n-1) - 1``, and ``usat_n(x)`` clamps a non-negative
+integer to ``0 .. 2^n - 1``.
 
 Code definition
 ***************
@@ -138,8 +139,8 @@ Slot stream and marker
 **********************
 
 The slot stream carries 16 slots a beat. Lane ``i`` of a beat is bits
-``4i + 3 .. 4i`` of the 64-bit data word, and bit ``i`` of the 16-bit user
-word marks that lane erased. Every PPM symbol starts on lane 0 of a beat, so
+``4i + 3 .. 4i`` of the 64-bit data word, and bit ``i`` of the 16-bit erasure
+mask marks that lane erased. Every PPM symbol starts on lane 0 of a beat, so
 a symbol takes ``M / 16`` beats and slot ``j`` sits in beat ``j div 16`` of
 the symbol, lane ``j mod 16``. A count saturates at 15.
 
@@ -197,12 +198,27 @@ A marker of 32 symbols at every M keeps the number of marker pulses
 independent of M. A marker of fixed slot length would leave only four pulses
 at M = 128, too few to tell a marker from data at a low signal level.
 
+Apertures
+=========
+
+The decoder receives the slot stream through up to ``N_APERTURE`` apertures,
+each with its own detector array, and sees it as one combined stream. Every
+combined beat holds, for each aperture ``a``, 16 counts ``count_a`` and an
+erasure mask, aligned so that lane ``i`` of every aperture holds the same slot
+of the code. The interface specification (Aperture combining) gives the
+alignment. An aperture that is not enabled has every slot erased with count 0,
+and so has an aperture that is absent at that beat. In loopback the encoder's
+stream is aperture 0 and every other aperture is disabled.
+
+Slot ``j`` *fired* in aperture ``a`` when that aperture observed it (the slot
+is not erased in ``a``) with a count of at least 1.
+
 Correlation metric
 ==================
 
-The correlator is evaluated at every beat ``t`` as a candidate marker start.
-Its metric ``H(t)`` is the number of marker symbols ``j`` whose pulse slot
-``p_j`` holds a count of at least 1 and is not erased. An erased slot adds
+The correlator is evaluated at every combined beat ``t`` as a candidate
+marker start. Its metric ``H(t)`` is the number of marker symbols ``j`` whose
+pulse slot ``p_j`` fired in at least one enabled aperture. An erased slot adds
 nothing. A hit is ``H(t) >= threshold``.
 
 Acquisition uses the threshold ``ACQ_THR`` and the check at an expected marker
@@ -211,10 +227,15 @@ with the values below as reset values, and a marker is always checked with the
 pair of the order being searched or tracked. ``ACQ_THR`` is the lowest
 threshold whose false-hit probability per frame is below 1e-6, counting random
 data and the positions that overlap the marker itself, at a background of 0.01
-photons per slot with a bright signal. ``LOCK_THR`` is the lowest whose
-false-hit probability at one position is below 1e-6. The performance analysis
-(Marker correlation) gives the derivation, the false-hit and detection
-probabilities and the figures at other backgrounds.
+photons per slot with a bright signal and one aperture. ``LOCK_THR`` is the
+lowest whose false-hit probability at one position is below 1e-6. The
+performance analysis (Marker correlation) gives the derivation, the false-hit
+and detection probabilities and the figures at other backgrounds.
+
+Every enabled aperture adds its own background hits, so the table holds for
+one aperture. With two to four apertures enabled, software sets the
+thresholds that the performance analysis (Marker correlation) gives for that
+number at its stated background per aperture.
 
 .. list-table::
    :header-rows: 1
@@ -285,7 +306,9 @@ there. Lock within two codewords of clean input means that lock is declared
 (``IRQ_STATUS.LOCK`` set and ``o_irq`` raised when it is enabled) no later
 than the last beat of the second complete frame, two frame periods after that
 first beat. Beats before the first complete marker are not counted. Clean
-input starts with the first beat after an erasure burst, or at a slip.
+input starts with the first beat after an erasure burst, at a slip, or with
+the first combined beat after a restart of the combiner (interface
+specification, Restart).
 
 Slips
 =====
@@ -327,49 +350,159 @@ starts. That codeword is dropped and counted when no other buffer is free.
 Channel metric
 **************
 
+The channel metric of a slot is the log-likelihood ratio of a pulse in that
+slot against no pulse in the symbol, summed over the apertures. Apertures see
+independent photon counts, so their ratios add, and each aperture enters with
+its own scale and erasure metric.
+
 Partial statistics
 ==================
 
+The pair metric of slot ``j`` sums the counts of the apertures that observed
+it, each times its own scale:
+
+``m(j) = usat_12(sum of count_a(j) * SCALE_a over the apertures a in which j is not erased)``
+
 The compressor reduces every PPM symbol to
 
-* up to ``NZ_MAX`` pairs (slot, count): the largest counts among the slots
-  that are observed (not erased) and nonzero, with ties going to the lower
-  slot. The pairs are stored by count descending and then slot ascending.
-  Unused pairs are (0, 0). No two used pairs of a symbol name the same slot;
-* an erasure span: a valid bit and the first and last erased slot of the
-  symbol (both 0 when no slot is erased);
-* an overflow flag, set when more than ``NZ_MAX`` slots are observed and
-  nonzero.
+* up to ``NZ_MAX`` pairs (slot, ``m``): among the slots that fired in at least
+  one aperture, those with the largest ``m(j)``, ties going to the lower slot.
+  The pairs are stored by ``m`` descending and then slot ascending. Unused
+  pairs are (0, 0). No two used pairs of a symbol name the same slot;
+* one erasure span for each aperture ``a``: a valid bit and the first and last
+  slot of the symbol that are erased in ``a`` (both 0 when the span is not
+  valid). A span that covers the whole symbol (first 0 and last ``M - 1``) is
+  dropped, and its valid bit is 0;
+* an overflow flag, set when more than ``NZ_MAX`` slots fired.
 
-Erasures never use a pair, so they never cause an overflow. An observed slot
-that lies inside the span of a symbol with two separate bursts is still
-eligible for a pair and counts toward the overflow, although its metric is
-``E``. A codeword with at
-least one overflowed symbol is decoded normally and reported failed with its
-overflow flag.
+Erasures never use a pair, so they never cause an overflow. A slot that fired
+in one aperture and is erased in another takes its pair metric from the
+apertures that observed it. A slot that fired only in apertures whose scale is
+0 is eligible for a pair with ``m`` = 0 and counts toward the overflow. A
+codeword with at least one overflowed symbol is decoded normally and reported
+failed with its overflow flag.
 
 Slot metric
 ===========
 
 The channel metric of slot ``j`` of a symbol, in units of 1/8, is
 
-* the job's erasure metric ``E`` when the span is valid and
-  ``first <= j <= last``,
-* else ``count * SCALE`` when ``j`` is the slot of a stored pair,
-* else 0.
+``ch(j) = usat_12(p(j) + sum of E_a over the apertures a whose span is valid and holds j)``
 
-``SCALE`` is the job's unsigned 8-bit LLR scale with 3 fraction bits and ``E``
-is its unsigned 12-bit erasure metric with 3 fraction bits. For a signal of
-``Ks`` and a background of ``Kb`` photons per slot, software sets
-``SCALE = round(8 ln(1 + Ks / Kb))``, limited to 255, and ``E = round(8 Ks)``,
-limited to 4,095. The metric is at most 4,095.
+where ``p(j)`` is ``m(j)`` when ``j`` is the slot of a stored pair and 0
+otherwise, and a span holds ``j`` when ``first <= j <= last``.
 
-An erased slot carries no observation, so its likelihood ratio against the
-observed slots is that of a slot whose count is unknown. The term ``-Ks`` that
-every slot shares has been dropped from all of them, which leaves ``Ks`` on an
-erased slot. The span is exact for the contiguous bursts that dead time and
-saturation produce. Counts of observed slots between two separate bursts of one
-symbol are ignored, and a fully erased symbol has equal metrics on every slot.
+``SCALE_a`` is the unsigned 8-bit LLR scale of aperture ``a`` with 3 fraction
+bits, and ``E_a`` is its unsigned 12-bit erasure metric with 3 fraction bits.
+Both belong to the codeword's job. For a signal of ``Ks_a`` and a background
+of ``Kb_a`` photons per slot on aperture ``a``, software sets
+``SCALE_a = round(8 ln(1 + Ks_a / Kb_a))``, limited to 255, and
+``E_a = round(8 Ks_a)``, limited to 4,095. Each aperture's scale is its own
+likelihood weight, so a weak aperture counts for less without any further
+weighting.
+
+An observed slot with count ``k`` contributes ``k ln(1 + Ks_a / Kb_a)`` in
+aperture ``a``. An erased slot carries no observation, so its likelihood ratio
+against the observed slots is that of a slot whose count is unknown. The term
+``-Ks_a`` that every slot shares has been dropped from all of them, which
+leaves ``Ks_a`` on a slot erased in ``a``. The metric is exact, apart from
+rounding, saturation and the fired slots left without a pair, when every aperture has at most one contiguous run of
+erased slots in a symbol. Dead time and saturation produce such runs.
+
+Two bursts in one aperture
+==========================
+
+When aperture ``a`` has two separate runs of erased slots in one symbol, its
+span also holds the observed slots between them. Such a slot keeps its pair
+metric, which includes its own count in ``a``, and gets ``E_a`` as well. An
+observed empty slot between the runs gets ``E_a``. The rule needs no second
+pass over the symbol.
+
+Its cost is an excess of ``E_a`` (about ``Ks_a`` photons) on every observed
+slot between the two runs, which then looks more likely to hold the pulse
+than the likelihood says. A span that overrides the counts inside it, the
+rule this one replaces, gave the empty slots between the runs the same excess
+and dropped the counts of the fired ones as well, so that a fired slot there
+looked no different from an empty one. The present rule keeps that
+difference.
+
+As an example, take M = 16 with two apertures, ``SCALE_0`` = 24, ``E_0`` = 40,
+``SCALE_1`` = 16 and ``E_1`` = 24. Aperture 0 counts 1 in slots 3 and 11 and
+has slots 4 to 8 and 12 to 15 erased, so its span is 4 to 15. Aperture 1
+counts 1 in slot 6 and 2 in slot 11 and has slots 0 and 1 erased, so its span
+is 0 to 1. Slots 3, 6 and 11 fired, with ``m(3)`` = 24, ``m(6)`` = 16
+(aperture 0 is erased there) and ``m(11)`` = 24 + 32 = 56. The pairs are
+(11, 56), (3, 24), (6, 16) and (0, 0), and the symbol does not overflow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - slots
+     - ``p(j)``
+     - spans holding ``j``
+     - ``ch(j)``
+     - exact
+   * - 0, 1
+     - 0
+     - aperture 1
+     - 24
+     - 24
+   * - 2
+     - 0
+     -
+     - 0
+     - 0
+   * - 3
+     - 24
+     -
+     - 24
+     - 24
+   * - 4, 5, 7, 8
+     - 0
+     - aperture 0
+     - 40
+     - 40
+   * - 6
+     - 16
+     - aperture 0
+     - 56
+     - 56
+   * - 9, 10
+     - 0
+     - aperture 0
+     - 40
+     - 0
+   * - 11
+     - 56
+     - aperture 0
+     - 96
+     - 56
+   * - 12 to 15
+     - 0
+     - aperture 0
+     - 40
+     - 40
+
+Slots 9 to 11 lie between the two runs of aperture 0 and carry the excess of
+40. Slot 11 still stands 56 above slots 9 and 10, as in the exact metric.
+
+Spans over the whole symbol
+===========================
+
+A span from slot 0 to slot ``M - 1`` would add ``E_a`` to every slot. Such a
+span comes from a fully erased symbol, and also from two runs at the two ends
+of a symbol, whose observed slots between the runs get ``E_a`` under the rule
+above anyway. The decoder is blind to a constant ``c`` added to every slot of
+one symbol: ``maxstar(x + c, y + c) = maxstar(x, y) + c`` exactly, because the
+table depends only on the difference, so every gamma and super gamma of the
+symbol moves by ``c``. The recursions keep only the differences ``dA`` and
+``dB``, and an extrinsic is the difference of two trees over the same symbol,
+so the alpha and beta differences, the extrinsics and the decisions are the
+same bit for bit with the span dropped. This holds as long as no slot of the
+symbol would reach the saturation of ``ch`` with the span kept. The definition
+drops the span in every case, so the model and the RTL agree either way. With
+one aperture, a fully erased symbol has ``ch`` = 0 on every slot, where a span
+kept would give ``E_0`` on every slot, and both decode alike.
 
 Fixed-point decoder
 *******************
@@ -388,12 +521,15 @@ Every metric is an integer in units of 1/8 (3 fraction bits).
    * - count
      - 4 bits unsigned
      - saturated at 15 by the detector
-   * - ``SCALE``
+   * - ``SCALE_a``
      - 8 bits unsigned
-     - per job
-   * - ``E``
+     - per job and aperture
+   * - ``E_a``
      - 12 bits unsigned
-     - per job
+     - per job and aperture
+   * - pair metric ``m`` and channel metric ``ch``
+     - 12 bits unsigned
+     - ``usat_12`` as defined above
    * - extrinsic and prior LLR
      - ``LLR_W`` bits signed (default 7)
      - ``sat_LLR_W`` when written to the extrinsic memory
@@ -627,6 +763,10 @@ Parameters
      - 4
      - 2 to 8
      - 2 to 8
+   * - ``N_APERTURE``
+     - 4
+     - 1 to 4
+     - 1, 2 and 4
    * - ``LLR_W``
      - 7
      - 5 to 8

@@ -54,6 +54,16 @@ package apz_pkg;
   localparam int unsigned LOSS_W = 4;
   localparam int unsigned BEAT_IDX_W = SLOT_W - $clog2(LANES);
 
+  // aperture inputs and the combiner
+  localparam int unsigned N_APERTURE_MAX = 4;
+  localparam int unsigned AP_TUSER_W = 32;
+  localparam int unsigned BEAT_NUM_W = 16;
+  localparam int unsigned AP_DELAY_W = 9;
+  localparam int unsigned AP_SKEW_BEATS = 64;
+  localparam int unsigned AP_FORCE_BEATS = 32;
+  localparam int unsigned AP_ABSENT_RUN = 32;
+  localparam int unsigned COMBINE_LAT = 4;
+
   // indices
   localparam int unsigned POS_W = 14;
   localparam int unsigned SYM_IDX_W = 12;
@@ -149,6 +159,7 @@ package apz_pkg;
   typedef logic [ITER_W-1:0] iter_t;
   typedef logic [SCALE_W-1:0] scale_t;
   typedef logic [ERASE_W-1:0] erase_t;
+  typedef logic [AP_DELAY_W-1:0] ap_delay_t;
   typedef logic [POS_W-1:0] pos_t;
   typedef logic [SYM_IDX_W-1:0] sym_idx_t;
   typedef logic [STEP_W-1:0] step_t;

@@ -13,9 +13,9 @@ $(ANALYSIS_DIR)/sync_analysis: dv/checks/sync_analysis.c $(MODEL_SRCS) $(MODEL_H
 	mkdir -p $(ANALYSIS_DIR)
 	$(CC) $(ANALYSIS_CFLAGS) -I$(MODEL_INC) -o $@ dv/checks/sync_analysis.c $(MODEL_SRCS) -lm
 
-$(ANALYSIS_DIR)/overflow_analysis: dv/checks/overflow_analysis.c
+$(ANALYSIS_DIR)/overflow_analysis: dv/checks/overflow_analysis.c $(MODEL_SRCS) $(MODEL_HDRS)
 	mkdir -p $(ANALYSIS_DIR)
-	$(CC) $(ANALYSIS_CFLAGS) -o $@ dv/checks/overflow_analysis.c -lm
+	$(CC) $(ANALYSIS_CFLAGS) -I$(MODEL_INC) -o $@ dv/checks/overflow_analysis.c $(MODEL_SRCS) -lm
 
 $(ANALYSIS_DIR)/fer_compare: dv/checks/fer_compare.c $(MODEL_SRCS) $(MODEL_HDRS)
 	mkdir -p $(ANALYSIS_DIR)

@@ -1,8 +1,8 @@
 # symbiyosys proofs at small sizes: fifo order, buffer and slot ownership, dma ring, record order,
-# record response, cancel and drain bounds
+# record response, cancel and drain bounds, aperture combining against its rules
 
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_JOBS := fifo iterctl dma records chbuf drain
+FORMAL_JOBS := fifo iterctl dma records chbuf drain combine
 FORMAL_COVER_JOBS := records:cover
 FORMAL_TOOLS := sby yosys yosys-smtbmc bitwuzla
 

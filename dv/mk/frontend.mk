@@ -5,6 +5,7 @@ FRONTEND_TESTS := test-frontend-pstat test-frontend-acq test-frontend-sync test-
 	test-frontend-input test-frontend-thr test-frontend-provisional
 TESTS += $(FRONTEND_TESTS)
 LINT_TOPS += apz_ingest:rtl/apz_frontend.f apz_pstat:rtl/apz_frontend.f apz_chstore:rtl/apz_frontend.f
+LINT_TOPS += apz_combine:rtl/apz_combine.f
 
 FRONTEND_DIR := $(BUILD)/frontend
 FRONTEND_MODEL := $(MODEL_SRCS)

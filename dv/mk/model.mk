@@ -2,7 +2,8 @@
 
 MODEL_INC := dv/model
 MODEL_SRCS := $(addprefix dv/model/,apz_model_tables.c apz_model_encoder.c apz_model_channel.c \
-	apz_model_pstat.c apz_model_fixed.c apz_model_float.c apz_model_dpi.c)
+	apz_model_pstat.c apz_model_fixed.c apz_model_float.c apz_model_dpi.c \
+	apz_model_combine.c)
 MODEL_HDRS := dv/model/apz_model.h dv/model/apz_model_internal.h
 
 BUILD ?= build

@@ -109,6 +109,73 @@ int apz_m_nominal_scale(int ks_milli, int kb_milli);
 int apz_m_nominal_erase(int ks_milli);
 int apz_m_slot_of_label(int m_log2, int label);
 
+/*
+ * Aperture combiner. Beats are given in acceptance order with their cycle and
+ * TUSER (erasure mask in bits 15:0, beat number in bits 31:16), and
+ * apz_m_comb_run handles every cycle up to the one given. A restart (AP_CTRL
+ * write) and every cycle of datapath reset latch the settings of
+ * apz_m_comb_config. A reset also drops the combined beats that are not yet on
+ * the output and the late events of the beats taken in the latency - 1 cycles
+ * before it. Combined beats are listed in order with
+ * the cycle in which they are on the output. The case counts tell which rules
+ * the beats have met.
+ */
+#define APZ_COMB_APERTURES 4
+
+enum apz_comb_case {
+  APZ_COMB_STORED,
+  APZ_COMB_LATE_OLD,
+  APZ_COMB_LATE_BEFORE,
+  APZ_COMB_LATE_OUTSIDE,
+  APZ_COMB_LATE_HELD,
+  APZ_COMB_IGNORED,
+  APZ_COMB_COMPLETE,
+  APZ_COMB_SHOWN_NONE,
+  APZ_COMB_FORCED,
+  APZ_COMB_FORCED_SILENT,
+  APZ_COMB_LIMIT_COMPLETE,
+  APZ_COMB_SHIFT,
+  APZ_COMB_SHIFT_MISSING,
+  APZ_COMB_WRAP,
+  APZ_COMB_JUMP,
+  APZ_COMB_JOINT_START,
+  APZ_COMB_RUN,
+  APZ_COMB_LEAD_LIMIT,
+  APZ_COMB_WINDOW_EDGE,
+  APZ_COMB_BACKLOG,
+  APZ_COMB_RESTART,
+  APZ_COMB_RESET,
+  APZ_COMB_FIRST_AFTER,
+  APZ_COMB_ACROSS_RESTART,
+  APZ_COMB_DROPPED,
+  APZ_COMB_LATE_DROPPED,
+  APZ_COMB_RUN_CUT,
+  APZ_COMB_CASES
+};
+
+int apz_m_comb_new(int n_aperture, int latency);
+void apz_m_comb_free(int h);
+void apz_m_comb_config(int h, int aperture, int enable, int delay);
+void apz_m_comb_restart(int h, int cycle);
+void apz_m_comb_reset(int h, int cycle);
+void apz_m_comb_beat(int h, int cycle, int aperture, long long data, int user);
+void apz_m_comb_run(int h, int cycle);
+int apz_m_comb_outputs(int h);
+int apz_m_comb_out_cycle(int h, int index);
+int apz_m_comb_out_number(int h, int index);
+long long apz_m_comb_out_data(int h, int index, int aperture);
+int apz_m_comb_out_erased(int h, int index, int aperture);
+int apz_m_comb_out_absent(int h, int index);
+int apz_m_comb_out_run(int h, int index);
+long long apz_m_comb_late(int h, int aperture);
+long long apz_m_comb_absent(int h, int aperture);
+long long apz_m_comb_absent_runs(int h, int aperture);
+int apz_m_comb_next(int h, int *number);
+int apz_m_comb_last(int h, int aperture, int *number);
+long long apz_m_comb_case(int h, int which);
+int apz_m_comb_cases(void);
+const char *apz_m_comb_case_name(int which);
+
 #ifdef __cplusplus
 }
 #endif

@@ -1020,6 +1020,297 @@ static void test_capture(int m_log2, int rate23) {
   if (g >= 0) apz_m_free(g);
 }
 
+/* aperture combiner, worked by hand */
+
+static void comb_beat(int h, int cycle, int aperture, uint64_t data, int number, int erased) {
+  apz_m_comb_beat(h, cycle, aperture, (long long)data,
+                  (int)(((uint32_t)number << 16) | (uint32_t)erased));
+}
+
+static int comb_is(int h, int index, int number, int cycle, int absent) {
+  return index < apz_m_comb_outputs(h) && apz_m_comb_out_number(h, index) == number &&
+         apz_m_comb_out_cycle(h, index) == cycle && apz_m_comb_out_absent(h, index) == absent;
+}
+
+static int comb_lanes(int h, int index, int aperture, uint64_t data, int erased) {
+  return (uint64_t)apz_m_comb_out_data(h, index, aperture) == data &&
+         apz_m_comb_out_erased(h, index, aperture) == erased;
+}
+
+/* delay 35 is two beats and three lanes; beat 11 is missing, so 14 is absent */
+static void test_comb_shift(void) {
+  int h = apz_m_comb_new(1, 2);
+  apz_m_comb_config(h, 0, 1, 35);
+  apz_m_comb_restart(h, 0);
+  comb_beat(h, 1, 0, 0xFEDCBA9876543210ull, 10, 0x8000);
+  comb_beat(h, 2, 0, 0x0123456789ABCDEFull, 11, 0x0001);
+  comb_beat(h, 3, 0, 0x1111111111111111ull, 13, 0x0000);
+  apz_m_comb_run(h, 20);
+  check(apz_m_comb_outputs(h) == 4, "combiner shift: four beats");
+  check(comb_is(h, 0, 12, 3, 0) && comb_lanes(h, 0, 0, 0xCBA9876543210000ull, 0x0007),
+        "combiner shift: first beat after the restart has no held beat");
+  check(comb_is(h, 1, 13, 4, 0) && comb_lanes(h, 1, 0, 0x3456789ABCDEFFEDull, 0x000C),
+        "combiner shift: lanes 0 to 2 from the held beat");
+  check(comb_is(h, 2, 14, 5, 1) && comb_lanes(h, 2, 0, 0x0000000000000012ull, 0xFFF8),
+        "combiner shift: absent beat keeps the held lanes");
+  check(comb_is(h, 3, 15, 6, 0) && comb_lanes(h, 3, 0, 0x1111111111111000ull, 0x0007),
+        "combiner shift: held beat of an absent beat is missing");
+  check(apz_m_comb_absent(h, 0) == 1 && apz_m_comb_late(h, 0) == 0, "combiner shift: events");
+  check(apz_m_comb_case(h, APZ_COMB_JUMP) == 1 && apz_m_comb_case(h, APZ_COMB_BACKLOG) == 1,
+        "combiner shift: one jump, one beat left behind another");
+  apz_m_comb_free(h);
+}
+
+/* aperture 1 one beat behind in its numbers with one beat of delay, across the wrap */
+static void test_comb_wrap(void) {
+  int h = apz_m_comb_new(2, 1);
+  int i;
+  int ok = 1;
+  apz_m_comb_config(h, 1, 1, 16);
+  apz_m_comb_restart(h, 0);
+  for (i = 0; i < 4; i++) {
+    int n = (0xFFFE + i) & 0xFFFF;
+    comb_beat(h, 10 + i, 0, 0x0001000100010001ull * (uint64_t)n, n, 0x0F0F);
+    comb_beat(h, 10 + i, 1, ~(0x0001000100010001ull * (uint64_t)n), (n + 0xFFFF) & 0xFFFF, 0);
+  }
+  comb_beat(h, 14, 1, 0, 0xFFFF, 0);
+  for (i = 2; i <= 35; i++) {
+    comb_beat(h, 12 + i, 0, 0, i, 0);
+  }
+  apz_m_comb_run(h, 100);
+  check(apz_m_comb_outputs(h) == 6, "combiner wrap: six beats");
+  for (i = 0; i < 4; i++) {
+    int n = (0xFFFE + i) & 0xFFFF;
+    ok &= comb_is(h, i, n, 11 + i, 0);
+    ok &= comb_lanes(h, i, 0, 0x0001000100010001ull * (uint64_t)n, 0x0F0F);
+    ok &= comb_lanes(h, i, 1, ~(0x0001000100010001ull * (uint64_t)n), 0);
+  }
+  check(ok, "combiner wrap: beats 0xFFFE to 1 paired by delayed number");
+  check(comb_is(h, 4, 2, 47, 2) && comb_is(h, 5, 3, 48, 2),
+        "combiner wrap: beats 2 and 3 leave at T + 32 without aperture 1");
+  check(apz_m_comb_late(h, 1) == 1 && apz_m_comb_absent(h, 1) == 2 && apz_m_comb_late(h, 0) == 0,
+        "combiner wrap: a beat not after the last is late");
+  check(apz_m_comb_case(h, APZ_COMB_WRAP) == 1 && apz_m_comb_case(h, APZ_COMB_JOINT_START) == 1 &&
+            apz_m_comb_case(h, APZ_COMB_FORCED) == 2,
+        "combiner wrap: cases");
+  apz_m_comb_free(h);
+}
+
+/* aperture 1 silent after the restart, aperture 2 disabled but sending */
+static void test_comb_silent(void) {
+  int h = apz_m_comb_new(3, 3);
+  int i;
+  int ok = 1;
+  apz_m_comb_config(h, 1, 1, 0);
+  apz_m_comb_config(h, 2, 0, 0);
+  apz_m_comb_restart(h, 0);
+  for (i = 0; i < 64; i++) {
+    comb_beat(h, 1 + i, 0, 0x5555555555555555ull, 100 + i, 0);
+    comb_beat(h, 1 + i, 2, 0x7777777777777777ull, 100 + i, 0);
+  }
+  comb_beat(h, 68, 1, 0, 110, 0);
+  comb_beat(h, 70, 1, 0x2222222222222222ull, 132, 0);
+  comb_beat(h, 71, 1, 0, 131, 0);
+  apz_m_comb_run(h, 200);
+  check(apz_m_comb_outputs(h) == 33, "combiner silent: 33 beats");
+  for (i = 0; i < 32; i++) {
+    ok &= comb_is(h, i, 100 + i, 36 + i, 2);
+    ok &= comb_lanes(h, i, 0, 0x5555555555555555ull, 0) && comb_lanes(h, i, 1, 0, 0xFFFF) &&
+          comb_lanes(h, i, 2, 0, 0xFFFF);
+    ok &= apz_m_comb_out_run(h, i) == (i == 31 ? 2 : 0);
+  }
+  check(ok, "combiner silent: beat T leaves when aperture 0 presents T + 32");
+  check(comb_is(h, 32, 132, 73, 0) && comb_lanes(h, 32, 1, 0x2222222222222222ull, 0),
+        "combiner silent: the silent aperture joins at the next beat");
+  check(apz_m_comb_absent(h, 1) == 32 && apz_m_comb_absent_runs(h, 1) == 1 &&
+            apz_m_comb_late(h, 1) == 2 && apz_m_comb_absent(h, 2) == 0 && apz_m_comb_late(h, 2) == 0,
+        "combiner silent: 32 absent, one run, late before T and not after the last");
+  check(apz_m_comb_case(h, APZ_COMB_FORCED_SILENT) == 32 &&
+            apz_m_comb_case(h, APZ_COMB_LATE_BEFORE) == 1 &&
+            apz_m_comb_case(h, APZ_COMB_LATE_OLD) == 1 && apz_m_comb_case(h, APZ_COMB_IGNORED) == 64,
+        "combiner silent: cases");
+  apz_m_comb_free(h);
+}
+
+/* a beat 64 ahead is discarded but still moves the last number, which forces the beats */
+static void test_comb_window(void) {
+  int h = apz_m_comb_new(2, 2);
+  int i;
+  int ok = 1;
+  apz_m_comb_config(h, 1, 1, 0);
+  apz_m_comb_restart(h, 0);
+  comb_beat(h, 1, 0, 1, 500, 0);
+  comb_beat(h, 1, 1, 2, 500, 0);
+  comb_beat(h, 2, 0, 3, 565, 0);
+  comb_beat(h, 2, 1, 4, 501, 0);
+  apz_m_comb_run(h, 39);
+  comb_beat(h, 40, 0, 5, 597, 0);
+  apz_m_comb_run(h, 200);
+  check(apz_m_comb_outputs(h) == 66, "combiner window: 66 beats");
+  check(comb_is(h, 0, 500, 3, 0) && comb_is(h, 1, 501, 4, 1), "combiner window: 500 and 501");
+  for (i = 2; i < 34; i++) {
+    ok &= comb_is(h, i, 500 + i, 3 + i, 3);
+    ok &= apz_m_comb_out_run(h, i) == (i == 32 ? 1 : i == 33 ? 2 : 0);
+  }
+  for (i = 34; i < 66; i++) {
+    ok &= comb_is(h, i, 500 + i, 8 + i, 3);
+  }
+  check(ok, "combiner window: forced beats and absent runs");
+  check(apz_m_comb_late(h, 0) == 1 && apz_m_comb_absent(h, 0) == 65 &&
+            apz_m_comb_absent(h, 1) == 64 && apz_m_comb_absent_runs(h, 0) == 1 &&
+            apz_m_comb_absent_runs(h, 1) == 1,
+        "combiner window: events");
+  check(apz_m_comb_case(h, APZ_COMB_LATE_OUTSIDE) == 1 &&
+            apz_m_comb_case(h, APZ_COMB_WINDOW_EDGE) == 1,
+        "combiner window: cases");
+  apz_m_comb_free(h);
+}
+
+/* the earliest of two first beats across the wrap sets the timebase */
+static void test_comb_start(void) {
+  int h = apz_m_comb_new(2, 1);
+  apz_m_comb_config(h, 1, 1, 0);
+  apz_m_comb_restart(h, 0);
+  comb_beat(h, 1, 0, 9, 1, 0);
+  comb_beat(h, 1, 1, 8, 0xFFFE, 0);
+  comb_beat(h, 2, 1, 7, 0xFFFF, 0);
+  comb_beat(h, 3, 1, 6, 0, 0);
+  comb_beat(h, 4, 1, 5, 1, 0);
+  apz_m_comb_run(h, 50);
+  check(apz_m_comb_outputs(h) == 4 && comb_is(h, 0, 0xFFFE, 2, 1) && comb_is(h, 1, 0xFFFF, 3, 1) &&
+            comb_is(h, 2, 0, 4, 1) && comb_is(h, 3, 1, 5, 0) && comb_lanes(h, 3, 0, 9, 0) &&
+            comb_lanes(h, 3, 1, 5, 0),
+        "combiner start: timebase at the earlier number");
+  apz_m_comb_free(h);
+}
+
+/* combined beats that left before a restart still reach the ingest, those of a reset do not */
+static void test_comb_restart(void) {
+  int h = apz_m_comb_new(1, 3);
+  int g = apz_m_comb_new(1, 3);
+  int i;
+  for (i = 0; i < 5; i++) {
+    comb_beat(h, i, 0, (uint64_t)i, i, 0);
+    comb_beat(g, i, 0, (uint64_t)i, i, 0);
+  }
+  apz_m_comb_restart(h, 4);
+  apz_m_comb_reset(g, 4);
+  comb_beat(h, 5, 0, 100, 100, 0);
+  comb_beat(g, 5, 0, 100, 100, 0);
+  apz_m_comb_run(h, 20);
+  apz_m_comb_run(g, 20);
+  check(apz_m_comb_outputs(h) == 6 && comb_is(h, 2, 2, 5, 0) && comb_is(h, 4, 4, 7, 0) &&
+            comb_is(h, 5, 100, 8, 0) && comb_lanes(h, 5, 0, 100, 0),
+        "combiner restart: beats 2 to 4 leave after it, new timebase from the next cycle");
+  check(apz_m_comb_outputs(g) == 2 && comb_is(g, 0, 0, 3, 0) && comb_is(g, 1, 100, 8, 0) &&
+            comb_lanes(g, 1, 0, 100, 0),
+        "combiner reset: beats 1 to 4 dropped, new timebase from the next cycle");
+  check(apz_m_comb_case(h, APZ_COMB_ACROSS_RESTART) == 3 &&
+            apz_m_comb_case(g, APZ_COMB_DROPPED) == 4 &&
+            apz_m_comb_case(h, APZ_COMB_FIRST_AFTER) == 2,
+        "combiner restart and reset: cases");
+  apz_m_comb_free(h);
+  apz_m_comb_free(g);
+}
+
+/*
+ * aperture 0 delayed 31 beats, aperture 1 without delay 32 beats later in
+ * arrival: beat T is complete in the cycle in which aperture 0 presents the
+ * undelayed number T + 32, and only the next one leaves without aperture 1
+ */
+static void test_comb_undelayed(void) {
+  int h = apz_m_comb_new(2, 2);
+  int i;
+  int ok = 1;
+  apz_m_comb_config(h, 0, 1, 496);
+  apz_m_comb_config(h, 1, 1, 0);
+  apz_m_comb_restart(h, 0);
+  for (i = 0; i <= 71; i++) {
+    comb_beat(h, 1 + i, 0, (uint64_t)i, i, 0);
+    if (i >= 63 && i <= 70) {
+      comb_beat(h, 1 + i, 1, 0x1000u + (uint64_t)(i - 32), i - 32, 0);
+    }
+  }
+  apz_m_comb_run(h, 200);
+  check(apz_m_comb_outputs(h) == 9, "combiner undelayed: nine beats");
+  for (i = 0; i < 8; i++) {
+    ok &= comb_is(h, i, 31 + i, 66 + i, 0);
+    ok &= comb_lanes(h, i, 0, (uint64_t)i, 0) && comb_lanes(h, i, 1, 0x1000u + (uint64_t)(31 + i), 0);
+  }
+  check(ok, "combiner undelayed: beats 31 to 38 complete, aperture 0 stored 63 ahead");
+  check(comb_is(h, 8, 39, 74, 2) && comb_lanes(h, 8, 0, 8, 0) && comb_lanes(h, 8, 1, 0, 0xFFFF),
+        "combiner undelayed: beat 39 leaves when aperture 0 presents 71");
+  check(apz_m_comb_late(h, 0) == 0 && apz_m_comb_late(h, 1) == 0 && apz_m_comb_absent(h, 0) == 0 &&
+            apz_m_comb_absent(h, 1) == 1,
+        "combiner undelayed: nothing late, one absent beat");
+  check(apz_m_comb_case(h, APZ_COMB_LIMIT_COMPLETE) == 8 &&
+            apz_m_comb_case(h, APZ_COMB_WINDOW_EDGE) == 9 &&
+            apz_m_comb_case(h, APZ_COMB_FORCED) == 1,
+        "combiner undelayed: cases");
+  apz_m_comb_free(h);
+}
+
+/*
+ * numbers of aperture 0 that go round the circle in two jumps of 32000 come back
+ * to beat 110, which its buffer still holds while aperture 1 is silent
+ */
+static void test_comb_held(void) {
+  int h = apz_m_comb_new(2, 1);
+  int i;
+  int ok = 1;
+  apz_m_comb_config(h, 1, 1, 0);
+  apz_m_comb_restart(h, 0);
+  comb_beat(h, 1, 0, 0xA, 100, 0);
+  comb_beat(h, 2, 0, 0xB, 110, 0);
+  comb_beat(h, 3, 0, 0, 32110, 0);
+  comb_beat(h, 4, 0, 0, 64110, 0);
+  comb_beat(h, 5, 0, 0xC, 110, 0);
+  comb_beat(h, 6, 0, 0, 142, 0);
+  apz_m_comb_run(h, 100);
+  check(apz_m_comb_outputs(h) == 11, "combiner held: eleven beats");
+  check(comb_is(h, 0, 100, 4, 2) && comb_lanes(h, 0, 0, 0xA, 0),
+        "combiner held: beat 100 leaves when the last number is 32010 ahead");
+  for (i = 1; i < 10; i++) {
+    ok &= comb_is(h, i, 100 + i, 6 + i, 3);
+  }
+  check(ok, "combiner held: beats 101 to 109 leave without either aperture");
+  check(comb_is(h, 10, 110, 16, 2) && comb_lanes(h, 10, 0, 0xB, 0),
+        "combiner held: beat 110 keeps the data stored first");
+  check(apz_m_comb_late(h, 0) == 3 && apz_m_comb_absent(h, 0) == 9 && apz_m_comb_absent(h, 1) == 11,
+        "combiner held: events");
+  check(apz_m_comb_case(h, APZ_COMB_LATE_OUTSIDE) == 1 &&
+            apz_m_comb_case(h, APZ_COMB_LATE_BEFORE) == 1 &&
+            apz_m_comb_case(h, APZ_COMB_LATE_HELD) == 1,
+        "combiner held: cases");
+  apz_m_comb_free(h);
+}
+
+/* late beats 4, 3 and 1 cycles before a two-cycle reset at latency 4 */
+static void test_comb_reset_late(void) {
+  int h = apz_m_comb_new(1, 4);
+  static const int numbers[10] = {0, 1, 2, 3, 4, 5, 5, 5, 6, 6};
+  int i;
+  int ok = 1;
+  for (i = 0; i < 10; i++) {
+    comb_beat(h, i, 0, (uint64_t)i, numbers[i], 0);
+  }
+  apz_m_comb_reset(h, 10);
+  apz_m_comb_reset(h, 11);
+  comb_beat(h, 12, 0, 0x77, 200, 0);
+  apz_m_comb_run(h, 30);
+  check(apz_m_comb_outputs(h) == 7, "combiner reset late: seven beats");
+  for (i = 0; i < 6; i++) {
+    ok &= comb_is(h, i, i, 4 + i, 0);
+  }
+  check(ok && comb_is(h, 6, 200, 16, 0) && comb_lanes(h, 6, 0, 0x77, 0),
+        "combiner reset late: beat 6 dropped, new timebase after the reset");
+  check(apz_m_comb_late(h, 0) == 1, "combiner reset late: only the beat 4 cycles before counts");
+  check(apz_m_comb_case(h, APZ_COMB_LATE_DROPPED) == 2 &&
+            apz_m_comb_case(h, APZ_COMB_LATE_OLD) == 3 && apz_m_comb_case(h, APZ_COMB_DROPPED) == 1,
+        "combiner reset late: cases");
+  apz_m_comb_free(h);
+}
+
 int main(void) {
   test_handles();
   test_labels();
@@ -1037,6 +1328,15 @@ int main(void) {
   test_decode();
   test_capture(4, 0);
   test_capture(7, 1);
+  test_comb_shift();
+  test_comb_wrap();
+  test_comb_silent();
+  test_comb_window();
+  test_comb_start();
+  test_comb_restart();
+  test_comb_undelayed();
+  test_comb_held();
+  test_comb_reset_late();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

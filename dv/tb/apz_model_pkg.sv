@@ -248,4 +248,121 @@ package apz_model_pkg;
     input int label
   );
 
+  // aperture combiner, cases in the order of the model's enum apz_comb_case
+  typedef enum int {
+    COMB_STORED,
+    COMB_LATE_OLD,
+    COMB_LATE_BEFORE,
+    COMB_LATE_OUTSIDE,
+    COMB_LATE_HELD,
+    COMB_IGNORED,
+    COMB_COMPLETE,
+    COMB_SHOWN_NONE,
+    COMB_FORCED,
+    COMB_FORCED_SILENT,
+    COMB_LIMIT_COMPLETE,
+    COMB_SHIFT,
+    COMB_SHIFT_MISSING,
+    COMB_WRAP,
+    COMB_JUMP,
+    COMB_JOINT_START,
+    COMB_RUN,
+    COMB_LEAD_LIMIT,
+    COMB_WINDOW_EDGE,
+    COMB_BACKLOG,
+    COMB_RESTART,
+    COMB_RESET,
+    COMB_FIRST_AFTER,
+    COMB_ACROSS_RESTART,
+    COMB_DROPPED,
+    COMB_LATE_DROPPED,
+    COMB_RUN_CUT,
+    COMB_CASES
+  } comb_case_e;
+
+  import "DPI-C" function int apz_m_comb_new(
+    input int n_aperture,
+    input int latency
+  );
+  import "DPI-C" function void apz_m_comb_free(input int h);
+  import "DPI-C" function void apz_m_comb_config(
+    input int h,
+    input int aperture,
+    input int enable,
+    input int delay
+  );
+  import "DPI-C" function void apz_m_comb_restart(
+    input int h,
+    input int cycle
+  );
+  import "DPI-C" function void apz_m_comb_reset(
+    input int h,
+    input int cycle
+  );
+  import "DPI-C" function void apz_m_comb_beat(
+    input int h,
+    input int cycle,
+    input int aperture,
+    input longint data,
+    input int user
+  );
+  import "DPI-C" function void apz_m_comb_run(
+    input int h,
+    input int cycle
+  );
+  import "DPI-C" function int apz_m_comb_outputs(input int h);
+  import "DPI-C" function int apz_m_comb_out_cycle(
+    input int h,
+    input int index
+  );
+  import "DPI-C" function int apz_m_comb_out_number(
+    input int h,
+    input int index
+  );
+  import "DPI-C" function longint apz_m_comb_out_data(
+    input int h,
+    input int index,
+    input int aperture
+  );
+  import "DPI-C" function int apz_m_comb_out_erased(
+    input int h,
+    input int index,
+    input int aperture
+  );
+  import "DPI-C" function int apz_m_comb_out_absent(
+    input int h,
+    input int index
+  );
+  import "DPI-C" function int apz_m_comb_out_run(
+    input int h,
+    input int index
+  );
+  import "DPI-C" function longint apz_m_comb_late(
+    input int h,
+    input int aperture
+  );
+  import "DPI-C" function longint apz_m_comb_absent(
+    input int h,
+    input int aperture
+  );
+  import "DPI-C" function longint apz_m_comb_absent_runs(
+    input int h,
+    input int aperture
+  );
+  import "DPI-C" function int apz_m_comb_next(
+    input  int h,
+    output int number
+  );
+  import "DPI-C" function int apz_m_comb_last(
+    input  int h,
+    input  int aperture,
+    output int number
+  );
+  import "DPI-C" function longint apz_m_comb_case(
+    input int h,
+    input int which
+  );
+  import "DPI-C" function int apz_m_comb_cases();
+  import "DPI-C" function string apz_m_comb_case_name(input int which);
+
 endpackage
