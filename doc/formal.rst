@@ -6,7 +6,8 @@ handshakes are proved with SymbiYosys at small sizes. These are the FIFO
 primitive, the ownership of the channel buffers, extrinsic-memory slots and
 decision buffers, the ring index and response counts of the output DMA, the
 order and completeness of the status records, the time from acceptance to
-the record, and the time a cancel and a soft reset may take.
+the record, the time a cancel and a soft reset may take, and the pairing of
+beats in the aperture combiner.
 
 Each proof is a SymbiYosys file in ``dv/formal`` or a task of one. Proofs
 that share a wrapper are tasks of one file, which names their source files
@@ -470,6 +471,115 @@ exceeds 66. For the bound in all cycles, the work is weighted by ``S + 1``
 less the cycles already waited on each channel, and the drain cycles plus this
 weighted work never exceed 198.
 
+Aperture combiner (``apz_combine``)
+***********************************
+
+The combiner pairs the beats of its apertures by delayed beat number. Its
+decision stage acts on a beat two cycles after the port, against a combined
+number that may move while the beat waits, so a fault shows as a beat that is
+lost, paired with the wrong number or reported late without cause, and only
+for some timings of beat numbers, gaps and restarts. The proof runs the
+combiner at two apertures with a skew buffer of 8 entries and a force distance
+of 4 (the parameters ``SKEW_BEATS`` and ``FORCE_BEATS``, 64 and 32 in the
+product, the buffer twice the force distance in both), with full 16-bit beat
+numbers, 9-bit delays and 64-bit beats. Every input is free: valid, counts,
+erasure masks and beat numbers with any jumps, restarts in any cycle with any
+enable mask and delays, and resets in mid-traffic. The only assumption is a
+reset in the first four cycles, which fills the configuration and stage
+registers that have no reset.
+
+The wrapper holds the combining rules of the interface specification as a
+model that takes one step a cycle. It keeps the next combined number, the last
+number of every aperture, the held beats with their numbers, counts and masks,
+the previous beat for the lane delay and the absent runs. Its force test takes
+the last number less the aperture's whole-beat delay, which the wrapper
+carries beside each beat. It takes the input beats two cycles late, where the
+combiner's decision stage acts on them, and its results go through two more
+registers to the ports. The port assertions require every output in every
+cycle to be the model's. Because the numbers, the data and the restarts are
+free, a beat that is lost, duplicated, reordered, wrongly discarded or paired
+with another number fails one of them. Like the combiner, the model discards a
+beat whose number is already held.
+
+=========================  =================================================
+assertion                  meaning
+=========================  =================================================
+``f_valid``, ``f_num``     combined beats leave in the cycles and with the
+                           numbers that the rules give
+``f_data``                 each aperture's lanes are those of its beat with
+                           the combined number and of the beat before it,
+                           moved by the lane delay, or count 0 and erased
+                           where that beat is missing
+``f_absent``               an enabled aperture is absent exactly when its
+                           beat was not stored
+``f_late``                 every discarded beat is reported once,
+                           ``COMBINE_LAT`` cycles after it was presented
+``f_absent_now``,          the absent status and the run event follow the
+``f_absent_run``           combined beats
+``f_ready``                the inputs are ready in every cycle out of reset
+``a_store_free``           a beat in the window meets a held entry only
+                           when the entry holds its own number, so no held
+                           beat is written over
+``a_budget``               a beat that follows its aperture's last number by
+                           one, with the undelayed lead under the force
+                           distance and the aperture at most one number
+                           behind ``T``, lands in the window when the delay
+                           is under the force distance in whole beats
+``a_pace``                 such a beat leaves the undelayed lead under the
+                           force distance
+``a_read_number``,         the beat that leaves for an aperture carries the
+``a_bypass_number``        combined number
+``a_held_present``         a held beat and an arriving beat never both give
+                           the combined number
+``a_window``               every held entry lies within the buffer depth of
+                           the next combined number, at its number's index
+``a_lead``,                each aperture's lead registers are its last
+``a_undelayed_lead``       delayed and undelayed numbers less the next
+                           combined number
+``a_out_consecutive``      combined beat numbers rise by one between
+                           restarts
+``a_next_step``            the next combined number moves only with a
+                           leaving beat, and then by one
+``a_define_once``,         the timebase is defined once after a restart, and
+``a_seen``,                the compare and decision stages agree on it
+``a_leave_defined``
+``a_tready_reset``,        the inputs are ready exactly out of reset
+``a_tready``
+``a_absent_event``,        absent flags come only with a combined beat, and a
+``a_disabled_idle``        disabled aperture holds nothing
+=========================  =================================================
+
+``a_budget`` and ``a_pace`` check the budget of the buffer. An aperture that
+keeps pace keeps its undelayed lead under the force distance, so its delayed
+numbers run at most the force distance plus its whole-beat delay past ``T``.
+That is inside the window for a delay under the force distance, which is 31
+beats with 32 of lead in the 64 entries of the product. An aperture that lags
+the leading one by up to the force distance in undelayed number is not behind
+``T``, because a forced beat leaves only while some undelayed lead is at least
+the force distance. That step spans the apertures and is a property of the
+rules, to which the port assertions hold the combiner. A cover run of 16
+cycles in a copy of the tree reached a beat stored in the last entry of the
+window at a delay of 3 whole beats, the largest under the force distance of
+the proof, in step 8.
+
+The ``a_`` assertions are concurrent assertions at the end of
+``apz_combine`` and ``apz_combine_lane`` and run in every simulation of the
+unit. The port assertions have no checker of their own, because the model
+they compare with is the wrapper's. In simulation the same comparison is
+made against the C model of the combiner by its unit test.
+
+The induction closes at depth 3 with the proof aids below. The proof was
+checked against two faults in copies of the tree, run as a bounded check of 12
+cycles with the proof aids and the unit assertions removed, so that only the
+port assertions remain. A compare stage that registers the distance from ``T``
+in place of the distance from ``T + 1`` fails ``f_data``, ``f_absent`` and
+``f_absent_now`` at step 9, and an output stage that takes the bypass register
+and the buffer the wrong way round fails ``f_data`` at step 8. Two faults of
+the force test were run the same way. A lane that forces on its delayed lead
+in place of the undelayed one fails ``f_valid``, ``f_absent`` and
+``f_absent_now`` at step 8, and an undelayed lead register that is not stepped
+with ``T`` fails the same assertions at step 9.
+
 Properties in simulation
 ************************
 
@@ -646,6 +756,15 @@ support.
        ``f_ctx_count``
      - the wrapper's in-order front end, the lost-to-reset range and the
        controller and DMA state that hold each unreported number
+   * - aperture combiner
+     - ``f_cfg``, ``f_restart``, ``f_next``, ``f_define``, ``f_out_leave``,
+       ``f_model``, ``f_check``, ``f_reset``, ``f_out_next``, ``f_out_last``,
+       ``f_restart_out``, ``f_stage1``, ``f_stage2``, ``f_stage3``,
+       ``f_epoch``, ``f_prev_shift``, ``f_enabled``, ``f_last``, ``f_held``,
+       ``f_diff``, ``f_after``, ``f_prev``, ``f_run``, ``f_current``,
+       ``f_combined``, ``f_entry_num``, ``f_entry_data``
+     - the stage registers, buffer entries, lead registers and output stage
+       of the combiner against the delayed inputs and the model
 
 The order and completeness that ``f_base_*`` and the lost-range invariants
 support are checked in simulation by ``a_record_step`` and
@@ -762,6 +881,15 @@ including the Yosys front end.
      - 6
      - 5 s
      - pass
+   * - ``combine``
+     - pairing by delayed beat number, no beat lost, duplicated or
+       reordered, late and absent events
+     - ``apz_combine`` at two apertures and 8 entries
+     - reset in the first four cycles
+     - k-induction
+     - 3
+     - 475 s
+     - pass
 
 The whole target took 404 s with a load average of about 17 on the eight
 cores, 335 s of it in the record response proof, which is longer than all
@@ -771,6 +899,13 @@ after ten minutes, and a depth of 2 also proves but takes as long. Counting
 the iterations left for limits up to 16, where the earlier form allowed at
 most 2, makes the proof 13% to 18% slower. The two forms took 488 s and
 550 s, and 806 s and 950 s, when run side by side on the loaded machine.
+
+The combiner proof was added later and run alone with ``make formal
+FORMAL_JOBS=combine``, on the same machine under a load average of about 10.
+The whole target was not run again with it. The induction step takes almost
+all of its time. An earlier form of the wrapper with fewer aids proved at
+depth 6 in about ten minutes, and the ``yices`` engine at depth 4 had not
+finished after ten minutes.
 
 The record response proof was checked against two changes in copies of the
 tree. With ``G`` computed for 15 iterations while the limit may be 16 (30

@@ -228,18 +228,16 @@ seed 7). Each netlist run is limited to ``GATE_MEMORY`` and to
 Results
 *******
 
-Both checks ran on the whole-block synthesis (``make synth``) of the RTL
-before the DMA's soft-reset change (Design review, R20) and the iteration
-controller's rewrite, and have not been run on the netlist of the present
-RTL. The decode
-was run with ``make gate-decode``, first on the RTL and then on that netlist.
+Both checks ran on the whole-block synthesis (``make synth``) of the present
+RTL. The decode was run with ``make gate-decode``, first on the RTL and then
+on that netlist.
 Times are wall-clock times on a shared machine with the runs at low priority,
 beside other builds and layout flows.
 
-The netlist of 451,007 cells (96 ``fakeram7_256x34``, 67
-``fakeregfile_128x64`` and 44 ``fakeregfile_64x64``) became 1,145,699 Yosys
-gates, 55,049 of them flip-flops, in an 83 MB file (190 s, 5.6 GB). The
-Verilator build of the netlist took 587 s at 6.2 GB. One build of the RTL
+The netlist of 451,717 cells (96 ``fakeram7_256x34``, 67
+``fakeregfile_128x64`` and 44 ``fakeregfile_64x64``) became 1,150,640 Yosys
+gates, 55,056 of them flip-flops, in an 83 MB file (352 s, 5.7 GB). The
+Verilator build of the netlist took 927 s at 6.2 GB. One build of the RTL
 and one of the netlist ran every case.
 
 .. list-table:: Decode runs (``make gate-decode``)
@@ -254,29 +252,29 @@ and one of the netlist ran every case.
    * - ``clean``
      - 1, 1 and 1 iterations, ``FLAGS`` 0x203 each
      - 7,700, 17,418, 17,691
-     - pass, 3.7 s
-     - pass, 76.3 s
+     - pass, 7.1 s
+     - pass, 64.3 s
    * - ``noisy``
      - 5 iterations 0x203, 8 iterations 0x200, 4 iterations with
        ``OVF_COUNT`` 1 and 0x206, 4 iterations 0x203
      - 3,945, 31,150, 31,423
      - pass, 6.3 s
-     - pass, 70.7 s
+     - pass, 136.2 s
    * - ``m64``
      - 3 and 3 iterations, 0x203 each
      - 10,444, 32,624, 32,897
-     - pass, 6.4 s
-     - pass, 59.5 s
+     - pass, 17.1 s
+     - pass, 128.4 s
    * - ``m32``
      - 1 and 1 iterations, 0x203 each
      - 10,045, 19,093, 19,366
-     - pass, 4.1 s
-     - pass, 45.6 s
+     - pass, 12.2 s
+     - pass, 66.1 s
 
 The netlist ran every case in the same cycles as the RTL, with the same
 records, frame bytes and counters. Each netlist run used 39 MB. The four
-netlist runs took 252 s for 101,377 cycles, about 400 cycles a second,
-beside a CI run. The speed depends on the load of the machine.
+netlist runs took 395 s for 101,377 cycles, about 260 cycles a second,
+beside layout flows and testbench builds. The speed depends on the load of the machine.
 
 An earlier version of the testbench, with the clean case alone, also ran on
 the RTL with the interleaver (``apz_ileave``) replaced by its own synthesized
@@ -292,11 +290,11 @@ This run was not repeated with the present cases.
    * - item
      - result
    * - netlist
-     - ``apz_scppm`` at full size, 451,007 cells, 78 MB
+     - ``apz_scppm`` at full size, 451,717 cells, 78 MB
    * - compile (Icarus 13)
-     - 58 s, 4.9 GB peak
+     - 115 s, 4.9 GB peak
    * - simulation
-     - 563 cycles in 113 s, 1.7 GB peak
+     - 563 cycles in 140 s, 1.7 GB peak
    * - control outputs, port levels, register accesses
      - pass. Every control output known in all 547 cycles out of reset,
        levels, values and errors as specified.

@@ -204,7 +204,7 @@ synthesis and of the routed design, which adds buffers, tap cells and the
 hold repair. Slacks are in ps. Every unit listed had every net routed, no
 global route overflow and no router violation, and no endpoint failed at
 either corner. The run time is the wall time of the flow on the shared
-8-core machine, with two to six threads a flow and other work running, and
+8-core machine, with two to eight threads a flow and other work running, and
 the peak memory is the largest resident size of any step, both as measured
 by ``/usr/bin/time -v`` around ``make pnr``.
 
@@ -230,19 +230,26 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_inner_fetch``      sub-module   14,718 / 15,139  +296.2    +20.4    +24.2    0    28       6.7
 ``apz_iterctl``          whole        17,307 / 19,047  +247.5    +46.9    +33.8    0    46       9.2
 ``apz_chstore``          whole        14,965 / 42,298  +0.4      +92.1    +30.9    0    65       16.5
-``apz_dma``              whole        9,359 / 10,166   +362.2    +57.3    +40.3    0    21       6.2
+``apz_dma``              whole        9,327 / 10,135   +355.6    +50.6    +37.7    0    42       3.7
 ``apz_inner_lanes``      sub-module   25,509 / 27,479  +275.4    +91.8    +46.0    0    29       10.2
+``apz_ileave_qpp``       sub-module   10,380 / 10,208  +174.2    +106.9   +53.4    0    21       5.4
+``apz_outer_siso``       4 engines    33,895 / 36,392  +106.5    +8.2     +4.6     0    102      12.9
+``apz_inner_extjoin``    sub-module   25,638 / 26,719  +312.6    +9.1     +13.8    0    52       10.3
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 
 The hold repair after clock-tree synthesis found no violation in any of
 these units but the encoder, where it buffered 6 endpoints with 6 buffers,
-and the channel store, where it buffered 1,434 endpoints with 2,038 buffers
-(Macro quads and the unit's own clock). Under the earlier 60 ps minimum
+the outer SISO at four engines, where it buffered 178 endpoints with 286
+buffers, the join of the extrinsic tree, where it buffered 13 endpoints with
+13 buffers, and the channel store, where it buffered 1,434 endpoints with 2,038
+buffers (Macro quads and the unit's own clock). Under the earlier 60 ps minimum
 delays it had buffered 1,381 endpoints with 1,297 buffers in the iteration
 controller, 667 with 270 in the channel fetch, 234 with 333 in the DMA and
 117 with 318 in the encoder. The worst hold slacks at BC of the extrinsic
 memory bank (+1.0 ps) and of the encoder (+2.4 ps) are at address pins of
-their register-file macros. The worst setup slack of the channel store
+their register-file macros, and that of the outer SISO at four engines
+(+4.6 ps), which has 12 register-file macros, at a data pin of a
+window-store macro. The worst setup slack of the channel store
 (+0.4 ps at WC) is at a register of the read symbol.
 
 The iteration controller's first run was killed by the out-of-memory
@@ -262,38 +269,56 @@ the package give equal Yosys cell counts, cell by cell, in every unit they
 touch, and eqy also proved those changes equivalent in the address
 generator and the DMA.
 
-These units were laid out with the earlier constraints, whose minimum delays
-added a fixed 60 ps of insertion delay on ``i_clk`` (Flow and constraints),
-and have not been laid out again under the present ones, for time:
+Three later cleanups were proved equivalent to the text before them with
+eqy. Both sides were read by ``read_slang`` and prepared with ``prep`` and
+``memory_map``, and every partition was proved with the SymbiYosys strategy
+(``smtbmc`` with Yices in prove mode, k-induction of depth 5):
+
+==========================  ============================================  ==========  ==========
+change                      design as read                                partitions  result
+==========================  ============================================  ==========  ==========
+one DMA response pair       ``apz_dma_resp`` with ``-D SYNTHESIS``        128         equivalent
+DMA error event             ``apz_dma`` flattened, with ``-D SYNTHESIS``  1,844       equivalent
+controller history rename   ``apz_iterctl`` with ``-U SYNTHESIS``         317         equivalent
+==========================  ============================================  ==========  ==========
+
+The controller was read with its assertions, because the renamed register
+feeds only an assertion, whose condition eqy compares like an output. Its
+decision buffers were a black box of the same text on both sides. The
+partitions that read the live response pair of the DMA take in its logic
+(``amend``), because the two response pairs and the error event agree only
+through the relation between the pairs, which a cut at the live pair loses.
+Each proof was also run against a faulted copy and failed there: the
+registered datapath reset tied high, the event taken from the datapath pair,
+and one bit of the history register inverted.
+
+The SAT strategy of the earlier proofs was not used. With Yosys 0.69 it
+proves every partition that contains a register, because the undefined
+initial state that it sets contradicts the defined values it requires of the
+register's arbitrary initial value, and it found a register of a signal
+equivalent to a register of its inverse. The earlier proofs above therefore
+hold for their combinational partitions only, and they have not been run
+again with the SymbiYosys strategy.
+
+The lane group of the extrinsic tree was laid out with the earlier
+constraints, whose minimum delays added a fixed 60 ps of insertion delay on
+``i_clk`` (Flow and constraints), and has not been laid out again under the
+present ones, for time:
 
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes  peak GB
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 ``apz_inner_extgroup``   sub-module   22,277 / 23,997  +299.1    +37.9    +45.4    0    54       7.9
-``apz_inner_extjoin``    sub-module   25,694 / 30,459  +371.8    +46.6    +23.2    0    47       10.1
-``apz_outer_siso``       4 engines    32,696 / 37,209  +87.7     +29.7    +0.9     0    84       12.6
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 
-The outer SISO at four engines also has 12 register-file macros, and its
-worst hold at BC (+0.9 ps) is at a data pin of a window-store macro. Its
-hold repair after clock-tree synthesis buffered 484 endpoints with 2,348
-buffers. In the lane group and join of the extrinsic tree it buffered 410
-endpoints with 1,028 buffers and 787 with 3,718.
-
-The address generator of the extrinsic memory was laid out with minimum
-delays of 30 ps and -10 ps on the ideal edge and the same maximum delays,
-and has not been laid out again, for time:
-
-=======================  ===========  ===============  ========  =======  =======  ===  =======
-unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes
-=======================  ===========  ===============  ========  =======  =======  ===  =======
-``apz_ileave_qpp``       sub-module   10,380 / 10,216  +151.8    +36.6    +31.6    0    79
-=======================  ===========  ===============  ========  =======  =======  ===  =======
+Its hold repair after clock-tree synthesis buffered 410 endpoints with 1,028
+buffers.
 
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
-of the tree, with ``SYN_CORES=6`` for the channel store, the iteration
+of the tree, with ``SYN_CORES=8`` for the address generator and the join of
+the extrinsic tree, ``SYN_CORES=6`` for the channel store, the iteration
 controller, the channel fetch, the lane datapath, the outer SISO and the
-lane group and join of the extrinsic tree and ``SYN_CORES=2`` for the rest.
+lane group of the extrinsic tree and ``SYN_CORES=2`` for the rest.
 The outer SISO ran with ``DEFINES=APZ_N_OUTER=4``. The extrinsic join ran
 with ``SDC=syn/internal.sdc``, as explained above. The file list is
 ``rtl/apz_ctrl.f`` for the job manager and the register block,

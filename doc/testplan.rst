@@ -208,13 +208,13 @@ Tests
      - Simultaneous requests
      - passes
    * - ``test-top-mix-loopback-31``, ``-32``, ``-33`` and 22 seeds from 100 to 137
-     - A sequence of eight jobs, one for every PPM order and rate, drawn from the seed: the orders in random order, the two rates of an order one after the other, each job with its own iteration limit (1 to 4), early stopping, LLR scale (1.0 to 6.0), erasure metric and encoder pulse count (1 to 4). User frames go through the encoder and the loopback, with ``ENC_CTRL`` written for each job once the last frame of the job before has been taken, so M and rate change from one codeword to the next while the earlier ones decode. The first job of an order takes two codewords, because the first codeword after a sync restart is committed at the marker after it. Write data stalls of up to 8,000 cycles, response and address stalls and new ready rates and response delays come at random times. Software runs on ``o_irq``, or polls while the interrupts it needs are masked: it acknowledges ``IRQ_STATUS``, pushes the next job whenever the queue has room, writes the head job's thresholds into its order's fields of ``SYNC_ACQ`` and ``SYNC_LOCK``, reads the ring of 2 to 4 entries, and now and then writes a random ``IRQ_ENABLE`` and reads ``STATUS``. A soft reset comes at a random point once the input is idle, after three to six records with data. The job that waited at the reset then takes its frames from the first one (a job of one codeword is flushed or skipped there, so that a job of two follows the restart). The jobs ahead of it from the first one whose frames were not all sent and reported by the release then run again at the end. They include those whose frames were lost, the job that the reset ended before it took a codeword and the skipped job. A record whose response returns after the release does not count as reported, because it is written again as lost to reset. A second soft reset comes in the same way once a number of frames drawn from the seed (from one to all of them) has been sent for the jobs that run again, or for the last job of the sequence when none runs again, so that it can cut into their codewords in flight. The jobs that the second reset leaves undecoded run again at the end in their turn, the copies of a copy included, and these last runs are not cut by a further reset. Every ``IRQ_STATUS`` read is checked against ``o_irq`` in its access phase, and every ``STATUS`` read for reserved bits, ``HALTED`` and ``SOFT_BUSY`` outside a reset. The records are contiguous and in ring order through the wraps, and software reads each once. Every record with data is the next frame sent, past only frames that a soft reset cut off, and matches the model under its own job byte for byte. Each of the eight orders and rates, and each job of the seed's sequence through itself or a copy run at the end, has at least one such record. Lost-to-reset records appear only below ``LOST_UPTO`` of a reset released before them. At the end ``CNT_RECORDS``, ``RING_WR_IDX``, ``NEXT_SEQ``, ``OLDEST_SEQ``, ``JOB_STATUS`` and ``STATUS`` are as the records give, nothing is dropped, no loss of lock is counted, ``CNT_LOCK`` lies between the locks the records need and the sync restarts, and ``CNT_GOOD``, ``CNT_FAILED`` and ``CNT_ENC_FRAMES`` lie within the bounds that the lost codewords leave. ``CNT_OVF_CW`` lies between the records that carry ``OVERFLOW`` and those plus the frames without a record that overflow in the model. The four ECC counters, ``CNT_WDOG``, ``CNT_AXI_ERR`` and ``CNT_BRESP_TIMEOUT`` read 0, and so does ``CNT_ENC_FRAMES`` on the slot input. Over every ``IRQ_STATUS`` read of the run, the last one included, ``RECORD``, ``JOB_END``, ``LOCK`` and ``SOFT_DONE`` are seen, and ``JOB_REJECT``, ``LOSS``, ``DROP``, ``ECC_SEC``, ``ECC_DED``, ``AXI_ERR``, ``TIMEOUT``, ``WDOG_STUCK`` and ``ENC_LEN_ERR`` never are. ``JOB_END`` is found set after an acknowledgement at least once and no more often than jobs were pushed. Every address carries ``AWID`` 0, ``AWCACHE`` 0011 and ``AWPROT`` 0. No burst is raised into an entry, and no write beat of it is accepted ahead of its address, while the ring is full under the last ``RING_RD_IDX`` written before that cycle. From the fourth cycle after the soft-reset write no new burst starts and every write beat first offered has its strobes cleared. The datapath reset lasts 4 cycles with AWVALID, WVALID and ``o_data_tready`` low, and a ``STATUS`` read issued behind the write shows ``SOFT_BUSY``. The frames sent between one reset and the next without a record are as many as the lost-to-reset records of the later one, plus at most one provisional codeword and the frames that the ingest did not take whole (cut by the stop of the slot input, or not yet counted in ``CNT_ENC_FRAMES`` through the loopback). The first bursts after the release are the 2-beat status bursts of the lost-to-reset records, one for each. A second status write into one entry is accepted only as the lost-to-reset record of the same ``SEQ``, behind a first write whose response returned after the release of the first reset following its address. Software acknowledges ``IRQ_STATUS`` and reads ``NEXT_SEQ`` and ``JOB_STATUS`` just ahead of the soft-reset write. When ``LOST_UPTO`` equals that ``NEXT_SEQ``, the head job ends at the reset (``LAST_END`` 3, ``LAST_JOB`` its id, one job fewer, ``JOB_END`` set), and with the queue empty ``JOB_STATUS`` keeps its value and ``JOB_END`` stays clear. Every ``JOB_STATUS`` read gives ``LAST_END`` 0 for a job that ended by its count, 1 for the flushed job and 3 for the job ended by the reset. Some ``STATUS`` reads are placed between reads of ``NEXT_SEQ`` and ``OLDEST_SEQ`` and around a ``JOB_STATUS`` read. ``JOB_ACTIVE`` must agree with ``JOB_STATUS.COUNT`` when both ``STATUS`` reads show the same bit, and ``BUSY`` must read 0 when the sequence numbers are equal and unchanged on both sides.
+     - A sequence of eight jobs, one for every PPM order and rate, drawn from the seed: the orders in random order, the two rates of an order one after the other, each job with its own iteration limit (1 to 4), early stopping, LLR scale (1.0 to 6.0), erasure metric and encoder pulse count (1 to 4). User frames go through the encoder and the loopback, with ``ENC_CTRL`` written for each job once the last frame of the job before has been taken, so M and rate change from one codeword to the next while the earlier ones decode. The first job of an order takes two codewords, because the first codeword after a sync restart is committed at the marker after it. Write data stalls of up to 8,000 cycles, response and address stalls and new ready rates and response delays come at random times. Software runs on ``o_irq``, or polls while the interrupts it needs are masked: it acknowledges ``IRQ_STATUS``, pushes the next job whenever the queue has room, writes the head job's thresholds into its order's fields of ``SYNC_ACQ`` and ``SYNC_LOCK``, reads the ring of 2 to 4 entries, and now and then writes a random ``IRQ_ENABLE`` and reads ``STATUS``. A soft reset comes at a random point once the input is idle, after three to six records with data. The job that waited at the reset then takes its frames from the first one (a job of one codeword is flushed or skipped there, so that a job of two follows the restart). The jobs ahead of it from the first one whose frames were not all sent and reported by the release then run again at the end. They include those whose frames were lost, the job that the reset ended before it took a codeword and the skipped job. A record whose response returns after the release does not count as reported, because it is written again as lost to reset. A second soft reset comes in the same way once a number of frames drawn from the seed (from one to all of them) has been sent for the jobs that run again, or for the last job of the sequence when none runs again, so that it can cut into their codewords in flight. On about half the seeds a third soft reset follows in the same way among the jobs that the second leaves undecoded. It is drawn apart from the other draws, so the run up to the second reset is the same with or without it. The jobs that the last reset leaves undecoded run again at the end in their turn, the copies of a copy included, and these last runs are not cut by a further reset. The run prints how many soft resets it made, which of them came after frames had been sent for jobs that the reset before left undecoded, and whether a reset came among the reruns of jobs left undecoded by a reset that itself came among reruns. The runs named in ``TOP_MIX_CHAIN`` fail when they do not reach that case. Every ``IRQ_STATUS`` read is checked against ``o_irq`` in its access phase, and every ``STATUS`` read for reserved bits, ``HALTED`` and ``SOFT_BUSY`` outside a reset. The records are contiguous and in ring order through the wraps, and software reads each once. Every record with data is the next frame sent, past only frames that a soft reset cut off, and matches the model under its own job byte for byte. Each of the eight orders and rates, and each job of the seed's sequence through itself or a copy run at the end, has at least one such record. Lost-to-reset records appear only below ``LOST_UPTO`` of a reset released before them. At the end ``CNT_RECORDS``, ``RING_WR_IDX``, ``NEXT_SEQ``, ``OLDEST_SEQ``, ``JOB_STATUS`` and ``STATUS`` are as the records give, nothing is dropped, no loss of lock is counted, ``CNT_LOCK`` lies between the locks the records need and the sync restarts, and ``CNT_GOOD``, ``CNT_FAILED`` and ``CNT_ENC_FRAMES`` lie within the bounds that the lost codewords leave. ``CNT_OVF_CW`` lies between the records that carry ``OVERFLOW`` and those plus the frames without a record that overflow in the model. The four ECC counters, ``CNT_WDOG``, ``CNT_AXI_ERR`` and ``CNT_BRESP_TIMEOUT`` read 0, and so does ``CNT_ENC_FRAMES`` on the slot input. Over every ``IRQ_STATUS`` read of the run, the last one included, ``RECORD``, ``JOB_END``, ``LOCK`` and ``SOFT_DONE`` are seen, and ``JOB_REJECT``, ``LOSS``, ``DROP``, ``ECC_SEC``, ``ECC_DED``, ``AXI_ERR``, ``TIMEOUT``, ``WDOG_STUCK`` and ``ENC_LEN_ERR`` never are. ``JOB_END`` is found set after an acknowledgement at least once and no more often than jobs were pushed. Every address carries ``AWID`` 0, ``AWCACHE`` 0011 and ``AWPROT`` 0. No burst is raised into an entry, and no write beat of it is accepted ahead of its address, while the ring is full under the last ``RING_RD_IDX`` written before that cycle. From the fourth cycle after the soft-reset write no new burst starts and every write beat first offered has its strobes cleared. The datapath reset lasts 4 cycles with AWVALID, WVALID and ``o_data_tready`` low, and a ``STATUS`` read issued behind the write shows ``SOFT_BUSY``. The frames sent between one reset and the next without a record are as many as the lost-to-reset records of the later one, plus at most one provisional codeword and the frames that the ingest did not take whole (cut by the stop of the slot input, or not yet counted in ``CNT_ENC_FRAMES`` through the loopback). The first bursts after the release are the 2-beat status bursts of the lost-to-reset records, one for each. A second status write into one entry is accepted only as the lost-to-reset record of the same ``SEQ``, behind a first write whose response returned after the release of the first reset following its address. Software acknowledges ``IRQ_STATUS`` and reads ``NEXT_SEQ`` and ``JOB_STATUS`` just ahead of the soft-reset write. When ``LOST_UPTO`` equals that ``NEXT_SEQ``, the head job ends at the reset (``LAST_END`` 3, ``LAST_JOB`` its id, one job fewer, ``JOB_END`` set), and with the queue empty ``JOB_STATUS`` keeps its value and ``JOB_END`` stays clear. Every ``JOB_STATUS`` read gives ``LAST_END`` 0 for a job that ended by its count, 1 for the flushed job and 3 for the job ended by the reset. Some ``STATUS`` reads are placed between reads of ``NEXT_SEQ`` and ``OLDEST_SEQ`` and around a ``JOB_STATUS`` read. ``JOB_ACTIVE`` must agree with ``JOB_STATUS.COUNT`` when both ``STATUS`` reads show the same bit, and ``BUSY`` must read 0 when the sequence numbers are equal and unchanged on both sides.
      - M or rate change between jobs with codewords in flight, under AXI stalls, interrupts, ring wrap and soft resets
-     - passes on seeds 31 to 33 (163,500 to 180,500 cycles a run) and on the 22 further seeds (Random mix on further seeds). Over these and the other seeds of ``make mix-seeds``, write beats were first offered during a drain, with strobes cleared, on seeds 103, 112, 115 and 135 only.
+     - passes on all 25 seeds on the present RTL, in 155,000 to 302,000 cycles a run (Random mix on further seeds). Fourteen runs make a third soft reset (seeds 100, 103, 104, 107, 109, 111, 114, 115, 119, 126, 131, 133, 135 and 137), and in each the second reset came among the jobs that the first left undecoded and the third among those that the second left undecoded. In the other eleven the second reset came among the jobs that the first left undecoded. Over these and the other seeds of ``make mix-seeds``, write beats were first offered during a drain, with strobes cleared, on seeds 103, 112, 115 and 135 only.
    * - ``test-top-mix-slot-31``, ``-32``, ``-33`` and 22 seeds from 100 to 137
      - As ``test-top-mix-loopback-*`` on the slot input, with frames from the model's Poisson channel (clean, decodable after several iterations, or failing at the limit, with clean markers) under the nominal SCALE and ERASE, limits of 3 or 4 (up to 5 at M = 64 and 128), stalls a quarter as long, and valid gaps of 45% of the cycles at M = 16 down to 15% at M = 128. The slot input is not back-pressured, so a frame also waits until ``NEXT_SEQ`` less the records written is at most two (one behind a codeword that waits for VERIFY), and no codeword is dropped.
      - M or rate change between jobs on the slot input, under AXI stalls, interrupts, ring wrap and soft resets
-     - passes on seeds 31 to 33 (181,000 to 213,500 cycles a run) and on the 22 further seeds (Random mix on further seeds). No write beat was first offered during a drain on any of these seeds or the other seeds of ``make mix-seeds``.
+     - passes on all 25 seeds on the present RTL, in 181,500 to 294,000 cycles a run (Random mix on further seeds). Eight runs make a third soft reset (seeds 31, 104, 107, 109, 115, 122, 126 and 134), each among the jobs that the second left undecoded after the second came among those of the first, and in the other 17 the second reset came among the jobs that the first left undecoded. No write beat was first offered during a drain on any of these seeds or the other seeds of ``make mix-seeds``.
    * - ``test-top-drop-order``
      - Two clean M = 64 frames of a job with a fixed 8 iterations, a 100-cycle input gap behind them, and two M = 32 frames of a job of two codewords. The first M = 32 codeword waits for VERIFY in the third channel buffer, so the second is dropped whole (``CNT_DROP_CW`` 1, ``CNT_DROP_BEAT`` one codeword, ``NEXT_SEQ`` 3). Once the M = 64 records are written, three M = 16 frames of a job of two codewords follow from the expected M = 32 position. The marker misses there, and FLYWHEEL takes the codeword at the old position for the M = 32 job, whose record matches the model's M = 32 decode of those beats and which ends that job. The M = 16 search starts behind that codeword, so the third M = 16 frame's codeword is provisional when the input ends: 20,000 cycles later there are four records, ``NEXT_SEQ`` 4, ``JOB_ACCEPTED`` 0 and ``STATUS.SYNC`` at VERIFY. A fourth M = 16 frame commits it, and both M = 16 records match the model. ``CNT_LOCK`` is 3 and no loss of lock is counted.
      - Codeword dropped before an order change, the last codeword of a stream, an input gap at an order change
@@ -339,6 +339,10 @@ Tests
      - At M = 16 on the slot input in groups of three frames, with sync restarted between groups by a switch to the loopback and back while the input is idle, so that the first frame of every group is provisional. The cycle of its commit is found from ``NEXT_SEQ`` reads on three groups, each at another phase. It must be the fourth cycle after the last beat of the next marker. ``CTRL.LOOPBACK`` is then set in that cycle, two cycles before it and three cycles before it. The first two leave the provisional codeword accepted and decoded as the model. With the switch in the commit cycle, the codeword behind it was checked before the switch acted and is accepted as well and reported ``SYNC_LOST`` without a decode. Two cycles earlier it is not accepted, and three cycles earlier the provisional codeword takes no sequence number either. Sync is in SEARCH after each switch, ``IRQ_STATUS.LOSS`` stays 0 and every record matches the model.
      - ``CTRL.LOOPBACK`` switched in the commit cycle of a provisional codeword
      - passes (822 checks)
+   * - ``test-top-flush-provisional``
+     - At M = 16 on the slot input in groups of three frames, with sync restarted between groups as in ``test-top-loopback-commit``, so that the first frame of every group is provisional. Every job has a count of 0 and settings of its own, so each record shows its job. On the first group the provisional commit must lie within the bracket of ``NEXT_SEQ`` reads, at the fourth cycle after the last beat of the next marker. In each later group ``JOB_CMD`` is written with ``FLUSH`` and ``PUSH``, the next job staged, with its access phase in the commit cycle of the provisional codeword and one, two and three cycles before it. The flush ends the head job and acceptance stays off for at least the cycle after the write. In the commit cycle the codeword is accepted by the flushed job and decoded under its settings. One cycle earlier its commit falls in that gap, so it is discarded, and the codeword behind it, whose first beat is checked in the commit cycle, is not accepted either. Two and three cycles earlier the new job may already accept in the commit cycle, but the flushed job's descriptor fell while the codeword waited for VERIFY, so it is discarded without a record or sequence number. Whether the new job takes the codeword behind depends on the length of the gap between the jobs, which the interface specification gives only as at least one cycle, so its outcomes in the three other placements must agree with one gap length, which the test reports. After each write there is no ``PSLVERR``, ``JOB_STATUS`` shows the flushed job ended by flush and the pushed job at the head, ``IRQ_STATUS.JOB_END`` is set without ``JOB_REJECT`` and sync is in LOCK. ``NEXT_SEQ`` and ``JOB_ACCEPTED`` give the codewords of each job, every record matches the model under its own job, nothing is dropped and ``CNT_LOCK`` counts one lock a group.
+     - ``JOB_CMD`` with ``FLUSH`` and ``PUSH`` next to the commit of a provisional codeword
+     - passes (637 checks). The provisional codeword is kept by the flushed job in the commit cycle and discarded from one cycle before it, and the codeword behind it is taken as with acceptance off for one cycle between the jobs.
    * - ``test-top-bresp-write``
      - At M = 16 with ``BRESP_TIMEOUT`` at 300, the write beats of a status burst are let through one at a time and its response is withheld. A write of 3,000 one cycle before the last beat is accepted holds the burst to the new limit: no timeout 600 cycles after the beat, and the response then returns and the record is written. A write of 3,000 in the cycle of the last beat of the next record's status burst holds it to the old limit. A write of 0 a hundred cycles later stops the check, so no timeout is raised 600 cycles after the beat, and 300 written again raises the timeout at once (``CNT_BRESP_TIMEOUT`` 1, ``STATUS.HALTED``, ``IRQ_STATUS.TIMEOUT``).
      - ``BRESP_TIMEOUT`` write in the cycle of a burst's last W beat
@@ -697,8 +701,8 @@ counts follow from the fixed seeds and do not change from run to run.
      - 34, 34
      - 2
    * - ``test-top-mix-slot-31``
-     - 997,920
-     - 33, 33
+     - 1,179,360
+     - 39, 39
      - 0
    * - ``test-top-mix-slot-32``
      - 1,098,380
@@ -1009,48 +1013,48 @@ counts follow from the fixed seeds and do not change from run to run.
      - 19, 19
      - 0
    * - ``test-top-mix-loopback-100``
-     - 756,000
-     - 25, 25
+     - 846,720
+     - 28, 28
      - 0
    * - ``test-top-mix-loopback-101``
      - 1,152,352
      - 38, 37
      - 3
    * - ``test-top-mix-loopback-103``
-     - 798,707
-     - 26, 26
-     - 1
+     - 1,134,735
+     - 37, 37
+     - 2
    * - ``test-top-mix-loopback-104``
-     - 473,824
-     - 16, 15
+     - 564,544
+     - 19, 18
      - 1
    * - ``test-top-mix-loopback-107``
-     - 941,202
-     - 31, 30
-     - 2
+     - 1,423,440
+     - 47, 45
+     - 4
    * - ``test-top-mix-loopback-109``
-     - 535,848
-     - 18, 17
-     - 1
+     - 724,876
+     - 24, 23
+     - 2
    * - ``test-top-mix-loopback-110``
      - 983,904
      - 33, 32
      - 1
    * - ``test-top-mix-loopback-111``
-     - 845,072
-     - 28, 26
-     - 3
+     - 1,101,363
+     - 36, 34
+     - 4
    * - ``test-top-mix-loopback-114``
-     - 1,074,768
-     - 36, 35
+     - 1,165,488
+     - 39, 38
      - 1
    * - ``test-top-mix-loopback-115``
-     - 514,080
-     - 17, 17
+     - 574,560
+     - 19, 19
      - 0
    * - ``test-top-mix-loopback-119``
-     - 1,012,752
-     - 34, 32
+     - 1,073,232
+     - 36, 34
      - 2
    * - ``test-top-mix-loopback-120``
      - 479,168
@@ -1065,37 +1069,37 @@ counts follow from the fixed seeds and do not change from run to run.
      - 23, 23
      - 0
    * - ``test-top-mix-loopback-126``
-     - 1,131,894
-     - 37, 37
+     - 1,222,614
+     - 40, 40
      - 1
    * - ``test-top-mix-loopback-127``
      - 538,440
      - 18, 17
      - 1
    * - ``test-top-mix-loopback-131``
-     - 851,375
-     - 28, 28
-     - 1
+     - 1,330,063
+     - 44, 43
+     - 2
    * - ``test-top-mix-loopback-132``
      - 940,932
      - 31, 31
      - 1
    * - ``test-top-mix-loopback-133``
-     - 1,313,808
-     - 44, 42
-     - 3
+     - 1,847,264
+     - 62, 59
+     - 5
    * - ``test-top-mix-loopback-134``
      - 1,062,984
      - 35, 34
      - 3
    * - ``test-top-mix-loopback-135``
-     - 738,490
-     - 24, 24
-     - 1
+     - 818,154
+     - 27, 26
+     - 2
    * - ``test-top-mix-loopback-137``
-     - 1,163,304
-     - 38, 38
-     - 1
+     - 1,614,176
+     - 53, 52
+     - 3
    * - ``test-top-mix-slot-100``
      - 1,330,560
      - 44, 44
@@ -1109,17 +1113,17 @@ counts follow from the fixed seeds and do not change from run to run.
      - 38, 37
      - 1
    * - ``test-top-mix-slot-104``
-     - 1,150,086
-     - 38, 38
-     - 1
-   * - ``test-top-mix-slot-107``
-     - 1,286,760
-     - 42, 42
+     - 1,343,370
+     - 44, 44
      - 2
+   * - ``test-top-mix-slot-107``
+     - 1,473,600
+     - 48, 48
+     - 3
    * - ``test-top-mix-slot-109``
-     - 1,082,864
-     - 36, 35
-     - 1
+     - 1,234,064
+     - 41, 40
+     - 2
    * - ``test-top-mix-slot-110``
      - 1,769,832
      - 59, 58
@@ -1133,9 +1137,9 @@ counts follow from the fixed seeds and do not change from run to run.
      - 46, 44
      - 2
    * - ``test-top-mix-slot-115``
-     - 1,137,408
-     - 38, 37
-     - 1
+     - 1,310,504
+     - 44, 42
+     - 2
    * - ``test-top-mix-slot-119``
      - 1,149,120
      - 38, 38
@@ -1149,12 +1153,12 @@ counts follow from the fixed seeds and do not change from run to run.
      - 39, 38
      - 1
    * - ``test-top-mix-slot-122``
-     - 1,270,080
-     - 42, 42
-     - 0
+     - 1,349,056
+     - 45, 44
+     - 1
    * - ``test-top-mix-slot-126``
-     - 1,149,120
-     - 38, 38
+     - 1,391,040
+     - 46, 46
      - 0
    * - ``test-top-mix-slot-127``
      - 1,088,640
@@ -1173,8 +1177,8 @@ counts follow from the fixed seeds and do not change from run to run.
      - 35, 35
      - 0
    * - ``test-top-mix-slot-134``
-     - 846,720
-     - 28, 28
+     - 1,179,360
+     - 39, 39
      - 1
    * - ``test-top-mix-slot-135``
      - 1,058,400
@@ -1223,6 +1227,10 @@ counts follow from the fixed seeds and do not change from run to run.
    * - ``test-top-loopback-commit``
      - 423,360
      - 14, 14
+     - 0
+   * - ``test-top-flush-provisional``
+     - 332,640
+     - 11, 11
      - 0
    * - ``test-top-ring-first``
      - 272,160
@@ -1878,19 +1886,28 @@ simulation time in seconds, without the build.
      - 203
      - 5
 
+``test-top-flush-provisional`` joined the suite after that run. Run alone
+(``make test-top-flush-provisional``) it passes with 637 checks in 10 s. The
+random mix has also made a third soft reset on some seeds since that run, so
+the checks and times of its runs above predate it (Random mix on further
+seeds).
+
 The faults, fault-mix, fault-change, erased-limit and sync-loss tests also
 passed on seeds 12, 13 and 14 (``+seed=`` and ``+verilator+seed+`` set alike)
 with their own make targets, and these seeds are not in the suite.
 
-``test-top-mix-slot-31`` compares 997,920 extrinsics in 33 passes of each
+``test-top-mix-slot-31`` compares 1,179,360 extrinsics in 39 passes of each
 SISO. Paced, the first frame of the M = 16 rate 2/3 job waits for the records
 of the codewords before it, and the first soft reset comes with five frames
 sent and all five reported. That job is at the head without a codeword, so it
 ends at the reset, and it runs again at the end with two codewords. The second
 soft reset comes once both frames of that copy have been sent and before
-either has a record, so the copy runs again with two new frames, and 13
-codewords are decoded. With the first soft reset alone the run compared
-1,028,160 extrinsics in 34 passes of 13 codewords. Before the mix test ran
+either has a record, so the copy runs again. The third comes once the first
+frame of that second copy has been sent and before the ingest has taken it
+whole, so both copies run again with two new frames each, and 15 codewords
+are decoded. With the first two soft resets alone the run compared 997,920
+extrinsics in 33 passes of 13 codewords, and with the first alone 1,028,160
+in 34 passes of 13 codewords. Before the mix test ran
 such a job again, the run compared
 937,440 extrinsics in 31 passes of 11 codewords (the last run of ``.ci/run``)
 and decoded no codeword at M = 16 and rate 2/3. Earlier still, before the mix
@@ -1916,25 +1933,31 @@ its log in ``build/logs``. The 80 runs share the ``JOBS`` job slots, and the
 slot-input runs start first because they take longer. Their coverage data are
 written to ``build/mix-seeds`` and not to the suite's data, so ``make
 coverage`` counts the suite's runs only. The target prints the seeds run,
-passed and failed for each path, names the log of every failing seed and fails
-when any seed fails or leaves no result.
+passed and failed for each path, with the runs that made three soft resets
+and those that reached a reset among the reruns of reruns, names the log of
+every failing seed and fails when any seed fails or leaves no result.
 
 A seed that fails here is added to ``TOP_MIX_SEEDS``, and so to CI on both
 paths, once it passes. A seed that still fails on a path is added to the suite
 as its own ``test-top-mix-<path>-<seed>`` target and listed as a known issue.
 
-The last run of ``make JOBS=2 mix-seeds`` took 1,003 s with two runs at
-once, beside the layout flows and other builds, on the RTL before the DMA's
-soft-reset change (Design review, R20). It was made
-with every check that the test's row in `Tests`_ lists, with both soft resets
-of a run, the runs again of the jobs that each reset left undecoded and the
-check that every order and rate and every job of the sequence has a record
-with data among them. Every run passed with no extrinsic mismatch, and a run
-took 60 to 85 MB. In every run the second soft reset came with at least one
-frame sent since the first reset and still without a record, and in 36 of the
-40 loopback runs and 23 of the 40 slot-input runs it also left lost-to-reset
-records. The extrinsic counts of the 50 runs of CI are given in
-`Extrinsic comparison`_.
+The last run of ``make JOBS=3 mix-seeds`` took 1,263 s with three runs at
+once, beside other builds and test runs, on the present RTL, which has the
+DMA's soft-reset change (Design review, R20). It was made with every check
+that the test's row in `Tests`_ lists, with two or three soft resets a run,
+the runs again of the jobs that each reset left undecoded and the check that
+every order and rate and every job of the sequence has a record with data
+among them. Every run passed with no extrinsic mismatch, and a run took 60 to
+103 MB. In every run the second soft reset came with at least one frame sent
+since the first reset and still without a record, and in 36 of the 40
+loopback runs and 23 of the 40 slot-input runs it also left lost-to-reset
+records. In every run it came after frames of the jobs that the first reset
+left undecoded had been sent. A third soft reset came in 21 loopback runs and
+18 slot-input runs, in each after frames of the jobs that the second reset
+left undecoded had been sent and with at least one frame sent since the second
+reset and still without a record. It left lost-to-reset records in 13 and 9
+of them. The 50 runs of CI, rerun on the same RTL, all passed as well, and
+their extrinsic counts are given in `Extrinsic comparison`_.
 Write beats were first offered during a drain on four loopback seeds (103,
 112, 115 and 135) and on no slot-input seed, so the cleared strobes are
 checked in the mix on those four only.
@@ -1959,20 +1982,23 @@ input).
      - seeds
      - passed
      - failed
+     - three soft resets
      - time a run
      - cycles a run
    * - slot input
      - 40
      - 40
      - 0
-     - 22 to 35 s
-     - 181,500 to 266,000
+     - 18
+     - 35 to 76 s
+     - 181,500 to 357,000
    * - loopback
      - 40
      - 40
      - 0
-     - 19 to 32 s
-     - 149,500 to 239,500
+     - 21
+     - 32 to 66 s
+     - 149,500 to 302,000
 
 An earlier run, made before the ingest dropped the unused correlator restart
 arm and before the mix test's slot input was paced by the codewords still
@@ -2011,6 +2037,178 @@ both rates, against the model configured alike, and ``test-top-overflow-nz2``
 and ``test-top-overflow-nz8`` run the overflow test at M = 16 in them. They are
 compiled without C++ optimization, because each runs two short tests.
 
+Aperture combiner testbench
+***************************
+
+``test-combine`` runs ``apz_combine`` alone, driven through its ports, against
+the combiner of the C reference model. The model is written from the interface
+specification, section "Aperture combining", and states the emission rule as
+the specification gives it: a combined beat leaves in the first cycle in which
+its condition holds and the beat before it has left, and it reaches the ingest
+``COMBINE_LAT`` cycles later. Every beat that an input takes goes to the model
+with its cycle, so the model gives each combined beat its cycle as well as its
+contents.
+
+In every cycle the testbench checks:
+
+* every bit of ``o_ap_tready`` high out of reset and low in reset;
+* ``o_valid`` exactly in the cycles in which the model has a combined beat
+  reach the ingest, and then the beat number, the 16 counts and the erased
+  lanes of every aperture and the absent flags, bit for bit (a combined beat
+  due in a reset cycle is dropped by the model and the output is not compared
+  then, because the ingest takes nothing in reset);
+* the event outputs against bounds from the model: a late beat taken in
+  cycle ``c`` must have pulsed ``o_ev_late`` by ``c + COMBINE_LAT + 1``, and
+  one that a datapath reset discards must never pulse it, and
+  the absence and the absent run of a combined beat that reaches the ingest
+  in cycle ``o`` pulse ``o_ev_absent`` and ``o_ev_absent_run`` in ``o`` or
+  ``o + 1``, which is one cycle ahead of the register bounds of the interface
+  specification;
+* ``o_absent_now`` equal to the absent flags of the last combined beat that
+  reached the ingest, from that cycle or the next, and 0 after a reset. After
+  a restart in cycle ``R`` it may read 0 once the last combined beat before
+  the restart has reached the ingest, and it must from ``R + COMBINE_LAT + 2``
+  on, until a new combined beat reaches the ingest. The interface
+  specification gives no latency for this clear, and the ingest acts on the
+  restart in ``R + COMBINE_LAT + 1``.
+
+After each phase of a test the inputs stop until the model has no combined
+beat left, and the event counts are compared with the model's totals.
+
+Each aperture presents beats on its own pattern: valid with a given
+probability, valid on alternate cycles, or stopped. Its beat numbers follow on
+from its last beat unless the test makes them jump, and data and erasure masks
+are random. To set the arrival skew, an aperture holds back a beat whose
+undelayed number would lead the model's next combined beat by more than a
+limit, 31 beats where the skew is to reach the largest that forces nothing and
+40 where beats are to be forced. In ``skew`` a beat 32 ahead is let through in
+a cycle in which every other enabled aperture holds the next combined beat or
+presents it, which is the largest arrival skew that leaves no aperture
+absent. In the restart and reset tests the settings
+inputs take random values in every cycle without a restart or reset, which the
+combiner must ignore, and every enabled aperture that is not stopped presents
+a beat in the first cycle after each restart and reset.
+
+The testbench is built with ``N_APERTURE`` 4, 2 and 1 and runs on seed 1, 2
+and 3 in those builds. The tests ``silent``, ``alternate`` and ``stop`` need a
+second aperture and do not run at 1. The model counts the cases that its beats
+reach (stored, each kind of late beat including a number still held, each
+reason for leaving, a beat complete in the cycle that the 32-beat rule also
+lets it leave, lane shift
+with and without the held beat, wrap, jump, timebase set by several apertures,
+absent run, a beat stored 31 and 63 ahead, a beat left behind an earlier one,
+restart, reset, a beat in the first cycle after either, a combined beat that
+left before a restart and reaches the ingest after it, one dropped by a reset,
+a late beat dropped by a reset, and an absent run cut short by a restart).
+Every run writes all counts to its log and prints the ones that its test must
+reach, and it fails when one of them is 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 52 22 12
+
+   * - test
+     - stimulus
+     - cases that must be reached
+     - status
+   * - ``skew``
+     - Delays 499, 0, 200 and 37 slots (the first 31 whole beats), valid 90,
+       45, 75 and 30% of cycles, 20% of lanes erased, up to 32 beats of lead,
+       12,000 cycles from beat number 0xFA00. Then, with two apertures and
+       more, every aperture valid in every cycle, the others stopped for 80
+       cycles while aperture 0 runs 31 beats ahead, and 3,000 cycles with
+       aperture 0 exactly 32 beats ahead of them. The model must count no
+       late and no absent beat.
+     - stored, left complete, lane shift with the held beat, wrap; stored 31
+       and 63 ahead, left complete at the 32-beat limit (two apertures and
+       more)
+     - passes
+   * - ``silent``
+     - The last aperture is enabled and sends nothing for 3,000 cycles while
+       the others lead by up to 40 beats, then joins 10 beats ahead of the
+       next combined beat. Three times it then stops, and a restart comes
+       when it has been absent at 20 combined beats in a row, so that its
+       next absent run counts from the restart.
+     - left by the 32-beat rule with a silent aperture, absent run, left
+       complete, absent run cut by a restart
+     - passes
+   * - ``alternate``
+     - Even apertures valid on even cycles and odd ones on odd cycles, first
+       with paired numbers, then after a restart with the odd and then the
+       even apertures one number ahead.
+     - left complete, late before the next beat, left with an absent aperture
+     - passes
+   * - ``stop``
+     - Aperture 1 stops for 400 cycles, returns with the numbers where it
+       stopped for 300 cycles and then jumps to the present ones. Aperture 0
+       stops for 600 cycles and returns at the present numbers.
+     - left by the 32-beat rule, absent run, late before the next beat, jump,
+       left complete
+     - passes
+   * - ``jump``
+     - From 0xFFA0, a jump of 5 forward, one of 10 back, a beat placed 63
+       ahead of the next combined beat, one 100 ahead and a jump of 20. Then,
+       with two apertures and more, aperture 0 runs 31 ahead of the others,
+       which stop, and beats placed 32000, 64000 and 20 ahead in consecutive
+       cycles bring its numbers round the circle onto beats it still holds.
+     - jump, wrap, late not after the last, late outside the buffer, stored
+       63 ahead, left with an absent aperture, late with a number still held
+       (two apertures and more)
+     - passes
+   * - ``late``
+     - Six repeated numbers, a slow aperture (40%) behind others that force,
+       and four beats placed 64 to 103 ahead.
+     - late not after the last, late outside the buffer, late before the next
+       beat (two apertures and more)
+     - passes
+   * - ``disabled``
+     - Four phases with the enable masks 0101, 1110, 0000 and 1011 (the low
+       bits at fewer apertures). Disabled apertures keep sending.
+     - ignored beats, left complete
+     - passes
+   * - ``restart``
+     - 41 restarts at random points of traffic, two of them in consecutive
+       cycles, each with a random enable mask and random delays.
+     - restart, beat in the first cycle after it, combined beat that left
+       before a restart and reaches the ingest after it, left complete
+     - passes
+   * - ``reset``
+     - 40 datapath resets of 1 to 4 cycles at random points of traffic, with
+       the settings taken in reset, in the second half with the last aperture
+       enabled and stopped.
+     - reset, beat in the first cycle after it, combined beat dropped by a
+       reset, left complete
+     - passes
+   * - ``reset-events``
+     - Aperture 0 alone repeats a number 1 to 6 cycles before a 4-cycle reset,
+       so that the reset discards the late beat without its event in three of
+       the six and the event is due in the others. Then, with two apertures
+       and more, aperture 1 enabled and stopped, so that an absent beat leaves
+       in every cycle, and six resets.
+     - reset, late not after the last, late beat dropped by a reset, combined
+       beat dropped by a reset, left by the 32-beat rule with a silent
+       aperture (two apertures and more)
+     - passes
+
+``test-combine`` runs every test on all three builds. A test that fails on the
+design runs in a target of its own, ``test-combine-<test>``, and is listed as a
+known issue, and none is at present.
+
+The model's combiner has its own hand-worked cases in ``model-selftest``: a
+delay of two beats and three lanes with the held beat across the beat
+boundary, a missing beat and a jump; two apertures paired across the wrap at
+2^16 with a late repeated number and two beats that leave at ``T + 32``; a
+silent aperture with a disabled one that keeps sending, 32 forced beats, the
+absent run, a late beat before ``T`` and one not after the last; a beat 64
+ahead, discarded but forcing, and one stored 63 ahead; the timebase set by the
+earlier of two numbers across the wrap; a restart against a reset with
+combined beats in flight; an aperture of delay 31 whole beats with another of
+delay 0 arriving 32 beats behind it, eight beats complete at the 32-beat limit
+with nothing late and the ninth forced; numbers that go round the circle in two
+jumps of 32000 onto a beat still held, which is late while the held beat keeps
+its data; and late beats 4, 3 and 1 cycles before a two-cycle reset at
+``COMBINE_LAT`` 4, of which only the first is counted.
+
 Rare cases in the unit testbenches
 **********************************
 
@@ -2033,6 +2231,8 @@ another unit test already builds, with a run argument that selects the case.
        ``LAST_END``, sets ``JOB_END`` without ``JOB_REJECT``, keeps acceptance
        off in the cycle after the write and then offers the pushed job alone
        at the head, with its own settings and the next sequence number.
+       ``test-top-flush-provisional`` places the ``FLUSH`` and ``PUSH``
+       write next to the commit of a provisional codeword at the top level.
      - Job queue: a job that ends in the cycle of a push
      - passes
    * - ``test-iterctl-edges``
@@ -2077,6 +2277,79 @@ another unit test already builds, with a run argument that selects the case.
        and a decision buffer is returned only while the DMA owns it.
      - Status write of a record at the start of a soft reset
      - passes on seeds 5, 2 and 9
+
+Interleaver checker
+*******************
+
+The checker ``apz_ileave_check`` is bound into the extrinsic memory in
+``test-ileave``, ``test-core`` and every top-level test (Design description,
+Extrinsic memory). In every checked pass it requires that each entry is read
+before it is written (``a_inner_read_first``, ``a_outer_read_first``), and
+that an inner write goes to an entry that the same lane read for the same
+symbol (``a_inner_read_same_symbol``). The first rule alone misses a write
+that is moved onto an entry the pass has already read. At M = 16 the four
+segments are read side by side, so a write moved into another segment at the
+same symbol is such a write, and the first rule alone catches it only from
+M = 32 on.
+
+This was shown with a deliberate test bug applied to a copy of the tree, never
+to the design. In the copy the write side of the extrinsic memory takes each
+segment's symbol from the next segment:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - file
+     - old text
+     - new text
+   * - ``rtl/apz_ileave.sv``, ``u_in_wr_lanes``
+     - ``.i_sym (i_in_wr_sym),``
+     - ``.i_sym ({i_in_wr_sym[0], i_in_wr_sym[MAX_SEGS-1:1]}),``
+
+``make test-ileave`` was run on two such copies, one with the checker before
+the second rule and one with the present checker. Each build (8, 4 and 16
+outer engines) was also run with ``+verilator+error+limit+10000000``, so that
+the run goes on past the first failed assertion and every M is seen. The table
+gives the failed assertions of one run at each M, over the three builds and
+both rates.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - M
+     - ``a_inner_read_first``, first rule alone
+     - ``a_inner_read_first``, present checker
+     - ``a_inner_read_same_symbol``, present checker
+   * - 16
+     - none
+     - none
+     - 40,676 to 40,923
+   * - 32
+     - 7,812 to 8,302
+     - 9,047 to 9,575
+     - 31,270 to 31,818
+   * - 64
+     - 15,227 to 15,840
+     - 17,239 to 17,877
+     - 22,967 to 23,636
+   * - 128
+     - 16,619 to 17,456
+     - 18,392 to 19,089
+     - 21,719 to 22,451
+
+With the first rule alone, every build of the plain ``make test-ileave`` ran
+M = 16 at both rates and stopped at M = 32 on the bank-conflict assertion
+``a_inner_write_banks``, which the random symbols of the unused segments
+trigger there. With the present checker every build stopped in the first
+checked pass at M = 16, rate 1/2, on ``a_inner_read_same_symbol``: slot 0,
+entry 3,904 written by lane 0 for symbol 31 and read by lane 4 for symbol 976
+(symbol 31 of segment 1). The read-data comparison of the testbench fails at
+every M in both copies. The first rule counts more at M = 32 and above in the
+present checker because a position past the end of the codeword now always
+counts as never read. The unmodified tree passes ``test-ileave``,
+``test-core`` and ``test-top-smoke`` with the present checker.
 
 Coverage
 ********

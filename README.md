@@ -34,10 +34,11 @@ top level `apz_scppm`, and passes its own tests and the top-level tests
 | Iteration controller: two codewords in flight, CRC, stop rules, cancel, records in order | `apz_iterctl` | `test-iterctl`, `test-iterctl-edges`, `test-core`, `make formal` |
 | Encoder: CRC, (5,7) code, puncturing, QPP interleave, accumulator, anti-Gray mapping, marker | `apz_encoder` | `test-encoder`, against the C encoder |
 | Output DMA: ring of 2 KiB entries, status records, soft-reset drain, lost-to-reset records | `apz_dma` | `test-dma`, `test-dma-soft-status`, `test-dma-soft-resp`, `-soft-resp-9`, `make formal` |
-| Job manager: two-entry job queue, descriptors, abort, flush, soft-reset sequence | `apz_jobmgr` | `test-regs`, `test-regs-queue` |
+| Job manager: two-entry job queue, descriptors, abort, flush, soft-reset sequence | `apz_jobmgr` | `test-regs`, `test-regs-queue`, `test-top-flush-provisional` |
 | Registers: APB4, interrupts, saturating counters, error injection | `apz_regs` | `test-regs` |
 | Top level: decode at every PPM order and rate from the slot input and through the loopback, job changes in flight, the corner cases at every order and rate, slips, AXI stalls and errors, resets, interrupts | `apz_scppm` | `test-top-*` (the test plan) |
 | C register header | `sw/apz_regs.h` | `test-regs` |
+| Aperture combiner: pairing of up to four apertures by beat number less the delay, skew buffers, absent and late beats, restart. Built, proved and tested alone, and not yet in the top level (known issues) | `apz_combine` | `test-combine`, `-reset`, `-reset-events`, `make formal` |
 
 The decoder core (both SISOs, the extrinsic memory and the iteration
 controller) is also checked as a whole against the C model, extrinsic by
@@ -71,6 +72,7 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Fixed against floating point at FER 1e-2, M = 16 | within 0.2 dB | +0.015 dB (range -0.001 to +0.032); errors fixed/float 145/100 in 27,750 frames at -0.30 dB, 155/119 in 3,750 at -0.40 dB | `make -j3 fer FER_POINTS="16:-0.30:111 16:-0.40:15"` |
 | Fixed against floating point at FER 1e-2, M = 64 | within 0.2 dB | +0.017 dB (range -0.002 to +0.036); errors fixed/float 155/104 in 37,500 frames at 0.00 dB, 135/112 in 2,250 at -0.15 dB | `make -j3 fer FER_POINTS="64:0.00:150 64:-0.15:9"` |
 | Background up to which overflow stays below 1e-3 a codeword, NZ_MAX = 4, Ks = 2 | | 3.9e-3 (M = 16), 1.9e-3 (32), 9.5e-4 (64), 4.8e-4 (128) photons a slot | `make analysis` |
+| The same with two, three and four apertures combined, background for each aperture, Ks = 2 in aperture 0 and 0.8, 0.6 and 0.4 of it in the others | | two: 1.9e-3, 9.2e-4, 4.6e-4, 2.3e-4; three: 1.3e-3, 6.1e-4, 3.1e-4, 1.6e-4; four: 9.4e-4, 4.6e-4, 2.3e-4, 1.2e-4 photons a slot (M = 16, 32, 64, 128), and the marker thresholds for each number of apertures (Performance analysis, Marker correlation) | `make analysis` |
 | Encoder frame period | continuous stream | exactly 3,812 / 6,112 / 10,208 / 17,536 beats | `test-encoder` |
 | Inner pass at M = 16 / outer pass at rate 1/2 with 8 engines | | 1,014 / 989 cycles | `test-inner`, `test-outer` |
 | State-metric recursion in one cycle at 1,876 ps | no negative slack | inner `apz_inner_rec` +638.2 ps synthesized alone and +119.7 ps after layout, outer `apz_outer_recursion` +595.6 ps and +242.8 ps | `make synth UNIT=apz_inner_rec FLIST=rtl/apz_inner_siso.f SDC=syn/internal.sdc`, `make synth UNIT=apz_outer_recursion FLIST=rtl/apz_outer_siso.f` and `make pnr` with each |
@@ -83,13 +85,13 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Each reset alone, in mid-traffic, and an access in the first cycle after it | as the interface specification gives | pass for the hard reset and the soft reset | `test-top-reset`, `test-top-resets`, `test-top-soft-reset` |
 | Build ranges | NZ_MAX 2 to 8, LLR_W 5 to 8, 4, 8 and 16 engines | every value passes | `make test`, `make sweep` |
 | One status record for every accepted codeword, in acceptance order | always | order and numbering proved by k-induction at small size and asserted in every simulation; a record within 9,624 cycles of acceptance proved at small size for every iteration limit up to 16, without soft resets and under stated bounds on the neighbours of the record path (Formal proofs, Record response), and asserted in every top-level test with the bound computed by the same rules | `make formal`, `test-top-*` |
-| Line and branch coverage of the RTL | 90% each | 98.0% of lines (1,733 of 1,768) and 95.5% of branch arms (1,339 of 1,402), 10 exclusions; all 43 cover points of the test plan hit | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 98.1% of lines (1,830 of 1,865) and 95.8% of branch arms (1,445 of 1,508), 10 exclusions; all 43 cover points of the test plan hit | `make coverage` |
 | Formal proofs | proved at small sizes, a bounded proof with its depth | all nine proof tasks pass by k-induction at depths 3 to 12, none left as a bounded check (Formal proofs, Results) | `make formal` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
-| Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +187.7 ps worst setup after the design repair, -298.3 ps before it (see below) | `make synth` |
-| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by every unit, whole (job manager, register block, partial statistics, ingest, channel store, iteration controller, DMA, encoder, outer SISO at four engines) or by its sub-modules (thirteen of the inner SISO, the outer SISO and the extrinsic memory), worst setup +0.4 ps and worst hold +0.9 ps (Layout, Results). Eighteen of the 22 were laid out under the present constraints, and the outer SISO at four engines, the lane group and join of the extrinsic tree and the address generator under earlier minimum delays (known issues) | `make pnr` |
-| Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the RTL before the DMA's soft-reset change (Design review, R20) and the controller's rewrite, which has not been run on the present netlist (known issues), the decode in four cases: clean frames through the loopback at M = 16, rate 1/2 and M = 32, rate 2/3, and noisy frames on the slot input at M = 16, rate 1/2 (up to 8 iterations, a failure at the limit, an overflow) and at M = 64, rate 2/3 | `make gate-decode`, `make gate` |
-| CI time | about 30 minutes | 1,005 s (17 minutes) | `.ci/run` |
+| Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +202.5 ps worst setup after the design repair, -298.3 ps before it (see below) | `make synth` |
+| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by every unit, whole (job manager, register block, partial statistics, ingest, channel store, iteration controller, DMA, encoder, outer SISO at four engines) or by its sub-modules (thirteen of the inner SISO, the outer SISO and the extrinsic memory), worst setup +0.4 ps and worst hold +1.0 ps (Layout, Results). Twenty-one of the 22 were laid out under the present constraints, and the lane group of the extrinsic tree under earlier minimum delays (known issues) | `make pnr` |
+| Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the present RTL, the decode in four cases: clean frames through the loopback at M = 16, rate 1/2 and M = 32, rate 2/3, and noisy frames on the slot input at M = 16, rate 1/2 (up to 8 iterations, a failure at the limit, an overflow) and at M = 64, rate 2/3 | `make gate-decode`, `make gate` |
+| CI time | about 30 minutes | not measured alone on this tree; 1,005 s on the tree before the DMA cleanup and the aperture combiner, and the test step alone 2,243 s in the last local run, beside other test runs (see below) | `.ci/run` |
 
 Synthesis of the whole block (`make synth`), flat, with every RAM wrapper
 mapped to the ASAP7 macros and timed at the slow corner (RVT, SS, 0.63 V,
@@ -98,12 +100,12 @@ placement:
 
 | figure | result |
 | --- | --- |
-| cells | 448,895, of them 207 macros (96 fakeram7_256x34, 67 fakeregfile_128x64, 44 fakeregfile_64x64) |
-| area, cells and macros | 123,732 um2 |
-| worst setup slack | +187.7 ps, total negative slack 0 |
-| ten worst endpoints | +187.7 to +192.8 ps, all in the inner SISO's forward recursion (`fwd_j` to `g_alpha[*].u_rec.o_metric`) |
-| worst path between two units | +474.7 ps, 75% of the period (outer SISO read step into the extrinsic memory's address generator). No path between units takes more than 80% of the period, so none needed a register stage. |
-| run time and memory | 30 minutes, 3.7 GB peak resident size, beside layout flows |
+| cells | 451,717, of them 207 macros (96 fakeram7_256x34, 67 fakeregfile_128x64, 44 fakeregfile_64x64) |
+| area, cells and macros | 124,106 um2 |
+| worst setup slack | +202.5 ps, total negative slack 0 |
+| ten worst endpoints | +202.5 to +254.1 ps, nine in the inner SISO's forward recursion (`fwd_j` to `g_alpha[0].u_rec.o_metric`) and one from `i_rst_n` to a read enable of an outer SISO window-store macro |
+| worst path between two units | +488.0 ps, 74% of the period (outer SISO read step into the extrinsic memory's address generator). No path between units takes more than 80% of the period, so none needed a register stage. |
+| run time and memory | 80 minutes of synthesis at 3.7 GB and 21 minutes of timing at 2.5 GB peak resident size, beside layout flows and testbench builds |
 
 The slacks are taken after the design repair that the flow also runs after
 placement, which sizes and buffers the nets that synthesis leaves on one
@@ -113,15 +115,11 @@ fan-out of the channel store's state register to its macro address pins.
 Each unit synthesized alone and the layout of the units are in the Layout
 document (Synthesis of the units, Results).
 
-The runs below were made on the netlist of the RTL before the DMA's
-soft-reset change and the iteration controller's rewrite (451,007 cells), and
-not yet on the netlist of the present RTL described above.
-
 `make gate` runs the synthesized netlist of the whole block in Icarus from
 unknown state: after a 16-cycle reset every control output is known in all
 547 cycles checked, and the register reset values and access rules match the
 interface specification. `make gate-decode` rewrites the netlist into Yosys
-gates (1,145,699 of them) for Verilator and runs four decode cases on the RTL
+gates (1,150,640 of them) for Verilator and runs four decode cases on the RTL
 and on the netlist, with the expected results from the C model: clean frames
 through the loopback at M = 16, rate 1/2 and at M = 32, rate 2/3, and frames
 from the model's Poisson channel on the slot input at M = 16, rate 1/2 (frames
@@ -129,7 +127,7 @@ that pass after 4 and 5 iterations, one that fails at the limit of 8 and one
 with an overflowed symbol) and at M = 64, rate 2/3 with erasures (3 iterations
 each). Frames, status records, AXI fields, counters and interrupts are as the
 specification and the model give, in the same cycles on both, and the netlist
-ran the four cases (101,377 cycles) in 252 s (Gate-level checks, Results).
+ran the four cases (101,377 cycles) in 395 s (Gate-level checks, Results).
 
 `make pnr` takes one unit through the OpenROAD flow from `syn/config.mk` and
 `syn/constraints.sdc` (separate minimum and maximum delays on every port, the
@@ -141,12 +139,12 @@ SISO go through by their sub-modules, and the outer SISO also whole at four
 engines (Layout, Units past 40,000 cells). The channel store's macros are
 placed in quads around shared channels. Every unit and sub-module has closed,
 with every net routed, no router violation and no negative slack at WC or BC
-(worst setup +0.4 ps, worst hold +0.9 ps, Layout, Results).
+(worst setup +0.4 ps, worst hold +1.0 ps, Layout, Results).
 
 ## Using it
 
 The tools are Verilator 5 with `verilator_coverage`, slang, Verible, Yosys
-with read_slang, SymbiYosys with Bitwuzla, eqy, gcc and g++, GNU make, flock,
+with read_slang, SymbiYosys with Bitwuzla and Yices, eqy, gcc and g++, GNU make, flock,
 ccache and Python 3. `make synth` and `make pnr` also need the OpenROAD flow
 with its ASAP7 platform (`FLOW_HOME`). `make gate` and `make gate-decode` run
 on the netlist that `make synth` leaves in `build/syn/apz_scppm` and take the
@@ -189,11 +187,15 @@ plan, Coverage). `make analysis`, `make fer`, `make sweep`, `make mix-seeds`,
 `make measure-core-throughput`, `make test-frontend-acq-every`, `make
 formal-cover`, `make synth`, `make gate`, `make gate-decode`, `make
 gate-decode-unit` and `make pnr` run outside CI. `make mix-seeds` runs the
-random mix, with its two soft resets a run, on seeds 100 to 139 through the
-loopback and on the slot input. Its last run (`make JOBS=2 mix-seeds`, 1,003
-s), on the RTL before the DMA's soft-reset change (Design review, R20), passed all 40 seeds on each path, in 22 to 35 s a run on
-the slot input and 19 to 32 s through the loopback, and every run decoded
-each order and rate and each job of its sequence at least once (Top-level
+random mix, with two or three soft resets a run, on seeds 100 to 139 through
+the loopback and on the slot input. Its last run (`make JOBS=3 mix-seeds`,
+1,263 s), on the RTL before the DMA cleanup that eqy proved equivalent
+(Layout, Results), passed all 40 seeds on each path, in 35 to 76 s
+a run on the slot input and 32 to 66 s through the loopback, beside other
+builds. Every run decoded each order and rate and each job of its sequence at
+least once. A third soft reset came in 18 runs on the slot input and 21
+through the loopback, each among the jobs that the second reset left
+undecoded, after the second had come among those of the first (Top-level
 test plan, Random mix on further seeds).
 
 A plain `make` runs `JOBS` jobs at once (one a core unless set), and the
@@ -210,13 +212,16 @@ testbench. With every test task inlined, that block is one coroutine of about
 is installed it keeps the objects in `build/ccache` for the mutant copies,
 which differ from the tree in one line. `.ci/run` installs GNU make, gcc, g++,
 Python 3, coreutils, util-linux and ccache from the distribution when one of
-them is missing, stops when Verilator, slang, Yosys, eqy, SymbiYosys, Bitwuzla
-or Verible is not installed, and runs the test command with one job a core, or
+them is missing, stops when Verilator, slang, Yosys, eqy, SymbiYosys, Bitwuzla,
+Yices or Verible is not installed, and runs the test command with one job a core, or
 fewer where there is less than 4 GB of memory a job. On an 8-core machine
-`.ci/run` from a fresh clone with an empty HOME took 1,005 s (17 minutes), with
-nothing heavy beside it. The steps run side by side: lint 25 s, elab 85 s,
-formal 251 s, test 947 s (190 passed, 0 failed, no known issue),
-coverage 2 s and mutants 58 s (27 killed, 1 proved equivalent, 2 waived).
+`.ci/run` from a fresh clone with an empty HOME, with other test runs beside
+it, ran lint (54 s), elab (218 s), formal (1,278 s, every task PASS, the
+combiner's proof 527 s of it) and test (2,243 s, 192 passed, 0 failed, no
+known issue), and failed `make coverage` on two exclusions of the package
+that its new lines had moved. With them moved, `make coverage` passed on the
+data of that run. `make mutants` took 440 s (27 killed, 1 proved
+equivalent, 2 waived).
 
 Build parameters are set with `+define+APZ_NZ_MAX=`, `APZ_LLR_W`, `APZ_SM_W`,
 `APZ_N_OUTER` and `APZ_WIN_LEN` (defaults 4, 7, 8, 8 and 32). One build ships,
@@ -239,17 +244,31 @@ only `LOSS_COUNT`.
 
 ## Known issues
 
-- No release is marked. A release passes `make pnr` for every unit under
-  one set of constraints, and four of the 22 layouts predate the present
-  minimum-delay rule. The outer SISO at four engines and the lane group and
-  join of the inner SISO's extrinsic tree were laid out with a fixed 60 ps
-  insertion delay in the minimum delays, and the address generator with
-  none (Layout, Results). Each closed under its constraints.
-- `make gate` and `make gate-decode` have not been run on the netlist of the
-  present RTL. They passed on the netlist before the DMA's soft-reset change
-  (Design review, R20) and the iteration controller's rewrite, which eqy
-  proved equal to the text before it. The DMA change is covered at RTL by its
-  unit tests, the formal proofs and the top-level suite.
+- No release is marked. The lane group of the inner SISO's extrinsic tree
+  (`apz_inner_extgroup`) was laid out with a fixed 60 ps insertion delay in
+  its minimum delays, not under the present constraints (Layout, Results). It
+  closed under those.
+- Aperture combining is specified (Code and decoder specification, Channel
+  metric, and Interface specification, Aperture combining) and its combiner
+  is built and tested alone, but the top level still has the single slot
+  input. The ingest, the compressor, the channel store, the inner SISO's
+  metric stage, the registers and the C register header do not yet have the
+  apertures, so the ports, registers, status-record field and metric rules of
+  aperture combining in those documents are not in the RTL, and the C model
+  has the combiner but not the combined metrics or the channel of several
+  apertures.
+- The iteration controller was laid out from its text before a rewrite for
+  readability. The eqy proof that found the two texts equal used eqy's sat
+  strategy, which also proves partitions whose registers differ (Layout,
+  Results), so that equality holds for the combinational partitions only. The
+  layout has not been repeated on the present text, nor the proof with the
+  SymbiYosys strategy. The synthesis and gate-level runs above are of the
+  present text.
+- A testbench build of the whole block that a result file of `make test`
+  reaches as a prerequisite takes its tree's own compile lock, which keeps
+  the builds of one tree (about 7 GB each) apart, but not `TOP_LOCK`, so a
+  `TOP_LOCK` shared between trees serializes only the builds that the test
+  targets themselves start.
 - Lock regain is measured from the first whole marker of clean input, as the
   Performance analysis (Lock time) defines the target, and takes at worst
   1.015 frame periods. Counted instead from the first clean beat, which can
@@ -267,18 +286,14 @@ only `LOSS_COUNT`.
 - The limit of 8 outstanding write bursts is reached only with responses held
   across soft resets (`test-top-burst-limit`). In normal traffic the DMA keeps
   one record in progress, and at most 5 bursts were seen outstanding.
-- The random mix makes two soft resets a run, the second among the jobs run
-  again after the first. The jobs that the second leaves undecoded run again
-  with no further reset, so a reset among them is not exercised.
+- The random mix makes at most three soft resets a run, each later one among
+  the jobs that the reset before left undecoded. A third came in 22 of the 50
+  runs of CI and in 39 of the 80 runs of `make mix-seeds`. The jobs that the
+  last reset leaves undecoded run again with no further reset, so a fourth
+  reset, among the reruns of a third, is not exercised.
 - Tests that stop on the record they wait for (`test-top-smoke`) end before
   the design moves `OLDEST_SEQ`, so the record-response checker never sees
   that last record and reports its codeword apart.
-- No top-level test writes `JOB_CMD` with `FLUSH` and `PUSH` while a
-  provisional codeword waits for VERIFY, the one case in which the gap
-  between jobs decides whether that codeword is discarded. The job queue's
-  unit test and assertion check the gap itself. In `test-ileave` the
-  interleaver checker's read-before-write rule caught a write position moved
-  by a planted fault only from M = 32 on.
 - The formal proofs assume what the neighbouring units and software do
   (Formal proofs, Method). The iteration controller assumes the pass-control
   handshake as each SISO drives it and an answer to a cancel within 7
