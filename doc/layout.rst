@@ -235,6 +235,7 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_ileave_qpp``       sub-module   10,380 / 10,208  +174.2    +106.9   +53.4    0    21       5.4
 ``apz_outer_siso``       4 engines    33,895 / 36,392  +106.5    +8.2     +4.6     0    102      12.9
 ``apz_inner_extjoin``    sub-module   25,638 / 26,719  +312.6    +9.1     +13.8    0    52       10.3
+``apz_inner_extgroup``   sub-module   22,277 / 22,969  +328.7    +25.4    +26.8    0    22       8.4
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 
 The hold repair after clock-tree synthesis found no violation in any of
@@ -300,25 +301,10 @@ equivalent to a register of its inverse. The earlier proofs above therefore
 hold for their combinational partitions only, and they have not been run
 again with the SymbiYosys strategy.
 
-The lane group of the extrinsic tree was laid out with the earlier
-constraints, whose minimum delays added a fixed 60 ps of insertion delay on
-``i_clk`` (Flow and constraints), and has not been laid out again under the
-present ones, for time:
-
-=======================  ===========  ===============  ========  =======  =======  ===  =======  =======
-unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes  peak GB
-=======================  ===========  ===============  ========  =======  =======  ===  =======  =======
-``apz_inner_extgroup``   sub-module   22,277 / 23,997  +299.1    +37.9    +45.4    0    54       7.9
-=======================  ===========  ===============  ========  =======  =======  ===  =======  =======
-
-Its hold repair after clock-tree synthesis buffered 410 endpoints with 1,028
-buffers.
-
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
-of the tree, with ``SYN_CORES=8`` for the address generator and the join of
+of the tree, with ``SYN_CORES=8`` for the address generator and the lane group and join of
 the extrinsic tree, ``SYN_CORES=6`` for the channel store, the iteration
-controller, the channel fetch, the lane datapath, the outer SISO and the
-lane group of the extrinsic tree and ``SYN_CORES=2`` for the rest.
+controller, the channel fetch, the lane datapath, the outer SISO and ``SYN_CORES=2`` for the rest.
 The outer SISO ran with ``DEFINES=APZ_N_OUTER=4``. The extrinsic join ran
 with ``SDC=syn/internal.sdc``, as explained above. The file list is
 ``rtl/apz_ctrl.f`` for the job manager and the register block,

@@ -17,6 +17,28 @@ memory over AXI4.
  APB <--> registers (apz_regs) <--> job manager (apz_jobmgr)     +--> output DMA (apz_dma) --> AXI4 write --> ring
 ```
 
+## Release 1.0
+
+Release 1.0 is the decoder, the encoder and the units in the Features table
+below, wired into `apz_scppm`, with one slot input. The aperture combiner
+is in the tree, built and tested alone, and is not part of the release's top
+level. The figures of the release, each with the make target that measured it:
+
+| figure | result | make target |
+| --- | --- | --- |
+| top-level and unit tests | 192 passed, 0 failed | `make test` (in `.ci/run`) |
+| formal proofs | every task PASS by k-induction | `make formal` |
+| mutants | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| coverage | 98.1% of lines, 95.8% of branch arms, 43 of 43 cover points | `make coverage` |
+| random mix on further seeds | 40 of 40 seeds on each path | `make JOBS=3 mix-seeds` |
+| whole-block synthesis at 1,876 ps, slow corner | 451,717 cells, 124,106 um2, +202.5 ps worst setup after repair | `make synth` |
+| layout of every unit or its sub-modules | all 22 closed at WC and BC, worst setup +0.4 ps, worst hold +1.0 ps | `make pnr` |
+| gate level on that netlist | reset from X and four decode cases pass | `make gate`, `make gate-decode` |
+| CI | passed, 2,173 s from a fresh clone | `.ci/run` |
+
+The known issues below remain. None is a data corruption or a hang. Later
+changes that alter the design are named here until the next release.
+
 ## Features
 
 Every unit below is built to its final microarchitecture, is wired into the
@@ -89,9 +111,9 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Formal proofs | proved at small sizes, a bounded proof with its depth | all nine proof tasks pass by k-induction at depths 3 to 12, none left as a bounded check (Formal proofs, Results) | `make formal` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 | Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +202.5 ps worst setup after the design repair, -298.3 ps before it (see below) | `make synth` |
-| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by every unit, whole (job manager, register block, partial statistics, ingest, channel store, iteration controller, DMA, encoder, outer SISO at four engines) or by its sub-modules (thirteen of the inner SISO, the outer SISO and the extrinsic memory), worst setup +0.4 ps and worst hold +1.0 ps (Layout, Results). Twenty-one of the 22 were laid out under the present constraints, and the lane group of the extrinsic tree under earlier minimum delays (known issues) | `make pnr` |
+| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by every unit, whole (job manager, register block, partial statistics, ingest, channel store, iteration controller, DMA, encoder, outer SISO at four engines) or by its sub-modules (thirteen of the inner SISO, the outer SISO and the extrinsic memory), worst setup +0.4 ps and worst hold +1.0 ps (Layout, Results). All 22 were laid out under the present constraints | `make pnr` |
 | Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the present RTL, the decode in four cases: clean frames through the loopback at M = 16, rate 1/2 and M = 32, rate 2/3, and noisy frames on the slot input at M = 16, rate 1/2 (up to 8 iterations, a failure at the limit, an overflow) and at M = 64, rate 2/3 | `make gate-decode`, `make gate` |
-| CI time | about 30 minutes | not measured alone on this tree; 1,005 s on the tree before the DMA cleanup and the aperture combiner, and the test step alone 2,243 s in the last local run, beside other test runs (see below) | `.ci/run` |
+| CI time | about 30 minutes | 2,173 s (36 minutes) from a fresh clone with an empty HOME, beside one layout flow | `.ci/run` |
 
 Synthesis of the whole block (`make synth`), flat, with every RAM wrapper
 mapped to the ASAP7 macros and timed at the slow corner (RVT, SS, 0.63 V,
@@ -215,13 +237,11 @@ Python 3, coreutils, util-linux and ccache from the distribution when one of
 them is missing, stops when Verilator, slang, Yosys, eqy, SymbiYosys, Bitwuzla,
 Yices or Verible is not installed, and runs the test command with one job a core, or
 fewer where there is less than 4 GB of memory a job. On an 8-core machine
-`.ci/run` from a fresh clone with an empty HOME, with other test runs beside
-it, ran lint (54 s), elab (218 s), formal (1,278 s, every task PASS, the
-combiner's proof 527 s of it) and test (2,243 s, 192 passed, 0 failed, no
-known issue), and failed `make coverage` on two exclusions of the package
-that its new lines had moved. With them moved, `make coverage` passed on the
-data of that run. `make mutants` took 440 s (27 killed, 1 proved
-equivalent, 2 waived).
+`.ci/run` from a fresh clone with an empty HOME took 2,173 s (36 minutes) on
+an 8-core machine, beside the layout flow of the extrinsic tree's lane group.
+The steps run side by side: lint 26 s, elab 103 s, formal 848 s (every task
+PASS), test 2,095 s (192 passed, 0 failed, no known issue), coverage 2 s
+and mutants 75 s (27 killed, 1 proved equivalent, 2 waived).
 
 Build parameters are set with `+define+APZ_NZ_MAX=`, `APZ_LLR_W`, `APZ_SM_W`,
 `APZ_N_OUTER` and `APZ_WIN_LEN` (defaults 4, 7, 8, 8 and 32). One build ships,
@@ -244,10 +264,16 @@ only `LOSS_COUNT`.
 
 ## Known issues
 
-- No release is marked. The lane group of the inner SISO's extrinsic tree
-  (`apz_inner_extgroup`) was laid out with a fixed 60 ps insertion delay in
-  its minimum delays, not under the present constraints (Layout, Results). It
-  closed under those.
+- A review of the newer tests found them weaker than their aim in places.
+  `test-top-flush-provisional` accepts any gap from one cycle up between the
+  flushed and the new job, so with a gap of three or more the case of the new
+  job at the head in the commit cycle is not reached, and its clean frames
+  decode alike under either job's SCALE and ERASE. In the random mix the draw
+  of a third soft reset is tied to its placement by the linear generator, so
+  with an even number of rerun frames it comes after an odd number, and only
+  two seeds require the case to be reached. The interleaver checker does not
+  count the evaluations of its write-position rule, and its outer side has no
+  such rule. The `+invert` run of the meeting tests has no target.
 - Aperture combining is specified (Code and decoder specification, Channel
   metric, and Interface specification, Aperture combining) and its combiner
   is built and tested alone, but the top level still has the single slot
