@@ -1,19 +1,21 @@
 Design review
 #############
 
-The architecture plan was reviewed before design work by reviewers who had no
-part in it. They worked concrete cases through the plan and reported the
+The architecture plan was reviewed independently before design work. They worked concrete cases through the plan and reported the
 faults they could show. A second reading of the plan against the requirements
 added the cases R1 to R6, and R7 to R20 were found later, by the tests, by a
 code review and by reading the units against the specification. The cases A1
-to A5 come from a review of aperture combining by a reviewer who had no part
-in that change. Every fix below is part of the code and decoder specification
+to A5 come from an independent review of aperture combining. Every fix below is part of the code and decoder specification
 or the interface specification. The last column names the make targets or
 runs that cover it and what they showed. Every test of ``make test`` named in
 the rows 1 to R20 passes on the present RTL, and so do ``make elab``, ``make
 formal``, ``make analysis`` and ``test-frontend-acq-every``. The rows A1 to A5
-name the tests and runs that must cover them, and their results are given
-there once they have run. The figures of ``make synth``, ``make fer`` and
+name the tests and runs that must cover them. Of those, ``test-combine`` and
+the combiner proof of ``make formal`` exist and pass, and ``make analysis``
+gives the overflow table for one to four apertures. The top-level tests
+``test-top-ap-*``, the aperture cases of ``test-frontend-pstat`` and ``make
+fer`` with several apertures are planned and have no target yet, because the
+top level does not yet have the apertures. The figures of ``make synth``, ``make fer`` and
 ``make mix-seeds``, which run outside CI, are those of the README and the
 documents it names.
 
@@ -136,7 +138,7 @@ documents it names.
        worst 2.015 and 2.008 frame periods from the first clean beat.
        ``test-top-lock-time``, ``-m32``, ``-m64`` and ``-m128``: at worst
        1.015 frame periods from the first whole marker and 2.002 from the
-       first clean beat, which the README lists as a known issue
+       first clean beat, (README, Known issues)
    * - 11
      - The state-metric loop as four chained wide carry operations misses
        1.876 ns.

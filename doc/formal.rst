@@ -902,7 +902,8 @@ most 2, makes the proof 13% to 18% slower. The two forms took 488 s and
 
 The combiner proof was added later and run alone with ``make formal
 FORMAL_JOBS=combine``, on the same machine under a load average of about 10.
-The whole target was not run again with it. The induction step takes almost
+The whole target, combiner included, passed in 848 s in the last run of
+``.ci/run``, beside the test step. The induction step takes almost
 all of its time. An earlier form of the wrapper with fewer aids proved at
 depth 6 in about ten minutes, and the ``yices`` engine at depth 4 had not
 finished after ten minutes.

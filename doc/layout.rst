@@ -146,7 +146,7 @@ layout runs (Results). The cells are the total of the synthesis report,
 macros included, and the slack is the worst setup slack after the design
 repair that ``syn/sta.tcl`` runs ahead of timing. The run time is the wall
 time of ``make synth`` and the peak memory the largest resident size of any
-of its steps, both from ``/usr/bin/time -v``. The units ran one at a time
+of its steps, both from GNU time (``time -v``). The units ran one at a time
 with one thread under ``nice -n 19``, beside layout flows on the shared
 8-core machine.
 
@@ -206,7 +206,7 @@ global route overflow and no router violation, and no endpoint failed at
 either corner. The run time is the wall time of the flow on the shared
 8-core machine, with two to eight threads a flow and other work running, and
 the peak memory is the largest resident size of any step, both as measured
-by ``/usr/bin/time -v`` around ``make pnr``.
+by GNU time (``time -v``) around ``make pnr``.
 
 These units were laid out with the present constraints and flow
 configuration:
@@ -304,7 +304,7 @@ again with the SymbiYosys strategy.
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
 of the tree, with ``SYN_CORES=8`` for the address generator and the lane group and join of
 the extrinsic tree, ``SYN_CORES=6`` for the channel store, the iteration
-controller, the channel fetch, the lane datapath, the outer SISO and ``SYN_CORES=2`` for the rest.
+controller, the channel fetch, the lane datapath and the outer SISO, and ``SYN_CORES=2`` for the rest.
 The outer SISO ran with ``DEFINES=APZ_N_OUTER=4``. The extrinsic join ran
 with ``SDC=syn/internal.sdc``, as explained above. The file list is
 ``rtl/apz_ctrl.f`` for the job manager and the register block,

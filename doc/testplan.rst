@@ -1254,7 +1254,8 @@ Results
 *******
 
 The table below lists every top-level target of ``make test`` with its result
-in the last run of ``.ci/run`` on a fresh clone, the number of checks that
+in the run of ``.ci/run`` on a fresh clone before
+``test-top-flush-provisional`` joined the suite, the number of checks that
 passed (one number for each run of a target with several runs) and the
 simulation time in seconds, without the build.
 
@@ -1942,8 +1943,8 @@ paths, once it passes. A seed that still fails on a path is added to the suite
 as its own ``test-top-mix-<path>-<seed>`` target and listed as a known issue.
 
 The last run of ``make JOBS=3 mix-seeds`` took 1,263 s with three runs at
-once, beside other builds and test runs, on the present RTL, which has the
-DMA's soft-reset change (Design review, R20). It was made with every check
+once, beside other builds and test runs, on the RTL before the DMA cleanup that eqy proved equivalent,
+which has the DMA's soft-reset change (Design review, R20). It was made with every check
 that the test's row in `Tests`_ lists, with two or three soft resets a run,
 the runs again of the jobs that each reset left undecoded and the check that
 every order and rate and every job of the sequence has a record with data
@@ -2483,8 +2484,8 @@ Coverage results
 ================
 
 In the last run of ``.ci/run`` (``make test`` followed by ``make coverage``),
-with all 190 tests passing, 1,733 of 1,768 design lines (98.0%) and 1,339 of
-1,402 branch arms (95.5%) were hit, with the 10 exclusions applied, and all 43
+with all 192 tests passing, 1,830 of 1,865 design lines (98.1%) and 1,445 of
+1,508 branch arms (95.8%) were hit, with the 10 exclusions applied, and all 43
 cover points were hit.
 
 Most of the branch arms that were not hit are in two groups. In the first are

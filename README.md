@@ -34,15 +34,15 @@ level. The figures of the release, each with the make target that measured it:
 | whole-block synthesis at 1,876 ps, slow corner | 451,717 cells, 124,106 um2, +202.5 ps worst setup after repair | `make synth` |
 | layout of every unit or its sub-modules | all 22 closed at WC and BC, worst setup +0.4 ps, worst hold +1.0 ps | `make pnr` |
 | gate level on that netlist | reset from X and four decode cases pass | `make gate`, `make gate-decode` |
-| CI | passed, 2,173 s from a fresh clone | `.ci/run` |
+| CI | passed, 2,173 s from a fresh clone, over the target of about 30 minutes, beside a layout flow | `.ci/run` |
 
 The known issues below remain. None is a data corruption or a hang. Later
 changes that alter the design are named here until the next release.
 
 ## Features
 
-Every unit below is built to its final microarchitecture, is wired into the
-top level `apz_scppm`, and passes its own tests and the top-level tests
+Every unit below but the aperture combiner is built to its final
+microarchitecture, is wired into the top level `apz_scppm`, and passes its own tests and the top-level tests
 (`make test`).
 
 | unit | module | tested by |
@@ -108,12 +108,12 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Build ranges | NZ_MAX 2 to 8, LLR_W 5 to 8, 4, 8 and 16 engines | every value passes | `make test`, `make sweep` |
 | One status record for every accepted codeword, in acceptance order | always | order and numbering proved by k-induction at small size and asserted in every simulation; a record within 9,624 cycles of acceptance proved at small size for every iteration limit up to 16, without soft resets and under stated bounds on the neighbours of the record path (Formal proofs, Record response), and asserted in every top-level test with the bound computed by the same rules | `make formal`, `test-top-*` |
 | Line and branch coverage of the RTL | 90% each | 98.1% of lines (1,830 of 1,865) and 95.8% of branch arms (1,445 of 1,508), 10 exclusions; all 43 cover points of the test plan hit | `make coverage` |
-| Formal proofs | proved at small sizes, a bounded proof with its depth | all nine proof tasks pass by k-induction at depths 3 to 12, none left as a bounded check (Formal proofs, Results) | `make formal` |
+| Formal proofs | proved at small sizes, a bounded proof with its depth | all ten proof tasks pass by k-induction at depths 3 to 12, none left as a bounded check (Formal proofs, Results) | `make formal` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 | Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +202.5 ps worst setup after the design repair, -298.3 ps before it (see below) | `make synth` |
 | Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by every unit, whole (job manager, register block, partial statistics, ingest, channel store, iteration controller, DMA, encoder, outer SISO at four engines) or by its sub-modules (thirteen of the inner SISO, the outer SISO and the extrinsic memory), worst setup +0.4 ps and worst hold +1.0 ps (Layout, Results). All 22 were laid out under the present constraints | `make pnr` |
 | Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the present RTL, the decode in four cases: clean frames through the loopback at M = 16, rate 1/2 and M = 32, rate 2/3, and noisy frames on the slot input at M = 16, rate 1/2 (up to 8 iterations, a failure at the limit, an overflow) and at M = 64, rate 2/3 | `make gate-decode`, `make gate` |
-| CI time | about 30 minutes | 2,173 s (36 minutes) from a fresh clone with an empty HOME, beside one layout flow | `.ci/run` |
+| CI time | about 30 minutes | 2,173 s (36 minutes) from a fresh clone with an empty HOME, beside one layout flow, over the target | `.ci/run` |
 
 Synthesis of the whole block (`make synth`), flat, with every RAM wrapper
 mapped to the ASAP7 macros and timed at the slow corner (RVT, SS, 0.63 V,
@@ -237,8 +237,8 @@ Python 3, coreutils, util-linux and ccache from the distribution when one of
 them is missing, stops when Verilator, slang, Yosys, eqy, SymbiYosys, Bitwuzla,
 Yices or Verible is not installed, and runs the test command with one job a core, or
 fewer where there is less than 4 GB of memory a job. On an 8-core machine
-`.ci/run` from a fresh clone with an empty HOME took 2,173 s (36 minutes) on
-an 8-core machine, beside the layout flow of the extrinsic tree's lane group.
+`.ci/run` from a fresh clone with an empty HOME took 2,173 s (36 minutes),
+beside the layout flow of the extrinsic tree's lane group.
 The steps run side by side: lint 26 s, elab 103 s, formal 848 s (every task
 PASS), test 2,095 s (192 passed, 0 failed, no known issue), coverage 2 s
 and mutants 75 s (27 killed, 1 proved equivalent, 2 waived).
