@@ -160,6 +160,9 @@ package apz_pkg;
   typedef logic [SCALE_W-1:0] scale_t;
   typedef logic [ERASE_W-1:0] erase_t;
   typedef logic [AP_DELAY_W-1:0] ap_delay_t;
+  typedef logic [N_APERTURE_MAX-1:0] ap_mask_t;
+  typedef logic [BEAT_NUM_W-1:0] beat_num_t;
+  typedef logic [CH_W-1:0] pair_metric_t;
   typedef logic [POS_W-1:0] pos_t;
   typedef logic [SYM_IDX_W-1:0] sym_idx_t;
   typedef logic [STEP_W-1:0] step_t;
@@ -169,8 +172,8 @@ package apz_pkg;
   typedef logic [1:0] decbuf_t;
 
   typedef struct packed {
-    slot_t  slot;
-    count_t count;
+    slot_t   slot;
+    pair_metric_t metric;
   } pair_t;
 
   typedef struct packed {
@@ -181,9 +184,9 @@ package apz_pkg;
 
   // one compressed PPM symbol
   typedef struct packed {
-    pair_t [NZ_MAX-1:0] pairs;
-    span_t              span;
-    logic               overflow;
+    pair_t [        NZ_MAX-1:0] pairs;
+    span_t [N_APERTURE_MAX-1:0] spans;
+    logic                       overflow;
   } sym_t;
 
   localparam int unsigned SYM_W = $bits(sym_t);
@@ -198,8 +201,9 @@ package apz_pkg;
     rate_e  rate;
     iter_t  iter_limit;
     logic   early_stop;
-    scale_t scale;
-    erase_t erase;
+    scale_t [N_APERTURE_MAX-1:0] scale;
+    erase_t [N_APERTURE_MAX-1:0] erase;
+    ap_mask_t absent;
   } desc_t;
 
   // codeword outcome
