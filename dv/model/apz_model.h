@@ -29,23 +29,51 @@ int apz_m_frame_beats(int h);
 int apz_m_tx_count(int h, int beat, int lane, int pulse);
 
 /*
+ * Every context holds a received stream for each of four apertures. The
+ * functions without _ap act on aperture 0. An aperture outside the enable
+ * mask (default 1) reads as erased with count 0 everywhere, and so does an
+ * enabled aperture that was never drawn or set, apart from aperture 0.
+ *
  * Beat 0 is the first marker beat. A burst starts in a beat with probability
  * burst_ppm / 1e6 at a uniformly drawn lane and erases burst_slots slots from
- * there, across beats. Erased slots keep their drawn counts.
+ * there, across beats. A detection (a count of 1 or more in a slot that is not
+ * erased) erases the next dead_slots slots of its aperture, across beats.
+ * Erased slots keep their drawn counts. Aperture a draws from the 64-bit seed
+ * seed + 2^32 a, and the erasures never change the draws, so aperture 0 with
+ * dead time 0 draws exactly what apz_m_channel draws. A draw records its
+ * rates for the floating-point decoder.
  */
+void apz_m_ap_enable(int h, int mask);
+int apz_m_ap_enabled(int h);
 void apz_m_channel(int h, int seed, int ks_milli, int kb_milli, int burst_ppm, int burst_slots);
+void apz_m_channel_ap(int h, int a, int seed, int ks_milli, int kb_milli, int burst_ppm,
+                      int burst_slots, int dead_slots);
+void apz_m_channel_ap_micro(int h, int a, int seed, int ks_micro, int kb_micro, int burst_ppm,
+                            int burst_slots, int dead_slots);
+void apz_m_set_rates_ap(int h, int a, int ks_milli, int kb_milli);
 void apz_m_channel_clean(int h, int pulse);
 void apz_m_set_rx(int h, int beat, int lane, int count, int erased);
+void apz_m_set_rx_ap(int h, int a, int beat, int lane, int count, int erased);
 int apz_m_rx_count(int h, int beat, int lane);
 int apz_m_rx_erased(int h, int beat, int lane);
+int apz_m_rx_count_ap(int h, int a, int beat, int lane);
+int apz_m_rx_erased_ap(int h, int a, int beat, int lane);
 
-/* partial statistics */
+/* job of each aperture: SCALE_a and E_a, 0 until set */
+void apz_m_set_job_ap(int h, int a, int scale, int erase);
+int apz_m_job_scale_ap(int h, int a);
+int apz_m_job_erase_ap(int h, int a);
+
+/* partial statistics with the job's SCALE_a; a span over the whole symbol is dropped */
 void apz_m_compress(int h);
 int apz_m_cs_pair_slot(int h, int k, int n);
-int apz_m_cs_pair_count(int h, int k, int n);
+int apz_m_cs_pair_metric(int h, int k, int n);
 int apz_m_cs_span_valid(int h, int k);
 int apz_m_cs_span_first(int h, int k);
 int apz_m_cs_span_last(int h, int k);
+int apz_m_cs_span_valid_ap(int h, int k, int a);
+int apz_m_cs_span_first_ap(int h, int k, int a);
+int apz_m_cs_span_last_ap(int h, int k, int a);
 int apz_m_cs_overflow(int h, int k);
 int apz_m_cs_ovf_count(int h);
 
@@ -56,9 +84,11 @@ int apz_m_cs_ovf_count(int h);
  * forward recursion reached there (at a segment start, the one the previous
  * segment computed, which the next pass starts from). The beta of a boundary
  * is the value the backward recursion of its window reached there. Both read
- * the known or unknown initial value at the trellis ends.
+ * the known or unknown initial value at the trellis ends. apz_m_dec_init_ap
+ * takes every aperture's job, and apz_m_dec_init sets aperture 0's first.
  */
 void apz_m_dec_init(int h, int scale, int erase);
+void apz_m_dec_init_ap(int h);
 int apz_m_dec_pass(int h);
 int apz_m_ext(int h, int p, int y);
 int apz_m_dec_bit(int h, int p, int t);
@@ -73,19 +103,31 @@ int apz_m_dbg_outer_beta(int h, int p, int t, int s);
 
 /*
  * Codewords as the ingest forwards them: the beats after the marker, in
- * order. apz_m_capture_decoder returns a decoder context initialized with the
- * job's scale and erasure metric, or -1 when the beats do not make a whole
- * codeword of that order.
+ * order. Every beat is given for aperture 0 first, which opens it, and then
+ * for any of apertures 1 to 3; an aperture not given reads as erased with
+ * count 0. apz_m_capture_decoder_ap returns a decoder context with all four
+ * apertures enabled and initialized with the job's scales and erasure
+ * metrics, or -1 when the beats do not make a whole codeword of that order.
+ * apz_m_capture_decoder gives apertures 1 to 3 a job of 0.
  */
 int apz_m_capture_new(void);
 void apz_m_capture_free(int id);
 void apz_m_capture_beat(int id, long long data, int erased);
+void apz_m_capture_beat_ap(int id, int a, long long data, int erased);
 int apz_m_capture_beats(int id);
 int apz_m_capture_decoder(int id, int m_log2, int rate23, int nz_max, int llr_w, int sm_w,
                           int n_outer, int win_len, int scale, int erase);
+int apz_m_capture_decoder_ap(int id, int m_log2, int rate23, int nz_max, int llr_w, int sm_w,
+                             int n_outer, int win_len, int scale0, int erase0, int scale1,
+                             int erase1, int scale2, int erase2, int scale3, int erase3);
 
-/* floating-point log-MAP decoder from the full received counts */
+/*
+ * Floating-point log-MAP decoder from the full received counts of the enabled
+ * apertures, each with the rates of its last draw or apz_m_set_rates_ap.
+ * apz_m_decode_float sets aperture 0's rates first.
+ */
 int apz_m_decode_float(int h, int ks_milli, int kb_milli, int iter_limit, int early_stop);
+int apz_m_decode_float_ap(int h, int iter_limit, int early_stop);
 int apz_m_float_dec_bit(int h, int t);
 
 /* tables and helpers */

@@ -1,4 +1,5 @@
 #include <math.h>
+#include <stddef.h>
 
 #include "apz_model_internal.h"
 
@@ -31,15 +32,21 @@ static int poisson_draw(struct apz_prng *prng, const double *cdf) {
 /*
  * A burst starts in a beat with probability burst_ppm / 1e6 at a uniformly
  * drawn lane and erases burst_slots consecutive slots from there, running on
- * into later beats. Erased slots keep their drawn counts, which the receiver
- * must ignore.
+ * into later beats. A detection (count of 1 or more in a slot that is not
+ * erased) erases the next dead_slots slots of the aperture, and counts drawn
+ * in those slots neither detect nor extend the dead time. Erased slots keep
+ * their drawn counts, which the receiver must ignore. The erasures never
+ * change the draws, so dead time 0 gives the stream of the plain channel.
  */
-void apz_channel_poisson(struct apz_context *c, uint64_t seed, double ks, double kb, int burst_ppm,
-                         int burst_slots) {
+void apz_channel_poisson(struct apz_context *c, int aperture, uint64_t seed, double ks, double kb,
+                         int burst_ppm, int burst_slots, int dead_slots) {
   struct apz_prng prng;
   double cdf_pulse[COUNT_MAX];
   double cdf_empty[COUNT_MAX];
+  uint8_t *count = &c->rx_count[(size_t)aperture * c->frame_beats * APZ_LANES];
+  uint8_t *erased = &c->rx_erased[(size_t)aperture * c->frame_beats * APZ_LANES];
   int remaining = 0;
+  int dead = 0;
   int beat;
   int lane;
 
@@ -58,13 +65,20 @@ void apz_channel_poisson(struct apz_context *c, uint64_t seed, double ks, double
       if (lane == start && remaining < burst_slots) {
         remaining = burst_slots;
       }
-      c->rx_count[index] = (uint8_t)poisson_draw(&prng, cdf);
-      c->rx_erased[index] = remaining > 0;
+      count[index] = (uint8_t)poisson_draw(&prng, cdf);
+      erased[index] = remaining > 0 || dead > 0;
       if (remaining > 0) {
         remaining--;
       }
+      if (dead > 0) {
+        dead--;
+      } else if (!erased[index] && count[index] > 0) {
+        dead = dead_slots;
+      }
     }
   }
+  c->ks[aperture] = ks;
+  c->kb[aperture] = kb;
   c->received = 1;
 }
 
@@ -80,3 +94,4 @@ void apz_channel_clean(struct apz_context *c, int pulse) {
   }
   c->received = 1;
 }
+

@@ -96,8 +96,11 @@ int apz_m_new(int m_log2, int rate23, int nz_max, int llr_w, int sm_w, int n_out
     }
   }
 
-  c->rx_count = (uint8_t *)allocate((size_t)c->frame_beats * APZ_LANES);
-  c->rx_erased = (uint8_t *)allocate((size_t)c->frame_beats * APZ_LANES);
+  c->rx_count = (uint8_t *)allocate((size_t)APZ_APERTURES * c->frame_beats * APZ_LANES);
+  c->rx_erased = (uint8_t *)allocate((size_t)APZ_APERTURES * c->frame_beats * APZ_LANES);
+  memset(&c->rx_erased[(size_t)c->frame_beats * APZ_LANES], 1,
+         (size_t)(APZ_APERTURES - 1) * c->frame_beats * APZ_LANES);
+  c->ap_mask = 1;
   c->stats = (struct apz_symbol_stats *)allocate(sizeof(struct apz_symbol_stats) * c->symbols);
   c->metric = (uint16_t *)allocate(sizeof(uint16_t) * c->symbols * c->slots);
   c->ext = (int8_t *)allocate((size_t)(APZ_MAX_PASSES + 1) * APZ_CODED_BITS);
@@ -201,20 +204,55 @@ int apz_m_tx_count(int h, int beat, int lane, int pulse) {
 
 /* channel */
 
-static void rx_changed(struct apz_context *c) {
-  c->received = 1;
+static void results_stale(struct apz_context *c) {
   c->compressed = 0;
   c->initialized = 0;
   c->float_done = 0;
 }
 
+static void rx_changed(struct apz_context *c) {
+  c->received = 1;
+  results_stale(c);
+}
+
+static void channel_rates(const char *func, int a, int ks, int kb, int burst_ppm,
+                          int burst_slots, int dead_slots) {
+  apz_check_range(func, "a", a, 0, APZ_APERTURES - 1);
+  need(ks >= 0 && kb >= 0, func, "negative photon rate");
+  apz_check_range(func, "burst_ppm", burst_ppm, 0, 1000000);
+  need(burst_slots >= 0, func, "negative burst length");
+  need(dead_slots >= 0, func, "negative dead time");
+}
+
+/* aperture a draws from seed + 2^32 a, so aperture 0 draws what apz_m_channel draws */
+static uint64_t aperture_seed(int seed, int a) {
+  return (uint64_t)(uint32_t)seed + ((uint64_t)a << 32);
+}
+
 void apz_m_channel(int h, int seed, int ks_milli, int kb_milli, int burst_ppm, int burst_slots) {
   struct apz_context *c = encoded_ctx(h, "apz_m_channel");
-  need(ks_milli >= 0 && kb_milli >= 0, "apz_m_channel", "negative photon rate");
-  apz_check_range("apz_m_channel", "burst_ppm", burst_ppm, 0, 1000000);
-  need(burst_slots >= 0, "apz_m_channel", "negative burst length");
-  apz_channel_poisson(c, (uint64_t)(uint32_t)seed, ks_milli / 1000.0, kb_milli / 1000.0, burst_ppm,
-                      burst_slots);
+  channel_rates("apz_m_channel", 0, ks_milli, kb_milli, burst_ppm, burst_slots, 0);
+  apz_channel_poisson(c, 0, aperture_seed(seed, 0), ks_milli / 1000.0, kb_milli / 1000.0,
+                      burst_ppm, burst_slots, 0);
+  rx_changed(c);
+}
+
+void apz_m_channel_ap(int h, int a, int seed, int ks_milli, int kb_milli, int burst_ppm,
+                      int burst_slots, int dead_slots) {
+  struct apz_context *c = encoded_ctx(h, "apz_m_channel_ap");
+  channel_rates("apz_m_channel_ap", a, ks_milli, kb_milli, burst_ppm, burst_slots, dead_slots);
+  apz_channel_poisson(c, a, aperture_seed(seed, a), ks_milli / 1000.0, kb_milli / 1000.0,
+                      burst_ppm, burst_slots, dead_slots);
+  rx_changed(c);
+}
+
+void apz_m_channel_ap_micro(int h, int a, int seed, int ks_micro, int kb_micro, int burst_ppm,
+                            int burst_slots, int dead_slots) {
+  struct apz_context *c = encoded_ctx(h, "apz_m_channel_ap_micro");
+  channel_rates("apz_m_channel_ap_micro", a, ks_micro, kb_micro, burst_ppm, burst_slots,
+                dead_slots);
+  apz_channel_poisson(c, a, aperture_seed(seed, a), ks_micro / 1e6, kb_micro / 1e6, burst_ppm,
+                      burst_slots, dead_slots);
   rx_changed(c);
 }
 
@@ -225,32 +263,98 @@ void apz_m_channel_clean(int h, int pulse) {
   rx_changed(c);
 }
 
-void apz_m_set_rx(int h, int beat, int lane, int count, int erased) {
-  struct apz_context *c = apz_ctx(h, "apz_m_set_rx");
-  apz_check_range("apz_m_set_rx", "beat", beat, 0, c->frame_beats - 1);
-  apz_check_range("apz_m_set_rx", "lane", lane, 0, APZ_LANES - 1);
-  apz_check_range("apz_m_set_rx", "count", count, 0, 15);
-  c->rx_count[beat * APZ_LANES + lane] = (uint8_t)count;
-  c->rx_erased[beat * APZ_LANES + lane] = erased != 0;
+void apz_m_ap_enable(int h, int mask) {
+  struct apz_context *c = apz_ctx(h, "apz_m_ap_enable");
+  apz_check_range("apz_m_ap_enable", "mask", mask, 0, (1 << APZ_APERTURES) - 1);
+  c->ap_mask = mask;
+  results_stale(c);
+}
+
+int apz_m_ap_enabled(int h) {
+  return apz_ctx(h, "apz_m_ap_enabled")->ap_mask;
+}
+
+void apz_m_set_rates_ap(int h, int a, int ks_milli, int kb_milli) {
+  struct apz_context *c = apz_ctx(h, "apz_m_set_rates_ap");
+  channel_rates("apz_m_set_rates_ap", a, ks_milli, kb_milli, 0, 0, 0);
+  c->ks[a] = ks_milli / 1000.0;
+  c->kb[a] = kb_milli / 1000.0;
+  c->float_done = 0;
+}
+
+void apz_m_set_rx_ap(int h, int a, int beat, int lane, int count, int erased) {
+  struct apz_context *c = apz_ctx(h, "apz_m_set_rx_ap");
+  size_t at;
+  apz_check_range("apz_m_set_rx_ap", "a", a, 0, APZ_APERTURES - 1);
+  apz_check_range("apz_m_set_rx_ap", "beat", beat, 0, c->frame_beats - 1);
+  apz_check_range("apz_m_set_rx_ap", "lane", lane, 0, APZ_LANES - 1);
+  apz_check_range("apz_m_set_rx_ap", "count", count, 0, 15);
+  at = ((size_t)a * c->frame_beats + (size_t)beat) * APZ_LANES + (size_t)lane;
+  c->rx_count[at] = (uint8_t)count;
+  c->rx_erased[at] = erased != 0;
   rx_changed(c);
 }
 
-static struct apz_context *received_ctx(int h, const char *func, int beat, int lane) {
+void apz_m_set_rx(int h, int beat, int lane, int count, int erased) {
+  apz_m_set_rx_ap(h, 0, beat, lane, count, erased);
+}
+
+static struct apz_context *received_ctx(int h, const char *func, int a, int beat, int lane) {
   struct apz_context *c = apz_ctx(h, func);
   need(c->received, func, "no received stream");
+  apz_check_range(func, "a", a, 0, APZ_APERTURES - 1);
   apz_check_range(func, "beat", beat, 0, c->frame_beats - 1);
   apz_check_range(func, "lane", lane, 0, APZ_LANES - 1);
   return c;
 }
 
+int apz_m_rx_count_ap(int h, int a, int beat, int lane) {
+  struct apz_context *c = received_ctx(h, "apz_m_rx_count_ap", a, beat, lane);
+  int erased;
+  return apz_rx_at(c, a, beat * APZ_LANES + lane, &erased);
+}
+
+int apz_m_rx_erased_ap(int h, int a, int beat, int lane) {
+  struct apz_context *c = received_ctx(h, "apz_m_rx_erased_ap", a, beat, lane);
+  int erased;
+  apz_rx_at(c, a, beat * APZ_LANES + lane, &erased);
+  return erased;
+}
+
 int apz_m_rx_count(int h, int beat, int lane) {
-  struct apz_context *c = received_ctx(h, "apz_m_rx_count", beat, lane);
-  return c->rx_count[beat * APZ_LANES + lane];
+  struct apz_context *c = received_ctx(h, "apz_m_rx_count", 0, beat, lane);
+  int erased;
+  return apz_rx_at(c, 0, beat * APZ_LANES + lane, &erased);
 }
 
 int apz_m_rx_erased(int h, int beat, int lane) {
-  struct apz_context *c = received_ctx(h, "apz_m_rx_erased", beat, lane);
-  return c->rx_erased[beat * APZ_LANES + lane];
+  struct apz_context *c = received_ctx(h, "apz_m_rx_erased", 0, beat, lane);
+  int erased;
+  apz_rx_at(c, 0, beat * APZ_LANES + lane, &erased);
+  return erased;
+}
+
+/* jobs */
+
+void apz_m_set_job_ap(int h, int a, int scale, int erase) {
+  struct apz_context *c = apz_ctx(h, "apz_m_set_job_ap");
+  apz_check_range("apz_m_set_job_ap", "a", a, 0, APZ_APERTURES - 1);
+  apz_check_range("apz_m_set_job_ap", "scale", scale, 0, APZ_SCALE_MAX);
+  apz_check_range("apz_m_set_job_ap", "erase", erase, 0, APZ_METRIC_MAX);
+  c->scale[a] = scale;
+  c->erase[a] = erase;
+  c->compressed = 0;
+  c->initialized = 0;
+}
+
+int apz_m_job_scale_ap(int h, int a) {
+  apz_check_range("apz_m_job_scale_ap", "a", a, 0, APZ_APERTURES - 1);
+  return apz_ctx(h, "apz_m_job_scale_ap")->scale[a];
+}
+
+int apz_m_job_erase_ap(int h, int a) {
+  apz_check_range("apz_m_job_erase_ap", "a", a, 0, APZ_APERTURES - 1);
+  return apz_ctx(h, "apz_m_job_erase_ap")->erase[a];
 }
 
 /* partial statistics */
@@ -274,22 +378,38 @@ int apz_m_cs_pair_slot(int h, int k, int n) {
   return stats->pair_slot[n];
 }
 
-int apz_m_cs_pair_count(int h, int k, int n) {
-  const struct apz_symbol_stats *stats = stats_of(h, k, "apz_m_cs_pair_count");
-  apz_check_range("apz_m_cs_pair_count", "n", n, 0, apz_ctx(h, "apz_m_cs_pair_count")->nz_max - 1);
-  return stats->pair_count[n];
+int apz_m_cs_pair_metric(int h, int k, int n) {
+  const struct apz_symbol_stats *stats = stats_of(h, k, "apz_m_cs_pair_metric");
+  apz_check_range("apz_m_cs_pair_metric", "n", n, 0,
+                  apz_ctx(h, "apz_m_cs_pair_metric")->nz_max - 1);
+  return stats->pair_metric[n];
+}
+
+int apz_m_cs_span_valid_ap(int h, int k, int a) {
+  apz_check_range("apz_m_cs_span_valid_ap", "a", a, 0, APZ_APERTURES - 1);
+  return stats_of(h, k, "apz_m_cs_span_valid_ap")->span_valid[a];
+}
+
+int apz_m_cs_span_first_ap(int h, int k, int a) {
+  apz_check_range("apz_m_cs_span_first_ap", "a", a, 0, APZ_APERTURES - 1);
+  return stats_of(h, k, "apz_m_cs_span_first_ap")->span_first[a];
+}
+
+int apz_m_cs_span_last_ap(int h, int k, int a) {
+  apz_check_range("apz_m_cs_span_last_ap", "a", a, 0, APZ_APERTURES - 1);
+  return stats_of(h, k, "apz_m_cs_span_last_ap")->span_last[a];
 }
 
 int apz_m_cs_span_valid(int h, int k) {
-  return stats_of(h, k, "apz_m_cs_span_valid")->span_valid;
+  return apz_m_cs_span_valid_ap(h, k, 0);
 }
 
 int apz_m_cs_span_first(int h, int k) {
-  return stats_of(h, k, "apz_m_cs_span_first")->span_first;
+  return apz_m_cs_span_first_ap(h, k, 0);
 }
 
 int apz_m_cs_span_last(int h, int k) {
-  return stats_of(h, k, "apz_m_cs_span_last")->span_last;
+  return apz_m_cs_span_last_ap(h, k, 0);
 }
 
 int apz_m_cs_overflow(int h, int k) {
@@ -309,13 +429,18 @@ int apz_m_cs_ovf_count(int h) {
 
 /* fixed-point decoder */
 
-void apz_m_dec_init(int h, int scale, int erase) {
-  struct apz_context *c = apz_ctx(h, "apz_m_dec_init");
-  need(c->received, "apz_m_dec_init", "no received stream");
-  apz_check_range("apz_m_dec_init", "scale", scale, 0, 255);
-  apz_check_range("apz_m_dec_init", "erase", erase, 0, 4095);
+void apz_m_dec_init_ap(int h) {
+  struct apz_context *c = apz_ctx(h, "apz_m_dec_init_ap");
+  need(c->received, "apz_m_dec_init_ap", "no received stream");
   apz_compress(c);
-  apz_fixed_init(c, scale, erase);
+  apz_fixed_init(c);
+}
+
+void apz_m_dec_init(int h, int scale, int erase) {
+  apz_check_range("apz_m_dec_init", "scale", scale, 0, APZ_SCALE_MAX);
+  apz_check_range("apz_m_dec_init", "erase", erase, 0, APZ_METRIC_MAX);
+  apz_m_set_job_ap(h, 0, scale, erase);
+  apz_m_dec_init_ap(h);
 }
 
 int apz_m_dec_pass(int h) {
@@ -425,12 +550,25 @@ int apz_m_dbg_outer_beta(int h, int p, int t, int s) {
 
 /* floating-point decoder */
 
+int apz_m_decode_float_ap(int h, int iter_limit, int early_stop) {
+  struct apz_context *c = apz_ctx(h, "apz_m_decode_float_ap");
+  int a;
+  need(c->received, "apz_m_decode_float_ap", "no received stream");
+  apz_check_range("apz_m_decode_float_ap", "iter_limit", iter_limit, 1, APZ_MAX_ITERATIONS);
+  for (a = 0; a < APZ_APERTURES; a++) {
+    if ((c->ap_mask >> a) & 1) {
+      need(c->kb[a] > 0.0, "apz_m_decode_float_ap", "an enabled aperture has no background");
+    }
+  }
+  return apz_float_decode(c, iter_limit, early_stop);
+}
+
 int apz_m_decode_float(int h, int ks_milli, int kb_milli, int iter_limit, int early_stop) {
   struct apz_context *c = apz_ctx(h, "apz_m_decode_float");
-  need(c->received, "apz_m_decode_float", "no received stream");
   need(ks_milli > 0 && kb_milli > 0, "apz_m_decode_float", "photon rates must be positive");
-  apz_check_range("apz_m_decode_float", "iter_limit", iter_limit, 1, APZ_MAX_ITERATIONS);
-  return apz_float_decode(c, ks_milli / 1000.0, kb_milli / 1000.0, iter_limit, early_stop);
+  c->ks[0] = ks_milli / 1000.0;
+  c->kb[0] = kb_milli / 1000.0;
+  return apz_m_decode_float_ap(h, iter_limit, early_stop);
 }
 
 int apz_m_float_dec_bit(int h, int t) {
@@ -556,8 +694,9 @@ int apz_m_slot_of_label(int m_log2, int label) {
 
 struct apz_capture {
   int beats;
-  uint64_t data[APZ_MAX_CAPTURE_BEATS];
-  uint16_t erased[APZ_MAX_CAPTURE_BEATS];
+  int given;
+  uint64_t data[APZ_APERTURES][APZ_MAX_CAPTURE_BEATS];
+  uint16_t erased[APZ_APERTURES][APZ_MAX_CAPTURE_BEATS];
 };
 
 static struct apz_capture *captures[APZ_MAX_CAPTURES];
@@ -587,12 +726,33 @@ void apz_m_capture_free(int id) {
   captures[id] = NULL;
 }
 
+/* aperture 0 opens a beat, the others fill in the beat last opened */
+void apz_m_capture_beat_ap(int id, int a, long long data, int erased) {
+  struct apz_capture *capture = capture_of(id, "apz_m_capture_beat_ap");
+  int beat;
+  int other;
+  apz_check_range("apz_m_capture_beat_ap", "a", a, 0, APZ_APERTURES - 1);
+  if (a == 0) {
+    need(capture->beats < APZ_MAX_CAPTURE_BEATS, "apz_m_capture_beat_ap",
+         "more beats than a codeword");
+    beat = capture->beats++;
+    for (other = 1; other < APZ_APERTURES; other++) {
+      capture->data[other][beat] = 0;
+      capture->erased[other][beat] = 0xFFFF;
+    }
+    capture->given = 1;
+  } else {
+    need(capture->beats > 0, "apz_m_capture_beat_ap", "aperture given before aperture 0");
+    need(!((capture->given >> a) & 1), "apz_m_capture_beat_ap", "aperture given twice in a beat");
+    beat = capture->beats - 1;
+    capture->given |= 1 << a;
+  }
+  capture->data[a][beat] = (uint64_t)data;
+  capture->erased[a][beat] = (uint16_t)erased;
+}
+
 void apz_m_capture_beat(int id, long long data, int erased) {
-  struct apz_capture *capture = capture_of(id, "apz_m_capture_beat");
-  need(capture->beats < APZ_MAX_CAPTURE_BEATS, "apz_m_capture_beat", "more beats than a codeword");
-  capture->data[capture->beats] = (uint64_t)data;
-  capture->erased[capture->beats] = (uint16_t)erased;
-  capture->beats++;
+  apz_m_capture_beat_ap(id, 0, data, erased);
 }
 
 int apz_m_capture_beats(int id) {
@@ -600,13 +760,17 @@ int apz_m_capture_beats(int id) {
 }
 
 /* the captured beats become the codeword beats of a new context, behind an empty marker */
-int apz_m_capture_decoder(int id, int m_log2, int rate23, int nz_max, int llr_w, int sm_w,
-                          int n_outer, int win_len, int scale, int erase) {
-  struct apz_capture *capture = capture_of(id, "apz_m_capture_decoder");
+int apz_m_capture_decoder_ap(int id, int m_log2, int rate23, int nz_max, int llr_w, int sm_w,
+                             int n_outer, int win_len, int scale0, int erase0, int scale1,
+                             int erase1, int scale2, int erase2, int scale3, int erase3) {
+  struct apz_capture *capture = capture_of(id, "apz_m_capture_decoder_ap");
+  const int scale[APZ_APERTURES] = {scale0, scale1, scale2, scale3};
+  const int erase[APZ_APERTURES] = {erase0, erase1, erase2, erase3};
   struct apz_context *c;
   int h;
   int beat;
   int lane;
+  int a;
   h = apz_m_new(m_log2, rate23, nz_max, llr_w, sm_w, n_outer, win_len);
   if (h < 0) {
     return -1;
@@ -616,14 +780,24 @@ int apz_m_capture_decoder(int id, int m_log2, int rate23, int nz_max, int llr_w,
     apz_m_free(h);
     return -1;
   }
-  for (beat = 0; beat < capture->beats; beat++) {
-    for (lane = 0; lane < APZ_LANES; lane++) {
-      int at = (c->marker_beats + beat) * APZ_LANES + lane;
-      c->rx_count[at] = (uint8_t)((capture->data[beat] >> (4 * lane)) & 0xF);
-      c->rx_erased[at] = (uint8_t)((capture->erased[beat] >> lane) & 1);
+  for (a = 0; a < APZ_APERTURES; a++) {
+    for (beat = 0; beat < capture->beats; beat++) {
+      for (lane = 0; lane < APZ_LANES; lane++) {
+        size_t at = ((size_t)a * c->frame_beats + c->marker_beats + beat) * APZ_LANES + lane;
+        c->rx_count[at] = (uint8_t)((capture->data[a][beat] >> (4 * lane)) & 0xF);
+        c->rx_erased[at] = (uint8_t)((capture->erased[a][beat] >> lane) & 1);
+      }
     }
+    apz_m_set_job_ap(h, a, scale[a], erase[a]);
   }
+  c->ap_mask = (1 << APZ_APERTURES) - 1;
   rx_changed(c);
-  apz_m_dec_init(h, scale, erase);
+  apz_m_dec_init_ap(h);
   return h;
+}
+
+int apz_m_capture_decoder(int id, int m_log2, int rate23, int nz_max, int llr_w, int sm_w,
+                          int n_outer, int win_len, int scale, int erase) {
+  return apz_m_capture_decoder_ap(id, m_log2, rate23, nz_max, llr_w, sm_w, n_outer, win_len, scale,
+                                  erase, 0, 0, 0, 0, 0, 0);
 }

@@ -4,29 +4,31 @@
 
 #define UNWRITTEN (-128)
 
-void apz_fixed_init(struct apz_context *c, int scale, int erase) {
+void apz_fixed_init(struct apz_context *c) {
   int k;
   int n;
   int j;
+  int a;
 
-  c->scale = scale;
-  c->erase = erase;
   for (k = 0; k < c->symbols; k++) {
     const struct apz_symbol_stats *stats = &c->stats[k];
     uint16_t *metric = &c->metric[k * c->slots];
+    int sum[APZ_MAX_SLOTS] = {0};
 
-    for (j = 0; j < c->slots; j++) {
-      metric[j] = 0;
-    }
     for (n = 0; n < c->nz_max; n++) {
-      if (stats->pair_count[n] > 0) {
-        metric[stats->pair_slot[n]] = (uint16_t)(stats->pair_count[n] * scale);
+      if (stats->pair_metric[n] > 0) {
+        sum[stats->pair_slot[n]] = stats->pair_metric[n];
       }
     }
-    if (stats->span_valid) {
-      for (j = stats->span_first; j <= stats->span_last; j++) {
-        metric[j] = (uint16_t)erase;
+    for (a = 0; a < APZ_APERTURES; a++) {
+      if (stats->span_valid[a]) {
+        for (j = stats->span_first[a]; j <= stats->span_last[a]; j++) {
+          sum[j] += c->erase[a];
+        }
       }
+    }
+    for (j = 0; j < c->slots; j++) {
+      metric[j] = (uint16_t)(sum[j] > APZ_METRIC_MAX ? APZ_METRIC_MAX : sum[j]);
     }
   }
 

@@ -207,12 +207,18 @@ static int float_outer_pass(struct apz_context *c, struct float_state *f) {
   return apz_crc_check(c->float_decision, steps);
 }
 
-int apz_float_decode(struct apz_context *c, double ks, double kb, int iter_limit, int early_stop) {
+/*
+ * The slot llr sums the enabled apertures, each with its own rates. An
+ * observed count k adds k ln(1 + Ks/Kb) and an erased slot adds Ks, the term
+ * -Ks that every observed slot shares being dropped.
+ */
+int apz_float_decode(struct apz_context *c, int iter_limit, int early_stop) {
   struct float_state f;
-  double per_photon = log(1.0 + ks / kb);
+  double per_photon[APZ_APERTURES];
   int iteration;
   int k;
   int slot;
+  int a;
 
   f.channel = (double *)malloc(sizeof(double) * c->symbols * c->slots);
   f.alpha = (double *)malloc(sizeof(double) * 2 * (c->symbols + 1));
@@ -222,16 +228,23 @@ int apz_float_decode(struct apz_context *c, double ks, double kb, int iter_limit
     apz_fail("apz_m_decode_float", "out of memory");
   }
 
-  /* slot llr from the full counts, an erased slot carries ks */
+  for (a = 0; a < APZ_APERTURES; a++) {
+    per_photon[a] = c->kb[a] > 0.0 ? log(1.0 + c->ks[a] / c->kb[a]) : 0.0;
+  }
   for (k = 0; k < c->symbols; k++) {
     int base = (c->marker_beats + k * c->beats_per_symbol) * APZ_LANES;
     for (slot = 0; slot < c->slots; slot++) {
-      double *llr = &f.channel[k * c->slots + slot];
-      if (c->rx_erased[base + slot]) {
-        *llr = ks;
-      } else {
-        *llr = c->rx_count[base + slot] * per_photon;
+      double llr = 0.0;
+      for (a = 0; a < APZ_APERTURES; a++) {
+        int erased;
+        int count;
+        if (!((c->ap_mask >> a) & 1)) {
+          continue;
+        }
+        count = apz_rx_at(c, a, base + slot, &erased);
+        llr += erased ? c->ks[a] : count * per_photon[a];
       }
+      f.channel[k * c->slots + slot] = llr;
     }
   }
 

@@ -1,6 +1,7 @@
 #ifndef APZ_MODEL_INTERNAL_H
 #define APZ_MODEL_INTERNAL_H
 
+#include <stddef.h>
 #include <stdint.h>
 
 #include "apz_model.h"
@@ -22,13 +23,16 @@
 #define APZ_MAX_CAPTURE_BEATS (APZ_CODED_BITS / 7 * 8)
 #define APZ_LUT_SIZE 21
 #define APZ_WIN_LEN 32
+#define APZ_APERTURES 4
+#define APZ_METRIC_MAX 4095
+#define APZ_SCALE_MAX 255
 
 struct apz_symbol_stats {
   uint8_t pair_slot[APZ_MAX_NZ];
-  uint8_t pair_count[APZ_MAX_NZ];
-  uint8_t span_valid;
-  uint8_t span_first;
-  uint8_t span_last;
+  uint16_t pair_metric[APZ_MAX_NZ];
+  uint8_t span_valid[APZ_APERTURES];
+  uint8_t span_first[APZ_APERTURES];
+  uint8_t span_last[APZ_APERTURES];
   uint8_t overflow;
 };
 
@@ -67,18 +71,26 @@ struct apz_context {
   int16_t step_x0[APZ_MAX_INFO_BITS];
   int16_t step_x1[APZ_MAX_INFO_BITS];
 
-  /* received slot stream, frame_beats x 16 */
+  /*
+   * received slot streams, frame_beats x 16 for each aperture, aperture 0
+   * first; rates are those of the last channel draw, for the float decoder
+   */
   uint8_t *rx_count;
   uint8_t *rx_erased;
   int received;
+  int ap_mask;
+  double ks[APZ_APERTURES];
+  double kb[APZ_APERTURES];
 
   /* partial statistics */
   struct apz_symbol_stats *stats;
   int compressed;
 
+  /* job of every aperture */
+  int scale[APZ_APERTURES];
+  int erase[APZ_APERTURES];
+
   /* fixed-point decoder */
-  int scale;
-  int erase;
   uint16_t *metric;
   int initialized;
   int passes;
@@ -134,6 +146,17 @@ static inline int apz_maxstar_tree(int *values, int count) {
   return values[0];
 }
 
+/* received slot at beat * 16 + lane; an aperture that is not enabled reads as erased with count 0 */
+static inline int apz_rx_at(const struct apz_context *c, int aperture, int index, int *erased) {
+  size_t at = (size_t)aperture * (size_t)c->frame_beats * APZ_LANES + (size_t)index;
+  if (!((c->ap_mask >> aperture) & 1)) {
+    *erased = 1;
+    return 0;
+  }
+  *erased = c->rx_erased[at];
+  return c->rx_count[at];
+}
+
 /* inner edge tables: slot reached from state s with word U, and parity of U */
 int apz_edge_slot(int m_log2, int state, int word);
 int apz_parity(int word);
@@ -149,13 +172,13 @@ double apz_prng_uniform(struct apz_prng *prng);
 /* units */
 void apz_encode(struct apz_context *c);
 int apz_tx_pulse(const struct apz_context *c, int beat, int lane);
-void apz_channel_poisson(struct apz_context *c, uint64_t seed, double ks, double kb, int burst_ppm,
-                         int burst_slots);
+void apz_channel_poisson(struct apz_context *c, int aperture, uint64_t seed, double ks, double kb,
+                         int burst_ppm, int burst_slots, int dead_slots);
 void apz_channel_clean(struct apz_context *c, int pulse);
 void apz_compress(struct apz_context *c);
-void apz_fixed_init(struct apz_context *c, int scale, int erase);
+void apz_fixed_init(struct apz_context *c);
 void apz_fixed_inner_pass(struct apz_context *c, int p);
 void apz_fixed_outer_pass(struct apz_context *c, int p);
-int apz_float_decode(struct apz_context *c, double ks, double kb, int iter_limit, int early_stop);
+int apz_float_decode(struct apz_context *c, int iter_limit, int early_stop);
 
 #endif

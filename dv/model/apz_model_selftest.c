@@ -344,16 +344,16 @@ static void test_encoder(int m_log2, int rate23) {
 
 /* partial statistics */
 
-static int cs_matches(int h, int k, const int *slot, const int *count, int pairs, int overflow,
+static int cs_matches(int h, int k, const int *slot, const int *metric, int pairs, int overflow,
                       int span_valid, int first, int last) {
   struct apz_context *c = apz_ctx(h, "selftest");
   int n;
   int ok = 1;
   for (n = 0; n < c->nz_max; n++) {
     int expect_slot = n < pairs ? slot[n] : 0;
-    int expect_count = n < pairs ? count[n] : 0;
+    int expect_metric = n < pairs ? metric[n] : 0;
     ok &= apz_m_cs_pair_slot(h, k, n) == expect_slot;
-    ok &= apz_m_cs_pair_count(h, k, n) == expect_count;
+    ok &= apz_m_cs_pair_metric(h, k, n) == expect_metric;
   }
   ok &= apz_m_cs_overflow(h, k) == overflow;
   ok &= apz_m_cs_span_valid(h, k) == span_valid;
@@ -362,56 +362,127 @@ static int cs_matches(int h, int k, const int *slot, const int *count, int pairs
   return ok;
 }
 
-static void set_symbol(int h, int k, const int *counts, const int *erased) {
+static void set_symbol_ap(int h, int a, int k, const int *counts, const int *erased) {
   struct apz_context *c = apz_ctx(h, "selftest");
   int j;
   for (j = 0; j < c->slots; j++) {
-    apz_m_set_rx(h, c->marker_beats + k * c->beats_per_symbol + j / 16, j % 16, counts[j],
-                 erased ? erased[j] : 0);
+    apz_m_set_rx_ap(h, a, c->marker_beats + k * c->beats_per_symbol + j / 16, j % 16, counts[j],
+                    erased ? erased[j] : 0);
   }
 }
 
-/* every observed nonzero slot sorted by count, then slot */
-static int brute_force_check(int h, int k) {
-  struct apz_context *c = apz_ctx(h, "selftest");
+static void set_symbol(int h, int k, const int *counts, const int *erased) {
+  set_symbol_ap(h, 0, k, counts, erased);
+}
+
+static int scaled(const int *counts, int *metric, int n, int scale) {
+  int i;
+  for (i = 0; i < n; i++) {
+    metric[i] = counts[i] * scale;
+  }
+  return n;
+}
+
+/* the rules of partial statistics and slot metric, written out slot by slot */
+struct reference_symbol {
+  int fired;
   int slot[APZ_MAX_SLOTS];
-  int count[APZ_MAX_SLOTS];
-  int first = 0;
-  int last = 0;
-  int valid = 0;
-  int found = 0;
+  int metric[APZ_MAX_SLOTS];
+  int valid[APZ_APERTURES];
+  int first[APZ_APERTURES];
+  int last[APZ_APERTURES];
+  int ch[APZ_MAX_SLOTS];
+};
+
+static void reference_symbol(int h, int k, struct reference_symbol *r) {
+  struct apz_context *c = apz_ctx(h, "selftest");
   int j;
   int a;
-  int b;
+  int x;
+  int y;
+  int n;
+  memset(r, 0, sizeof(*r));
   for (j = 0; j < c->slots; j++) {
     int beat = c->marker_beats + k * c->beats_per_symbol + j / 16;
-    int value = apz_m_rx_count(h, beat, j % 16);
-    if (apz_m_rx_erased(h, beat, j % 16)) {
-      if (!valid) {
-        first = j;
-      }
-      valid = 1;
-      last = j;
-    } else if (value) {
-      slot[found] = j;
-      count[found] = value;
-      found++;
-    }
-  }
-  for (a = 0; a < found; a++) {
-    for (b = a + 1; b < found; b++) {
-      if (count[b] > count[a] || (count[b] == count[a] && slot[b] < slot[a])) {
-        int swap_slot = slot[a];
-        int swap_count = count[a];
-        slot[a] = slot[b];
-        count[a] = count[b];
-        slot[b] = swap_slot;
-        count[b] = swap_count;
+    int sum = 0;
+    int any = 0;
+    for (a = 0; a < APZ_APERTURES; a++) {
+      int count = apz_m_rx_count_ap(h, a, beat, j % 16);
+      if (apz_m_rx_erased_ap(h, a, beat, j % 16)) {
+        if (!r->valid[a]) {
+          r->first[a] = j;
+        }
+        r->valid[a] = 1;
+        r->last[a] = j;
+      } else if (count > 0) {
+        any = 1;
+        sum += count * apz_m_job_scale_ap(h, a);
       }
     }
+    if (any) {
+      r->slot[r->fired] = j;
+      r->metric[r->fired] = sum > 4095 ? 4095 : sum;
+      r->fired++;
+    }
   }
-  return cs_matches(h, k, slot, count, found < c->nz_max ? found : c->nz_max, found > c->nz_max,
-                    valid, first, last);
+  for (x = 0; x < r->fired; x++) {
+    for (y = x + 1; y < r->fired; y++) {
+      if (r->metric[y] > r->metric[x] || (r->metric[y] == r->metric[x] && r->slot[y] < r->slot[x])) {
+        int swap_slot = r->slot[x];
+        int swap_metric = r->metric[x];
+        r->slot[x] = r->slot[y];
+        r->metric[x] = r->metric[y];
+        r->slot[y] = swap_slot;
+        r->metric[y] = swap_metric;
+      }
+    }
+  }
+  for (a = 0; a < APZ_APERTURES; a++) {
+    if (r->valid[a] && r->first[a] == 0 && r->last[a] == c->slots - 1) {
+      r->valid[a] = 0;
+      r->first[a] = 0;
+      r->last[a] = 0;
+    }
+  }
+  for (j = 0; j < c->slots; j++) {
+    int sum = 0;
+    for (n = 0; n < r->fired && n < c->nz_max; n++) {
+      if (r->slot[n] == j) {
+        sum = r->metric[n];
+      }
+    }
+    for (a = 0; a < APZ_APERTURES; a++) {
+      if (r->valid[a] && r->first[a] <= j && j <= r->last[a]) {
+        sum += apz_m_job_erase_ap(h, a);
+      }
+    }
+    r->ch[j] = sum > 4095 ? 4095 : sum;
+  }
+}
+
+/* pairs, spans and overflow, and the slot metrics once the decoder is initialized */
+static int reference_check(int h, int k, int with_metric) {
+  struct apz_context *c = apz_ctx(h, "selftest");
+  struct reference_symbol r;
+  int ok = 1;
+  int n;
+  int a;
+  int j;
+  reference_symbol(h, k, &r);
+  for (n = 0; n < c->nz_max; n++) {
+    ok &= apz_m_cs_pair_slot(h, k, n) == (n < r.fired ? r.slot[n] : 0);
+    ok &= apz_m_cs_pair_metric(h, k, n) == (n < r.fired ? r.metric[n] : 0);
+  }
+  ok &= apz_m_cs_overflow(h, k) == (r.fired > c->nz_max);
+  for (a = 0; a < APZ_APERTURES; a++) {
+    ok &= apz_m_cs_span_valid_ap(h, k, a) == r.valid[a];
+    ok &= apz_m_cs_span_first_ap(h, k, a) == r.first[a];
+    ok &= apz_m_cs_span_last_ap(h, k, a) == r.last[a];
+  }
+  for (j = 0; with_metric && j < c->slots; j++) {
+    ok &= apz_m_ch_metric(h, k, j) == r.ch[j];
+  }
+  return ok;
 }
 
 static void test_pstat(void) {
@@ -423,6 +494,7 @@ static void test_pstat(void) {
   apz_m_data_random(h, 5);
   apz_m_encode(h);
   apz_m_channel_clean(h, 1);
+  apz_m_set_job_ap(h, 0, 33, 24);
 
   /* ties to the lower slot, overflow */
   memset(counts, 0, sizeof(counts));
@@ -466,42 +538,350 @@ static void test_pstat(void) {
     int count2[4] = {15, 1, 1, 1};
     int slot3[1] = {7};
     int count3[1] = {4};
-    check(cs_matches(h, 0, slot0, count0, 4, 1, 0, 0, 0), "pstat ties and overflow");
-    check(cs_matches(h, 1, slot0, count0, 4, 0, 0, 0, 0), "pstat four pairs");
-    check(cs_matches(h, 2, slot2, count2, 4, 1, 1, 4, 6), "pstat erasures");
-    check(cs_matches(h, 3, slot3, count3, 1, 0, 1, 2, 11), "pstat two bursts");
-    check(cs_matches(h, 4, slot3, count3, 0, 0, 0, 0, 0), "pstat empty symbol");
+    int metric[4];
+    check(cs_matches(h, 0, slot0, metric, scaled(count0, metric, 4, 33), 1, 0, 0, 0),
+          "pstat ties and overflow");
+    check(cs_matches(h, 1, slot0, metric, scaled(count0, metric, 4, 33), 0, 0, 0, 0),
+          "pstat four pairs");
+    check(cs_matches(h, 2, slot2, metric, scaled(count2, metric, 4, 33), 1, 1, 4, 6),
+          "pstat erasures");
+    check(cs_matches(h, 3, slot3, metric, scaled(count3, metric, 1, 33), 0, 1, 2, 11),
+          "pstat two bursts");
+    check(cs_matches(h, 4, slot3, metric, 0, 0, 0, 0, 0), "pstat empty symbol");
     check(apz_m_cs_ovf_count(h) == 2, "pstat overflow count");
   }
 
-  /* slot metrics */
+  /* slot metrics; a fired slot between two bursts keeps its pair metric */
   apz_m_dec_init(h, 33, 24);
   check(apz_m_ch_metric(h, 0, 7) == 5 * 33 && apz_m_ch_metric(h, 0, 9) == 0 &&
             apz_m_ch_metric(h, 0, 12) == 2 * 33,
         "metrics of stored pairs");
-  check(apz_m_ch_metric(h, 3, 7) == 24 && apz_m_ch_metric(h, 3, 2) == 24 &&
-            apz_m_ch_metric(h, 3, 11) == 24 && apz_m_ch_metric(h, 3, 12) == 0 &&
-            apz_m_ch_metric(h, 3, 1) == 0,
+  check(apz_m_ch_metric(h, 3, 7) == 4 * 33 + 24 && apz_m_ch_metric(h, 3, 2) == 24 &&
+            apz_m_ch_metric(h, 3, 5) == 24 && apz_m_ch_metric(h, 3, 11) == 24 &&
+            apz_m_ch_metric(h, 3, 12) == 0 && apz_m_ch_metric(h, 3, 1) == 0,
         "metrics of an erasure span");
   apz_m_free(h);
 
-  /* random symbols against a brute-force selection */
+  /* random symbols of one to four apertures against the rules written out */
   for (config = 0; config < 8; config++) {
     int m_log2 = 4 + config % 4;
-    int nz_max = 2 + config;
-    int g = apz_m_new(m_log2, config % 2, nz_max > 8 ? 8 : nz_max, 6, 8, 8, 32);
+    int nz_max = 2 + config > 8 ? 8 : 2 + config;
+    int mask = config == 0 ? 1 : (config * 5) % 15 + 1;
+    int g = apz_m_new(m_log2, config % 2, nz_max, 6, 8, 8, 32);
     int k;
+    int a;
     int ok = 1;
     apz_m_data_random(g, config);
     apz_m_encode(g);
-    apz_m_channel(g, 300 + config, 6000, 400 / (1 << (m_log2 - 4)), 20000, 5 + 7 * config);
-    apz_m_compress(g);
-    for (k = 0; k < apz_m_symbols(g); k++) {
-      ok &= brute_force_check(g, k);
+    apz_m_ap_enable(g, mask);
+    for (a = 0; a < APZ_APERTURES; a++) {
+      apz_m_channel_ap(g, a, 300 + config, 6000 - 1000 * a, 400 / (1 << (m_log2 - 4)),
+                       20000, 5 + 7 * config, a == 2 ? 0 : 3 + 9 * a);
+      apz_m_set_job_ap(g, a, config == 7 ? 255 : 40 + 60 * a, 16 * a + config * 400);
     }
-    check(ok, "pstat against brute force M=%d nz_max=%d", 1 << m_log2, nz_max > 8 ? 8 : nz_max);
+    apz_m_dec_init_ap(g);
+    for (k = 0; k < apz_m_symbols(g); k++) {
+      ok &= reference_check(g, k, 1);
+    }
+    check(ok, "pstat and slot metric against the rules M=%d nz_max=%d apertures %x",
+          1 << m_log2, nz_max, mask);
     apz_m_free(g);
   }
+}
+
+/*
+ * The example of the specification (Two bursts in one aperture), with a count
+ * under an erasure of aperture 0 that must not count.
+ */
+static void test_worked_example(void) {
+  static const int expect_ch[16] = {24, 24, 0, 24, 40, 40, 56, 40, 40, 40, 40, 96, 40, 40, 40, 40};
+  int h = apz_m_new(4, 0, 4, 7, 8, 8, 32);
+  int counts[16];
+  int erased[16];
+  int slot[4] = {11, 3, 6};
+  int metric[4] = {56, 24, 16};
+  int ok = 1;
+  int k;
+  int j;
+  int a;
+
+  apz_m_data_random(h, 9);
+  apz_m_encode(h);
+  apz_m_channel_clean(h, 0);
+  apz_m_ap_enable(h, 3);
+  apz_m_set_job_ap(h, 0, 24, 40);
+  apz_m_set_job_ap(h, 1, 16, 24);
+  for (k = 0; k < 2; k++) {
+    memset(counts, 0, sizeof(counts));
+    memset(erased, 0, sizeof(erased));
+    counts[3] = counts[11] = 1;
+    for (j = 4; j <= 8; j++) erased[j] = 1;
+    for (j = 12; j <= 15; j++) erased[j] = 1;
+    if (k == 1) counts[6] = 7;
+    set_symbol_ap(h, 0, k, counts, erased);
+    memset(counts, 0, sizeof(counts));
+    memset(erased, 0, sizeof(erased));
+    counts[6] = 1;
+    counts[11] = 2;
+    erased[0] = erased[1] = 1;
+    set_symbol_ap(h, 1, k, counts, erased);
+  }
+  apz_m_dec_init_ap(h);
+  for (k = 0; k < 2; k++) {
+    ok = cs_matches(h, k, slot, metric, 3, 0, 1, 4, 15);
+    ok &= apz_m_cs_span_valid_ap(h, k, 1) == 1 && apz_m_cs_span_first_ap(h, k, 1) == 0 &&
+          apz_m_cs_span_last_ap(h, k, 1) == 1;
+    for (a = 2; a < 4; a++) {
+      ok &= apz_m_cs_span_valid_ap(h, k, a) == 0 && apz_m_cs_span_first_ap(h, k, a) == 0 &&
+            apz_m_cs_span_last_ap(h, k, a) == 0;
+    }
+    check(ok, "worked example pairs and spans%s", k ? ", count under an erasure" : "");
+    ok = 1;
+    for (j = 0; j < 16; j++) {
+      ok &= apz_m_ch_metric(h, k, j) == expect_ch[j];
+    }
+    check(ok, "worked example slot metrics%s", k ? ", count under an erasure" : "");
+  }
+  apz_m_free(h);
+}
+
+/* release 1.0: pairs by count, and a span that overrides the counts inside it */
+static void release_metric(int h, int k, int scale, int erase, int *ch, int *runs, int *whole) {
+  struct apz_context *c = apz_ctx(h, "selftest");
+  int slot[APZ_MAX_SLOTS];
+  int count[APZ_MAX_SLOTS];
+  int found = 0;
+  int first = -1;
+  int last = -1;
+  int previous = 0;
+  int j;
+  int x;
+  int y;
+  *runs = 0;
+  for (j = 0; j < c->slots; j++) {
+    int beat = c->marker_beats + k * c->beats_per_symbol + j / 16;
+    int is_erased = apz_m_rx_erased(h, beat, j % 16);
+    int value = apz_m_rx_count(h, beat, j % 16);
+    ch[j] = 0;
+    if (is_erased) {
+      if (first < 0) first = j;
+      last = j;
+      *runs += !previous;
+    } else if (value) {
+      slot[found] = j;
+      count[found] = value;
+      found++;
+    }
+    previous = is_erased;
+  }
+  for (x = 0; x < found; x++) {
+    for (y = x + 1; y < found; y++) {
+      if (count[y] > count[x] || (count[y] == count[x] && slot[y] < slot[x])) {
+        int swap_slot = slot[x];
+        int swap_count = count[x];
+        slot[x] = slot[y];
+        count[x] = count[y];
+        slot[y] = swap_slot;
+        count[y] = swap_count;
+      }
+    }
+  }
+  for (x = 0; x < found && x < c->nz_max; x++) {
+    ch[slot[x]] = count[x] * scale;
+  }
+  for (j = first; first >= 0 && j <= last; j++) {
+    ch[j] = erase;
+  }
+  *whole = first == 0 && last == c->slots - 1;
+}
+
+/*
+ * One aperture at nominal settings gives the release 1.0 metric, except where
+ * the aperture has two runs of erasures in a symbol (the new metric then adds
+ * the pair metric inside the span) or a span over the whole symbol (dropped).
+ */
+static void test_release_metric(void) {
+  int m_log2;
+  for (m_log2 = 4; m_log2 <= 7; m_log2++) {
+    int h = apz_m_new(m_log2, 0, 4, 7, 8, 8, 32);
+    int ks = 2000;
+    int kb = 80 >> (m_log2 - 4);
+    int scale = apz_m_nominal_scale(ks, kb);
+    int erase = apz_m_nominal_erase(ks);
+    int classes[3] = {0, 0, 0};
+    int ok[3] = {1, 1, 1};
+    int k;
+    apz_m_data_random(h, 40 + m_log2);
+    apz_m_encode(h);
+    apz_m_channel(h, 50 + m_log2, ks, kb, 150000, 3 << (m_log2 - 4));
+    apz_m_dec_init(h, scale, erase);
+    for (k = 0; k < apz_m_symbols(h); k++) {
+      int old[APZ_MAX_SLOTS];
+      int runs;
+      int whole;
+      int j;
+      release_metric(h, k, scale, erase, old, &runs, &whole);
+      if (whole) {
+        /* span dropped: only the pairs remain */
+        struct reference_symbol r;
+        reference_symbol(h, k, &r);
+        classes[2]++;
+        for (j = 0; j < (1 << m_log2); j++) {
+          ok[2] &= apz_m_ch_metric(h, k, j) == r.ch[j] && old[j] == erase;
+          ok[2] &= runs > 1 || apz_m_ch_metric(h, k, j) == 0;
+        }
+      } else if (runs > 1) {
+        int first = apz_m_cs_span_first(h, k);
+        int last = apz_m_cs_span_last(h, k);
+        classes[1]++;
+        for (j = 0; j < (1 << m_log2); j++) {
+          int inside = first <= j && j <= last;
+          int pair = 0;
+          int n;
+          for (n = 0; n < 4; n++) {
+            if (apz_m_cs_pair_slot(h, k, n) == j) pair = apz_m_cs_pair_metric(h, k, n);
+          }
+          ok[1] &= apz_m_ch_metric(h, k, j) == (inside ? old[j] + pair : old[j]);
+        }
+      } else {
+        classes[0]++;
+        for (j = 0; j < (1 << m_log2); j++) {
+          ok[0] &= apz_m_ch_metric(h, k, j) == old[j];
+        }
+      }
+    }
+    check(ok[0] && classes[0] > 0, "release metric, at most one run M=%d (%d symbols)",
+          1 << m_log2, classes[0]);
+    check(ok[1] && classes[1] > 0, "release metric, two runs M=%d (%d symbols)", 1 << m_log2,
+          classes[1]);
+    check(ok[2] && (m_log2 > 4 || classes[2] > 0), "release metric, whole symbol M=%d (%d symbols)",
+          1 << m_log2, classes[2]);
+    apz_m_free(h);
+  }
+}
+
+/*
+ * A dropped whole-symbol span decodes exactly as the span kept, which adds
+ * E_a to every slot of the symbol.
+ */
+static void test_whole_symbol_spans(void) {
+  static char dropped[APZ_CODED_BITS];
+  static char kept[APZ_CODED_BITS];
+  int h = apz_m_new(4, 0, 4, 7, 8, 8, 32);
+  int g = apz_m_new(4, 0, 4, 7, 8, 8, 32);
+  int counts[16];
+  int erased[16];
+  int whole = 0;
+  int same = 1;
+  int k;
+  int j;
+  int p;
+  int a;
+
+  /* a fully erased symbol, and two runs at the ends with a fired slot between */
+  apz_m_data_random(h, 61);
+  apz_m_encode(h);
+  memset(counts, 0, sizeof(counts));
+  memset(erased, 0, sizeof(erased));
+  for (j = 0; j < 16; j++) erased[j] = j < 3 || j > 12;
+  counts[7] = 3;
+  apz_m_ap_enable(h, 3);
+  for (a = 0; a < 2; a++) {
+    apz_m_channel_ap(h, a, 62, 1500 - 500 * a, 20, 0, 0, 0);
+    apz_m_set_job_ap(h, a, apz_m_nominal_scale(1500 - 500 * a, 20),
+                     apz_m_nominal_erase(1500 - 500 * a));
+  }
+  for (k = 0; k < 200; k += 7) {
+    int all[16];
+    for (j = 0; j < 16; j++) all[j] = 1;
+    set_symbol_ap(h, k % 2, k, counts, k % 3 ? all : erased);
+  }
+  apz_m_dec_init_ap(h);
+  for (k = 0; k < 200; k += 7) {
+    for (a = 0; a < 2; a++) {
+      whole += apz_m_cs_span_valid_ap(h, k, a) == 0 && apz_m_cs_span_first_ap(h, k, a) == 0 &&
+               apz_m_cs_span_last_ap(h, k, a) == 0 && apz_m_ch_metric(h, k, 0) < 4095 - 200;
+    }
+  }
+  check(whole == 2 * 29, "whole-symbol spans dropped (%d of %d)", whole, 2 * 29);
+
+  /* the same stream with the spans added back into the metrics */
+  apz_m_data_random(g, 61);
+  apz_m_encode(g);
+  apz_m_ap_enable(g, 3);
+  for (a = 0; a < 2; a++) {
+    apz_m_channel_ap(g, a, 62, 1500 - 500 * a, 20, 0, 0, 0);
+    apz_m_set_job_ap(g, a, apz_m_job_scale_ap(h, a), apz_m_job_erase_ap(h, a));
+  }
+  for (k = 0; k < 200; k += 7) {
+    int all[16];
+    for (j = 0; j < 16; j++) all[j] = 1;
+    set_symbol_ap(g, k % 2, k, counts, k % 3 ? all : erased);
+  }
+  apz_m_dec_init_ap(g);
+  {
+    struct apz_context *c = apz_ctx(g, "selftest");
+    for (k = 0; k < 200; k += 7) {
+      for (j = 0; j < 16; j++) {
+        c->metric[k * 16 + j] = (uint16_t)(c->metric[k * 16 + j] + apz_m_job_erase_ap(g, k % 2));
+      }
+    }
+  }
+  for (p = 1; p <= 8; p++) {
+    apz_m_ext_pass(h, p, dropped);
+    apz_m_ext_pass(g, p, kept);
+    same &= memcmp(dropped, kept, APZ_CODED_BITS) == 0;
+  }
+  for (p = 2; p <= 8; p += 2) {
+    int t;
+    for (t = 0; t < apz_m_info_bits(h); t++) {
+      same &= apz_m_dec_bit(h, p, t) == apz_m_dec_bit(g, p, t);
+    }
+  }
+  check(same, "whole-symbol span dropped or kept decodes alike");
+  apz_m_free(h);
+  apz_m_free(g);
+}
+
+/* pair metric and slot metric saturate at 4095, ties to the lower slot */
+static void test_saturation(void) {
+  int h = apz_m_new(5, 0, 3, 7, 8, 8, 32);
+  int counts[32];
+  int erased[32];
+  int slot[3] = {2, 9, 20};
+  int metric[3] = {4095, 4095, 4095};
+  int a;
+  int j;
+
+  apz_m_data_random(h, 3);
+  apz_m_encode(h);
+  apz_m_channel_clean(h, 0);
+  apz_m_ap_enable(h, 15);
+  for (a = 0; a < 4; a++) {
+    memset(counts, 0, sizeof(counts));
+    memset(erased, 0, sizeof(erased));
+    counts[2] = counts[9] = 15;
+    counts[20] = a < 2 ? 15 : 0;
+    counts[25] = a == 3 ? 15 : 0;
+    counts[30] = 1;
+    erased[30] = a == 0;
+    for (j = 10; j <= 28; j++) erased[j] |= a == 2;
+    erased[31] = 1;
+    set_symbol_ap(h, a, 0, counts, erased);
+    apz_m_set_job_ap(h, a, 255, 4095);
+  }
+  apz_m_dec_init_ap(h);
+  check(cs_matches(h, 0, slot, metric, 3, 1, 1, 30, 31), "saturated pair metrics, ties to the lower slot");
+  check(apz_m_cs_span_first_ap(h, 0, 2) == 10 && apz_m_cs_span_last_ap(h, 0, 2) == 31 &&
+            apz_m_cs_span_first_ap(h, 0, 3) == 31 && apz_m_cs_span_last_ap(h, 0, 3) == 31,
+        "spans of a saturated symbol");
+  check(apz_m_ch_metric(h, 0, 20) == 4095 && apz_m_ch_metric(h, 0, 25) == 4095 &&
+            apz_m_ch_metric(h, 0, 31) == 4095 && apz_m_ch_metric(h, 0, 30) == 4095 &&
+            apz_m_ch_metric(h, 0, 29) == 4095 && apz_m_ch_metric(h, 0, 0) == 0 &&
+            apz_m_ch_metric(h, 0, 9) == 4095,
+        "saturated slot metrics");
+  check(reference_check(h, 0, 1), "saturated symbol against the rules");
+  apz_m_free(h);
 }
 
 /* decoding */
@@ -1323,6 +1703,10 @@ int main(void) {
   test_encoder(6, 0);
   test_encoder(7, 1);
   test_pstat();
+  test_worked_example();
+  test_release_metric();
+  test_whole_symbol_spans();
+  test_saturation();
   test_recurrences();
   test_schedule();
   test_decode();

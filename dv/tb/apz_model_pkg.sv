@@ -85,6 +85,75 @@ package apz_model_pkg;
     input int lane
   );
 
+  // apertures, aperture 0 alone by default
+  import "DPI-C" function void apz_m_ap_enable(
+    input int h,
+    input int mask
+  );
+  import "DPI-C" function int apz_m_ap_enabled(input int h);
+  import "DPI-C" function void apz_m_channel_ap(
+    input int h,
+    input int a,
+    input int seed,
+    input int ks_milli,
+    input int kb_milli,
+    input int burst_ppm,
+    input int burst_slots,
+    input int dead_slots
+  );
+  import "DPI-C" function void apz_m_channel_ap_micro(
+    input int h,
+    input int a,
+    input int seed,
+    input int ks_micro,
+    input int kb_micro,
+    input int burst_ppm,
+    input int burst_slots,
+    input int dead_slots
+  );
+  import "DPI-C" function void apz_m_set_rates_ap(
+    input int h,
+    input int a,
+    input int ks_milli,
+    input int kb_milli
+  );
+  import "DPI-C" function void apz_m_set_rx_ap(
+    input int h,
+    input int a,
+    input int beat,
+    input int lane,
+    input int count,
+    input int erased
+  );
+  import "DPI-C" function int apz_m_rx_count_ap(
+    input int h,
+    input int a,
+    input int beat,
+    input int lane
+  );
+  import "DPI-C" function int apz_m_rx_erased_ap(
+    input int h,
+    input int a,
+    input int beat,
+    input int lane
+  );
+
+  // job of each aperture
+  import "DPI-C" function void apz_m_set_job_ap(
+    input int h,
+    input int a,
+    input int scale,
+    input int erase
+  );
+  import "DPI-C" function int apz_m_job_scale_ap(
+    input int h,
+    input int a
+  );
+  import "DPI-C" function int apz_m_job_erase_ap(
+    input int h,
+    input int a
+  );
+
   // partial statistics
   import "DPI-C" function void apz_m_compress(input int h);
   import "DPI-C" function int apz_m_cs_pair_slot(
@@ -92,7 +161,7 @@ package apz_model_pkg;
     input int k,
     input int n
   );
-  import "DPI-C" function int apz_m_cs_pair_count(
+  import "DPI-C" function int apz_m_cs_pair_metric(
     input int h,
     input int k,
     input int n
@@ -109,6 +178,21 @@ package apz_model_pkg;
     input int h,
     input int k
   );
+  import "DPI-C" function int apz_m_cs_span_valid_ap(
+    input int h,
+    input int k,
+    input int a
+  );
+  import "DPI-C" function int apz_m_cs_span_first_ap(
+    input int h,
+    input int k,
+    input int a
+  );
+  import "DPI-C" function int apz_m_cs_span_last_ap(
+    input int h,
+    input int k,
+    input int a
+  );
   import "DPI-C" function int apz_m_cs_overflow(
     input int h,
     input int k
@@ -121,6 +205,7 @@ package apz_model_pkg;
     input int scale,
     input int erase
   );
+  import "DPI-C" function void apz_m_dec_init_ap(input int h);
   import "DPI-C" function int apz_m_dec_pass(input int h);
   import "DPI-C" function int apz_m_ext(
     input int h,
@@ -178,6 +263,12 @@ package apz_model_pkg;
     input longint data,
     input int erased
   );
+  import "DPI-C" function void apz_m_capture_beat_ap(
+    input int id,
+    input int a,
+    input longint data,
+    input int erased
+  );
   import "DPI-C" function int apz_m_capture_beats(input int id);
   import "DPI-C" function int apz_m_capture_decoder(
     input int id,
@@ -191,12 +282,35 @@ package apz_model_pkg;
     input int scale,
     input int erase
   );
+  import "DPI-C" function int apz_m_capture_decoder_ap(
+    input int id,
+    input int m_log2,
+    input int rate23,
+    input int nz_max,
+    input int llr_w,
+    input int sm_w,
+    input int n_outer,
+    input int win_len,
+    input int scale0,
+    input int erase0,
+    input int scale1,
+    input int erase1,
+    input int scale2,
+    input int erase2,
+    input int scale3,
+    input int erase3
+  );
 
   // floating-point log-MAP decoder
   import "DPI-C" function int apz_m_decode_float(
     input int h,
     input int ks_milli,
     input int kb_milli,
+    input int iter_limit,
+    input int early_stop
+  );
+  import "DPI-C" function int apz_m_decode_float_ap(
+    input int h,
     input int iter_limit,
     input int early_stop
   );
