@@ -1400,6 +1400,251 @@ static void test_capture(int m_log2, int rate23) {
   if (g >= 0) apz_m_free(g);
 }
 
+/* the capture of every aperture rebuilds the decoder of the stream */
+static void test_capture_ap(void) {
+  static char from_frame[APZ_CODED_BITS];
+  static char from_capture[APZ_CODED_BITS];
+  static const int given[3] = {0, 1, 3};
+  int h = apz_m_new(5, 0, 4, 7, 8, 8, APZ_WIN_LEN);
+  int scale[4];
+  int erase[4];
+  int same = 1;
+  int beat;
+  int id;
+  int g;
+  int a;
+  int p;
+
+  apz_m_data_random(h, 83);
+  apz_m_encode(h);
+  apz_m_ap_enable(h, 0xB);
+  for (a = 0; a < 4; a++) {
+    apz_m_channel_ap(h, a, 84, 900 - 150 * a, 4, 20000, 20, 4 * a);
+    scale[a] = apz_m_nominal_scale(900 - 150 * a, 4);
+    erase[a] = apz_m_nominal_erase(900 - 150 * a);
+    apz_m_set_job_ap(h, a, scale[a], erase[a]);
+  }
+  apz_m_dec_init_ap(h);
+
+  id = apz_m_capture_new();
+  for (beat = apz_m_marker_beats(h); beat < apz_m_frame_beats(h); beat++) {
+    int i;
+    for (i = 0; i < 3; i++) {
+      long long data = 0;
+      int erased = 0;
+      int lane;
+      for (lane = 0; lane < APZ_LANES; lane++) {
+        data |= (long long)apz_m_rx_count_ap(h, given[i], beat, lane) << (4 * lane);
+        erased |= apz_m_rx_erased_ap(h, given[i], beat, lane) << lane;
+      }
+      apz_m_capture_beat_ap(id, given[i], data, erased);
+    }
+  }
+  g = apz_m_capture_decoder_ap(id, 5, 0, 4, 7, 8, 8, APZ_WIN_LEN, scale[0], erase[0], scale[1],
+                               erase[1], scale[2], erase[2], scale[3], erase[3]);
+  apz_m_capture_free(id);
+  check(g >= 0, "decoder from a capture of three apertures");
+  for (p = 1; p <= 4 && g >= 0; p++) {
+    apz_m_ext_pass(h, p, from_frame);
+    apz_m_ext_pass(g, p, from_capture);
+    same &= memcmp(from_frame, from_capture, APZ_CODED_BITS) == 0;
+  }
+  check(same, "capture of three apertures, extrinsics of passes 1 to 4");
+  apz_m_free(h);
+  if (g >= 0) apz_m_free(g);
+}
+
+/* channel of each aperture */
+
+static int same_stream(int h, int a, int g, int b) {
+  int beats = apz_m_frame_beats(h);
+  int beat;
+  int lane;
+  int same = 1;
+  for (beat = 0; beat < beats; beat++) {
+    for (lane = 0; lane < APZ_LANES; lane++) {
+      same &= apz_m_rx_count_ap(h, a, beat, lane) == apz_m_rx_count_ap(g, b, beat, lane);
+      same &= apz_m_rx_erased_ap(h, a, beat, lane) == apz_m_rx_erased_ap(g, b, beat, lane);
+    }
+  }
+  return same;
+}
+
+/*
+ * Dead time against its definition: with the same seed the counts are those
+ * of the draw without dead time, and a slot is erased when the draw without
+ * dead time erased it or it lies within dead slots after the latest detection.
+ */
+static int dead_time_holds(int h, int g, int a, int dead, int *detections) {
+  int beats = apz_m_frame_beats(h);
+  int last = -1000000;
+  int ok = 1;
+  int beat;
+  int lane;
+  *detections = 0;
+  for (beat = 0; beat < beats; beat++) {
+    for (lane = 0; lane < APZ_LANES; lane++) {
+      int slot = beat * APZ_LANES + lane;
+      int count = apz_m_rx_count_ap(g, a, beat, lane);
+      int erased = apz_m_rx_erased_ap(g, a, beat, lane);
+      int expect = apz_m_rx_erased_ap(h, a, beat, lane) || (slot - last >= 1 && slot - last <= dead);
+      ok &= count == apz_m_rx_count_ap(h, a, beat, lane);
+      ok &= erased == expect;
+      if (!erased && count > 0) {
+        last = slot;
+        (*detections)++;
+      }
+    }
+  }
+  return ok;
+}
+
+static void test_channel_ap(void) {
+  int h = apz_m_new(6, 0, 4, 7, 8, 8, APZ_WIN_LEN);
+  int g = apz_m_new(6, 0, 4, 7, 8, 8, APZ_WIN_LEN);
+  int detections = 0;
+  int a;
+
+  apz_m_data_random(h, 21);
+  apz_m_encode(h);
+  apz_m_data_random(g, 21);
+  apz_m_encode(g);
+
+  /* aperture 0 without dead time is the plain channel */
+  apz_m_channel(h, 0x7ffffff3, 1300, 30, 40000, 30);
+  apz_m_channel_ap(g, 0, 0x7ffffff3, 1300, 30, 40000, 30, 0);
+  check(same_stream(h, 0, g, 0), "aperture 0 without dead time equals the plain channel");
+  apz_m_channel(h, -5, 700, 200, 0, 0);
+  apz_m_channel_ap(g, 0, -5, 700, 200, 0, 0, 0);
+  check(same_stream(h, 0, g, 0), "aperture 0 equals the plain channel, negative seed");
+
+  /* aperture a draws from seed + 2^32 a */
+  apz_m_ap_enable(g, 15);
+  apz_m_ap_enable(h, 15);
+  for (a = 1; a < 4; a++) {
+    struct apz_context *c = apz_ctx(h, "selftest");
+    apz_m_channel_ap(g, a, 1234, 1300, 30, 40000, 30, 0);
+    apz_channel_poisson(c, a, 1234 + ((uint64_t)a << 32), 1.3, 0.03, 40000, 30, 0);
+    check(same_stream(h, a, g, a), "aperture %d draws from its own seed", a);
+  }
+  check(!same_stream(g, 1, g, 2), "apertures 1 and 2 draw apart");
+
+  /* dead time, alone and with bursts, crossing beats and symbols */
+  for (a = 0; a < 4; a++) {
+    static const int dead[4] = {1, 7, 16, 70};
+    int ok;
+    apz_m_channel_ap(h, a, 555 + a, 2000, 60, a % 2 ? 30000 : 0, 12, 0);
+    apz_m_channel_ap(g, a, 555 + a, 2000, 60, a % 2 ? 30000 : 0, 12, dead[a]);
+    ok = dead_time_holds(h, g, a, dead[a], &detections);
+    check(ok && detections > 1000, "dead time of %d slots in aperture %d (%d detections)",
+          dead[a], a, detections);
+  }
+
+  /* a disabled aperture reads as erased with count 0 */
+  apz_m_ap_enable(g, 0x5);
+  check(apz_m_rx_erased_ap(g, 1, 40, 3) == 1 && apz_m_rx_count_ap(g, 3, 100, 0) == 0 &&
+            apz_m_rx_erased_ap(g, 3, 100, 0) == 1,
+        "disabled apertures read as erased");
+  apz_m_free(h);
+  apz_m_free(g);
+}
+
+/*
+ * Four apertures at relative signals 1.0, 0.8, 0.6 and 0.4 decode a frame
+ * that aperture 0 alone loses, in both decoders; an aperture absent for the
+ * whole frame changes neither decoder.
+ */
+static void test_combining(void) {
+  static const int relative[4] = {1000, 800, 600, 400};
+  static char alone[APZ_CODED_BITS];
+  static char with_absent[APZ_CODED_BITS];
+  int h = apz_m_new(4, 0, 4, 7, 8, 8, APZ_WIN_LEN);
+  int g = apz_m_new(4, 0, 4, 7, 8, 8, APZ_WIN_LEN);
+  int ks0 = 500;
+  int kb = 1;
+  int iterations;
+  int agree = 1;
+  int same = 1;
+  int beat;
+  int lane;
+  int a;
+  int t;
+  int p;
+
+  apz_m_data_random(h, 31);
+  apz_m_encode(h);
+  for (a = 0; a < 4; a++) {
+    int ks = ks0 * relative[a] / 1000;
+    apz_m_channel_ap(h, a, 32, ks, kb, 0, 0, 0);
+    apz_m_set_job_ap(h, a, apz_m_nominal_scale(ks, kb), apz_m_nominal_erase(ks));
+  }
+  apz_m_decode_float_ap(h, 16, 1);
+  check(apz_m_float_bit_errors(h) > 0, "aperture 0 alone loses the frame (float)");
+  apz_m_dec_init_ap(h);
+  iterations = apz_m_decode(h, 16, 1);
+  check(apz_m_dec_bit_errors(h, 2 * iterations) > 0, "aperture 0 alone loses the frame (fixed)");
+
+  apz_m_ap_enable(h, 15);
+  apz_m_decode_float_ap(h, 16, 1);
+  check(apz_m_float_crc_ok(h) && apz_m_float_bit_errors(h) == 0,
+        "four apertures decode the frame (float)");
+  apz_m_dec_init_ap(h);
+  iterations = apz_m_decode(h, 16, 1);
+  check(apz_m_dec_last_crc(h) && apz_m_dec_bit_errors(h, 2 * iterations) == 0,
+        "four apertures decode the frame (fixed, %d iterations)", iterations);
+  for (t = 0; t < apz_m_info_bits(h); t++) {
+    agree &= apz_m_dec_bit(h, 2 * iterations, t) == apz_m_float_dec_bit(h, t);
+  }
+  check(agree, "four apertures, fixed and float decisions agree");
+
+  /* four apertures with dead time and bursts */
+  for (a = 0; a < 4; a++) {
+    int ks = 2 * ks0 * relative[a] / 1000;
+    apz_m_channel_ap(h, a, 33, ks, kb, 5000, 20, 24);
+  }
+  apz_m_decode_float_ap(h, 16, 1);
+  apz_m_dec_init_ap(h);
+  iterations = apz_m_decode(h, 16, 1);
+  check(apz_m_float_bit_errors(h) == 0 && apz_m_dec_bit_errors(h, 2 * iterations) == 0,
+        "four apertures with dead time and bursts decode the frame");
+
+  /* aperture 2 present but erased at every slot */
+  apz_m_data_random(g, 31);
+  apz_m_encode(g);
+  apz_m_channel_ap(h, 0, 34, 1000, 5, 0, 0, 0);
+  apz_m_channel_ap(g, 0, 34, 1000, 5, 0, 0, 0);
+  apz_m_set_job_ap(g, 0, apz_m_job_scale_ap(h, 0), apz_m_job_erase_ap(h, 0));
+  apz_m_set_job_ap(g, 2, 60, 700);
+  apz_m_set_rates_ap(g, 2, 800, 5);
+  apz_m_ap_enable(h, 1);
+  apz_m_ap_enable(g, 5);
+  for (beat = 0; beat < apz_m_frame_beats(g); beat++) {
+    for (lane = 0; lane < APZ_LANES; lane++) {
+      apz_m_set_rx_ap(g, 2, beat, lane, (beat + lane) % 3, 1);
+    }
+  }
+  apz_m_dec_init_ap(h);
+  apz_m_dec_init_ap(g);
+  for (p = 1; p <= 6; p++) {
+    apz_m_ext_pass(h, p, alone);
+    apz_m_ext_pass(g, p, with_absent);
+    same &= memcmp(alone, with_absent, APZ_CODED_BITS) == 0;
+  }
+  check(same, "an aperture erased throughout leaves the fixed-point extrinsics unchanged");
+  apz_m_decode_float_ap(h, 4, 0);
+  for (t = 0; t < apz_m_info_bits(h); t++) {
+    alone[t] = (char)apz_m_float_dec_bit(h, t);
+  }
+  apz_m_decode_float_ap(g, 4, 0);
+  same = 1;
+  for (t = 0; t < apz_m_info_bits(h); t++) {
+    same &= alone[t] == apz_m_float_dec_bit(g, t);
+  }
+  check(same, "an aperture erased throughout leaves the float decisions unchanged");
+  apz_m_free(h);
+  apz_m_free(g);
+}
+
 /* aperture combiner, worked by hand */
 
 static void comb_beat(int h, int cycle, int aperture, uint64_t data, int number, int erased) {
@@ -1712,6 +1957,9 @@ int main(void) {
   test_decode();
   test_capture(4, 0);
   test_capture(7, 1);
+  test_capture_ap();
+  test_channel_ap();
+  test_combining();
   test_comb_shift();
   test_comb_wrap();
   test_comb_silent();
