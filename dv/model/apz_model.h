@@ -58,6 +58,8 @@ int apz_m_rx_count(int h, int beat, int lane);
 int apz_m_rx_erased(int h, int beat, int lane);
 int apz_m_rx_count_ap(int h, int a, int beat, int lane);
 int apz_m_rx_erased_ap(int h, int a, int beat, int lane);
+long long apz_m_rx_data_ap(int h, int a, int beat);
+int apz_m_rx_mask_ap(int h, int a, int beat);
 
 /* job of each aperture: SCALE_a and E_a, 0 until set */
 void apz_m_set_job_ap(int h, int a, int scale, int erase);

@@ -321,6 +321,29 @@ int apz_m_rx_erased_ap(int h, int a, int beat, int lane) {
   return erased;
 }
 
+long long apz_m_rx_data_ap(int h, int a, int beat) {
+  struct apz_context *c = received_ctx(h, "apz_m_rx_data_ap", a, beat, 0);
+  uint64_t data = 0;
+  int erased;
+  int lane;
+  for (lane = 0; lane < APZ_LANES; lane++) {
+    data |= (uint64_t)apz_rx_at(c, a, beat * APZ_LANES + lane, &erased) << (4 * lane);
+  }
+  return (long long)data;
+}
+
+int apz_m_rx_mask_ap(int h, int a, int beat) {
+  struct apz_context *c = received_ctx(h, "apz_m_rx_mask_ap", a, beat, 0);
+  int mask = 0;
+  int erased;
+  int lane;
+  for (lane = 0; lane < APZ_LANES; lane++) {
+    apz_rx_at(c, a, beat * APZ_LANES + lane, &erased);
+    mask |= erased << lane;
+  }
+  return mask;
+}
+
 int apz_m_rx_count(int h, int beat, int lane) {
   struct apz_context *c = received_ctx(h, "apz_m_rx_count", 0, beat, lane);
   int erased;

@@ -1540,6 +1540,23 @@ static void test_channel_ap(void) {
           dead[a], a, detections);
   }
 
+  /* whole beats as the slot input carries them */
+  {
+    int ok = 1;
+    int beat;
+    for (beat = 0; beat < apz_m_frame_beats(g); beat += 13) {
+      long long data = 0;
+      int mask = 0;
+      int lane;
+      for (lane = 0; lane < APZ_LANES; lane++) {
+        data |= (long long)apz_m_rx_count_ap(g, 2, beat, lane) << (4 * lane);
+        mask |= apz_m_rx_erased_ap(g, 2, beat, lane) << lane;
+      }
+      ok &= apz_m_rx_data_ap(g, 2, beat) == data && apz_m_rx_mask_ap(g, 2, beat) == mask;
+    }
+    check(ok, "beats of aperture 2");
+  }
+
   /* a disabled aperture reads as erased with count 0 */
   apz_m_ap_enable(g, 0x5);
   check(apz_m_rx_erased_ap(g, 1, 40, 3) == 1 && apz_m_rx_count_ap(g, 3, 100, 0) == 0 &&

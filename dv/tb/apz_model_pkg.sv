@@ -137,6 +137,16 @@ package apz_model_pkg;
     input int beat,
     input int lane
   );
+  import "DPI-C" function longint apz_m_rx_data_ap(
+    input int h,
+    input int a,
+    input int beat
+  );
+  import "DPI-C" function int apz_m_rx_mask_ap(
+    input int h,
+    input int a,
+    input int beat
+  );
 
   // job of each aperture
   import "DPI-C" function void apz_m_set_job_ap(
