@@ -52,6 +52,7 @@ void apz_m_channel_ap_micro(int h, int a, int seed, int ks_micro, int kb_micro, 
                             int burst_slots, int dead_slots);
 void apz_m_set_rates_ap(int h, int a, int ks_milli, int kb_milli);
 void apz_m_channel_clean(int h, int pulse);
+void apz_m_channel_clean_ap(int h, int a, int pulse);
 void apz_m_set_rx(int h, int beat, int lane, int count, int erased);
 void apz_m_set_rx_ap(int h, int a, int beat, int lane, int count, int erased);
 int apz_m_rx_count(int h, int beat, int lane);

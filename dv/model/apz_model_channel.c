@@ -82,16 +82,17 @@ void apz_channel_poisson(struct apz_context *c, int aperture, uint64_t seed, dou
   c->received = 1;
 }
 
-void apz_channel_clean(struct apz_context *c, int pulse) {
+void apz_channel_clean(struct apz_context *c, int aperture, int pulse) {
+  uint8_t *count = &c->rx_count[(size_t)aperture * c->frame_beats * APZ_LANES];
+  uint8_t *erased = &c->rx_erased[(size_t)aperture * c->frame_beats * APZ_LANES];
   int beat;
   int lane;
   for (beat = 0; beat < c->frame_beats; beat++) {
     for (lane = 0; lane < APZ_LANES; lane++) {
       int index = beat * APZ_LANES + lane;
-      c->rx_count[index] = (uint8_t)(apz_tx_pulse(c, beat, lane) ? pulse : 0);
-      c->rx_erased[index] = 0;
+      count[index] = (uint8_t)(apz_tx_pulse(c, beat, lane) ? pulse : 0);
+      erased[index] = 0;
     }
   }
   c->received = 1;
 }
-

@@ -256,11 +256,16 @@ void apz_m_channel_ap_micro(int h, int a, int seed, int ks_micro, int kb_micro, 
   rx_changed(c);
 }
 
-void apz_m_channel_clean(int h, int pulse) {
-  struct apz_context *c = encoded_ctx(h, "apz_m_channel_clean");
-  apz_check_range("apz_m_channel_clean", "pulse", pulse, 0, 15);
-  apz_channel_clean(c, pulse);
+void apz_m_channel_clean_ap(int h, int a, int pulse) {
+  struct apz_context *c = encoded_ctx(h, "apz_m_channel_clean_ap");
+  apz_check_range("apz_m_channel_clean_ap", "a", a, 0, APZ_APERTURES - 1);
+  apz_check_range("apz_m_channel_clean_ap", "pulse", pulse, 0, 15);
+  apz_channel_clean(c, a, pulse);
   rx_changed(c);
+}
+
+void apz_m_channel_clean(int h, int pulse) {
+  apz_m_channel_clean_ap(h, 0, pulse);
 }
 
 void apz_m_ap_enable(int h, int mask) {

@@ -174,7 +174,7 @@ void apz_encode(struct apz_context *c);
 int apz_tx_pulse(const struct apz_context *c, int beat, int lane);
 void apz_channel_poisson(struct apz_context *c, int aperture, uint64_t seed, double ks, double kb,
                          int burst_ppm, int burst_slots, int dead_slots);
-void apz_channel_clean(struct apz_context *c, int pulse);
+void apz_channel_clean(struct apz_context *c, int aperture, int pulse);
 void apz_compress(struct apz_context *c);
 void apz_fixed_init(struct apz_context *c);
 void apz_fixed_inner_pass(struct apz_context *c, int p);

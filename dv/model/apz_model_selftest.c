@@ -1540,6 +1540,21 @@ static void test_channel_ap(void) {
           dead[a], a, detections);
   }
 
+  /* clean stream of one aperture */
+  {
+    int ok = 1;
+    int beat;
+    int lane;
+    apz_m_channel_clean_ap(g, 2, 9);
+    for (beat = 0; beat < apz_m_frame_beats(g); beat++) {
+      for (lane = 0; lane < APZ_LANES; lane++) {
+        ok &= apz_m_rx_count_ap(g, 2, beat, lane) == apz_m_tx_count(g, beat, lane, 9) &&
+              !apz_m_rx_erased_ap(g, 2, beat, lane);
+      }
+    }
+    check(ok, "clean stream of aperture 2");
+  }
+
   /* whole beats as the slot input carries them */
   {
     int ok = 1;

@@ -111,6 +111,11 @@ package apz_model_pkg;
     input int burst_slots,
     input int dead_slots
   );
+  import "DPI-C" function void apz_m_channel_clean_ap(
+    input int h,
+    input int a,
+    input int pulse
+  );
   import "DPI-C" function void apz_m_set_rates_ap(
     input int h,
     input int a,
