@@ -4,11 +4,13 @@ module apz_ingest
     input logic i_clk,
     input logic i_rst_n,
 
-    // external slot stream
-    input  logic              i_slot_tvalid,
-    output logic              o_slot_tready,
-    input  logic [BEAT_W-1:0] i_slot_tdata,
-    input  logic [ LANES-1:0] i_slot_tuser,
+    // combined beats of every aperture
+    input logic                                       i_cb_valid,
+    input beat_num_t                                  i_cb_beat_num,
+    input logic      [N_APERTURE_MAX-1:0][BEAT_W-1:0] i_cb_data,
+    input logic      [N_APERTURE_MAX-1:0][ LANES-1:0] i_cb_erased,
+    input ap_mask_t                                   i_cb_absent,
+    input logic                                       i_restart,
 
     // loopback stream from the encoder
     input  logic              i_lb_tvalid,
@@ -30,23 +32,26 @@ module apz_ingest
     input logic i_buf_free,
 
     // beats to the compressor
-    output logic                   o_fe_valid,
-    output logic  [    BEAT_W-1:0] o_fe_data,
-    output logic  [     LANES-1:0] o_fe_erased,
-    output logic  [BEAT_IDX_W-1:0] o_fe_beat,
-    output logic                   o_fe_sym_last,
-    output logic                   o_fe_cw_first,
-    output logic                   o_fe_cw_last,
-    output logic                   o_fe_commit,
-    output desc_t                  o_fe_desc,
-    output logic                   o_fe_discard,
-    output logic                   o_fe_lost,
+    output logic                                      o_fe_valid,
+    output logic     [N_APERTURE_MAX-1:0][BEAT_W-1:0] o_fe_data,
+    output logic     [N_APERTURE_MAX-1:0][ LANES-1:0] o_fe_erased,
+    output ap_mask_t                                  o_fe_absent,
+    output logic     [    BEAT_IDX_W-1:0]             o_fe_beat,
+    output logic                                      o_fe_sym_last,
+    output logic                                      o_fe_cw_first,
+    output logic                                      o_fe_cw_last,
+    output logic                                      o_fe_commit,
+    output desc_t                                     o_fe_desc,
+    output logic                                      o_fe_discard,
+    output logic                                      o_fe_lost,
 
     // channel store reservation
     output logic o_cw_start,
 
     // status and counter events
     output sync_state_e o_sync_state,
+    output beat_num_t   o_marker_beat,
+    output logic        o_marker_valid,
     output logic        o_ev_drop_cw,
     output logic        o_ev_drop_beat,
     output logic        o_ev_lock,
@@ -61,113 +66,132 @@ module apz_ingest
   localparam logic [TAKE_WAIT_W-1:0] TAKE_GAP = 2'd2;
 
   // input select
-  logic                          lb_sel_r;
-  logic                          hold;
-  logic                          in_valid;
-  logic        [     BEAT_W-1:0] in_data;
-  logic        [      LANES-1:0] in_erased;
-  logic                          valid0_r;
-  logic                          valid1_r;
-  logic        [     BEAT_W-1:0] data0_r;
-  logic        [      LANES-1:0] erased0_r;
-  logic        [ INFLIGHT_W-1:0] inflight_r;
-  logic        [ INFLIGHT_W-1:0] inflight_nxt;
+  logic                                         lb_sel_r;
+  logic                                         hold;
+  logic                                         in_valid;
+  logic        [N_APERTURE_MAX-1:0][BEAT_W-1:0] in_data;
+  logic        [N_APERTURE_MAX-1:0][ LANES-1:0] in_erased;
+  ap_mask_t                                     in_absent;
+  beat_num_t                                    in_beat_num;
+  logic                                         valid0_r;
+  logic                                         valid1_r;
+  logic        [N_APERTURE_MAX-1:0][BEAT_W-1:0] data0_r;
+  logic        [N_APERTURE_MAX-1:0][ LANES-1:0] erased0_r;
+  ap_mask_t                                     absent0_r;
+  beat_num_t                                    beat_num0_r;
+  logic        [    INFLIGHT_W-1:0]             inflight_r;
+  logic        [    INFLIGHT_W-1:0]             inflight_nxt;
 
   // correlator output
-  logic                          beat_valid;
-  logic        [     BEAT_W-1:0] beat_data;
-  logic        [      LANES-1:0] beat_erased;
-  logic                          hit_acq;
-  logic                          hit_lock;
-  logic                          clear;
+  logic                                         beat_valid;
+  logic        [N_APERTURE_MAX-1:0][BEAT_W-1:0] beat_data;
+  logic        [N_APERTURE_MAX-1:0][ LANES-1:0] beat_erased;
+  ap_mask_t                                     beat_absent;
+  beat_num_t                                    marker_first;
+  logic                                         hit_acq;
+  logic                                         hit_lock;
+  logic                                         clear;
 
   // frame geometry
-  logic        [    FRAME_W-1:0] frame_beats;
-  logic        [    FRAME_W-1:0] cw_beats;
-  logic        [ BEAT_IDX_W-1:0] beat_mask;
-  logic        [      FRAME_W:0] pos_ahead;
+  logic        [       FRAME_W-1:0]             frame_beats;
+  logic        [       FRAME_W-1:0]             cw_beats;
+  logic        [    BEAT_IDX_W-1:0]             beat_mask;
+  logic        [         FRAME_W:0]             pos_ahead;
 
   // sync and codeword state
-  sync_state_e                   state_r;
-  sync_state_e                   state_nxt;
-  mode_e                         mode_r;
-  mode_e                         mode_nxt;
-  logic        [    FRAME_W-1:0] pos_r;
-  logic        [    FRAME_W-1:0] pos_nxt;
-  logic        [     LOSS_W-1:0] miss_r;
-  logic        [     LOSS_W-1:0] miss_nxt;
-  logic        [     LOSS_W-1:0] loss_limit;
-  logic                          cw_active_r;
-  logic                          cw_active_nxt;
-  logic                          cw_store_r;
-  logic                          cw_store_nxt;
-  logic                          cw_drop_r;
-  logic                          cw_drop_nxt;
-  logic                          provisional_r;
-  logic                          provisional_nxt;
-  logic                          take_provisional_r;
-  logic                          take_provisional_nxt;
-  logic                          take_locked_r;
-  logic                          take_locked_nxt;
-  logic        [TAKE_WAIT_W-1:0] take_wait_r;
-  logic        [TAKE_WAIT_W-1:0] take_wait_nxt;
-  logic                          desc_ok;
-  logic                          reacquire;
-  logic                          revert;
-  logic                          restart;
-  logic                          recheck_r;
-  logic                          recheck_nxt;
-  logic        [    FRAME_W-1:0] recheck_pos_r;
-  logic        [    FRAME_W-1:0] recheck_pos_nxt;
+  sync_state_e                                  state_r;
+  sync_state_e                                  state_nxt;
+  mode_e                                        mode_r;
+  mode_e                                        mode_nxt;
+  logic        [       FRAME_W-1:0]             pos_r;
+  logic        [       FRAME_W-1:0]             pos_nxt;
+  logic        [        LOSS_W-1:0]             miss_r;
+  logic        [        LOSS_W-1:0]             miss_nxt;
+  logic        [        LOSS_W-1:0]             loss_limit;
+  logic                                         cw_active_r;
+  logic                                         cw_active_nxt;
+  logic                                         cw_store_r;
+  logic                                         cw_store_nxt;
+  logic                                         cw_drop_r;
+  logic                                         cw_drop_nxt;
+  logic                                         provisional_r;
+  logic                                         provisional_nxt;
+  logic                                         take_provisional_r;
+  logic                                         take_provisional_nxt;
+  logic                                         take_locked_r;
+  logic                                         take_locked_nxt;
+  logic        [   TAKE_WAIT_W-1:0]             take_wait_r;
+  logic        [   TAKE_WAIT_W-1:0]             take_wait_nxt;
+  logic                                         desc_ok;
+  logic                                         reacquire;
+  logic                                         revert;
+  logic                                         restart;
+  logic                                         recheck_r;
+  logic                                         recheck_nxt;
+  logic        [       FRAME_W-1:0]             recheck_pos_r;
+  logic        [       FRAME_W-1:0]             recheck_pos_nxt;
 
   // order change and input switch
-  logic                          lb_prev_r;
-  logic                          lb_switch;
-  logic                          mode_change;
-  logic                          keep_filling;
-  logic                          switch_mode;
-  logic                          finish_change;
-  logic                          change_pending_r;
-  logic                          change_pending_nxt;
-  logic                          chain_armed_r;
-  logic                          chain_armed_nxt;
-  mode_e                         corr_mode_r;
-  mode_e                         corr_mode_nxt;
-  logic        [      FRAME_W:0] chain_next_pos;
-  logic                          chain_restart;
-  logic                          settle_r;
-  logic        [ BEAT_IDX_W-1:0] data_index;
+  logic                                         lb_prev_r;
+  logic                                         lb_switch;
+  logic        [     COMBINE_LAT:0]             ap_restart_r;
+  logic                                         ap_restart;
+  logic                                         input_restart;
+  logic                                         mode_change;
+  logic                                         keep_filling;
+  logic                                         switch_mode;
+  logic                                         finish_change;
+  logic                                         change_pending_r;
+  logic                                         change_pending_nxt;
+  logic                                         chain_armed_r;
+  logic                                         chain_armed_nxt;
+  mode_e                                        corr_mode_r;
+  mode_e                                        corr_mode_nxt;
+  logic        [         FRAME_W:0]             chain_next_pos;
+  logic                                         chain_restart;
+  logic                                         settle_r;
+  logic        [    BEAT_IDX_W-1:0]             data_index;
 
   // registered outputs
-  logic                          fe_valid_r;
-  logic                          fe_valid_nxt;
-  logic        [     BEAT_W-1:0] fe_data_r;
-  logic        [      LANES-1:0] fe_erased_r;
-  logic        [ BEAT_IDX_W-1:0] fe_beat_r;
-  logic        [ BEAT_IDX_W-1:0] fe_beat_nxt;
-  logic                          fe_sym_last_r;
-  logic                          fe_sym_last_nxt;
-  logic                          fe_cw_first_r;
-  logic                          fe_cw_first_nxt;
-  logic                          fe_cw_last_r;
-  logic                          fe_cw_last_nxt;
-  logic                          commit_r;
-  logic                          commit_nxt;
-  desc_t                         desc_r;
-  logic                          discard_r;
-  logic                          discard_nxt;
-  logic                          lost_r;
-  logic                          lost_nxt;
-  logic                          start_r;
-  logic                          start_nxt;
-  logic                          drop_codeword_r;
-  logic                          drop_codeword_nxt;
-  logic                          drop_beat_r;
-  logic                          drop_beat_nxt;
-  logic                          lock_r;
-  logic                          lock_nxt;
-  logic                          loss_r;
-  logic                          loss_nxt;
+  logic                                         fe_valid_r;
+  logic                                         fe_valid_nxt;
+  logic        [N_APERTURE_MAX-1:0][BEAT_W-1:0] fe_data_r;
+  logic        [N_APERTURE_MAX-1:0][ LANES-1:0] fe_erased_r;
+  ap_mask_t                                     fe_absent_r;
+  ap_mask_t                                     fe_absent_nxt;
+  logic        [    BEAT_IDX_W-1:0]             fe_beat_r;
+  logic        [    BEAT_IDX_W-1:0]             fe_beat_nxt;
+  logic                                         fe_sym_last_r;
+  logic                                         fe_sym_last_nxt;
+  logic                                         fe_cw_first_r;
+  logic                                         fe_cw_first_nxt;
+  logic                                         fe_cw_last_r;
+  logic                                         fe_cw_last_nxt;
+  logic                                         commit_r;
+  logic                                         commit_nxt;
+  desc_t                                        desc_r;
+  logic                                         discard_r;
+  logic                                         discard_nxt;
+  logic                                         lost_r;
+  logic                                         lost_nxt;
+  logic                                         start_r;
+  logic                                         start_nxt;
+  logic                                         drop_codeword_r;
+  logic                                         drop_codeword_nxt;
+  logic                                         drop_beat_r;
+  logic                                         drop_beat_nxt;
+  logic                                         lock_r;
+  logic                                         lock_nxt;
+  logic                                         loss_r;
+  logic                                         loss_nxt;
+
+  // alignment
+  logic                                         marker_hit;
+  logic                                         marker_set;
+  logic                                         marker_valid_r;
+  logic                                         marker_valid_nxt;
+  beat_num_t                                    marker_beat_r;
+  beat_num_t                                    marker_beat_nxt;
 
   // frame geometry
   always_comb begin
@@ -184,20 +208,30 @@ module apz_ingest
     hold = lb_sel_r && !i_buf_free && (state_r == SYNC_SEARCH || pos_ahead == (FRAME_W + 1)'(1));
   end
 
-  assign o_slot_tready = i_rst_n;
-  assign o_lb_tready   = i_rst_n && lb_sel_r && !hold;
+  assign o_lb_tready = i_rst_n && lb_sel_r && !hold;
 
+  // the encoder's stream is aperture 0 alone, the other apertures are presented as not enabled
   always_comb begin
     if (lb_sel_r) begin
-      in_valid  = i_lb_tvalid && o_lb_tready;
-      in_data   = i_lb_tdata;
-      in_erased = '0;
+      in_valid = i_lb_tvalid && o_lb_tready;
+      in_data = '0;
+      in_data[0] = i_lb_tdata;
+      in_erased = '1;
+      in_erased[0] = '0;
+      in_absent = '0;
+      in_beat_num = '0;
     end else begin
-      in_valid  = i_slot_tvalid && o_slot_tready;
-      in_data   = i_slot_tdata;
-      in_erased = i_slot_tuser;
+      in_valid = i_cb_valid;
+      in_data = i_cb_data;
+      in_erased = i_cb_erased;
+      in_absent = i_cb_absent;
+      in_beat_num = i_cb_beat_num;
     end
   end
+
+  // the combiner's restart reaches the ingest behind the last combined beat of the old setup
+  assign ap_restart = ap_restart_r[COMBINE_LAT];
+  assign input_restart = lb_switch || (ap_restart && !lb_sel_r);
 
   // beats in flight
   always_comb begin
@@ -208,46 +242,54 @@ module apz_ingest
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lb_sel_r   <= 1'b0;
-      lb_prev_r  <= 1'b0;
-      valid0_r   <= 1'b0;
-      valid1_r   <= 1'b0;
-      settle_r   <= 1'b0;
+      lb_sel_r <= 1'b0;
+      lb_prev_r <= 1'b0;
+      valid0_r <= 1'b0;
+      valid1_r <= 1'b0;
+      settle_r <= 1'b0;
       inflight_r <= '0;
+      ap_restart_r <= '0;
     end else begin
-      lb_sel_r   <= i_cfg_loopback;
-      lb_prev_r  <= lb_sel_r;
-      valid0_r   <= in_valid;
-      valid1_r   <= valid0_r;
-      settle_r   <= finish_change;
+      lb_sel_r <= i_cfg_loopback;
+      lb_prev_r <= lb_sel_r;
+      valid0_r <= in_valid;
+      valid1_r <= valid0_r;
+      settle_r <= finish_change;
       inflight_r <= inflight_nxt;
+      ap_restart_r <= {ap_restart_r[COMBINE_LAT-1:0], i_restart};
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (in_valid) begin
-      data0_r   <= in_data;
+      data0_r <= in_data;
       erased0_r <= in_erased;
+      absent0_r <= in_absent;
+      beat_num0_r <= in_beat_num;
     end
   end
 
   // marker correlator
   apz_ingest_corr u_corr (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_mode       (corr_mode_r),
-      .i_clear      (clear),
-      .i_restart    (chain_restart),
-      .i_acq_thr    (i_cfg_acq_thr),
-      .i_lock_thr   (i_cfg_lock_thr),
-      .i_beat_valid (valid0_r),
-      .i_beat_data  (data0_r),
-      .i_beat_erased(erased0_r),
-      .o_beat_valid (beat_valid),
-      .o_beat_data  (beat_data),
-      .o_beat_erased(beat_erased),
-      .o_hit_acq    (hit_acq),
-      .o_hit_lock   (hit_lock)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_mode        (corr_mode_r),
+      .i_clear       (clear),
+      .i_restart     (chain_restart),
+      .i_acq_thr     (i_cfg_acq_thr),
+      .i_lock_thr    (i_cfg_lock_thr),
+      .i_beat_valid  (valid0_r),
+      .i_beat_data   (data0_r),
+      .i_beat_erased (erased0_r),
+      .i_beat_absent (absent0_r),
+      .i_beat_num    (beat_num0_r),
+      .o_beat_valid  (beat_valid),
+      .o_beat_data   (beat_data),
+      .o_beat_erased (beat_erased),
+      .o_beat_absent (beat_absent),
+      .o_marker_first(marker_first),
+      .o_hit_acq     (hit_acq),
+      .o_hit_lock    (hit_lock)
   );
 
   assign loss_limit = (i_cfg_loss_count == '0) ? LOSS_W'(1) : i_cfg_loss_count;
@@ -262,7 +304,7 @@ module apz_ingest
   assign lb_switch = lb_sel_r != lb_prev_r;
 
   // the beat after the last one of the old order starts the chain, unless the input itself changed
-  assign chain_restart = chain_armed_r && !lb_switch;
+  assign chain_restart = chain_armed_r && !input_restart;
 
   always_comb begin
     state_nxt = state_r;
@@ -285,8 +327,10 @@ module apz_ingest
     reacquire = 1'b0;
     revert = 1'b0;
     restart = 1'b0;
+    marker_hit = 1'b0;
 
     fe_valid_nxt = 1'b0;
+    fe_absent_nxt = fe_absent_r;
     fe_beat_nxt = data_index & beat_mask;
     fe_sym_last_nxt = (fe_beat_nxt == beat_mask);
     fe_cw_first_nxt = (pos_r == FRAME_W'(1));
@@ -320,8 +364,9 @@ module apz_ingest
       end
     end
 
-    if (lb_switch) begin
-      // new input: a filling accepted codeword is lost, a provisional one leaves no record
+    if (input_restart) begin
+      // new input or aperture setup: a filling accepted codeword is lost, a provisional one
+      // leaves no record
       restart = 1'b1;
       clear   = 1'b1;
       if (provisional_r) discard_nxt = 1'b1;
@@ -356,8 +401,9 @@ module apz_ingest
             if (recheck_r && pos_r == recheck_pos_r) begin
               recheck_nxt = 1'b0;
               if (hit_lock) begin
-                state_nxt = SYNC_LOCK;
-                revert = 1'b1;
+                state_nxt  = SYNC_LOCK;
+                revert     = 1'b1;
+                marker_hit = 1'b1;
               end else begin
                 loss_nxt = 1'b1;
               end
@@ -366,6 +412,7 @@ module apz_ingest
               if (hit_lock) begin
                 state_nxt = SYNC_LOCK;
                 lock_nxt = 1'b1;
+                marker_hit = 1'b1;
                 take_provisional_nxt = provisional_nxt;
               end else begin
                 state_nxt   = SYNC_SEARCH;
@@ -378,7 +425,8 @@ module apz_ingest
           SYNC_LOCK: begin
             if (pos_r == '0) begin
               if (hit_lock) begin
-                miss_nxt = '0;
+                miss_nxt   = '0;
+                marker_hit = 1'b1;
               end else if (loss_limit == LOSS_W'(1)) begin
                 state_nxt = SYNC_SEARCH;
                 loss_nxt  = 1'b1;
@@ -397,8 +445,9 @@ module apz_ingest
           default: begin
             if (pos_r == '0) begin
               if (hit_lock) begin
-                state_nxt = SYNC_LOCK;
-                miss_nxt  = '0;
+                state_nxt  = SYNC_LOCK;
+                miss_nxt   = '0;
+                marker_hit = 1'b1;
               end else if (miss_r + 1'b1 >= loss_limit) begin
                 state_nxt = SYNC_SEARCH;
                 loss_nxt  = 1'b1;
@@ -456,6 +505,7 @@ module apz_ingest
           // codeword beats
           if (cw_active_nxt && pos_r != '0 && pos_r <= cw_beats) begin
             fe_valid_nxt  = cw_store_nxt;
+            fe_absent_nxt = (fe_cw_first_nxt ? '0 : fe_absent_r) | beat_absent;
             drop_beat_nxt = cw_drop_nxt;
             if (pos_r == cw_beats) begin
               cw_active_nxt = 1'b0;
@@ -465,6 +515,18 @@ module apz_ingest
           end
         end
       end
+    end
+
+    // a hit that sync acts on, never one of the encoder's stream
+    marker_set = (reacquire || marker_hit) && !lb_sel_r;
+    marker_valid_nxt = marker_valid_r;
+    marker_beat_nxt = marker_beat_r;
+    if (ap_restart) begin
+      marker_valid_nxt = 1'b0;
+      marker_beat_nxt  = '0;
+    end else if (marker_set) begin
+      marker_valid_nxt = 1'b1;
+      marker_beat_nxt  = marker_first;
     end
 
     // restart from SEARCH
@@ -521,6 +583,8 @@ module apz_ingest
       drop_beat_r <= 1'b0;
       lock_r <= 1'b0;
       loss_r <= 1'b0;
+      marker_valid_r <= 1'b0;
+      marker_beat_r <= '0;
     end else begin
       state_r <= state_nxt;
       mode_r <= mode_nxt;
@@ -547,6 +611,8 @@ module apz_ingest
       drop_beat_r <= drop_beat_nxt;
       lock_r <= lock_nxt;
       loss_r <= loss_nxt;
+      marker_valid_r <= marker_valid_nxt;
+      marker_beat_r <= marker_beat_nxt;
     end
   end
 
@@ -554,17 +620,21 @@ module apz_ingest
     if (fe_valid_nxt) begin
       fe_data_r <= beat_data;
       fe_erased_r <= beat_erased;
+      fe_absent_r <= fe_absent_nxt;
       fe_beat_r <= fe_beat_nxt;
       fe_sym_last_r <= fe_sym_last_nxt;
       fe_cw_first_r <= fe_cw_first_nxt;
       fe_cw_last_r <= fe_cw_last_nxt;
     end
-    if (commit_nxt) desc_r <= i_desc;
+
+    // the first beat binds the job's scales, which stay stable until the commit or the discard
+    if (commit_nxt || start_nxt) desc_r <= i_desc;
   end
 
   assign o_fe_valid = fe_valid_r;
   assign o_fe_data = fe_data_r;
   assign o_fe_erased = fe_erased_r;
+  assign o_fe_absent = fe_absent_r;
   assign o_fe_beat = fe_beat_r;
   assign o_fe_sym_last = fe_sym_last_r;
   assign o_fe_cw_first = fe_cw_first_r;
@@ -576,6 +646,8 @@ module apz_ingest
   assign o_cw_start = start_r;
   assign o_desc_take = commit_nxt;
   assign o_sync_state = state_r;
+  assign o_marker_beat = marker_beat_r;
+  assign o_marker_valid = marker_valid_r;
   assign o_ev_drop_cw = drop_codeword_r;
   assign o_ev_drop_beat = drop_beat_r;
   assign o_ev_lock = lock_r;
@@ -586,9 +658,6 @@ module apz_ingest
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slot_tready)
-  else $error("apz_ingest: slot stream refused out of reset");
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       lb_sel_r && i_lb_tvalid && !o_lb_tready |=> i_lb_tvalid && $stable(
       i_lb_tdata

@@ -14,16 +14,20 @@ module apz_ingest_corr
     input mode_thr_t i_lock_thr,
 
     // beats in
-    input logic              i_beat_valid,
-    input logic [BEAT_W-1:0] i_beat_data,
-    input logic [ LANES-1:0] i_beat_erased,
+    input logic                                       i_beat_valid,
+    input logic      [N_APERTURE_MAX-1:0][BEAT_W-1:0] i_beat_data,
+    input logic      [N_APERTURE_MAX-1:0][ LANES-1:0] i_beat_erased,
+    input ap_mask_t                                   i_beat_absent,
+    input beat_num_t                                  i_beat_num,
 
     // beats out two cycles later, with the hits of a marker ending at that beat
-    output logic              o_beat_valid,
-    output logic [BEAT_W-1:0] o_beat_data,
-    output logic [ LANES-1:0] o_beat_erased,
-    output logic              o_hit_acq,
-    output logic              o_hit_lock
+    output logic                                       o_beat_valid,
+    output logic      [N_APERTURE_MAX-1:0][BEAT_W-1:0] o_beat_data,
+    output logic      [N_APERTURE_MAX-1:0][ LANES-1:0] o_beat_erased,
+    output ap_mask_t                                   o_beat_absent,
+    output beat_num_t                                  o_marker_first,
+    output logic                                       o_hit_acq,
+    output logic                                       o_hit_lock
 );
 
   localparam int unsigned CHAIN_LEN = MARKER_SYMS * 8;
@@ -50,28 +54,37 @@ module apz_ingest_corr
     return MARKER_SYMS * mode_beats_per_symbol(mode);
   endfunction
 
-  logic [       LANES-1:0]                   fired;
-  logic [   CHAIN_LEN-1:0][MARKER_SUM_W-1:0] partial_r;
-  logic [   CHAIN_LEN-1:0][MARKER_SUM_W-1:0] partial_nxt;
-  logic [      FILL_W-1:0]                   fill_r;
-  logic [      FILL_W-1:0]                   fill_nxt;
-  logic                                      filled;
-  logic                                      valid1_r;
-  logic                                      filled1_r;
-  logic [      BEAT_W-1:0]                   data1_r;
-  logic [       LANES-1:0]                   erased1_r;
-  logic [MARKER_SUM_W-1:0]                   acq_thr1_r;
-  logic [MARKER_SUM_W-1:0]                   lock_thr1_r;
-  logic                                      valid2_r;
-  logic [      BEAT_W-1:0]                   data2_r;
-  logic [       LANES-1:0]                   erased2_r;
-  logic                                      hit_acq2_r;
-  logic                                      hit_lock2_r;
+  logic      [         LANES-1:0]                   fired;
+  logic      [     CHAIN_LEN-1:0][MARKER_SUM_W-1:0] partial_r;
+  logic      [     CHAIN_LEN-1:0][MARKER_SUM_W-1:0] partial_nxt;
+  logic      [        FILL_W-1:0]                   fill_r;
+  logic      [        FILL_W-1:0]                   fill_nxt;
+  logic                                             filled;
+  logic                                             valid1_r;
+  logic                                             filled1_r;
+  logic      [N_APERTURE_MAX-1:0][      BEAT_W-1:0] data1_r;
+  logic      [N_APERTURE_MAX-1:0][       LANES-1:0] erased1_r;
+  ap_mask_t                                         absent1_r;
+  beat_num_t                                        first1_r;
+  logic      [  MARKER_SUM_W-1:0]                   acq_thr1_r;
+  logic      [  MARKER_SUM_W-1:0]                   lock_thr1_r;
+  logic                                             valid2_r;
+  logic      [N_APERTURE_MAX-1:0][      BEAT_W-1:0] data2_r;
+  logic      [N_APERTURE_MAX-1:0][       LANES-1:0] erased2_r;
+  ap_mask_t                                         absent2_r;
+  beat_num_t                                        first2_r;
+  logic                                             hit_acq2_r;
+  logic                                             hit_lock2_r;
 
-  // observed slots with a photon
+  // slots observed with a photon in any aperture
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      fired[lane] = (i_beat_data[lane*COUNT_W+:COUNT_W] != '0) && !i_beat_erased[lane];
+      fired[lane] = 1'b0;
+      for (int a = 0; a < N_APERTURE_MAX; a++) begin
+        if (i_beat_data[a][lane*COUNT_W+:COUNT_W] != '0 && !i_beat_erased[a][lane]) begin
+          fired[lane] = 1'b1;
+        end
+      end
     end
   end
 
@@ -117,7 +130,13 @@ module apz_ingest_corr
       partial_r <= partial_nxt;
       data1_r   <= i_beat_data;
       erased1_r <= i_beat_erased;
+      absent1_r <= i_beat_absent;
     end
+  end
+
+  // number of the first beat of a marker that would end at this beat
+  always_ff @(posedge i_clk) begin
+    if (i_beat_valid) first1_r <= i_beat_num - BEAT_NUM_W'(marker_beats_of(i_mode) - 1);
   end
 
   // thresholds of the order summed into this beat, picked a stage ahead of the compare so that
@@ -158,12 +177,16 @@ module apz_ingest_corr
     if (valid1_r) begin
       data2_r   <= data1_r;
       erased2_r <= erased1_r;
+      absent2_r <= absent1_r;
+      first2_r  <= first1_r;
     end
   end
 
   assign o_beat_valid = valid2_r;
   assign o_beat_data = data2_r;
   assign o_beat_erased = erased2_r;
+  assign o_beat_absent = absent2_r;
+  assign o_marker_first = first2_r;
   assign o_hit_acq = hit_acq2_r;
   assign o_hit_lock = hit_lock2_r;
 

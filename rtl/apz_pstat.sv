@@ -5,38 +5,65 @@ module apz_pstat
     input logic i_rst_n,
 
     // beats from the ingest
-    input logic                   i_fe_valid,
-    input logic  [    BEAT_W-1:0] i_fe_data,
-    input logic  [     LANES-1:0] i_fe_erased,
-    input logic  [BEAT_IDX_W-1:0] i_fe_beat,
-    input logic                   i_fe_sym_last,
-    input logic                   i_fe_cw_first,
-    input logic                   i_fe_cw_last,
-    input logic                   i_fe_commit,
-    input desc_t                  i_fe_desc,
-    input logic                   i_fe_discard,
-    input logic                   i_fe_lost,
+    input logic                                      i_fe_valid,
+    input logic     [N_APERTURE_MAX-1:0][BEAT_W-1:0] i_fe_data,
+    input logic     [N_APERTURE_MAX-1:0][ LANES-1:0] i_fe_erased,
+    input ap_mask_t                                  i_fe_absent,
+    input logic     [    BEAT_IDX_W-1:0]             i_fe_beat,
+    input logic                                      i_fe_sym_last,
+    input logic                                      i_fe_cw_first,
+    input logic                                      i_fe_cw_last,
+    input logic                                      i_fe_commit,
+    input desc_t                                     i_fe_desc,
+    input logic                                      i_fe_discard,
+    input logic                                      i_fe_lost,
 
     // symbols to the channel store
-    output logic                  o_sym_valid,
-    output sym_t                  o_sym,
-    output logic                  o_sym_cw_last,
-    output logic  [OVF_CNT_W-1:0] o_sym_ovf_count,
-    output logic                  o_ev_commit,
-    output desc_t                 o_ev_desc,
-    output logic                  o_ev_discard,
-    output logic                  o_ev_lost
+    output logic                     o_sym_valid,
+    output sym_t                     o_sym,
+    output logic                     o_sym_cw_last,
+    output logic     [OVF_CNT_W-1:0] o_sym_ovf_count,
+    output ap_mask_t                 o_sym_absent,
+    output logic                     o_ev_commit,
+    output desc_t                    o_ev_desc,
+    output logic                     o_ev_discard,
+    output logic                     o_ev_lost
 );
 
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned RANK_W = $clog2(2 * NZ_MAX);
   localparam int unsigned NZ_CNT_W = $clog2(NZ_MAX + 2);
   localparam int unsigned LANE_CNT_W = $clog2(LANES + 1);
-  localparam int unsigned STAGES = 3;
+  localparam int unsigned PRODUCT_W = COUNT_W + SCALE_W;
+  localparam int unsigned SUM_W = PRODUCT_W + $clog2(N_APERTURE_MAX);
+  localparam int unsigned KEY_W = CH_W + 1;
+  localparam int unsigned STAGES = 5;
+  localparam pair_metric_t METRIC_MAX = '1;
 
-  typedef pair_t [NZ_MAX-1:0] list_t;
+  typedef logic [KEY_W-1:0] key_t;
 
-  // merge two count-descending lists, the first list wins ties because it holds the lower slots
+  // the sort key holds a used bit above the metric, so that a pair of metric 0 still ranks above
+  // an unused entry
+  typedef struct packed {
+    key_t  key;
+    slot_t slot;
+  } entry_t;
+
+  typedef entry_t [NZ_MAX-1:0] list_t;
+  typedef logic [PRODUCT_W-1:0] product_t;
+
+  // erasures of one aperture in one beat
+  typedef struct packed {
+    logic              any;
+    logic [LANE_W-1:0] first;
+    logic [LANE_W-1:0] last;
+    logic              first_lane;
+    logic              last_lane;
+  } beat_erasure_t;
+
+  typedef beat_erasure_t [N_APERTURE_MAX-1:0] beat_erasures_t;
+
+  // merge two key-descending lists, the first list wins ties because it holds the lower slots
   function automatic list_t merge_lists(input list_t lower, input list_t upper);
     list_t              merged;
     logic  [RANK_W-1:0] rank;
@@ -44,7 +71,7 @@ module apz_pstat
     for (int i = 0; i < NZ_MAX; i++) begin
       rank = RANK_W'(i);
       for (int j = 0; j < NZ_MAX; j++) begin
-        if (upper[j].count > lower[i].count) rank = rank + 1'b1;
+        if (upper[j].key > lower[i].key) rank = rank + 1'b1;
       end
       for (int r = 0; r < NZ_MAX; r++) begin
         if (rank == RANK_W'(r)) merged[r] = merged[r] | lower[i];
@@ -53,7 +80,7 @@ module apz_pstat
     for (int j = 0; j < NZ_MAX; j++) begin
       rank = RANK_W'(j);
       for (int i = 0; i < NZ_MAX; i++) begin
-        if (lower[i].count >= upper[j].count) rank = rank + 1'b1;
+        if (lower[i].key >= upper[j].key) rank = rank + 1'b1;
       end
       for (int r = 0; r < NZ_MAX; r++) begin
         if (rank == RANK_W'(r)) merged[r] = merged[r] | upper[j];
@@ -62,103 +89,126 @@ module apz_pstat
     return merged;
   endfunction
 
-  // stage 1: lane ranks
-  logic  [   COUNT_W-1:0] key             [ LANES];
-  logic  [     LANES-1:0] sel             [NZ_MAX];
-  logic  [LANE_CNT_W-1:0] fired;
-  logic                   erased_any;
-  logic  [    LANE_W-1:0] erased_first;
-  logic  [    LANE_W-1:0] erased_last;
+  // stage 1: products of count and scale
+  scale_t         [N_APERTURE_MAX-1:0]            scale_r;
+  scale_t         [N_APERTURE_MAX-1:0]            scale;
+  product_t       [N_APERTURE_MAX-1:0][LANES-1:0] product;
+  logic           [         LANES-1:0]            lane_fired;
+  beat_erasures_t                                 erasures;
 
-  logic                   valid1_r;
-  logic  [   COUNT_W-1:0] key1_r          [ LANES];
-  logic  [     LANES-1:0] sel1_r          [NZ_MAX];
-  logic  [LANE_CNT_W-1:0] fired1_r;
-  logic                   erased_any1_r;
-  logic  [    LANE_W-1:0] erased_first1_r;
-  logic  [    LANE_W-1:0] erased_last1_r;
-  logic  [BEAT_IDX_W-1:0] beat1_r;
-  logic                   sym_last1_r;
-  logic                   cw_first1_r;
-  logic                   cw_last1_r;
+  logic                                           valid1_r;
+  product_t       [N_APERTURE_MAX-1:0][LANES-1:0] product1_r;
+  logic           [         LANES-1:0]            lane_fired1_r;
+  beat_erasures_t                                 erasures1_r;
+  logic           [    BEAT_IDX_W-1:0]            beat1_r;
+  logic                                           sym_last1_r;
+  logic                                           cw_first1_r;
+  logic                                           cw_last1_r;
 
-  // stage 2: pairs and erasures of one beat
-  list_t                  beat_pairs;
-  logic                   valid2_r;
-  list_t                  pairs2_r;
-  logic  [LANE_CNT_W-1:0] fired2_r;
-  span_t                  span2_r;
-  logic  [BEAT_IDX_W-1:0] beat2_r;
-  logic                   sym_last2_r;
-  logic                   cw_first2_r;
-  logic                   cw_last2_r;
+  // stage 2: saturated pair metric of every lane
+  key_t           [         LANES-1:0]            key;
+  logic                                           valid2_r;
+  key_t           [         LANES-1:0]            key2_r;
+  beat_erasures_t                                 erasures2_r;
+  logic           [    BEAT_IDX_W-1:0]            beat2_r;
+  logic                                           sym_last2_r;
+  logic                                           cw_first2_r;
+  logic                                           cw_last2_r;
 
-  // stage 3: running symbol
-  logic                   sym_first;
-  list_t                  list_r;
-  list_t                  list_nxt;
-  span_t                  span_r;
-  span_t                  span_nxt;
-  logic  [  NZ_CNT_W-1:0] nz_r;
-  logic  [  NZ_CNT_W-1:0] nz_nxt;
-  logic                   overflow;
-  logic  [ OVF_CNT_W-1:0] ovf_cw_r;
-  logic  [ OVF_CNT_W-1:0] ovf_cw_nxt;
-  logic                   sym_valid_r;
-  sym_t                   sym_r;
-  logic                   sym_cw_last_r;
-  logic  [ OVF_CNT_W-1:0] sym_ovf_r;
+  // stage 3: lane ranks
+  logic           [         LANES-1:0]            sel             [NZ_MAX];
+  logic           [    LANE_CNT_W-1:0]            fired;
+  logic                                           valid3_r;
+  key_t           [         LANES-1:0]            key3_r;
+  logic           [         LANES-1:0]            sel3_r          [NZ_MAX];
+  logic           [    LANE_CNT_W-1:0]            fired3_r;
+  beat_erasures_t                                 erasures3_r;
+  logic           [    BEAT_IDX_W-1:0]            beat3_r;
+  logic                                           sym_last3_r;
+  logic                                           cw_first3_r;
+  logic                                           cw_last3_r;
+
+  // stage 4: pairs and spans of one beat
+  list_t                                          beat_list;
+  logic                                           valid4_r;
+  list_t                                          list4_r;
+  logic           [    LANE_CNT_W-1:0]            fired4_r;
+  span_t          [N_APERTURE_MAX-1:0]            span4_r;
+  logic           [N_APERTURE_MAX-1:0]            first_lane4_r;
+  logic           [N_APERTURE_MAX-1:0]            last_lane4_r;
+  logic           [    BEAT_IDX_W-1:0]            beat4_r;
+  logic                                           sym_last4_r;
+  logic                                           cw_first4_r;
+  logic                                           cw_last4_r;
+
+  // stage 5: running symbol
+  logic                                           sym_first;
+  list_t                                          list_r;
+  list_t                                          list_nxt;
+  span_t          [N_APERTURE_MAX-1:0]            span_r;
+  span_t          [N_APERTURE_MAX-1:0]            span_nxt;
+  logic           [N_APERTURE_MAX-1:0]            head_erased_r;
+  logic           [N_APERTURE_MAX-1:0]            head_erased_nxt;
+  span_t          [N_APERTURE_MAX-1:0]            span_out;
+  logic           [      NZ_CNT_W-1:0]            nz_r;
+  logic           [      NZ_CNT_W-1:0]            nz_nxt;
+  logic                                           overflow;
+  logic           [     OVF_CNT_W-1:0]            ovf_cw_r;
+  logic           [     OVF_CNT_W-1:0]            ovf_cw_nxt;
+  logic                                           sym_valid_r;
+  sym_t                                           sym_r;
+  logic                                           sym_cw_last_r;
+  logic           [     OVF_CNT_W-1:0]            sym_ovf_r;
 
   // codeword events, delayed to stay in order with the symbols
-  logic  [    STAGES-1:0] commit_dly_r;
-  logic  [    STAGES-1:0] discard_dly_r;
-  logic  [    STAGES-1:0] lost_dly_r;
-  desc_t                  desc_dly_r      [STAGES];
+  logic           [        STAGES-1:0]            commit_dly_r;
+  logic           [        STAGES-1:0]            discard_dly_r;
+  logic           [        STAGES-1:0]            lost_dly_r;
+  desc_t                                          desc_dly_r      [STAGES];
+  ap_mask_t                                       absent_dly_r    [STAGES];
 
+  // scales of the codeword, bound at its first beat
+  assign scale = i_fe_cw_first ? i_fe_desc.scale : scale_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_fe_valid && i_fe_cw_first) scale_r <= i_fe_desc.scale;
+  end
+
+  // stage 1
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      key[lane] = i_fe_erased[lane] ? '0 : i_fe_data[lane*COUNT_W+:COUNT_W];
+      lane_fired[lane] = 1'b0;
+      for (int a = 0; a < N_APERTURE_MAX; a++) begin
+        if (i_fe_erased[a][lane]) product[a][lane] = '0;
+        else product[a][lane] = PRODUCT_W'(i_fe_data[a][lane*COUNT_W+:COUNT_W]) * scale[a];
+        if (!i_fe_erased[a][lane] && i_fe_data[a][lane*COUNT_W+:COUNT_W] != '0) begin
+          lane_fired[lane] = 1'b1;
+        end
+      end
     end
   end
 
-  // rank of a lane among the nonzero observed lanes, lower lane first on equal counts
   always_comb begin
-    logic [LANE_CNT_W-1:0] rank;
-    for (int r = 0; r < NZ_MAX; r++) sel[r] = '0;
-    fired = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      rank = '0;
-      for (int other = 0; other < LANES; other++) begin
-        if (other < lane && key[other] >= key[lane]) rank = rank + 1'b1;
-        if (other > lane && key[other] > key[lane]) rank = rank + 1'b1;
+    for (int a = 0; a < N_APERTURE_MAX; a++) begin
+      erasures[a].any = |i_fe_erased[a];
+      erasures[a].first = '0;
+      erasures[a].last = '0;
+      erasures[a].first_lane = i_fe_erased[a][0];
+      erasures[a].last_lane = i_fe_erased[a][LANES-1];
+      for (int lane = LANES - 1; lane >= 0; lane--) begin
+        if (i_fe_erased[a][lane]) erasures[a].first = LANE_W'(lane);
       end
-      for (int r = 0; r < NZ_MAX; r++) begin
-        sel[r][lane] = (key[lane] != '0) && (rank == LANE_CNT_W'(r));
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (i_fe_erased[a][lane]) erasures[a].last = LANE_W'(lane);
       end
-      if (key[lane] != '0) fired = fired + 1'b1;
-    end
-  end
-
-  always_comb begin
-    erased_any   = |i_fe_erased;
-    erased_first = '0;
-    erased_last  = '0;
-    for (int lane = LANES - 1; lane >= 0; lane--) begin
-      if (i_fe_erased[lane]) erased_first = LANE_W'(lane);
-    end
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (i_fe_erased[lane]) erased_last = LANE_W'(lane);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_fe_valid) begin
-      key1_r <= key;
-      sel1_r <= sel;
-      fired1_r <= fired;
-      erased_any1_r <= erased_any;
-      erased_first1_r <= erased_first;
-      erased_last1_r <= erased_last;
+      product1_r <= product;
+      lane_fired1_r <= lane_fired;
+      erasures1_r <= erasures;
       beat1_r <= i_fe_beat;
       sym_last1_r <= i_fe_sym_last;
       cw_first1_r <= i_fe_cw_first;
@@ -168,24 +218,19 @@ module apz_pstat
 
   // stage 2
   always_comb begin
-    beat_pairs = '0;
-    for (int r = 0; r < NZ_MAX; r++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (sel1_r[r][lane]) begin
-          beat_pairs[r].slot  = beat_pairs[r].slot | {beat1_r, LANE_W'(lane)};
-          beat_pairs[r].count = beat_pairs[r].count | key1_r[lane];
-        end
-      end
+    logic [SUM_W-1:0] sum;
+    for (int lane = 0; lane < LANES; lane++) begin
+      sum = '0;
+      for (int a = 0; a < N_APERTURE_MAX; a++) sum = sum + SUM_W'(product1_r[a][lane]);
+      key[lane][KEY_W-1]  = lane_fired1_r[lane];
+      key[lane][CH_W-1:0] = (sum > SUM_W'(METRIC_MAX)) ? METRIC_MAX : CH_W'(sum);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (valid1_r) begin
-      pairs2_r <= beat_pairs;
-      fired2_r <= fired1_r;
-      span2_r.valid <= erased_any1_r;
-      span2_r.first <= erased_any1_r ? {beat1_r, erased_first1_r} : '0;
-      span2_r.last <= erased_any1_r ? {beat1_r, erased_last1_r} : '0;
+      key2_r <= key;
+      erasures2_r <= erasures1_r;
       beat2_r <= beat1_r;
       sym_last2_r <= sym_last1_r;
       cw_first2_r <= cw_first1_r;
@@ -193,45 +238,120 @@ module apz_pstat
     end
   end
 
-  // stage 3: merge into the running symbol
-  assign sym_first = (beat2_r == '0);
-
+  // stage 3: rank of a lane among the fired lanes, lower lane first on equal metrics
   always_comb begin
-    logic [NZ_CNT_W:0] nz_sum;
-    list_nxt = merge_lists(sym_first ? '0 : list_r, pairs2_r);
-
-    if (sym_first) span_nxt = span2_r;
-    else begin
-      span_nxt = span_r;
-      if (span2_r.valid) begin
-        if (!span_r.valid) span_nxt.first = span2_r.first;
-        span_nxt.valid = 1'b1;
-        span_nxt.last  = span2_r.last;
+    logic [LANE_CNT_W-1:0] rank;
+    for (int r = 0; r < NZ_MAX; r++) sel[r] = '0;
+    fired = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      rank = '0;
+      for (int other = 0; other < LANES; other++) begin
+        if (other < lane && key2_r[other] >= key2_r[lane]) rank = rank + 1'b1;
+        if (other > lane && key2_r[other] > key2_r[lane]) rank = rank + 1'b1;
       end
+      for (int r = 0; r < NZ_MAX; r++) begin
+        sel[r][lane] = key2_r[lane][KEY_W-1] && (rank == LANE_CNT_W'(r));
+      end
+      if (key2_r[lane][KEY_W-1]) fired = fired + 1'b1;
     end
-
-    nz_sum = (NZ_CNT_W + 1)'(sym_first ? '0 : nz_r) + (NZ_CNT_W + 1)'(fired2_r);
-    if (fired2_r > LANE_CNT_W'(NZ_MAX + 1)) nz_sum = (NZ_CNT_W + 1)'(NZ_MAX + 1);
-    if (nz_sum > (NZ_CNT_W + 1)'(NZ_MAX + 1)) nz_sum = (NZ_CNT_W + 1)'(NZ_MAX + 1);
-    nz_nxt = NZ_CNT_W'(nz_sum);
-    overflow = (nz_nxt > NZ_CNT_W'(NZ_MAX));
-
-    ovf_cw_nxt = cw_first2_r ? '0 : ovf_cw_r;
-    if (sym_last2_r && overflow) ovf_cw_nxt = ovf_cw_nxt + 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
     if (valid2_r) begin
+      key3_r <= key2_r;
+      sel3_r <= sel;
+      fired3_r <= fired;
+      erasures3_r <= erasures2_r;
+      beat3_r <= beat2_r;
+      sym_last3_r <= sym_last2_r;
+      cw_first3_r <= cw_first2_r;
+      cw_last3_r <= cw_last2_r;
+    end
+  end
+
+  // stage 4
+  always_comb begin
+    beat_list = '0;
+    for (int r = 0; r < NZ_MAX; r++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (sel3_r[r][lane]) begin
+          beat_list[r].key  = beat_list[r].key | key3_r[lane];
+          beat_list[r].slot = beat_list[r].slot | {beat3_r, LANE_W'(lane)};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid3_r) begin
+      list4_r  <= beat_list;
+      fired4_r <= fired3_r;
+      for (int a = 0; a < N_APERTURE_MAX; a++) begin
+        span4_r[a].valid <= erasures3_r[a].any;
+        span4_r[a].first <= erasures3_r[a].any ? {beat3_r, erasures3_r[a].first} : '0;
+        span4_r[a].last  <= erasures3_r[a].any ? {beat3_r, erasures3_r[a].last} : '0;
+        first_lane4_r[a] <= erasures3_r[a].first_lane;
+        last_lane4_r[a]  <= erasures3_r[a].last_lane;
+      end
+      beat4_r <= beat3_r;
+      sym_last4_r <= sym_last3_r;
+      cw_first4_r <= cw_first3_r;
+      cw_last4_r <= cw_last3_r;
+    end
+  end
+
+  // stage 5: merge into the running symbol
+  assign sym_first = (beat4_r == '0);
+
+  always_comb begin
+    logic [NZ_CNT_W:0] nz_sum;
+    list_nxt = merge_lists(sym_first ? '0 : list_r, list4_r);
+
+    for (int a = 0; a < N_APERTURE_MAX; a++) begin
+      if (sym_first) begin
+        span_nxt[a] = span4_r[a];
+        head_erased_nxt[a] = first_lane4_r[a];
+      end else begin
+        span_nxt[a] = span_r[a];
+        head_erased_nxt[a] = head_erased_r[a];
+        if (span4_r[a].valid) begin
+          if (!span_r[a].valid) span_nxt[a].first = span4_r[a].first;
+          span_nxt[a].valid = 1'b1;
+          span_nxt[a].last  = span4_r[a].last;
+        end
+      end
+
+      // a span from the first slot to the last is dropped
+      if (head_erased_nxt[a] && last_lane4_r[a]) span_out[a] = '0;
+      else span_out[a] = span_nxt[a];
+    end
+
+    nz_sum = (NZ_CNT_W + 1)'(sym_first ? '0 : nz_r) + (NZ_CNT_W + 1)'(fired4_r);
+    if (fired4_r > LANE_CNT_W'(NZ_MAX + 1)) nz_sum = (NZ_CNT_W + 1)'(NZ_MAX + 1);
+    if (nz_sum > (NZ_CNT_W + 1)'(NZ_MAX + 1)) nz_sum = (NZ_CNT_W + 1)'(NZ_MAX + 1);
+    nz_nxt = NZ_CNT_W'(nz_sum);
+    overflow = (nz_nxt > NZ_CNT_W'(NZ_MAX));
+
+    ovf_cw_nxt = cw_first4_r ? '0 : ovf_cw_r;
+    if (sym_last4_r && overflow) ovf_cw_nxt = ovf_cw_nxt + 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid4_r) begin
       list_r <= list_nxt;
       span_r <= span_nxt;
+      head_erased_r <= head_erased_nxt;
       nz_r <= nz_nxt;
       ovf_cw_r <= ovf_cw_nxt;
     end
-    if (valid2_r && sym_last2_r) begin
-      sym_r.pairs <= list_nxt;
-      sym_r.span <= span_nxt;
+    if (valid4_r && sym_last4_r) begin
+      for (int n = 0; n < NZ_MAX; n++) begin
+        sym_r.pairs[n].slot   <= list_nxt[n].slot;
+        sym_r.pairs[n].metric <= list_nxt[n].key[CH_W-1:0];
+      end
+      sym_r.spans <= span_out;
       sym_r.overflow <= overflow;
-      sym_cw_last_r <= cw_last2_r;
+      sym_cw_last_r <= cw_last4_r;
       sym_ovf_r <= ovf_cw_nxt;
     end
   end
@@ -240,6 +360,8 @@ module apz_pstat
     if (!i_rst_n) begin
       valid1_r <= 1'b0;
       valid2_r <= 1'b0;
+      valid3_r <= 1'b0;
+      valid4_r <= 1'b0;
       sym_valid_r <= 1'b0;
       commit_dly_r <= '0;
       discard_dly_r <= '0;
@@ -247,7 +369,9 @@ module apz_pstat
     end else begin
       valid1_r <= i_fe_valid;
       valid2_r <= valid1_r;
-      sym_valid_r <= valid2_r && sym_last2_r;
+      valid3_r <= valid2_r;
+      valid4_r <= valid3_r;
+      sym_valid_r <= valid4_r && sym_last4_r;
       commit_dly_r <= {commit_dly_r[STAGES-2:0], i_fe_commit};
       discard_dly_r <= {discard_dly_r[STAGES-2:0], i_fe_discard};
       lost_dly_r <= {lost_dly_r[STAGES-2:0], i_fe_lost};
@@ -255,14 +379,19 @@ module apz_pstat
   end
 
   always_ff @(posedge i_clk) begin
-    desc_dly_r[0] <= i_fe_desc;
-    for (int stage = 1; stage < STAGES; stage++) desc_dly_r[stage] <= desc_dly_r[stage-1];
+    desc_dly_r[0]   <= i_fe_desc;
+    absent_dly_r[0] <= i_fe_absent;
+    for (int stage = 1; stage < STAGES; stage++) begin
+      desc_dly_r[stage]   <= desc_dly_r[stage-1];
+      absent_dly_r[stage] <= absent_dly_r[stage-1];
+    end
   end
 
   assign o_sym_valid = sym_valid_r;
   assign o_sym = sym_r;
   assign o_sym_cw_last = sym_cw_last_r;
   assign o_sym_ovf_count = sym_ovf_r;
+  assign o_sym_absent = absent_dly_r[STAGES-1];
   assign o_ev_commit = commit_dly_r[STAGES-1];
   assign o_ev_desc = desc_dly_r[STAGES-1];
   assign o_ev_discard = discard_dly_r[STAGES-1];
@@ -287,18 +416,35 @@ module apz_pstat
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_fe_commit && i_fe_discard))
   else $error("apz_pstat: commit and discard together");
 
-  // pair order
+  // pair order, the used entries ahead of the unused ones, which are (0, 0)
   for (genvar n = 1; n < NZ_MAX; n++) begin : g_order
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_sym_valid |-> (o_sym.pairs[n].count < o_sym.pairs[n-1].count) ||
-        ((o_sym.pairs[n].count == o_sym.pairs[n-1].count) &&
-         ((o_sym.pairs[n].count == '0) || (o_sym.pairs[n].slot > o_sym.pairs[n-1].slot))))
+        valid4_r && sym_last4_r |-> (list_nxt[n].key < list_nxt[n-1].key) ||
+        ((list_nxt[n].key == list_nxt[n-1].key) &&
+         (!list_nxt[n].key[KEY_W-1] || (list_nxt[n].slot > list_nxt[n-1].slot))))
     else $error("apz_pstat: pairs out of order");
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_sym_valid && o_sym.span.valid |-> o_sym.span.first <= o_sym.span.last)
-  else $error("apz_pstat: erasure span reversed");
+  for (genvar n = 0; n < NZ_MAX; n++) begin : g_unused
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid4_r && sym_last4_r && !list_nxt[n].key[KEY_W-1] |-> list_nxt[n] == '0)
+    else $error("apz_pstat: unused pair not cleared");
+  end
+
+  for (genvar a = 0; a < N_APERTURE_MAX; a++) begin : g_span
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_sym_valid && o_sym.spans[a].valid |-> o_sym.spans[a].first <= o_sym.spans[a].last)
+    else $error("apz_pstat: erasure span reversed");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_sym_valid && !o_sym.spans[a].valid |-> o_sym.spans[a] == '0)
+    else $error("apz_pstat: span dropped without clearing its slots");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid4_r && sym_last4_r && span_out[a].valid |->
+        span_out[a].first != '0 || span_out[a].last != {beat4_r, LANE_W'(LANES - 1)})
+    else $error("apz_pstat: span over the whole symbol kept");
+  end
 `endif
 
 endmodule
