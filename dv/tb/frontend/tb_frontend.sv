@@ -10,8 +10,9 @@ module tb_frontend;
   localparam int unsigned EVENT_LAT = 4;
 
   typedef struct packed {
-    logic [BEAT_W-1:0] data;
-    logic [LANES-1:0]  erased;
+    logic [N_APERTURE_MAX-1:0][BEAT_W-1:0] data;
+    logic [N_APERTURE_MAX-1:0][LANES-1:0]  erased;
+    ap_mask_t                              absent;
   } beat_t;
 
   // one expected codeword, in acceptance order
@@ -48,10 +49,12 @@ module tb_frontend;
   end
 
   // dut connections
-  logic                        slot_tvalid;
-  logic                        slot_tready;
-  logic        [   BEAT_W-1:0] slot_tdata;
-  logic        [    LANES-1:0] slot_tuser;
+  logic                        cb_valid;
+  beat_num_t                   cb_beat_num;
+  logic [N_APERTURE_MAX-1:0][BEAT_W-1:0] cb_data;
+  logic [N_APERTURE_MAX-1:0][LANES-1:0] cb_erased;
+  ap_mask_t                    cb_absent;
+  logic                        ap_restart;
   logic                        lb_tvalid;
   logic                        lb_tready;
   logic        [   BEAT_W-1:0] lb_tdata;
@@ -64,8 +67,9 @@ module tb_frontend;
   logic                        desc_take;
   logic                        buf_free;
   logic                        fe_valid;
-  logic        [   BEAT_W-1:0] fe_data;
-  logic        [    LANES-1:0] fe_erased;
+  logic [N_APERTURE_MAX-1:0][BEAT_W-1:0] fe_data;
+  logic [N_APERTURE_MAX-1:0][LANES-1:0] fe_erased;
+  ap_mask_t                    fe_absent;
   logic        [          2:0] fe_beat;
   logic                        fe_sym_last;
   logic                        fe_cw_first;
@@ -76,6 +80,8 @@ module tb_frontend;
   logic                        fe_lost;
   logic                        cw_start;
   sync_state_e                 sync_state;
+  beat_num_t                   marker_beat;
+  logic                        marker_valid;
   logic                        ev_drop_cw;
   logic                        ev_drop_beat;
   logic                        ev_lock;
@@ -84,6 +90,7 @@ module tb_frontend;
   sym_t                        sym;
   logic                        sym_cw_last;
   logic        [OVF_CNT_W-1:0] sym_ovf_count;
+  ap_mask_t                    sym_absent;
   logic                        ev_commit;
   desc_t                       ev_desc;
   logic                        ev_discard;
@@ -109,10 +116,12 @@ module tb_frontend;
   apz_ingest u_ingest (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
-      .i_slot_tvalid   (slot_tvalid),
-      .o_slot_tready   (slot_tready),
-      .i_slot_tdata    (slot_tdata),
-      .i_slot_tuser    (slot_tuser),
+      .i_cb_valid      (cb_valid),
+      .i_cb_beat_num   (cb_beat_num),
+      .i_cb_data       (cb_data),
+      .i_cb_erased     (cb_erased),
+      .i_cb_absent     (cb_absent),
+      .i_restart       (ap_restart),
       .i_lb_tvalid     (lb_tvalid),
       .o_lb_tready     (lb_tready),
       .i_lb_tdata      (lb_tdata),
@@ -127,6 +136,7 @@ module tb_frontend;
       .o_fe_valid      (fe_valid),
       .o_fe_data       (fe_data),
       .o_fe_erased     (fe_erased),
+      .o_fe_absent     (fe_absent),
       .o_fe_beat       (fe_beat),
       .o_fe_sym_last   (fe_sym_last),
       .o_fe_cw_first   (fe_cw_first),
@@ -137,6 +147,8 @@ module tb_frontend;
       .o_fe_lost       (fe_lost),
       .o_cw_start      (cw_start),
       .o_sync_state    (sync_state),
+      .o_marker_beat   (marker_beat),
+      .o_marker_valid  (marker_valid),
       .o_ev_drop_cw    (ev_drop_cw),
       .o_ev_drop_beat  (ev_drop_beat),
       .o_ev_lock       (ev_lock),
@@ -149,6 +161,7 @@ module tb_frontend;
       .i_fe_valid     (fe_valid),
       .i_fe_data      (fe_data),
       .i_fe_erased    (fe_erased),
+      .i_fe_absent    (fe_absent),
       .i_fe_beat      (fe_beat),
       .i_fe_sym_last  (fe_sym_last),
       .i_fe_cw_first  (fe_cw_first),
@@ -161,6 +174,7 @@ module tb_frontend;
       .o_sym          (sym),
       .o_sym_cw_last  (sym_cw_last),
       .o_sym_ovf_count(sym_ovf_count),
+      .o_sym_absent   (sym_absent),
       .o_ev_commit    (ev_commit),
       .o_ev_desc      (ev_desc),
       .o_ev_discard   (ev_discard),
@@ -206,17 +220,23 @@ module tb_frontend;
   sym_t frame_syms[$][$];
   int frame_ovf[$];
 
+  // scales and erasure metrics of the job, set in the model of every frame and in the descriptor
+  scale_t job_scale[N_APERTURE_MAX] = '{default: scale_t'(12)};
+  erase_t job_erase[N_APERTURE_MAX] = '{default: erase_t'(32)};
+
   function automatic sym_t model_sym(input int h, input int k);
     sym_t s;
     s = '0;
     for (int n = 0; n < NZ_MAX; n++) begin
-      s.pairs[n].slot  = slot_t'(apz_m_cs_pair_slot(h, k, n));
-      s.pairs[n].count = count_t'(apz_m_cs_pair_count(h, k, n));
+      s.pairs[n].slot   = slot_t'(apz_m_cs_pair_slot(h, k, n));
+      s.pairs[n].metric = pair_metric_t'(apz_m_cs_pair_metric(h, k, n));
     end
-    s.span.valid = apz_m_cs_span_valid(h, k) != 0;
-    s.span.first = slot_t'(apz_m_cs_span_first(h, k));
-    s.span.last  = slot_t'(apz_m_cs_span_last(h, k));
-    s.overflow   = apz_m_cs_overflow(h, k) != 0;
+    for (int a = 0; a < N_APERTURE_MAX; a++) begin
+      s.spans[a].valid = apz_m_cs_span_valid_ap(h, k, a) != 0;
+      s.spans[a].first = slot_t'(apz_m_cs_span_first_ap(h, k, a));
+      s.spans[a].last  = slot_t'(apz_m_cs_span_last_ap(h, k, a));
+    end
+    s.overflow = apz_m_cs_overflow(h, k) != 0;
     return s;
   endfunction
 
@@ -228,13 +248,17 @@ module tb_frontend;
     beat_t beats[$];
     sym_t syms[$];
     beat_t b;
+    for (int a = 0; a < N_APERTURE_MAX; a++) apz_m_set_job_ap(h, a, job_scale[a], job_erase[a]);
     apz_m_compress(h);
     nbeats = apz_m_frame_beats(h);
     nsyms  = 15120 / m_log2;
     for (int beat = 0; beat < nbeats; beat++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        b.data[lane*COUNT_W+:COUNT_W] = count_t'(apz_m_rx_count(h, beat, lane));
-        b.erased[lane] = apz_m_rx_erased(h, beat, lane) != 0;
+      b = '0;
+      for (int a = 0; a < N_APERTURE_MAX; a++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          b.data[a][lane*COUNT_W+:COUNT_W] = count_t'(apz_m_rx_count_ap(h, a, beat, lane));
+          b.erased[a][lane] = apz_m_rx_erased_ap(h, a, beat, lane) != 0;
+        end
       end
       beats.push_back(b);
     end
@@ -288,6 +312,7 @@ module tb_frontend;
   bit src_lb = 1'b0;
   logic drv_valid = 1'b0;
   beat_t drv_beat = '0;
+  beat_num_t beat_num_base = '0;
   int accept_hist[HIST];
   bit lb_held_seen = 1'b0;
 
@@ -310,7 +335,7 @@ module tb_frontend;
   always @(posedge clk) begin
     logic ready_now;
     int   next_pos;
-    ready_now = src_lb ? lb_tready : slot_tready;
+    ready_now = src_lb ? lb_tready : 1'b1;
     next_pos  = stream_pos;
     if (drv_valid && ready_now) next_pos = stream_pos + 1;
     accept_hist[cycle%HIST] <= (drv_valid && ready_now) ? stream_pos : -1;
@@ -333,13 +358,15 @@ module tb_frontend;
     end
   end
 
-  // in loopback the external port carries unrelated beats that must be ignored
+  // in loopback the combined stream carries unrelated beats that must be ignored
   always_comb begin
-    slot_tvalid = src_lb ? 1'b1 : drv_valid;
-    slot_tdata = src_lb ? {BEAT_W{1'b1}} : drv_beat.data;
-    slot_tuser = src_lb ? '0 : drv_beat.erased;
+    cb_valid = src_lb ? 1'b1 : drv_valid;
+    cb_beat_num = beat_num_base + beat_num_t'(stream_pos);
+    cb_data = src_lb ? '1 : drv_beat.data;
+    cb_erased = src_lb ? '0 : drv_beat.erased;
+    cb_absent = src_lb ? '1 : drv_beat.absent;
     lb_tvalid = src_lb ? drv_valid : 1'b0;
-    lb_tdata = drv_beat.data;
+    lb_tdata = drv_beat.data[0];
   end
 
   // job manager
@@ -359,8 +386,10 @@ module tb_frontend;
     desc.rate = RATE_1_2;
     desc.iter_limit = iter_t'(8);
     desc.early_stop = 1'b1;
-    desc.scale = scale_t'(12);
-    desc.erase = erase_t'(32);
+    for (int a = 0; a < N_APERTURE_MAX; a++) begin
+      desc.scale[a] = job_scale[a];
+      desc.erase[a] = job_erase[a];
+    end
   end
 
   // events
@@ -381,6 +410,17 @@ module tb_frontend;
         lock_beat <= accept_hist[(cycle+HIST-EVENT_LAT)%HIST];
         if (first_lock_beat < 0) first_lock_beat <= accept_hist[(cycle+HIST-EVENT_LAT)%HIST];
       end
+    end
+  end
+
+  // absent apertures of every codeword the compressor ends or loses, in order
+  ap_mask_t sym_absent_log[$];
+  ap_mask_t lost_absent_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (sym_valid && sym_cw_last) sym_absent_log.push_back(sym_absent);
+      if (ev_lost) lost_absent_log.push_back(sym_absent);
     end
   end
 
@@ -603,6 +643,9 @@ module tb_frontend;
     @(posedge clk);
     state_log.delete();
     commit_beat.delete();
+    sym_absent_log.delete();
+    lost_absent_log.delete();
+    beat_num_base = beat_num_t'($urandom);
     rst_n <= 1'b1;
   endtask
 
@@ -659,6 +702,7 @@ module tb_frontend;
   // tests
   `include "tb_frontend_tests.svh"
   `include "tb_frontend_edges.svh"
+  `include "tb_frontend_aperture.svh"
 
   initial begin
     string test;
@@ -691,6 +735,8 @@ module tb_frontend;
       "input": test_input_switch(seed);
       "thr":   test_thresholds(seed);
       "provisional": test_provisional_fill(seed);
+      "aperture": test_aperture(seed);
+      "restart": test_restart(seed);
       default: check(1'b0, {"unknown test ", test});
     endcase
 

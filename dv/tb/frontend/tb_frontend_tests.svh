@@ -102,7 +102,7 @@ task automatic test_pstat(input int seed);
     foreach (f[i]) begin
       for (int k = 0; k < nsyms; k++) begin
         if (frame_syms[f[i]][k].overflow) ovf_syms++;
-        if (frame_syms[f[i]][k].span.valid) span_syms++;
+        if (frame_syms[f[i]][k].spans[0].valid) span_syms++;
       end
     end
     many_syms = ovf_syms;
@@ -862,7 +862,7 @@ task automatic run_write_timing(input int seed, input int m_log2, input bit late
   append_frame(f[2], 0, late ? marker + 15 : 15);
   if (!late) expect_frame(f[0]);
   expect_frame(f[1]);
-  do @(posedge clk); while (!(drv_valid && slot_tready && stream_pos == marker - 1 + int'(late)));
+  do @(posedge clk); while (!(drv_valid && stream_pos == marker - 1 + int'(late)));
   cfg_acq_thr[mode] <= reset_value;
   finish_stream(name);
 
