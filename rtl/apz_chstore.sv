@@ -5,15 +5,16 @@ module apz_chstore
     input logic i_rst_n,
 
     // symbols from the compressor
-    input logic                  i_cw_start,
-    input logic                  i_sym_valid,
-    input sym_t                  i_sym,
-    input logic                  i_sym_cw_last,
-    input logic  [OVF_CNT_W-1:0] i_sym_ovf_count,
-    input logic                  i_ev_commit,
-    input desc_t                 i_ev_desc,
-    input logic                  i_ev_discard,
-    input logic                  i_ev_lost,
+    input logic                     i_cw_start,
+    input logic                     i_sym_valid,
+    input sym_t                     i_sym,
+    input logic                     i_sym_cw_last,
+    input logic     [OVF_CNT_W-1:0] i_sym_ovf_count,
+    input ap_mask_t                 i_sym_absent,
+    input logic                     i_ev_commit,
+    input desc_t                    i_ev_desc,
+    input logic                     i_ev_discard,
+    input logic                     i_ev_lost,
 
     // filling status for the ingest
     output logic o_buf_free,
@@ -63,6 +64,7 @@ module apz_chstore
   logic       [   N_CHBUF-1:0] older_nxt     [   N_CHBUF];
   desc_t                       desc_r        [   N_CHBUF];
   logic       [ OVF_CNT_W-1:0] ovf_r         [   N_CHBUF];
+  ap_mask_t                    absent_r      [   N_CHBUF];
   logic       [   N_CHBUF-1:0] is_free;
   logic       [   N_CHBUF-1:0] is_fill;
   logic       [   N_CHBUF-1:0] is_live;
@@ -157,11 +159,16 @@ module apz_chstore
   end
 
   // a reservation in flight already counts against the free buffers
-  assign o_buf_free = (free_count > 2'(i_cw_start));
+  assign o_buf_free  = (free_count > 2'(i_cw_start));
 
   assign o_rdy_valid = |(head_oh & committed_r) && (state_r[head_buf] == BUF_HELD);
-  assign o_rdy_buf = head_buf;
-  assign o_rdy_desc = desc_r[head_buf];
+  assign o_rdy_buf   = head_buf;
+
+  always_comb begin
+    o_rdy_desc = desc_r[head_buf];
+    o_rdy_desc.absent = absent_r[head_buf];
+  end
+
   assign o_rdy_ovf_count = ovf_r[head_buf];
   assign o_rdy_sync_lost = lost_r[head_buf];
 
@@ -277,10 +284,14 @@ module apz_chstore
     if (i_ev_commit) desc_r[open_buf] <= i_ev_desc;
     if (i_cw_start) begin
       for (int b = 0; b < N_CHBUF; b++) begin
-        if (alloc_oh[b]) ovf_r[b] <= '0;
+        if (alloc_oh[b]) begin
+          ovf_r[b] <= '0;
+          absent_r[b] <= '0;
+        end
       end
     end
     if (wr_last) ovf_r[fill_buf] <= i_sym_ovf_count;
+    if (wr_last || i_ev_lost) absent_r[fill_buf] <= i_sym_absent;
   end
 
   // one-port buffer memories

@@ -9,7 +9,7 @@ module apz_inner_ctrl
     input  logic     i_start,
     input  slot_id_t i_start_slot,
     input  chbuf_t   i_start_buf,
-    // only mode, scale and erasure metric configure an inner pass
+    // only the mode and the erasure metrics configure an inner pass
     /* verilator lint_off UNUSEDSIGNAL */
     input  desc_t    i_start_desc,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -19,15 +19,14 @@ module apz_inner_ctrl
     output logic     o_done,
 
     // pass configuration
-    output logic     o_init,
-    output logic     o_run,
-    output logic     o_flush,
-    output mode_e    o_mode,
-    output slot_id_t o_slot,
-    output chbuf_t   o_buf,
-    output logic     o_first,
-    output scale_t   o_scale,
-    output erase_t   o_erase,
+    output logic        o_init,
+    output logic        o_run,
+    output logic        o_flush,
+    output mode_e       o_mode,
+    output slot_id_t    o_slot,
+    output chbuf_t      o_buf,
+    output logic        o_first,
+    output erase_sums_t o_erase_sums,
 
     // extrinsic memory port fields
     output mode_e                o_port_mode,
@@ -72,10 +71,9 @@ module apz_inner_ctrl
   logic cancel_now;
 
   chbuf_t buf_r;
-  erase_t erase_r;
+  erase_t [N_APERTURE_MAX-1:0] erase_r;
   logic first_r;
   mode_e mode_r;
-  scale_t scale_r;
   slot_id_t slot_r;
 
   // pass configuration
@@ -85,17 +83,37 @@ module apz_inner_ctrl
       slot_r  <= i_start_slot;
       buf_r   <= i_start_buf;
       first_r <= i_start_first;
-      scale_r <= i_start_desc.scale;
       erase_r <= i_start_desc.erase;
     end
   end
 
   assign o_buf   = buf_r;
-  assign o_erase = erase_r;
   assign o_first = first_r;
   assign o_mode  = mode_r;
-  assign o_scale = scale_r;
   assign o_slot  = slot_r;
+
+  // erasure sums by span mask, from apertures 0 and 1 and from 2 and 3, then joined
+  // the sums settle two cycles after the start, well before the first symbol reaches the lanes,
+  // and saturating each part gives the saturated whole because every term is positive
+  pair_metric_t [3:0] low_sum_r;
+  pair_metric_t [3:0] high_sum_r;
+  erase_sums_t        erase_sums_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int x = 0; x < 4; x++) begin
+      low_sum_r[x] <= usat_ch(
+          (x[0] ? (CH_W + 1)'(erase_r[0]) : '0) + (x[1] ? (CH_W + 1)'(erase_r[1]) : '0)
+      );
+      high_sum_r[x] <= usat_ch(
+          (x[0] ? (CH_W + 1)'(erase_r[2]) : '0) + (x[1] ? (CH_W + 1)'(erase_r[3]) : '0)
+      );
+    end
+    for (int x = 0; x < SPAN_MASKS; x++) begin
+      erase_sums_r[x] <= usat_ch((CH_W + 1)'(low_sum_r[x%4]) + (CH_W + 1)'(high_sum_r[x/4]));
+    end
+  end
+
+  assign o_erase_sums = erase_sums_r;
 
   mode_e port_mode_r;
   logic [IL_LANES-1:0] wr_mask_r;
@@ -283,6 +301,9 @@ module apz_inner_ctrl
 
   // port copies of the mode
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |-> port_mode_r == mode_r);
+
+  // the erasure sums of the pass are settled when its first symbol arrives
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_init |=> !o_fwd_arrive [* 3]);
 
   // window index range
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

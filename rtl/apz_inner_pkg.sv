@@ -25,6 +25,13 @@ package apz_inner_pkg;
   localparam int unsigned WINDOWS_M64 = (LEN_M64 + WIN_LEN - 1) / WIN_LEN;
   localparam int unsigned WINDOWS_M128 = (LEN_M128 + WIN_LEN - 1) / WIN_LEN;
 
+  // channel metric stages of the lane array: span compares, erasure sum, add and saturate, gamma
+  localparam int unsigned LANE_LAT = 4;
+
+  // erasure metric sums by the mask of spans that hold a slot
+  localparam int unsigned SPAN_MASKS = 2 ** N_APERTURE_MAX;
+  typedef pair_metric_t [SPAN_MASKS-1:0] erase_sums_t;
+
   // arithmetic widths
   localparam int unsigned PSUM_W = LLR_W + 3;
   localparam int unsigned TREE_W = CH_W + 3;
@@ -208,6 +215,10 @@ package apz_inner_pkg;
     if (x >= arg_t'(21)) return sum_t'(x);
     if (x <= -arg_t'(21)) return '0;
     return sum_t'(near_f(x[5:0]));
+  endfunction
+
+  function automatic pair_metric_t usat_ch(input logic [CH_W:0] x);
+    return x[CH_W] ? '1 : x[CH_W-1:0];
   endfunction
 
   function automatic sm_t sat_sm(input sum_t x);

@@ -35,7 +35,6 @@ module apz_inner_siso
     output llr_t     [IL_LANES-1:0] o_il_wr_llr
 );
 
-  localparam int unsigned LANE_LAT = 2;
   localparam int unsigned SG_LAT = 6;
   localparam int unsigned PREP_LAT = 3;
   localparam int unsigned FWD_LAT = LANE_LAT + SG_LAT + PREP_LAT;
@@ -43,37 +42,36 @@ module apz_inner_siso
   localparam int unsigned TAG_LAT = LANE_LAT + EXT_LAT;
 
   // pass control
-  logic                     init;
-  logic                     run;
-  logic                     flush;
-  logic                     pipe_rst_n;
-  mode_e                    mode;
-  mode_e                    port_mode;
-  slot_id_t                 slot;
-  chbuf_t                   buf_id;
-  logic                     first;
-  scale_t                   scale;
-  erase_t                   erase;
-  logic                     fetch_ready;
-  logic                     fwd_reserve;
-  logic                     fwd_arrive;
-  seg_idx_t                 fwd_arrive_j;
-  logic                     win_done;
-  win_idx_t                 win_idx;
-  logic     [WIN_OFS_W-1:0] win_last;
-  logic                     bwd_valid;
-  logic                     bwd_half;
-  seg_idx_t                 bwd_k;
-  logic                     bwd_first;
-  logic                     bwd_last;
-  logic                     bwd_final;
-  win_idx_t                 bwd_win;
-  logic                     bnd_rd;
-  logic                     bnd_rd_next;
-  win_idx_t                 bnd_rd_win;
-  logic                     final_write;
-  logic                     wr_enable;
-  logic     [ IL_LANES-1:0] wr_mask;
+  logic                        init;
+  logic                        run;
+  logic                        flush;
+  logic                        pipe_rst_n;
+  mode_e                       mode;
+  mode_e                       port_mode;
+  slot_id_t                    slot;
+  chbuf_t                      buf_id;
+  logic                        first;
+  erase_sums_t                 erase_sums;
+  logic                        fetch_ready;
+  logic                        fwd_reserve;
+  logic                        fwd_arrive;
+  seg_idx_t                    fwd_arrive_j;
+  logic                        win_done;
+  win_idx_t                    win_idx;
+  logic        [WIN_OFS_W-1:0] win_last;
+  logic                        bwd_valid;
+  logic                        bwd_half;
+  seg_idx_t                    bwd_k;
+  logic                        bwd_first;
+  logic                        bwd_last;
+  logic                        bwd_final;
+  win_idx_t                    bwd_win;
+  logic                        bnd_rd;
+  logic                        bnd_rd_next;
+  win_idx_t                    bnd_rd_win;
+  logic                        final_write;
+  logic                        wr_enable;
+  logic        [ IL_LANES-1:0] wr_mask;
 
   assign pipe_rst_n = i_rst_n && !flush;
 
@@ -95,8 +93,7 @@ module apz_inner_siso
       .o_slot        (slot),
       .o_buf         (buf_id),
       .o_first       (first),
-      .o_scale       (scale),
-      .o_erase       (erase),
+      .o_erase_sums  (erase_sums),
       .o_port_mode   (port_mode),
       .o_wr_mask     (wr_mask),
       .i_fetch_ready (fetch_ready),
@@ -236,14 +233,13 @@ module apz_inner_siso
   end
 
   apz_inner_lanes u_fwd_lanes (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(pipe_rst_n),
       .i_valid(f0_valid_r),
-      .i_mode (mode),
-      .i_half (f0_half_r),
-      .i_scale(scale),
-      .i_erase(erase),
-      .i_sym  (f0_sym_r),
+      .i_mode(mode),
+      .i_half(f0_half_r),
+      .i_erase_sums(erase_sums),
+      .i_sym(f0_sym_r),
       .i_prior(f0_prior_r),
       .o_gamma(fwd_gamma)
   );
@@ -402,14 +398,13 @@ module apz_inner_siso
   llr_t     [  LANE_LAT-1:0][IL_LANES-1:0] bdelay_prior_r;
 
   apz_inner_lanes u_bwd_lanes (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(pipe_rst_n),
       .i_valid(b1_valid_r),
-      .i_mode (mode),
-      .i_half (b1_half_r),
-      .i_scale(scale),
-      .i_erase(erase),
-      .i_sym  (b1_entry_r.sym),
+      .i_mode(mode),
+      .i_half(b1_half_r),
+      .i_erase_sums(erase_sums),
+      .i_sym(b1_entry_r.sym),
       .i_prior(b1_entry_r.prior),
       .o_gamma(bwd_gamma)
   );
