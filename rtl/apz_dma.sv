@@ -92,9 +92,10 @@ module apz_dma
   localparam int unsigned REC_LENGTH = 96;
   localparam int unsigned REC_ERASE = 112;
   localparam int unsigned REC_SCALE = 128;
+  localparam int unsigned REC_ABSENT = 136;
   localparam int unsigned REC_W = DMA_STATUS_BEATS * DEC_WORD_W;
 
-  // the decision buffer number is not part of the record
+  // the decision buffer number and the settings of apertures 1 to 3 are not part of the record
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [REC_W-1:0] status_image(input cw_result_t result);
     /* verilator lint_on UNUSEDSIGNAL */
@@ -127,8 +128,9 @@ module apz_dma
     image[REC_OVF+:OVF_CNT_W] = result.ovf_count;
     image[REC_FLAGS+:32] = flags;
     image[REC_LENGTH+:16] = length;
-    image[REC_ERASE+:ERASE_W] = result.desc.erase;
-    image[REC_SCALE+:SCALE_W] = result.desc.scale;
+    image[REC_ERASE+:ERASE_W] = result.desc.erase[0];
+    image[REC_SCALE+:SCALE_W] = result.desc.scale[0];
+    image[REC_ABSENT+:N_APERTURE_MAX] = result.desc.absent;
     return image;
   endfunction
 

@@ -221,8 +221,11 @@ module tb_dma;
     result.desc.rate = rate_e'($urandom_range(1));
     result.desc.iter_limit = iter_t'(1 + $urandom_range(15));
     result.desc.early_stop = 1'($urandom);
-    result.desc.scale = scale_t'($urandom);
-    result.desc.erase = erase_t'($urandom);
+    for (int ap = 0; ap < N_APERTURE_MAX; ap++) begin
+      result.desc.scale[ap] = scale_t'($urandom);
+      result.desc.erase[ap] = erase_t'($urandom);
+    end
+    result.desc.absent = ap_mask_t'($urandom);
     result.iters = iter_t'($urandom_range(16));
     result.crc_ok = 1'($urandom);
     result.ovf_count = ($urandom_range(3) == 0) ? OVF_CNT_W'($urandom_range(3780)) : '0;
@@ -376,9 +379,10 @@ module tb_dma;
     for (int k = 0; k < 4; k++) record[8+k] = 8'(flags >> (8 * k));
     record[12] = 8'(length);
     record[13] = 8'(length >> 8);
-    record[14] = 8'(result.desc.erase);
-    record[15] = 8'(result.desc.erase >> 8);
-    record[16] = result.desc.scale;
+    record[14] = 8'(result.desc.erase[0]);
+    record[15] = 8'(result.desc.erase[0] >> 8);
+    record[16] = result.desc.scale[0];
+    record[17] = 8'(result.desc.absent);
   endfunction
 
   function automatic void consume_entry(input int idx);
