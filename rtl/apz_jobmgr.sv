@@ -99,6 +99,7 @@ module apz_jobmgr
   assign o_desc.early_stop = head_r.early_stop;
   assign o_desc.scale = head_r.scale;
   assign o_desc.erase = head_r.erase;
+  assign o_desc.absent = '0;
 
   // end of the head job, count first
   assign soft_begin = i_soft_start && (soft_state_r == SOFT_IDLE);

@@ -1,7 +1,9 @@
 module apz_regs
   import apz_pkg::*;
   import apz_regs_pkg::*;
-(
+#(
+    parameter int unsigned N_APERTURE = 4
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -80,10 +82,22 @@ module apz_regs
     output rate_e  o_enc_rate,
     output count_t o_enc_pulse,
     input  logic   i_ev_enc_frame,
-    input  logic   i_ev_enc_len_err
+    input  logic   i_ev_enc_len_err,
+
+    // aperture combiner and alignment
+    output logic                           o_ap_restart,
+    output ap_mask_t                       o_ap_enable,
+    output ap_delay_t [N_APERTURE_MAX-1:0] o_ap_delay,
+    input  ap_mask_t                       i_ap_absent_now,
+    input  ap_mask_t                       i_ev_ap_late,
+    input  ap_mask_t                       i_ev_ap_absent,
+    input  ap_mask_t                       i_ev_ap_absent_run,
+    input  beat_num_t                      i_marker_beat,
+    input  logic                           i_marker_valid
 );
 
   localparam int unsigned CNT_IDX_W = 5;
+  localparam int unsigned AP_IDX_W = $clog2(N_APERTURE_MAX);
 
   // apb phases
   logic                             setup;
@@ -96,6 +110,8 @@ module apz_regs
   logic                             sel_irq_enable;
   logic                             sel_job_cfg;
   logic                             sel_job_llr;
+  logic                             sel_job_llr_ap;
+  logic          [    AP_IDX_W-1:0] job_llr_ap;
   logic                             sel_job_count;
   logic                             sel_job_cmd;
   logic                             sel_sync_cfg;
@@ -113,6 +129,9 @@ module apz_regs
   logic          [   CNT_IDX_W-1:0] counter_idx;
   logic                             mapped;
   logic                             read_only;
+  logic                             ap_mapped;
+  logic                             ap_read_only;
+  logic          [            31:0] ap_rdata;
   logic          [      APB_AW-1:0] word_addr;
   logic          [            31:0] wmask;
 
@@ -146,6 +165,7 @@ module apz_regs
   logic          [            31:0] img_status;
   job_cfg_reg_t                     img_job_cfg;
   job_llr_reg_t                     img_job_llr;
+  job_llr_reg_t                     img_job_llr_ap;
   logic          [            31:0] img_job_status;
   sync_cfg_reg_t                    img_sync_cfg;
   sync_thr_reg_t                    img_sync_acq;
@@ -157,6 +177,7 @@ module apz_regs
   logic          [            31:0] new_ctrl;
   job_cfg_reg_t                     new_job_cfg;
   job_llr_reg_t                     new_job_llr;
+  job_llr_reg_t                     new_job_llr_ap;
   logic          [            31:0] new_job_count;
   sync_cfg_reg_t                    new_sync_cfg;
   sync_thr_reg_t                    new_sync_acq;
@@ -217,6 +238,9 @@ module apz_regs
   assign sel_irq_enable = (word_addr == ADDR_IRQ_ENABLE);
   assign sel_job_cfg = (word_addr == ADDR_JOB_CFG);
   assign sel_job_llr = (word_addr == ADDR_JOB_LLR);
+  assign job_llr_ap = word_addr[AP_IDX_W+1:2];
+  assign sel_job_llr_ap = (word_addr[APB_AW-1:AP_IDX_W+2] ==
+      ADDR_JOB_LLR_AP_BASE[APB_AW-1:AP_IDX_W+2]) && (job_llr_ap != '0);
   assign sel_job_count = (word_addr == ADDR_JOB_COUNT);
   assign sel_job_cmd = (word_addr == ADDR_JOB_CMD);
   assign sel_sync_cfg = (word_addr == ADDR_SYNC_CFG);
@@ -237,11 +261,12 @@ module apz_regs
   assign read_only = (word_addr == ADDR_ID) || (word_addr == ADDR_PARAMS) ||
       (word_addr == ADDR_STATUS) || (word_addr == ADDR_JOB_STATUS) ||
       (word_addr == ADDR_JOB_ACCEPTED) || (word_addr == ADDR_NEXT_SEQ) ||
-      (word_addr == ADDR_OLDEST_SEQ) || (word_addr == ADDR_RING_WR_IDX);
+      (word_addr == ADDR_OLDEST_SEQ) || (word_addr == ADDR_RING_WR_IDX) || ap_read_only;
   assign mapped = read_only || sel_ctrl || sel_irq_status || sel_irq_enable || sel_job_cfg ||
       sel_job_llr || sel_job_count || sel_job_cmd || sel_sync_cfg || sel_sync_acq ||
       sel_sync_lock || sel_wdog || sel_bresp || sel_inj || sel_ring_base_lo || sel_ring_base_hi ||
-      sel_ring_entries || sel_ring_rd_idx || sel_enc_ctrl || sel_counter;
+      sel_ring_entries || sel_ring_rd_idx || sel_enc_ctrl || sel_counter || sel_job_llr_ap ||
+      ap_mapped;
 
   assign wmask = {
     {8{i_apb_pstrb[3]}}, {8{i_apb_pstrb[2]}}, {8{i_apb_pstrb[1]}}, {8{i_apb_pstrb[0]}}
@@ -250,7 +275,7 @@ module apz_regs
 
   // register images
   assign img_params = {
-    2'b00, 6'(WIN_LEN), 3'b000, 5'(N_OUTER), 4'h0, 4'(SM_W), 4'(LLR_W), 4'(NZ_MAX)
+    2'b00, 6'(WIN_LEN), 3'b000, 5'(N_OUTER), 4'(N_APERTURE), 4'(SM_W), 4'(LLR_W), 4'(NZ_MAX)
   };
   assign img_ctrl = {29'b0, i_job_status.soft_busy, loopback_r, enable_r};
   assign img_status = {
@@ -270,7 +295,12 @@ module apz_regs
           mode: job_r.mode,
           default: '0
       };
-  assign img_job_llr = '{erase: job_r.erase, scale: job_r.scale, default: '0};
+  assign img_job_llr = '{erase: job_r.erase[0], scale: job_r.scale[0], default: '0};
+  assign img_job_llr_ap = '{
+          erase: job_r.erase[job_llr_ap],
+          scale: job_r.scale[job_llr_ap],
+          default: '0
+      };
   assign img_job_status = {
     5'b0,
     i_job_status.ended,
@@ -295,6 +325,7 @@ module apz_regs
   assign new_ctrl = (img_ctrl & ~wmask) | cmd_data;
   assign new_job_cfg = (img_job_cfg & ~wmask) | cmd_data;
   assign new_job_llr = (img_job_llr & ~wmask) | cmd_data;
+  assign new_job_llr_ap = (img_job_llr_ap & ~wmask) | cmd_data;
   assign new_job_count = (job_r.count & ~wmask) | cmd_data;
   assign new_sync_cfg = (img_sync_cfg & ~wmask) | cmd_data;
   assign new_sync_acq = (img_sync_acq & ~wmask) | cmd_data;
@@ -333,6 +364,12 @@ module apz_regs
       default: begin
         if (sel_counter) begin
           rdata = counter_r[counter_idx];
+        end
+        if (sel_job_llr_ap) begin
+          rdata = img_job_llr_ap;
+        end
+        if (ap_mapped) begin
+          rdata = ap_rdata;
         end
       end
     endcase
@@ -373,22 +410,24 @@ module apz_regs
       job_r.rate       <= RATE_1_2;
       job_r.iter_limit <= ITER_LIMIT_RESET;
       job_r.early_stop <= 1'b1;
-      job_r.scale      <= SCALE_RESET;
-      job_r.erase      <= ERASE_RESET;
-      job_r.count      <= '0;
-      acq_thr_r        <= ACQ_THR_RESET;
-      lock_thr_r       <= LOCK_THR_RESET;
-      loss_count_r     <= LOSS_COUNT_RESET;
-      wdog_cycles_r    <= WDOG_CYCLES_RESET;
-      bresp_timeout_r  <= BRESP_TIMEOUT_RESET;
-      ring_base_lo_r   <= '0;
-      ring_base_hi_r   <= '0;
-      ring_entries_r   <= RING_ENTRIES_RESET;
-      ring_rd_idx_r    <= '0;
-      enc_enable_r     <= 1'b0;
-      enc_mode_r       <= MODE_M16;
-      enc_rate_r       <= RATE_1_2;
-      enc_pulse_r      <= PULSE_RESET;
+      for (int a = 0; a < N_APERTURE_MAX; a++) begin
+        job_r.scale[a] <= (a < N_APERTURE) ? SCALE_RESET : '0;
+        job_r.erase[a] <= (a < N_APERTURE) ? ERASE_RESET : '0;
+      end
+      job_r.count     <= '0;
+      acq_thr_r       <= ACQ_THR_RESET;
+      lock_thr_r      <= LOCK_THR_RESET;
+      loss_count_r    <= LOSS_COUNT_RESET;
+      wdog_cycles_r   <= WDOG_CYCLES_RESET;
+      bresp_timeout_r <= BRESP_TIMEOUT_RESET;
+      ring_base_lo_r  <= '0;
+      ring_base_hi_r  <= '0;
+      ring_entries_r  <= RING_ENTRIES_RESET;
+      ring_rd_idx_r   <= '0;
+      enc_enable_r    <= 1'b0;
+      enc_mode_r      <= MODE_M16;
+      enc_rate_r      <= RATE_1_2;
+      enc_pulse_r     <= PULSE_RESET;
     end else if (wr) begin
       if (sel_ctrl) begin
         enable_r   <= new_ctrl[CTRL_ENABLE_BIT];
@@ -405,8 +444,12 @@ module apz_regs
         job_r.job        <= new_job_cfg.job;
       end
       if (sel_job_llr) begin
-        job_r.scale <= new_job_llr.scale;
-        job_r.erase <= new_job_llr.erase;
+        job_r.scale[0] <= new_job_llr.scale;
+        job_r.erase[0] <= new_job_llr.erase;
+      end
+      if (sel_job_llr_ap && (32'(job_llr_ap) < N_APERTURE)) begin
+        job_r.scale[job_llr_ap] <= new_job_llr_ap.scale;
+        job_r.erase[job_llr_ap] <= new_job_llr_ap.erase;
       end
       if (sel_job_count) begin
         job_r.count <= new_job_count;
@@ -481,6 +524,7 @@ module apz_regs
   assign irq_event[IRQ_WDOG_STUCK] = i_wdog_stuck;
   assign irq_event[IRQ_SOFT_DONE] = i_ev_soft_done;
   assign irq_event[IRQ_ENC_LEN_ERR] = i_ev_enc_len_err;
+  assign irq_event[IRQ_AP_ABSENT] = |i_ev_ap_absent_run;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -531,6 +575,29 @@ module apz_regs
         .o_count(counter_r[c])
     );
   end
+
+  // aperture registers and counters
+  apz_regs_ap #(
+      .N_APERTURE(N_APERTURE)
+  ) u_ap (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_wr          (wr),
+      .i_word_addr   (word_addr),
+      .i_wmask       (wmask),
+      .i_wdata       (cmd_data),
+      .o_mapped      (ap_mapped),
+      .o_read_only   (ap_read_only),
+      .o_rdata       (ap_rdata),
+      .o_restart     (o_ap_restart),
+      .o_enable      (o_ap_enable),
+      .o_delay       (o_ap_delay),
+      .i_absent_now  (i_ap_absent_now),
+      .i_ev_late     (i_ev_ap_late),
+      .i_ev_absent   (i_ev_ap_absent),
+      .i_marker_beat (i_marker_beat),
+      .i_marker_valid(i_marker_valid)
+  );
 
   // settings out
   assign o_cfg_enable = enable_r;
@@ -603,7 +670,7 @@ module apz_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == irq_pending_prev_r);
 `endif
 
-  if (!PARAMS_OK) begin : g_params_check
+  if (!PARAMS_OK || (N_APERTURE < 1) || (N_APERTURE > N_APERTURE_MAX)) begin : g_params_check
     $error("apz_regs: build parameters out of range");
   end
 

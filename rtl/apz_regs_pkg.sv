@@ -39,7 +39,14 @@ package apz_regs_pkg;
   localparam logic [APB_AW-1:0] ADDR_SYNC_ACQ = 12'h064;
   localparam logic [APB_AW-1:0] ADDR_SYNC_LOCK = 12'h068;
   localparam logic [APB_AW-1:0] ADDR_ENC_CTRL = 12'h070;
+  localparam logic [APB_AW-1:0] ADDR_AP_CTRL = 12'h080;
+  localparam logic [APB_AW-1:0] ADDR_AP_STATUS = 12'h084;
+  localparam logic [APB_AW-1:0] ADDR_MARKER_BEAT = 12'h088;
+  localparam logic [APB_AW-1:0] ADDR_AP_DELAY_BASE = 12'h090;
+  localparam logic [APB_AW-1:0] ADDR_JOB_LLR_AP_BASE = 12'h0A0;
   localparam logic [APB_AW-1:0] ADDR_CNT_BASE = 12'h100;
+  localparam logic [APB_AW-1:0] ADDR_AP_ABSENT_CNT_BASE = 12'h150;
+  localparam logic [APB_AW-1:0] ADDR_AP_LATE_CNT_BASE = 12'h160;
 
   // error counters, in address order from ADDR_CNT_BASE
   typedef enum logic [4:0] {
@@ -79,10 +86,11 @@ package apz_regs_pkg;
     IRQ_TIMEOUT     = 4'd9,
     IRQ_WDOG_STUCK  = 4'd10,
     IRQ_SOFT_DONE   = 4'd11,
-    IRQ_ENC_LEN_ERR = 4'd12
+    IRQ_ENC_LEN_ERR = 4'd12,
+    IRQ_AP_ABSENT   = 4'd13
   } irq_e;
 
-  localparam int unsigned N_IRQ = 13;
+  localparam int unsigned N_IRQ = 14;
 
   // field positions
   localparam int unsigned CTRL_ENABLE_BIT = 0;
@@ -114,6 +122,7 @@ package apz_regs_pkg;
   localparam logic [SCALE_W-1:0] SCALE_RESET = 8'd16;
   localparam logic [ERASE_W-1:0] ERASE_RESET = 12'd40;
   localparam logic [COUNT_W-1:0] PULSE_RESET = 4'd1;
+  localparam ap_mask_t AP_ENABLE_RESET = 4'b0001;
 
   // settings registers by field
   typedef struct packed {
@@ -133,6 +142,12 @@ package apz_regs_pkg;
     logic [7:0] rsvd_15_8;
     scale_t     scale;
   } job_llr_reg_t;
+
+  typedef struct packed {
+    logic [14:0] rsvd_31_17;
+    logic        valid;
+    beat_num_t   beat;
+  } marker_beat_reg_t;
 
   typedef struct packed {
     logic [11:0]       rsvd_31_20;
@@ -167,16 +182,16 @@ package apz_regs_pkg;
     END_SOFT  = 2'd3
   } job_end_e;
 
-  // job as pushed by software
+  // job as pushed by software, scale and erasure metric of every aperture
   typedef struct packed {
-    job_t                   job;
-    mode_e                  mode;
-    rate_e                  rate;
-    iter_t                  iter_limit;
-    logic                   early_stop;
-    scale_t                 scale;
-    erase_t                 erase;
-    logic [JOB_COUNT_W-1:0] count;
+    job_t                        job;
+    mode_e                       mode;
+    rate_e                       rate;
+    iter_t                       iter_limit;
+    logic                        early_stop;
+    scale_t [N_APERTURE_MAX-1:0] scale;
+    erase_t [N_APERTURE_MAX-1:0] erase;
+    logic [JOB_COUNT_W-1:0]      count;
   } job_cfg_t;
 
   // job manager status

@@ -1,6 +1,8 @@
 `timescale 1ns / 1ps
 
-module tb_regs;
+module tb_regs #(
+    parameter int unsigned N_APERTURE = 4
+);
 
   import apz_pkg::*;
   import apz_regs_pkg::*;
@@ -38,6 +40,13 @@ module tb_regs;
   localparam logic [11:0] A_ENC_CTRL = 12'h070;
   localparam logic [11:0] A_CNT_FIRST = 12'h100;
   localparam int unsigned NUM_CNT = 17;
+  localparam logic [11:0] A_AP_CTRL = 12'h080;
+  localparam logic [11:0] A_AP_STATUS = 12'h084;
+  localparam logic [11:0] A_MARKER_BEAT = 12'h088;
+  localparam logic [11:0] A_AP_DELAY0 = 12'h090;
+  localparam logic [11:0] A_JOB_LLR_AP0 = 12'h0A0;
+  localparam logic [11:0] A_AP_ABSENT_CNT0 = 12'h150;
+  localparam logic [11:0] A_AP_LATE_CNT0 = 12'h160;
 
   localparam int unsigned NUM_RW = 15;
   localparam logic [11:0] RW_ADDR[NUM_RW] = '{
@@ -58,7 +67,7 @@ module tb_regs;
       A_SYNC_LOCK
   };
   localparam logic [31:0] RW_MASK[NUM_RW] = '{
-      32'h0000_1FFF,
+      32'h0000_3FFF,
       32'hFF00_1F33,
       32'h0FFF_00FF,
       32'hFFFF_FFFF,
@@ -92,7 +101,7 @@ module tb_regs;
       32'h0809_0A0D
   };
 
-  localparam int unsigned NUM_RO = 8;
+  localparam int unsigned NUM_RO = 10;
   localparam logic [11:0] RO_ADDR[NUM_RO] = '{
       A_ID,
       A_PARAMS,
@@ -101,7 +110,9 @@ module tb_regs;
       A_JOB_ACCEPTED,
       A_NEXT_SEQ,
       A_OLDEST_SEQ,
-      A_RING_WR_IDX
+      A_RING_WR_IDX,
+      A_AP_STATUS,
+      A_MARKER_BEAT
   };
 
   // interrupt bits
@@ -118,6 +129,7 @@ module tb_regs;
   localparam int unsigned I_WDOG_STUCK = 10;
   localparam int unsigned I_SOFT_DONE = 11;
   localparam int unsigned I_ENC_LEN_ERR = 12;
+  localparam int unsigned I_AP_ABSENT = 13;
 
   // unit event sources driven by the testbench
   localparam int unsigned NUM_EV = 18;
@@ -186,6 +198,7 @@ module tb_regs;
   logic clk;
   logic rst_n;
   int cycle;
+  int access_cycle;
   int passed;
   int failed;
 
@@ -255,7 +268,20 @@ module tb_regs;
   seq_t lost_upto;
   logic dp_rst_n;
 
-  apz_regs u_regs (
+  // aperture side
+  logic ap_restart;
+  ap_mask_t ap_enable;
+  ap_delay_t [N_APERTURE_MAX-1:0] ap_delay;
+  ap_mask_t ap_absent_now;
+  ap_mask_t ev_ap_late;
+  ap_mask_t ev_ap_absent;
+  ap_mask_t ev_ap_absent_run;
+  beat_num_t marker_beat;
+  logic marker_valid;
+
+  apz_regs #(
+      .N_APERTURE(N_APERTURE)
+  ) u_regs (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
       .i_apb_psel         (psel),
@@ -318,7 +344,16 @@ module tb_regs;
       .o_enc_rate         (enc_rate),
       .o_enc_pulse        (enc_pulse),
       .i_ev_enc_frame     (ev[E_ENC_FRAME]),
-      .i_ev_enc_len_err   (ev[E_ENC_LEN_ERR])
+      .i_ev_enc_len_err   (ev[E_ENC_LEN_ERR]),
+      .o_ap_restart       (ap_restart),
+      .o_ap_enable        (ap_enable),
+      .o_ap_delay         (ap_delay),
+      .i_ap_absent_now    (ap_absent_now),
+      .i_ev_ap_late       (ev_ap_late),
+      .i_ev_ap_absent     (ev_ap_absent),
+      .i_ev_ap_absent_run (ev_ap_absent_run),
+      .i_marker_beat      (marker_beat),
+      .i_marker_valid     (marker_valid)
   );
 
   apz_jobmgr u_jobmgr (
@@ -457,7 +492,9 @@ module tb_regs;
     logic [11:0] word;
     word = {addr[11:2], 2'b00};
     return (word <= 12'h014) || (word >= 12'h020 && word <= 12'h068) || (word == 12'h070) ||
-        (word >= 12'h100 && word <= 12'h140);
+        (word >= 12'h080 && word <= 12'h088) || (word >= 12'h090 && word <= 12'h09C) ||
+        (word >= 12'h0A4 && word <= 12'h0AC) || (word >= 12'h100 && word <= 12'h140) ||
+        (word >= 12'h150 && word <= 12'h16C);
   endfunction
 
   // every drive happens one time unit after a rising edge
@@ -478,6 +515,7 @@ module tb_regs;
     @(posedge clk);
     #1;
     penable = 1'b1;
+    access_cycle = cycle;
     #(PERIOD / 2);
     check(pready === 1'b1, "pready high in access");
     rdata = prdata;
@@ -574,6 +612,12 @@ module tb_regs;
     ring_wr_idx = '0;
     oldest_unreported = '0;
     desc_take = 1'b0;
+    ap_absent_now = '0;
+    ev_ap_late = '0;
+    ev_ap_absent = '0;
+    ev_ap_absent_run = '0;
+    marker_beat = '0;
+    marker_valid = 1'b0;
   endtask
 
   // reset values of the whole map
@@ -581,8 +625,8 @@ module tb_regs;
     logic [31:0] data;
     rd_check(A_ID, 32'h4150_5A01, {tag, " ID"});
     rd_check(A_PARAMS,
-             (32'(WIN_LEN) << 24) | (32'(N_OUTER) << 16) | (32'(SM_W) << 8) |
-                 (32'(LLR_W) << 4) | 32'(NZ_MAX),
+             (32'(WIN_LEN) << 24) | (32'(N_OUTER) << 16) | (32'(N_APERTURE) << 12) |
+                 (32'(SM_W) << 8) | (32'(LLR_W) << 4) | 32'(NZ_MAX),
              {tag, " PARAMS"});
     rd_check(A_STATUS, 32'h0, {tag, " STATUS"});
     rd_check(A_IRQ_STATUS, 32'h0, {tag, " IRQ_STATUS"});
@@ -620,6 +664,7 @@ module tb_regs;
         enc_enable === 1'b0 && enc_mode === MODE_M16 && enc_rate === RATE_1_2 && enc_pulse === 4'd1,
         {tag, " encoder settings"});
     check(!cfg_enable && !cfg_loopback, {tag, " control outputs"});
+    check_ap_reset_values(tag);
     data = '0;
   endtask
 
@@ -678,7 +723,7 @@ module tb_regs;
     logic [11:0] addr;
     logic mapped;
     int unmapped_seen;
-    logic [11:0] fixed_unmapped[13] = '{
+    logic [11:0] fixed_unmapped[19] = '{
         12'h018,
         12'h01C,
         12'h06C,
@@ -687,6 +732,12 @@ module tb_regs;
         12'h0FC,
         12'h144,
         12'h148,
+        12'h07C,
+        12'h08C,
+        12'h0A0,
+        12'h0B0,
+        12'h14C,
+        12'h170,
         12'h17C,
         12'h180,
         12'h200,
@@ -988,8 +1039,8 @@ module tb_regs;
     check(desc_valid === 1'b1, "descriptor offered in the cycle after the push");
     check(
         desc.job == 8'h11 && desc.mode == MODE_M32 && desc.rate == RATE_2_3 &&
-          desc.iter_limit == 5'd5 && desc.early_stop == 1'b0 && desc.scale == 8'h33 &&
-          desc.erase == 12'h123,
+          desc.iter_limit == 5'd5 && desc.early_stop == 1'b0 && desc.scale[0] == 8'h33 &&
+          desc.erase[0] == 12'h123 && desc.absent == '0,
         "descriptor fields");
     check_eq(32'(desc.seq), 32'(seq_model), "descriptor sequence number");
     check_job_status(1, 8'h11, "one job held");
@@ -1283,6 +1334,7 @@ module tb_regs;
   endtask
 
   `include "tb_regs_queue.svh"
+  `include "tb_regs_ap.svh"
 
   initial begin
     seq_t seq_model;
@@ -1319,6 +1371,12 @@ module tb_regs;
     test_injection();
     test_irq();
     test_counters();
+    test_ap_registers();
+    test_ap_restart();
+    test_ap_status();
+    test_ap_counters();
+    test_ap_irq();
+    test_ap_jobs(seq_model);
     test_jobs(seq_model);
     test_soft_reset(seq_model);
     test_seq_wrap(seq_model);
