@@ -31,6 +31,18 @@
 #define APZ_SYNC_ACQ           0x064u
 #define APZ_SYNC_LOCK          0x068u
 #define APZ_ENC_CTRL           0x070u
+#define APZ_AP_CTRL            0x080u
+#define APZ_AP_STATUS          0x084u
+#define APZ_MARKER_BEAT        0x088u
+#define APZ_AP_DELAY0          0x090u
+#define APZ_AP_DELAY1          0x094u
+#define APZ_AP_DELAY2          0x098u
+#define APZ_AP_DELAY3          0x09Cu
+#define APZ_AP_DELAY(a)        (APZ_AP_DELAY0 + 4u * (uint32_t)(a))
+#define APZ_JOB_LLR_AP1        0x0A4u
+#define APZ_JOB_LLR_AP2        0x0A8u
+#define APZ_JOB_LLR_AP3        0x0ACu
+#define APZ_JOB_LLR_AP(a)      (APZ_JOB_LLR_AP1 + 4u * ((uint32_t)(a) - 1u))
 
 /* error counters, any write clears */
 #define APZ_CNT_DROP_CW        0x100u
@@ -53,6 +65,19 @@
 #define APZ_CNT_FIRST          APZ_CNT_DROP_CW
 #define APZ_CNT_LAST           APZ_CNT_BRESP_TIMEOUT
 
+/* aperture counters, any write clears */
+#define APZ_AP_ABSENT_CNT0     0x150u
+#define APZ_AP_ABSENT_CNT1     0x154u
+#define APZ_AP_ABSENT_CNT2     0x158u
+#define APZ_AP_ABSENT_CNT3     0x15Cu
+#define APZ_AP_LATE_CNT0       0x160u
+#define APZ_AP_LATE_CNT1       0x164u
+#define APZ_AP_LATE_CNT2       0x168u
+#define APZ_AP_LATE_CNT3       0x16Cu
+#define APZ_AP_ABSENT_CNT(a)   (APZ_AP_ABSENT_CNT0 + 4u * (uint32_t)(a))
+#define APZ_AP_LATE_CNT(a)     (APZ_AP_LATE_CNT0 + 4u * (uint32_t)(a))
+#define APZ_N_APERTURE_MAX     4u
+
 #define APZ_ID_VALUE           0x41505A01u
 
 /* field helpers */
@@ -67,6 +92,8 @@
 #define APZ_PARAMS_LLR_W_WIDTH       4
 #define APZ_PARAMS_SM_W_SHIFT        8
 #define APZ_PARAMS_SM_W_WIDTH        4
+#define APZ_PARAMS_N_APERTURE_SHIFT  12
+#define APZ_PARAMS_N_APERTURE_WIDTH  4
 #define APZ_PARAMS_N_OUTER_SHIFT     16
 #define APZ_PARAMS_N_OUTER_WIDTH     5
 #define APZ_PARAMS_WIN_LEN_SHIFT     24
@@ -105,7 +132,8 @@
 #define APZ_IRQ_WDOG_STUCK           (1u << 10)
 #define APZ_IRQ_SOFT_DONE            (1u << 11)
 #define APZ_IRQ_ENC_LEN_ERR          (1u << 12)
-#define APZ_IRQ_ALL                  0x00001FFFu
+#define APZ_IRQ_AP_ABSENT            (1u << 13)
+#define APZ_IRQ_ALL                  0x00003FFFu
 
 /* PPM order and rate codes */
 #define APZ_MODE_M16                 0u
@@ -128,7 +156,7 @@
 #define APZ_JOB_CFG_JOB_ID_WIDTH     8
 #define APZ_ITER_LIMIT_MAX           16u
 
-/* JOB_LLR */
+/* JOB_LLR and JOB_LLR_APa */
 #define APZ_JOB_LLR_SCALE_SHIFT      0
 #define APZ_JOB_LLR_SCALE_WIDTH      8
 #define APZ_JOB_LLR_ERASE_SHIFT      16
@@ -203,10 +231,25 @@
 #define APZ_ENC_CTRL_PULSE_SHIFT     12
 #define APZ_ENC_CTRL_PULSE_WIDTH     4
 
+/* AP_CTRL, AP_STATUS, MARKER_BEAT and AP_DELAYa, bit a of a mask for aperture a */
+#define APZ_AP_CTRL_ENABLE_SHIFT     0
+#define APZ_AP_CTRL_ENABLE_WIDTH     4
+#define APZ_AP_STATUS_ABSENT_SHIFT   0
+#define APZ_AP_STATUS_ABSENT_WIDTH   4
+#define APZ_MARKER_BEAT_BEAT_SHIFT   0
+#define APZ_MARKER_BEAT_BEAT_WIDTH   16
+#define APZ_MARKER_BEAT_VALID        (1u << 16)
+#define APZ_AP_DELAY_DELAY_SHIFT     0
+#define APZ_AP_DELAY_DELAY_WIDTH     9
+#define APZ_AP_BIT(a)                (1u << (uint32_t)(a))
+
 /* reset values */
 #define APZ_CTRL_RESET               0x00000000u
 #define APZ_JOB_CFG_RESET            0x00000820u
 #define APZ_JOB_LLR_RESET            0x00280010u
+#define APZ_JOB_LLR_AP_RESET         0x00280010u
+#define APZ_AP_CTRL_RESET            0x00000001u
+#define APZ_AP_DELAY_RESET           0x00000000u
 #define APZ_SYNC_CFG_RESET           0x00030000u
 #define APZ_SYNC_ACQ_RESET           0x0B0C0E10u
 #define APZ_SYNC_LOCK_RESET          0x08090A0Du
@@ -256,7 +299,8 @@ struct apz_record {
   uint16_t length;
   uint16_t erase;
   uint8_t scale;
-  uint8_t reserved[15];
+  uint8_t absent;
+  uint8_t reserved[14];
 };
 
 APZ_STATIC_ASSERT(sizeof(struct apz_record) == 32, "status record is 32 bytes");
@@ -270,6 +314,7 @@ APZ_STATIC_ASSERT(offsetof(struct apz_record, flags) == 0x08, "flags offset");
 APZ_STATIC_ASSERT(offsetof(struct apz_record, length) == 0x0C, "length offset");
 APZ_STATIC_ASSERT(offsetof(struct apz_record, erase) == 0x0E, "erase offset");
 APZ_STATIC_ASSERT(offsetof(struct apz_record, scale) == 0x10, "scale offset");
+APZ_STATIC_ASSERT(offsetof(struct apz_record, absent) == 0x11, "absent offset");
 APZ_STATIC_ASSERT(APZ_RECORD_OFFSET + sizeof(struct apz_record) == APZ_RING_ENTRY_BYTES,
                "record ends the entry");
 
