@@ -11,6 +11,8 @@ rtl/apz_ram_pkg.sv
 rtl/apz_ram_1p.sv
 rtl/apz_ram_1r1w.sv
 rtl/apz_ram_1r1w_tiled.sv
+rtl/apz_combine_lane.sv
+rtl/apz_combine.sv
 rtl/apz_ingest_corr.sv
 rtl/apz_ingest.sv
 rtl/apz_pstat.sv
@@ -51,6 +53,7 @@ rtl/apz_dma_resp.sv
 rtl/apz_dma_wr.sv
 rtl/apz_dma.sv
 rtl/apz_regs_counter.sv
+rtl/apz_regs_ap.sv
 rtl/apz_regs.sv
 rtl/apz_jobmgr.sv
 rtl/apz_scppm.sv

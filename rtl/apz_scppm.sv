@@ -1,14 +1,16 @@
 module apz_scppm
   import apz_pkg::*;
-(
+#(
+    parameter int unsigned N_APERTURE = 4
+) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // slot stream from the time-tagger
-    input  logic              i_slot_tvalid,
-    output logic              o_slot_tready,
-    input  logic [BEAT_W-1:0] i_slot_tdata,
-    input  logic [ LANES-1:0] i_slot_tuser,
+    // slot streams of the apertures
+    input  logic [N_APERTURE-1:0]                 i_ap_tvalid,
+    output logic [N_APERTURE-1:0]                 o_ap_tready,
+    input  logic [N_APERTURE-1:0][    BEAT_W-1:0] i_ap_tdata,
+    input  logic [N_APERTURE-1:0][AP_TUSER_W-1:0] i_ap_tuser,
 
     // user frames to encode
     input  logic        i_data_tvalid,
@@ -106,6 +108,33 @@ module apz_scppm
   logic lost_valid;
   seq_t lost_upto;
 
+  // aperture settings and status
+  logic ap_restart;
+  ap_mask_t ap_enable;
+  ap_delay_t [N_APERTURE_MAX-1:0] ap_delay;
+  beat_num_t marker_beat;
+  logic marker_valid;
+
+  // combiner outputs, N_APERTURE wide
+  logic cb_valid;
+  beat_num_t cb_beat_num;
+  logic [N_APERTURE-1:0][BEAT_W-1:0] cb_data;
+  logic [N_APERTURE-1:0][LANES-1:0] cb_erased;
+  logic [N_APERTURE-1:0] cb_absent;
+  logic [N_APERTURE-1:0] cb_absent_now;
+  logic [N_APERTURE-1:0] cb_ev_late;
+  logic [N_APERTURE-1:0] cb_ev_absent;
+  logic [N_APERTURE-1:0] cb_ev_absent_run;
+
+  // combined beats and events, four apertures wide
+  logic [N_APERTURE_MAX-1:0][BEAT_W-1:0] comb_data;
+  logic [N_APERTURE_MAX-1:0][LANES-1:0] comb_erased;
+  ap_mask_t comb_absent;
+  ap_mask_t ap_absent_now;
+  ap_mask_t ev_ap_late;
+  ap_mask_t ev_ap_absent;
+  ap_mask_t ev_ap_absent_run;
+
   // encoder stream
   logic enc_tvalid;
   logic enc_tready;
@@ -118,8 +147,9 @@ module apz_scppm
 
   // ingest to compressor
   logic fe_valid;
-  logic [BEAT_W-1:0] fe_data;
-  logic [LANES-1:0] fe_erased;
+  logic [N_APERTURE_MAX-1:0][BEAT_W-1:0] fe_data;
+  logic [N_APERTURE_MAX-1:0][LANES-1:0] fe_erased;
+  ap_mask_t fe_absent;
   logic [BEAT_IDX_W-1:0] fe_beat;
   logic fe_sym_last;
   logic fe_cw_first;
@@ -140,6 +170,7 @@ module apz_scppm
   logic sym_valid;
   sym_t sym;
   logic sym_cw_last;
+  ap_mask_t sym_absent;
   logic [OVF_CNT_W-1:0] sym_ovf_count;
   logic ps_commit;
   desc_t ps_desc;
@@ -254,7 +285,9 @@ module apz_scppm
   assign o_tx_tlast  = enc_tlast;
 
   // registers
-  apz_regs u_regs (
+  apz_regs #(
+      .N_APERTURE(N_APERTURE)
+  ) u_regs (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_apb_psel         (i_apb_psel),
@@ -317,7 +350,16 @@ module apz_scppm
       .o_enc_rate         (enc_rate),
       .o_enc_pulse        (enc_pulse),
       .i_ev_enc_frame     (ev_enc_frame),
-      .i_ev_enc_len_err   (ev_enc_len_err)
+      .i_ev_enc_len_err   (ev_enc_len_err),
+      .o_ap_restart       (ap_restart),
+      .o_ap_enable        (ap_enable),
+      .o_ap_delay         (ap_delay),
+      .i_ap_absent_now    (ap_absent_now),
+      .i_ev_ap_late       (ev_ap_late),
+      .i_ev_ap_absent     (ev_ap_absent),
+      .i_ev_ap_absent_run (ev_ap_absent_run),
+      .i_marker_beat      (marker_beat),
+      .i_marker_valid     (marker_valid)
   );
 
   // job manager, source of the datapath reset
@@ -370,14 +412,65 @@ module apz_scppm
       .o_ev_len_err (ev_enc_len_err)
   );
 
+  // aperture combiner
+  apz_combine #(
+      .N_APERTURE(N_APERTURE)
+  ) u_combine (
+      .i_clk          (i_clk),
+      .i_rst_n        (dp_rst_n),
+      .i_ap_tvalid    (i_ap_tvalid),
+      .o_ap_tready    (o_ap_tready),
+      .i_ap_tdata     (i_ap_tdata),
+      .i_ap_tuser     (i_ap_tuser),
+      .i_restart      (ap_restart),
+      .i_cfg_enable   (ap_enable[N_APERTURE-1:0]),
+      .i_cfg_delay    (ap_delay[N_APERTURE-1:0]),
+      .o_valid        (cb_valid),
+      .o_beat_num     (cb_beat_num),
+      .o_data         (cb_data),
+      .o_erased       (cb_erased),
+      .o_absent       (cb_absent),
+      .o_absent_now   (cb_absent_now),
+      .o_ev_late      (cb_ev_late),
+      .o_ev_absent    (cb_ev_absent),
+      .o_ev_absent_run(cb_ev_absent_run)
+  );
+
+  // apertures beyond the build are presented as not enabled
+  for (genvar a = 0; a < N_APERTURE_MAX; a++) begin : g_pad
+    if (a < N_APERTURE) begin : g_present
+      assign comb_data[a]        = cb_data[a];
+      assign comb_erased[a]      = cb_erased[a];
+      assign comb_absent[a]      = cb_absent[a];
+      assign ap_absent_now[a]    = cb_absent_now[a];
+      assign ev_ap_late[a]       = cb_ev_late[a];
+      assign ev_ap_absent[a]     = cb_ev_absent[a];
+      assign ev_ap_absent_run[a] = cb_ev_absent_run[a];
+    end else begin : g_missing
+      assign comb_data[a]        = '0;
+      assign comb_erased[a]      = '1;
+      assign comb_absent[a]      = 1'b0;
+      assign ap_absent_now[a]    = 1'b0;
+      assign ev_ap_late[a]       = 1'b0;
+      assign ev_ap_absent[a]     = 1'b0;
+      assign ev_ap_absent_run[a] = 1'b0;
+    end
+  end
+
+  // the settings of apertures beyond the build stay 0
+  logic unused_settings;
+  assign unused_settings = ^{ap_enable, ap_delay};
+
   // ingest and sync
   apz_ingest u_ingest (
       .i_clk           (i_clk),
       .i_rst_n         (dp_rst_n),
-      .i_slot_tvalid   (i_slot_tvalid),
-      .o_slot_tready   (o_slot_tready),
-      .i_slot_tdata    (i_slot_tdata),
-      .i_slot_tuser    (i_slot_tuser),
+      .i_cb_valid      (cb_valid),
+      .i_cb_beat_num   (cb_beat_num),
+      .i_cb_data       (comb_data),
+      .i_cb_erased     (comb_erased),
+      .i_cb_absent     (comb_absent),
+      .i_restart       (ap_restart),
       .i_lb_tvalid     (lb_tvalid),
       .o_lb_tready     (lb_tready),
       .i_lb_tdata      (enc_tdata),
@@ -392,6 +485,7 @@ module apz_scppm
       .o_fe_valid      (fe_valid),
       .o_fe_data       (fe_data),
       .o_fe_erased     (fe_erased),
+      .o_fe_absent     (fe_absent),
       .o_fe_beat       (fe_beat),
       .o_fe_sym_last   (fe_sym_last),
       .o_fe_cw_first   (fe_cw_first),
@@ -405,7 +499,9 @@ module apz_scppm
       .o_ev_drop_cw    (ev_drop_cw),
       .o_ev_drop_beat  (ev_drop_beat),
       .o_ev_lock       (ev_lock),
-      .o_ev_loss       (ev_loss)
+      .o_ev_loss       (ev_loss),
+      .o_marker_beat   (marker_beat),
+      .o_marker_valid  (marker_valid)
   );
 
   // partial-statistics compressor
@@ -415,6 +511,7 @@ module apz_scppm
       .i_fe_valid     (fe_valid),
       .i_fe_data      (fe_data),
       .i_fe_erased    (fe_erased),
+      .i_fe_absent    (fe_absent),
       .i_fe_beat      (fe_beat),
       .i_fe_sym_last  (fe_sym_last),
       .i_fe_cw_first  (fe_cw_first),
@@ -426,6 +523,7 @@ module apz_scppm
       .o_sym_valid    (sym_valid),
       .o_sym          (sym),
       .o_sym_cw_last  (sym_cw_last),
+      .o_sym_absent   (sym_absent),
       .o_sym_ovf_count(sym_ovf_count),
       .o_ev_commit    (ps_commit),
       .o_ev_desc      (ps_desc),
@@ -441,6 +539,7 @@ module apz_scppm
       .i_sym_valid    (sym_valid),
       .i_sym          (sym),
       .i_sym_cw_last  (sym_cw_last),
+      .i_sym_absent   (sym_absent),
       .i_sym_ovf_count(sym_ovf_count),
       .i_ev_commit    (ps_commit),
       .i_ev_desc      (ps_desc),
@@ -670,6 +769,10 @@ module apz_scppm
       .o_ev_timeout       (ev_timeout)
   );
 
+  if ((N_APERTURE < 1) || (N_APERTURE > N_APERTURE_MAX)) begin : g_params_check
+    $error("apz_scppm: N_APERTURE out of range");
+  end
+
 `ifndef SYNTHESIS
   a_bready_high :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_bready)
@@ -685,7 +788,7 @@ module apz_scppm
   else $error("apz_scppm: tx stream active in datapath reset");
 
   a_inputs_refused_in_reset :
-  assert property (@(posedge i_clk) !dp_rst_n |-> !o_slot_tready && !o_data_tready)
+  assert property (@(posedge i_clk) !dp_rst_n |-> (o_ap_tready == '0) && !o_data_tready)
   else $error("apz_scppm: input ready in datapath reset");
 
   a_loopback_stable_while_encoding :
