@@ -9,6 +9,8 @@
 #define MAX_FRAMES 7
 #define SEED_TRIES 8
 #define JOB_ID 0x5A
+// aperture inputs of the shipped build, the only one taken to gate level
+#define N_APERTURE 4
 
 /*
  * Frame kinds of a plan, one letter a frame:
@@ -247,7 +249,8 @@ int main(int argc, char **argv) {
   // build parameters as PARAMS reads them, then the job, the sizes and the frame results
   setup = open_file(argv[1], "setup.hex");
   fprintf(setup, "%08x\n",
-          (unsigned)((win_len << 24) | (n_outer << 16) | (sm_w << 8) | (llr_w << 4) | nz_max));
+          (unsigned)((win_len << 24) | (n_outer << 16) | (N_APERTURE << 12) | (sm_w << 8) |
+                     (llr_w << 4) | nz_max));
   fprintf(setup, "%08x\n",
           (unsigned)((JOB_ID << 24) | (c->limit << 8) | (1 << 5) | (c->rate23 << 4) |
                      (c->m_log2 - 4)));

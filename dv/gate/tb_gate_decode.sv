@@ -52,7 +52,7 @@ module tb_gate_decode;
 
   reg             slot_tvalid = 1'b0;
   reg     [ 63:0] slot_tdata = 64'h0;
-  reg     [ 15:0] slot_tuser = 16'h0;
+  reg     [ 31:0] slot_tuser = 32'h0;
   reg             data_tvalid = 1'b0;
   reg     [ 63:0] data_tdata = 64'h0;
   reg     [  7:0] data_tkeep = 8'h0;
@@ -61,7 +61,7 @@ module tb_gate_decode;
   reg             m_wready = 1'b0;
   reg             m_bvalid = 1'b0;
 
-  wire            slot_tready;
+  wire    [  3:0] ap_tready;
   wire            data_tready;
   wire            tx_tvalid;
   wire    [ 63:0] tx_tdata;
@@ -92,10 +92,10 @@ module tb_gate_decode;
   apz_scppm u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
-      .i_slot_tvalid(slot_tvalid),
-      .o_slot_tready(slot_tready),
-      .i_slot_tdata (slot_tdata),
-      .i_slot_tuser (slot_tuser),
+      .i_ap_tvalid  ({3'b000, slot_tvalid}),
+      .o_ap_tready  (ap_tready),
+      .i_ap_tdata   ({192'h0, slot_tdata}),
+      .i_ap_tuser   ({96'h0, slot_tuser}),
       .i_data_tvalid(data_tvalid),
       .o_data_tready(data_tready),
       .i_data_tdata (data_tdata),
@@ -179,12 +179,13 @@ module tb_gate_decode;
     end
     if (rst_n && data_tready !== 1'b0 && data_tready !== 1'b1) fail("o_data_tready unknown");
     if (rst_n && tx_tvalid !== 1'b0) fail("o_tx_tvalid not low");
-    if (source_on && slot_tready !== 1'b1) fail("o_slot_tready not high");
+    if (source_on && ap_tready !== 4'hF) fail("o_ap_tready not high");
   end
 
-  // received slot beats, driven at the falling edge, where the record count of the rising edge
-  // has settled. The slot input takes a beat in every valid cycle, so a frame starts only while
-  // at most two earlier codewords are held, to avoid a drop for want of a channel buffer.
+  // received slot beats on aperture 0, driven at the falling edge, where the record count of the
+  // rising edge has settled. The input takes a beat in every valid cycle, so a frame starts only
+  // while at most two earlier codewords are held, to avoid a drop for want of a channel buffer.
+  // The beat number counts the beats sent, so the combiner passes every beat in order.
   integer slots_sent = 0;
 
   always @(negedge clk) begin
@@ -193,11 +194,11 @@ module tb_gate_decode;
         && slots_sent / frame_beats <= records_seen + 2) begin
       slot_tvalid = 1'b1;
       slot_tdata  = input_word[slots_sent][63:0];
-      slot_tuser  = input_word[slots_sent][79:64];
+      slot_tuser  = {slots_sent[15:0], input_word[slots_sent][79:64]};
     end else begin
       slot_tvalid = 1'b0;
       slot_tdata  = 64'h0;
-      slot_tuser  = 16'h0;
+      slot_tuser  = 32'h0;
     end
   end
 
@@ -505,7 +506,7 @@ module tb_gate_decode;
     // the build the vectors were made for
     reg_check(12'h000, 32'hFFFF_FFFF, 32'h4150_5A01, "ID");
     reg_check(12'h004, 32'hFFFF_FFFF, params, "PARAMS");
-    if (slot_tready !== 1'b1) fail("o_slot_tready not high after reset");
+    if (ap_tready !== 4'hF) fail("o_ap_tready not high after reset");
 
     // ring, job, and the encoder in loopback
     reg_write(12'h050, RING_BASE[31:0]);

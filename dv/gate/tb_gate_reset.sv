@@ -4,7 +4,7 @@ module tb_gate_reset;
 
   localparam integer RESET_CYCLES = 16;
   localparam integer WATCH_CYCLES = 400;
-  localparam integer CONTROLS = 11;
+  localparam integer CONTROLS = 14;
 
   reg             clk = 1'b0;
   reg             rst_n = 1'b0;
@@ -16,7 +16,7 @@ module tb_gate_reset;
   reg     [ 31:0] apb_pwdata = 32'h0;
   reg     [  3:0] apb_pstrb = 4'h0;
 
-  wire            slot_tready;
+  wire    [  3:0] ap_tready;
   wire            data_tready;
   wire            tx_tvalid;
   wire    [ 63:0] tx_tdata;
@@ -49,10 +49,10 @@ module tb_gate_reset;
   apz_scppm u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
-      .i_slot_tvalid(1'b0),
-      .o_slot_tready(slot_tready),
-      .i_slot_tdata (64'h0),
-      .i_slot_tuser (16'h0),
+      .i_ap_tvalid  (4'h0),
+      .o_ap_tready  (ap_tready),
+      .i_ap_tdata   (256'h0),
+      .i_ap_tuser   (128'h0),
       .i_data_tvalid(1'b0),
       .o_data_tready(data_tready),
       .i_data_tdata (64'h0),
@@ -94,7 +94,7 @@ module tb_gate_reset;
   );
 
   wire [CONTROLS-1:0] controls = {
-    slot_tready,
+    ap_tready,
     data_tready,
     tx_tvalid,
     tx_tlast,
@@ -109,7 +109,10 @@ module tb_gate_reset;
 
   function [8*16-1:0] control_name(input integer index);
     case (index)
-      10: control_name = "o_slot_tready";
+      13: control_name = "o_ap_tready[3]";
+      12: control_name = "o_ap_tready[2]";
+      11: control_name = "o_ap_tready[1]";
+      10: control_name = "o_ap_tready[0]";
       9: control_name = "o_data_tready";
       8: control_name = "o_tx_tvalid";
       7: control_name = "o_tx_tlast";
@@ -211,7 +214,10 @@ module tb_gate_reset;
     repeat (WATCH_CYCLES) @(negedge clk);
 
     // reset levels of the ports
-    expect_level("o_slot_tready", slot_tready, 1'b1);
+    expect_level("o_ap_tready[0]", ap_tready[0], 1'b1);
+    expect_level("o_ap_tready[1]", ap_tready[1], 1'b1);
+    expect_level("o_ap_tready[2]", ap_tready[2], 1'b1);
+    expect_level("o_ap_tready[3]", ap_tready[3], 1'b1);
     expect_level("o_tx_tvalid", tx_tvalid, 1'b0);
     expect_level("o_m_awvalid", m_awvalid, 1'b0);
     expect_level("o_m_wvalid", m_wvalid, 1'b0);
