@@ -174,14 +174,35 @@ task automatic test_ap_restart();
   check(ap_delay[0] === 9'h5, "delay output changes with the register");
   wr(A_AP_DELAY0, 32'h0);
 
+  // a write during a soft reset takes effect at once and still pulses
+  wr(A_CTRL, 32'h4);
+  check(job_status.soft_busy === 1'b1, "soft reset running");
+  pulses = mon_restart_pulses;
+  wr(A_AP_CTRL, 32'hF);
+  check(ap_restart === 1'b1, "restart pulse from a write during the soft reset");
+  check(ap_enable === AP_PRESENT, "enable taken during the soft reset");
+  while (job_status.soft_busy === 1'b1) step();
+  check(mon_restart_pulses == pulses + 1, "one restart pulse through the soft reset");
+  rd_check(A_AP_CTRL, 32'(AP_PRESENT), "AP_CTRL kept through the soft reset");
+  wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+
   // the hard reset restores AP_CTRL without a pulse from the register block
   wr(A_AP_CTRL, 32'h0);
   step();
   pulses = mon_restart_pulses;
   hard_reset();
-  step();
   check(mon_restart_pulses == pulses, "no restart pulse from the hard reset");
   check(ap_enable === 4'b0001, "AP_CTRL resets to aperture 0 alone");
+
+  // a write whose access phase is the first cycle after the hard reset
+  wr(A_AP_CTRL, 32'h3);
+  check(ap_restart === 1'b1, "restart pulse from a write in the first cycle after the reset");
+  step();
+  check(mon_restart_cycle == access_cycle + 1, "restart in the cycle after that access");
+  check(mon_restart_pulses == pulses + 1, "that write alone pulses");
+  check(ap_enable === (4'h3 & AP_PRESENT), "enable written in the first cycle after the reset");
+  wr(A_AP_CTRL, 32'h1);
+  step();
   check_reset_values("after the restart test");
 endtask
 
