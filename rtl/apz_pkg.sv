@@ -172,7 +172,7 @@ package apz_pkg;
   typedef logic [1:0] decbuf_t;
 
   typedef struct packed {
-    slot_t   slot;
+    slot_t slot;
     pair_metric_t metric;
   } pair_t;
 
@@ -184,7 +184,7 @@ package apz_pkg;
 
   // one compressed PPM symbol
   typedef struct packed {
-    pair_t [        NZ_MAX-1:0] pairs;
+    pair_t [NZ_MAX-1:0]         pairs;
     span_t [N_APERTURE_MAX-1:0] spans;
     logic                       overflow;
   } sym_t;
@@ -195,12 +195,12 @@ package apz_pkg;
 
   // per-codeword descriptor
   typedef struct packed {
-    seq_t   seq;
-    job_t   job;
-    mode_e  mode;
-    rate_e  rate;
-    iter_t  iter_limit;
-    logic   early_stop;
+    seq_t seq;
+    job_t job;
+    mode_e mode;
+    rate_e rate;
+    iter_t iter_limit;
+    logic early_stop;
     scale_t [N_APERTURE_MAX-1:0] scale;
     erase_t [N_APERTURE_MAX-1:0] erase;
     ap_mask_t absent;
