@@ -708,6 +708,12 @@ module apz_ingest
       change_pending_r == (corr_mode_r != mode_r))
   else $error("apz_ingest: correlator order differs from the sync order outside a change");
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ap_restart |=> !o_marker_valid)
+  else $error("apz_ingest: marker beat kept over a restart");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) marker_set |-> beat_valid && !lb_sel_r)
+  else $error("apz_ingest: marker beat set without a combined beat");
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pos_r < frame_beats)
   else $error("apz_ingest: frame position out of range");
 `endif

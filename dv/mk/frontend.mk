@@ -2,7 +2,8 @@
 
 FRONTEND_TESTS := test-frontend-pstat test-frontend-acq test-frontend-sync test-frontend-drop \
 	test-frontend-ecc test-frontend-slip test-frontend-order test-frontend-order-gap \
-	test-frontend-input test-frontend-thr test-frontend-provisional
+	test-frontend-input test-frontend-thr test-frontend-provisional test-frontend-aperture \
+	test-frontend-restart
 TESTS += $(FRONTEND_TESTS)
 LINT_TOPS += apz_ingest:rtl/apz_frontend.f apz_pstat:rtl/apz_frontend.f apz_chstore:rtl/apz_frontend.f
 LINT_TOPS += apz_combine:rtl/apz_combine.f
@@ -11,7 +12,8 @@ FRONTEND_DIR := $(BUILD)/frontend
 FRONTEND_MODEL := $(MODEL_SRCS)
 FRONTEND_TB := dv/tb/apz_model_pkg.sv dv/tb/frontend/tb_frontend.sv
 FRONTEND_DEPS := rtl/apz_frontend.f $(shell cat rtl/apz_frontend.f) $(FRONTEND_TB) \
-	dv/tb/frontend/tb_frontend_tests.svh dv/tb/frontend/tb_frontend_edges.svh $(FRONTEND_MODEL) \
+	dv/tb/frontend/tb_frontend_tests.svh dv/tb/frontend/tb_frontend_edges.svh \
+	dv/tb/frontend/tb_frontend_aperture.svh $(FRONTEND_MODEL) \
 	$(wildcard dv/model/*.h)
 FRONTEND_RUN := +verilator+seed+7 +verilator+rand+reset+2
 
@@ -44,6 +46,20 @@ FRONTEND_PSTAT = @status=0; for v in $(1); do \
 test-frontend-pstat:
 	@$(FRONTEND_BUILD) $(foreach v,$(FRONTEND_NZ_SUITE),$(FRONTEND_DIR)/$(v)/Vtb_frontend)
 	$(call FRONTEND_PSTAT,$(FRONTEND_NZ_SUITE))
+
+# four apertures of their own scales at every order, and the marker through one aperture alone
+test-frontend-aperture:
+	@$(FRONTEND_BUILD) $(foreach v,$(FRONTEND_NZ_SUITE),$(FRONTEND_DIR)/$(v)/Vtb_frontend)
+	@status=0; for v in $(FRONTEND_NZ_SUITE); do \
+		echo "front end build $$v"; \
+		$(FRONTEND_DIR)/$$v/Vtb_frontend +test=aperture +seed=41 $(FRONTEND_RUN) \
+			$(call COV_RUN,$@.$$v) || status=1; \
+	done; exit $$status
+
+# restart of the combined stream, the marker beat and the absent apertures of a codeword
+test-frontend-restart:
+	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
+	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=restart +seed=43 $(FRONTEND_RUN) $(call COV_RUN,$@)
 
 # the whole NZ_MAX range, outside the suite
 sweep-frontend:

@@ -335,7 +335,8 @@ module tb_frontend;
   always @(posedge clk) begin
     logic ready_now;
     int   next_pos;
-    ready_now = src_lb ? lb_tready : 1'b1;
+    // the combiner offers no beat while the datapath is in reset
+    ready_now = src_lb ? lb_tready : rst_n;
     next_pos  = stream_pos;
     if (drv_valid && ready_now) next_pos = stream_pos + 1;
     accept_hist[cycle%HIST] <= (drv_valid && ready_now) ? stream_pos : -1;

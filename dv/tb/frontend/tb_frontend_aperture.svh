@@ -123,7 +123,7 @@ endfunction
 
 // the example of the specification (Two bursts in one aperture), at M = 16 with SCALE_0 = 24 and
 // SCALE_1 = 16, checks the model's symbol against the values written there
-function automatic void check_example(input int f);
+task automatic check_example(input int f);
   sym_t s;
   s = frame_syms[f][0];
   check(s.pairs[0].slot == 11 && s.pairs[0].metric == 56, "example: first pair not (11, 56)");
@@ -138,7 +138,7 @@ function automatic void check_example(input int f);
   check(s.spans[1].valid && s.spans[1].first == 0 && s.spans[1].last == 1,
         "example: span of aperture 1 not 0 to 1");
   check(s.spans[2] == '0 && s.spans[3] == '0, "example: whole-symbol spans kept");
-endfunction
+endtask
 
 // the marker pulses come through aperture 3 alone, the others are dark or erased over the marker
 function automatic int marker_ap3_frame(input int seed);
@@ -230,6 +230,28 @@ task automatic test_aperture(input int seed);
         period + marker - 1
         ));
   check(state_trace() == "SVL", $sformatf("marker in aperture 3: sync states %s", state_trace()));
+
+  // a new job with other scales between two codewords: each codeword takes its own job's scales
+  f.delete();
+  for (int i = 0; i < 4; i++) begin
+    if (i == 2) set_job(7, 200, 33, 90, 40, 24, 100, 8);
+    f.push_back(noisy_frame_ap(4, seed * 700 + i));
+  end
+  set_job(24, 16, 255, 0, 40, 24, 100, 8);
+  reset_dut(MODE_M16);
+  set_thresholds();
+  gap_pct = 0;
+  foreach (f[i]) begin
+    append_frame(f[i], 0, period - 1);
+    expect_frame(f[i]);
+  end
+  while (stream_pos < 2 * period + 8) @(posedge clk);
+  desc_valid = 1'b0;
+  set_job(7, 200, 33, 90, 40, 24, 100, 8);
+  @(posedge clk);
+  desc_valid = 1'b1;
+  finish_stream("scales of a new job");
+  check(n_drop_cw == 0, "scales of a new job: codeword dropped");
   set_job(12, 12, 12, 12, 32, 32, 32, 32);
 endtask
 
