@@ -8,6 +8,8 @@ module tb_inner;
   localparam int PASS_TIMEOUT = 12000;
   localparam int TOTAL_TIMEOUT = 2000000;
   localparam int CANCEL_DONE_LIMIT = 8;
+  localparam int MAX_M_LOG2 = 7;
+  localparam int CH_LIMIT = 4095;
 
   // cancel points in cycles after the start: negative counts back from the end, 0 is mid-pass
   localparam int CancelPoints[3] = '{1, 0, -25};
@@ -99,7 +101,7 @@ module tb_inner;
       if (chs_valid_q[CHS_RD_LAT-1]) begin
         ch_rd_sym[q] = chs_mem[chs_buf_q[CHS_RD_LAT-1]][4*int'(chs_row_q[CHS_RD_LAT-1])+q];
       end else begin
-        ch_rd_sym[q] = sym_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+        ch_rd_sym[q] = sym_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
       end
     end
   end
@@ -158,6 +160,12 @@ module tb_inner;
   int compared;
   int saturated;
   bit cancel_in_init;
+
+  // slot metric cases of the loaded symbols: slots held by 2, 3 and 4 spans, held slots with a
+  // pair, and slots whose channel metric is at its limit
+  int held_count[N_APERTURE_MAX+1];
+  int paired_held;
+  int ch_limited;
 
   function automatic void fail(input string msg);
     pass_errors++;
@@ -237,34 +245,86 @@ module tb_inner;
     end
   end
 
-  // codeword setup through the model
-  function automatic int make_codeword(input int m, input int seed, input int rate23, input int ks,
-                                       input int kb, input int burst_ppm, input int scale,
-                                       input int erase);
+  // channel and job of one aperture
+  typedef struct {
+    int ks;
+    int kb;
+    int burst_ppm;
+    int burst_slots;
+    int dead_slots;
+    int scale;
+    int erase;
+  } ap_plan_t;
+
+  typedef ap_plan_t ap_plans_t[N_APERTURE_MAX];
+
+  // the scale and erasure metric software would set for a channel
+  function automatic ap_plan_t nominal_plan(input int ks, input int kb, input int burst_ppm,
+                                            input int burst_slots, input int dead_slots);
+    ap_plan_t plan;
+    plan.ks = ks;
+    plan.kb = kb;
+    plan.burst_ppm = burst_ppm;
+    plan.burst_slots = burst_slots;
+    plan.dead_slots = dead_slots;
+    plan.scale = apz_m_nominal_scale(ks, kb);
+    plan.erase = apz_m_nominal_erase(ks);
+    return plan;
+  endfunction
+
+  // codeword setup through the model, apertures outside the mask are not enabled
+  function automatic int make_codeword(input int m, input int seed, input int rate23,
+                                       input int mask, input ap_plans_t plans);
     int h;
     h = apz_m_new(m, rate23, int'(NZ_MAX), int'(LLR_W), int'(SM_W), int'(N_OUTER), int'(WIN_LEN));
     if (h < 0) $fatal(1, "apz_m_new refused M %0d", 1 << m);
     apz_m_data_random(h, seed);
     apz_m_encode(h);
-    apz_m_channel(h, seed + 7, ks, kb, burst_ppm, 12);
+    apz_m_ap_enable(h, mask);
+    for (int a = 0; a < N_APERTURE_MAX; a++) begin
+      if (mask[a]) begin
+        apz_m_channel_ap(h, a, seed + 7 + 1000 * a, plans[a].ks, plans[a].kb, plans[a].burst_ppm,
+                         plans[a].burst_slots, plans[a].dead_slots);
+      end
+      apz_m_set_job_ap(h, a, plans[a].scale, plans[a].erase);
+    end
     apz_m_compress(h);
-    apz_m_dec_init(h, scale, erase);
+    apz_m_dec_init_ap(h);
     for (int p = 0; p < 2 * INNER_PASSES - 1; p++) void'(apz_m_dec_pass(h));
     return h;
   endfunction
 
+  // compressed symbols from the model, with a census of the slot metric cases they reach
   task automatic load_channel(input int h, input int m, input int buffer);
     for (int k = 0; k < symbols_of(m); k++) begin
       sym_t sym;
-      for (int n = 0; n < int'(NZ_MAX); n++) begin
-        sym.pairs[n].slot  = slot_t'(apz_m_cs_pair_slot(h, k, n));
-        sym.pairs[n].count = count_t'(apz_m_cs_pair_count(h, k, n));
+      int   held  [1 << MAX_M_LOG2];
+      int   paired[1 << MAX_M_LOG2];
+      for (int j = 0; j < (1 << m); j++) begin
+        held[j]   = 0;
+        paired[j] = 0;
       end
-      sym.span.valid = apz_m_cs_span_valid(h, k) != 0;
-      sym.span.first = slot_t'(apz_m_cs_span_first(h, k));
-      sym.span.last = slot_t'(apz_m_cs_span_last(h, k));
+      for (int n = 0; n < int'(NZ_MAX); n++) begin
+        sym.pairs[n].slot   = slot_t'(apz_m_cs_pair_slot(h, k, n));
+        sym.pairs[n].metric = pair_metric_t'(apz_m_cs_pair_metric(h, k, n));
+        if (sym.pairs[n].metric != '0) paired[sym.pairs[n].slot] = 1;
+      end
+      for (int a = 0; a < N_APERTURE_MAX; a++) begin
+        sym.spans[a].valid = apz_m_cs_span_valid_ap(h, k, a) != 0;
+        sym.spans[a].first = slot_t'(apz_m_cs_span_first_ap(h, k, a));
+        sym.spans[a].last  = slot_t'(apz_m_cs_span_last_ap(h, k, a));
+        if (sym.spans[a].valid) begin
+          for (int j = int'(sym.spans[a].first); j <= int'(sym.spans[a].last); j++) held[j]++;
+        end
+      end
       sym.overflow = apz_m_cs_overflow(h, k) != 0;
       chs_mem[buffer][k] = sym;
+
+      for (int j = 0; j < (1 << m); j++) begin
+        if (held[j] >= 2) held_count[held[j]]++;
+        if (held[j] != 0 && paired[j] != 0) paired_held++;
+        if (apz_m_ch_metric(h, k, j) == CH_LIMIT) ch_limited++;
+      end
     end
   endtask
 
@@ -272,7 +332,7 @@ module tb_inner;
   // reset can be applied after a number of cycles, and a pass can start in the first cycle after
   // a reset
   task automatic run_pass(input int h, input int m, input int seed, input int p, input int slot,
-                          input int buffer, input int scale, input int erase, input int cancel_at,
+                          input int buffer, input ap_plans_t plans, input int cancel_at,
                           input int reset_at, input bit from_reset, output int cycles);
     int waited;
     for (int y = 0; y < N_CODED; y++) begin
@@ -294,10 +354,12 @@ module tb_inner;
     start_slot = slot_id_t'(slot);
     start_buf = chbuf_t'(buffer);
     start_first = p == 1;
-    start_desc = desc_t'($bits(desc_t)'({$urandom(), $urandom()}));
+    start_desc = desc_t'($bits(desc_t)'({$urandom(), $urandom(), $urandom(), $urandom()}));
     start_desc.mode = mode_e'(m - 4);
-    start_desc.scale = scale_t'(scale);
-    start_desc.erase = erase_t'(erase);
+    for (int a = 0; a < N_APERTURE_MAX; a++) begin
+      start_desc.scale[a] = scale_t'(plans[a].scale);
+      start_desc.erase[a] = erase_t'(plans[a].erase);
+    end
     checking = 1'b1;
     @(negedge clk);
     start  = 1'b0;
@@ -363,23 +425,19 @@ module tb_inner;
   endtask
 
   // two codewords on alternating slots, inner passes 1, 3 and 5 of each
-  task automatic run_mode(input int m, input int seed, input int rate23, input int ks, input int kb,
-                          input int burst_ppm, input int budget);
+  task automatic run_mode_ap(input int m, input int seed, input int rate23, input int mask,
+                             input ap_plans_t plans, input int budget);
     int h[2];
-    int scale;
-    int erase;
     int cycles;
     int full;
-    scale = int'($floor(8.0 * $ln(1.0 + real'(ks) / real'(kb)) + 0.5));
-    erase = (8 * ks + 500) / 1000;
     for (int c = 0; c < 2; c++) begin
-      h[c] = make_codeword(m, seed + c, c == 1 ? rate23 : 0, ks, kb, burst_ppm, scale, erase);
+      h[c] = make_codeword(m, seed + c, c == 1 ? rate23 : 0, mask, plans);
       load_channel(h[c], m, c + 1);
     end
     full = 0;
     for (int p = 1; p < 2 * INNER_PASSES; p += 2) begin
       for (int c = 0; c < 2; c++) begin
-        run_pass(h[c], m, seed + c, p, c, c + 1, scale, erase, 0, 0, 0, cycles);
+        run_pass(h[c], m, seed + c, p, c, c + 1, plans, 0, 0, 0, cycles);
         if (cycles > budget) fail($sformatf("pass took %0d cycles, budget %0d", cycles, budget));
         count_result($sformatf("M %0d seed %0d pass %0d", 1 << m, seed + c, p));
         $display("M %0d seed %0d pass %0d: %0d cycles, %0d errors", 1 << m, seed + c, p, cycles,
@@ -394,23 +452,41 @@ module tb_inner;
       int at;
       at = (CancelPoints[i] < 0) ? full + CancelPoints[i] : CancelPoints[i];
       if (CancelPoints[i] == 0) at = full / 2;
-      run_pass(h[0], m, seed, 1, 0, 1, scale, erase, at, 0, 0, cycles);
+      run_pass(h[0], m, seed, 1, 0, 1, plans, at, 0, 0, cycles);
       count_result($sformatf("M %0d cancel at %0d", 1 << m, at));
     end
-    run_pass(h[0], m, seed, 1, 0, 1, scale, erase, 0, 0, 0, cycles);
+    run_pass(h[0], m, seed, 1, 0, 1, plans, 0, 0, 0, cycles);
     count_result($sformatf("M %0d first pass after cancel", 1 << m));
 
     // a reset in mid-pass, and a first pass starting in the first cycle after it
-    run_pass(h[1], m, seed + 1, 1, 1, 2, scale, erase, 0, full / 3, 0, cycles);
+    run_pass(h[1], m, seed + 1, 1, 1, 2, plans, 0, full / 3, 0, cycles);
     count_result($sformatf("M %0d reset at %0d", 1 << m, full / 3));
-    run_pass(h[1], m, seed + 1, 1, 1, 2, scale, erase, 0, 0, 1, cycles);
+    run_pass(h[1], m, seed + 1, 1, 1, 2, plans, 0, 0, 1, cycles);
     count_result($sformatf("M %0d first pass after reset", 1 << m));
     for (int c = 0; c < 2; c++) apz_m_free(h[c]);
+  endtask
+
+  // aperture 0 alone, the others not enabled and given jobs the design must ignore
+  function automatic ap_plans_t single_plan(input int ks, input int kb, input int burst_ppm);
+    ap_plans_t plans;
+    plans[0] = nominal_plan(ks, kb, burst_ppm, 12, 0);
+    for (int a = 1; a < N_APERTURE_MAX; a++) begin
+      plans[a] = nominal_plan(ks, kb, 0, 0, 0);
+      plans[a].scale = int'($urandom_range(0, 255));
+      plans[a].erase = int'($urandom_range(0, CH_LIMIT));
+    end
+    return plans;
+  endfunction
+
+  task automatic run_mode(input int m, input int seed, input int rate23, input int ks, input int kb,
+                          input int burst_ppm, input int budget);
+    run_mode_ap(m, seed, rate23, 1, single_plan(ks, kb, burst_ppm), budget);
   endtask
 
   `include "tb_inner_cancel.svh"
 
   initial begin
+    ap_plans_t plans;
     rst_n = 1'b0;
     start = 1'b0;
     cancel = 1'b0;
@@ -425,6 +501,9 @@ module tb_inner;
     cycle = 0;
     compared = 0;
     saturated = 0;
+    held_count = '{default: 0};
+    paired_held = 0;
+    ch_limited = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
@@ -450,9 +529,57 @@ module tb_inner;
     // a bright channel drives the metrics of the widest build to their limits
     run_mode(4, 601, 0, 8000, 50, 0, 1050);
 
+    // four apertures with dead time and bursts of their own, so that up to four spans overlap
+    plans[0] = nominal_plan(3000, 100, 20000, 6, 2);
+    plans[1] = nominal_plan(1500, 200, 30000, 9, 0);
+    plans[2] = nominal_plan(800, 50, 25000, 5, 3);
+    plans[3] = nominal_plan(2500, 300, 40000, 12, 1);
+    run_mode_ap(4, 701, 1, 4'b1111, plans, 1050);
+
+    // three apertures with large erasure metrics, which saturate the channel metric
+    plans[0] = nominal_plan(3000, 150, 30000, 40, 4);
+    plans[1] = nominal_plan(2000, 150, 30000, 24, 2);
+    plans[2] = nominal_plan(4000, 300, 20000, 30, 6);
+    plans[3] = nominal_plan(3000, 150, 0, 0, 0);
+    plans[0].erase = 1800;
+    plans[1].erase = 1400;
+    plans[2].erase = 1100;
+    plans[3].erase = CH_LIMIT;
+    plans[1].scale = 255;
+    run_mode_ap(6, 801, 1, 4'b0111, plans, 2600);
+
+    // apertures 1 and 3 alone at M = 128, and 0 and 1 at M = 32
+    plans[0] = nominal_plan(4000, 150, 0, 0, 0);
+    plans[1] = nominal_plan(2000, 100, 15000, 20, 3);
+    plans[2] = nominal_plan(4000, 150, 0, 0, 0);
+    plans[3] = nominal_plan(3000, 250, 25000, 48, 1);
+    plans[0].erase = 999;
+    plans[2].erase = 777;
+    run_mode_ap(7, 901, 0, 4'b1010, plans, 4500);
+    plans[0] = nominal_plan(3500, 150, 10000, 16, 2);
+    plans[1] = nominal_plan(1200, 80, 30000, 8, 1);
+    plans[3].erase = 555;
+    run_mode_ap(5, 1001, 1, 4'b0011, plans, 1600);
+
     $display("%0d extrinsics compared, %0d metrics at the positive limit", compared, saturated);
     if (saturated == 0) begin
       $display("FAIL no metric reached its limit, the saturation is not exercised");
+      failed++;
+    end
+
+    // every slot metric case was reached
+    $display("slots held by 2, 3 and 4 spans: %0d, %0d, %0d", held_count[2], held_count[3],
+             held_count[4]);
+    $display("held slots with a pair: %0d, channel metrics at %0d: %0d", paired_held, CH_LIMIT,
+             ch_limited);
+    for (int n = 2; n <= N_APERTURE_MAX; n++) begin
+      if (held_count[n] == 0) begin
+        $display("FAIL no slot held by %0d spans", n);
+        failed++;
+      end
+    end
+    if (paired_held == 0 || ch_limited == 0) begin
+      $display("FAIL no held slot with a pair, or no channel metric at its limit");
       failed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
