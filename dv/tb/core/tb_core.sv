@@ -312,6 +312,8 @@ module tb_core;
   int plan_burst[MAX_CW];
   int plan_limit[MAX_CW];
   int plan_early[MAX_CW];
+  int plan_mask[MAX_CW];
+  int plan_dead[MAX_CW];
 
   function automatic void plan(input int m, input int rate23, input int ks, input int kb,
                                input int burst_ppm, input int limit, input int early);
@@ -322,7 +324,26 @@ module tb_core;
     plan_burst[n_cw] = burst_ppm;
     plan_limit[n_cw] = limit;
     plan_early[n_cw] = early;
+    plan_mask[n_cw] = 1;
+    plan_dead[n_cw] = 0;
     n_cw++;
+  endfunction
+
+  // several apertures, each weaker than the last and with dead time of its own
+  function automatic void plan_ap(input int m, input int rate23, input int mask, input int ks,
+                                  input int kb, input int burst_ppm, input int dead,
+                                  input int limit, input int early);
+    plan(m, rate23, ks, kb, burst_ppm, limit, early);
+    plan_mask[n_cw-1] = mask;
+    plan_dead[n_cw-1] = dead;
+  endfunction
+
+  function automatic int ap_ks(input int c, input int a);
+    return plan_ks[c] - 150 * a;
+  endfunction
+
+  function automatic int ap_kb(input int c, input int a);
+    return plan_kb[c] + 2 * a;
   endfunction
 
   // codewords and the model's decode of each
@@ -342,19 +363,31 @@ module tb_core;
 
   function automatic void make_codeword(input int c);
     int h;
-    int scale;
-    int erase;
+    int scale[N_APERTURE_MAX];
+    int erase[N_APERTURE_MAX];
     h = apz_m_new(plan_m[c], plan_rate[c], int'(NZ_MAX), int'(LLR_W), int'(SM_W), int'(N_OUTER),
                   int'(WIN_LEN));
     if (h < 0) $fatal(1, "apz_m_new refused codeword %0d", c);
     cw_seed[c] = seed_base + 17 * c;
     apz_m_data_random(h, cw_seed[c]);
     apz_m_encode(h);
-    apz_m_channel(h, cw_seed[c] + 1, plan_ks[c], plan_kb[c], plan_burst[c], 12);
+    apz_m_ap_enable(h, plan_mask[c]);
+
+    // an aperture that is not enabled has a job the design must ignore
+    for (int a = 0; a < N_APERTURE_MAX; a++) begin
+      if (plan_mask[c][a]) begin
+        apz_m_channel_ap(h, a, cw_seed[c] + 1 + 1000 * a, ap_ks(c, a), ap_kb(c, a),
+                         plan_burst[c], 12, (a == 0) ? 0 : plan_dead[c] + a % 2);
+        scale[a] = apz_m_nominal_scale(ap_ks(c, a), ap_kb(c, a));
+        erase[a] = apz_m_nominal_erase(ap_ks(c, a));
+      end else begin
+        scale[a] = 40 + 3 * a + c;
+        erase[a] = 500 + 100 * a + c;
+      end
+      apz_m_set_job_ap(h, a, scale[a], erase[a]);
+    end
     apz_m_compress(h);
-    scale = apz_m_nominal_scale(plan_ks[c], plan_kb[c]);
-    erase = apz_m_nominal_erase(plan_ks[c]);
-    apz_m_dec_init(h, scale, erase);
+    apz_m_dec_init_ap(h);
     cw_h[c] = h;
     cw_iters[c] = apz_m_decode(h, plan_limit[c], plan_early[c]);
     cw_crc[c] = apz_m_crc_ok(h, 2 * cw_iters[c]);
@@ -366,8 +399,10 @@ module tb_core;
     cw_desc[c].rate = rate_e'(plan_rate[c]);
     cw_desc[c].iter_limit = iter_t'(plan_limit[c]);
     cw_desc[c].early_stop = plan_early[c] != 0;
-    cw_desc[c].scale = scale_t'(scale);
-    cw_desc[c].erase = erase_t'(erase);
+    for (int a = 0; a < N_APERTURE_MAX; a++) begin
+      cw_desc[c].scale[a] = scale_t'(scale[a]);
+      cw_desc[c].erase[a] = erase_t'(erase[a]);
+    end
     cw_slot[c] = -1;
     cw_decbuf[c] = -1;
     cw_in_passes[c] = 0;
@@ -378,6 +413,9 @@ module tb_core;
     $display("codeword %0d: seq %0d M %0d rate %s seed %0d ks %0d kb %0d limit %0d early stop %0d",
              c, cw_desc[c].seq, 1 << plan_m[c], plan_rate[c] != 0 ? "2/3" : "1/2", cw_seed[c],
              plan_ks[c], plan_kb[c], plan_limit[c], plan_early[c]);
+    if (plan_mask[c] != 1) begin
+      $display("  apertures %04b, dead time %0d slots", plan_mask[c], plan_dead[c]);
+    end
     $display("  model: %0d iterations, crc %0d, %0d overflowed symbols", cw_iters[c], cw_crc[c],
              cw_ovf[c]);
   endfunction
@@ -397,13 +435,15 @@ module tb_core;
     for (int k = 0; k < symbols_of(plan_m[c]); k++) begin
       sym_t sym;
       for (int n = 0; n < int'(NZ_MAX); n++) begin
-        sym.pairs[n].slot  = slot_t'(apz_m_cs_pair_slot(h, k, n));
-        sym.pairs[n].count = count_t'(apz_m_cs_pair_count(h, k, n));
+        sym.pairs[n].slot   = slot_t'(apz_m_cs_pair_slot(h, k, n));
+        sym.pairs[n].metric = pair_metric_t'(apz_m_cs_pair_metric(h, k, n));
       end
-      sym.span.valid = apz_m_cs_span_valid(h, k) != 0;
-      sym.span.first = slot_t'(apz_m_cs_span_first(h, k));
-      sym.span.last  = slot_t'(apz_m_cs_span_last(h, k));
-      sym.overflow   = apz_m_cs_overflow(h, k) != 0;
+      for (int a = 0; a < N_APERTURE_MAX; a++) begin
+        sym.spans[a].valid = apz_m_cs_span_valid_ap(h, k, a) != 0;
+        sym.spans[a].first = slot_t'(apz_m_cs_span_first_ap(h, k, a));
+        sym.spans[a].last  = slot_t'(apz_m_cs_span_last_ap(h, k, a));
+      end
+      sym.overflow = apz_m_cs_overflow(h, k) != 0;
       chs_mem[b][k]  = sym;
     end
   endfunction
@@ -543,7 +583,7 @@ module tb_core;
       if (chs_valid_q[CHS_RD_LAT-1] && int'(chs_buf_q[CHS_RD_LAT-1]) < int'(N_CHBUF)) begin
         ch_rd_sym[q] = chs_mem[chs_buf_q[CHS_RD_LAT-1]][4*int'(chs_row_q[CHS_RD_LAT-1])+q];
       end else begin
-        ch_rd_sym[q] = sym_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+        ch_rd_sym[q] = sym_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
       end
     end
   end
@@ -1182,6 +1222,11 @@ module tb_core;
     // early stopping
     plan(4, 0, 6000, 5, 0, 8, 1);
     plan(4, 0, 6000, 5, 0, 3, 0);
+
+    // weak apertures combined, with dead time and bursts, at three orders
+    plan_ap(4, 0, 4'b1111, 900, 20, 3000, 1, 8, 1);
+    plan_ap(6, 1, 4'b0101, 1300, 5, 2000, 2, 8, 1);
+    plan_ap(7, 0, 4'b1110, 1400, 3, 0, 1, 6, 0);
   endtask
 
   task automatic plan_throughput();
