@@ -2,7 +2,10 @@
 
 LINT_TOPS += apz_scppm:rtl/apz_scppm.f
 
-TOP_DIR := $(BUILD)/top
+# aperture inputs of the testbench build: the suite runs at the shipped four, and a build of fewer
+# apertures has a folder of its own
+TOP_N_APERTURE ?= 4
+TOP_DIR := $(BUILD)/top$(if $(filter-out 4,$(TOP_N_APERTURE)),_n$(TOP_N_APERTURE))
 # every whole-block testbench build takes this lock, since each compile needs about 7 GB; set it
 # to one file to share the lock between trees
 TOP_LOCK ?= $(TOP_DIR).lock
@@ -33,7 +36,7 @@ TOP_TB_CHECK := $$(if $$(filter-out 1,$$(words $$(APZ_TB_DEFINED))),$$(error \
 	$$(APZ_TB_DEFINED)),$$(error $(TOP_TB_COROUTINE) is defined in $$(APZ_TB_DEFINED) and would \
 	compile at -O1. Set TOP_TB_OBJECT in dv/mk/top.mk to its object)))
 
-TOP_FLAGS := $(VSIM_FLAGS) \
+TOP_FLAGS := $(VSIM_FLAGS) -GN_APERTURE=$(TOP_N_APERTURE) \
 	--MAKEFLAGS \''--eval=$(TOP_TB_FIND)'\' \
 	--MAKEFLAGS \''--eval=$(TOP_TB_CHECK)'\' \
 	--MAKEFLAGS "'--eval=$(TOP_TB_OBJECT): private override OPT_FAST := -O0'" \
@@ -45,6 +48,11 @@ endif
 # the tests share the binary, so its build is serialized when they run in parallel
 TOP_BINARY = @mkdir -p $(BUILD) && flock $(TOP_LOCK) $(MAKE) --no-print-directory $(TOP_DIR)/Vtb_top
 
+# runs with noise on the apertures that AP_CTRL leaves disabled, which must change nothing
+TOP_NOISE_RUNS := test-top-decode test-top-sync-loss test-top-soft-reset test-top-modes-slot-32 \
+	test-top-mix-slot-31 test-top-mix-loopback-32
+TOP_NOISE = $(if $(filter $(1),$(TOP_NOISE_RUNS)),+ap_noise=40)
+
 # a test that runs the testbench test of the same name on seed 11. Make searches no pattern rule
 # for a phony target, and every test is phony, so each fragment instantiates this rule for its
 # list of names instead: $(eval $(call TOP_PLAIN_RULE,names))
@@ -53,7 +61,7 @@ define TOP_PLAIN_RULE
 $(addprefix test-top-,$(1)): test-top-%:
 	$$(TOP_BINARY)
 	$$(TOP_DIR)/Vtb_top +test=$$* +seed=11 +verilator+seed+11 +verilator+rand+reset+2 \
-		$$(call COV_RUN,$$@)
+		$$(call TOP_NOISE,$$@) $$(call COV_RUN,$$@)
 endef
 
 $(TOP_DIR)/Vtb_top: $(TOP_TB) rtl/apz_pkg.sv rtl/apz_scppm.sv $(TOP_RTL) $(MODEL_SRCS) \
@@ -63,3 +71,11 @@ $(TOP_DIR)/Vtb_top: $(TOP_TB) rtl/apz_pkg.sv rtl/apz_scppm.sv $(TOP_RTL) $(MODEL
 		-f rtl/apz_scppm.f $(TOP_TB) $(abspath $(MODEL_SRCS)) \
 		-CFLAGS "-I$(abspath $(MODEL_INC))" >$(TOP_DIR).build.log 2>&1 \
 		|| (tail -n 30 $(TOP_DIR).build.log; false)
+
+# builds of fewer apertures for the tests that name them, under the same locks
+$(BUILD)/top_n%/Vtb_top: $(TOP_TB) rtl/apz_pkg.sv rtl/apz_scppm.sv $(TOP_RTL) $(MODEL_SRCS) \
+		$(wildcard dv/tb/top/tb_top_*.svh) $(wildcard dv/cov/*.vlt)
+	mkdir -p $(@D)
+	flock $(TOP_COMPILE_LOCK) $(VERILATOR) $(filter-out -GN_APERTURE=%,$(TOP_FLAGS)) -GN_APERTURE=$* \
+		--top-module tb_top -Mdir $(@D) -o Vtb_top -f rtl/apz_scppm.f $(TOP_TB) $(abspath $(MODEL_SRCS)) \
+		-CFLAGS "-I$(abspath $(MODEL_INC))" >$(@D).build.log 2>&1 || (tail -n 30 $(@D).build.log; false)

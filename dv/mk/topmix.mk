@@ -18,7 +18,7 @@ $(addprefix test-top-,$(TOP_MIX_TESTS)): test-top-mix-%:
 	$(TOP_BINARY)
 	$(TOP_DIR)/Vtb_top +test=mix +path=$(firstword $(subst -, ,$*)) +seed=$(lastword $(subst -, ,$*)) \
 		+verilator+seed+$(lastword $(subst -, ,$*)) +verilator+rand+reset+2 \
-		$(if $(filter $*,$(TOP_MIX_CHAIN)),+mix_chain) $(call COV_RUN,$@)
+		$(if $(filter $*,$(TOP_MIX_CHAIN)),+mix_chain) $(call TOP_NOISE,$@) $(call COV_RUN,$@)
 
 # wider mix outside ci: both paths on seeds 100 to 139, side by side on the job slots; a seed
 # that fails here and passes on the design joins TOP_MIX_SEEDS

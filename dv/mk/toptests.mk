@@ -51,7 +51,7 @@ $(addprefix test-top-modes-,$(TOP_MODES_RUNS)): test-top-modes-%:
 	$(TOP_BINARY)
 	$(TOP_DIR)/Vtb_top +test=modes +path=$(firstword $(subst -, ,$*)) \
 		$(TOP_MODES_ARGS_$(lastword $(subst -, ,$*))) +seed=13 +verilator+seed+13 \
-		+verilator+rand+reset+2 $(call COV_RUN,$@)
+		+verilator+rand+reset+2 $(call TOP_NOISE,$@) $(call COV_RUN,$@)
 
 test-top-init:
 	$(TOP_BINARY)
@@ -96,7 +96,8 @@ test-top-soft-reset:
 	$(TOP_BINARY)
 	@for s in $(TOP_SOFT_RESET_SEEDS); do \
 		echo "soft-reset, seed $$s"; \
-		$(TOP_DIR)/Vtb_top +test=soft-reset +seed=$$s +verilator+seed+$$s +verilator+rand+reset+2 $(call COV_RUN,$@.$$s) || exit 1; \
+		$(TOP_DIR)/Vtb_top +test=soft-reset +seed=$$s +verilator+seed+$$s +verilator+rand+reset+2 \
+			$(call TOP_NOISE,$@) $(call COV_RUN,$@.$$s) || exit 1; \
 	done
 
 test-top-ecc:
@@ -110,3 +111,35 @@ test-top-ecc-128:
 test-top-cancel-late-128:
 	$(TOP_BINARY)
 	$(TOP_DIR)/Vtb_top +test=cancel-late +mode=3 +seed=11 +verilator+seed+11 +verilator+rand+reset+2 $(call COV_RUN,$@)
+
+# the smoke test and the modes test at M = 16 in the builds of one and two apertures
+TOP_APERTURE_BUILDS := n1 n2
+TOP_APERTURE_TESTS := $(foreach b,$(TOP_APERTURE_BUILDS),smoke-$(b) modes-slot-16-$(b))
+
+TESTS += $(addprefix test-top-,$(TOP_APERTURE_TESTS))
+$(foreach b,$(TOP_APERTURE_BUILDS),$(eval $(call RESULT,test-top-smoke-$(b) \
+	test-top-modes-slot-16-$(b)): $(BUILD)/top_$(b)/Vtb_top))
+
+.PHONY: $(addprefix test-top-,$(TOP_APERTURE_TESTS))
+$(addprefix test-top-smoke-,$(TOP_APERTURE_BUILDS)): test-top-smoke-%:
+	@mkdir -p $(BUILD) && flock $(TOP_LOCK) $(MAKE) --no-print-directory $(BUILD)/top_$*/Vtb_top
+	$(BUILD)/top_$*/Vtb_top +test=smoke +verilator+seed+7 +verilator+rand+reset+2 $(call COV_RUN,$@)
+
+$(addprefix test-top-modes-slot-16-,$(TOP_APERTURE_BUILDS)): test-top-modes-slot-16-%:
+	@mkdir -p $(BUILD) && flock $(TOP_LOCK) $(MAKE) --no-print-directory $(BUILD)/top_$*/Vtb_top
+	$(BUILD)/top_$*/Vtb_top +test=modes +path=slot $(TOP_MODES_ARGS_16) +seed=13 +verilator+seed+13 \
+		+verilator+rand+reset+2 $(call COV_RUN,$@)
+
+# the release 1.0 top-level suite, every test of the top*.mk fragments but the aperture tests, in
+# the build of one aperture. Its logs and results go to build/n1 apart from the suite's, and its
+# binary and locks are those of the tests above.
+TOP_SUITE := $(filter-out test-top-ap-% $(addprefix test-top-,$(TOP_APERTURE_TESTS)), \
+	$(filter test-top-%,$(TESTS)))
+
+.PHONY: top-suite top-suite-n1
+top-suite:
+	@$(call TIMED,$(call run_suite,$(TOP_SUITE)))
+
+top-suite-n1:
+	@$(MAKE) --no-print-directory BUILD=$(BUILD)/n1 TOP_N_APERTURE=1 TOP_DIR=$(BUILD)/top_n1 \
+		TOP_LOCK=$(abspath $(TOP_LOCK)) TOP_COMPILE_LOCK=$(abspath $(TOP_COMPILE_LOCK)) top-suite

@@ -6,12 +6,17 @@ module apz_tb_axis_source #(
     output logic        o_tvalid,
     input  logic        i_tready,
     output logic [63:0] o_tdata,
-    output logic [15:0] o_tuser
+    output logic [15:0] o_tuser,
+    output logic [15:0] o_beat_num
 );
   import apz_tb_pkg::*;
 
   int unsigned     gap_percent = 0;
   longint unsigned beats_sent;
+  logic     [15:0] first_beat_num = '0;
+
+  // the beat on offer is always the next one taken, so its number follows from the count
+  assign o_beat_num = first_beat_num + 16'(beats_sent);
 
   function automatic void push(input logic [63:0] data, input logic [15:0] user);
     slot_beat_t beat;

@@ -9,6 +9,7 @@ module tb_common_selftest;
   logic         src_tready;
   logic [ 63:0] src_tdata;
   logic [ 15:0] src_tuser;
+  logic [ 15:0] src_beat_num;
 
   // axi write channels
   logic         awvalid;
@@ -55,18 +56,19 @@ module tb_common_selftest;
       .o_tvalid(src_tvalid),
       .i_tready(src_tready),
       .o_tdata (src_tdata),
-      .o_tuser (src_tuser)
+      .o_tuser   (src_tuser),
+      .o_beat_num(src_beat_num)
   );
 
   apz_tb_axis_sink #(
-      .DATA_W(80),
+      .DATA_W(96),
       .SEED  (32'd12)
   ) u_sink (
       .i_clk   (clk),
       .i_rst_n (rst_n),
       .i_tvalid(src_tvalid),
       .o_tready(src_tready),
-      .i_tdata ({src_tuser, src_tdata}),
+      .i_tdata ({src_beat_num, src_tuser, src_tdata}),
       .i_tlast (1'b0)
   );
 
@@ -237,6 +239,7 @@ module tb_common_selftest;
     int unsigned n;
     r = 32'd21;
     u_source.gap_percent = 30;
+    u_source.first_beat_num = 16'hFF00;
     u_sink.ready_percent = 60;
     for (int i = 0; i < 3000; i++) begin
       slot_beat_t beat;
@@ -256,12 +259,13 @@ module tb_common_selftest;
     end
     check_eq(u_sink.available(), 3000, "stream beats delivered");
     check(u_sink.cycles_waiting != 0, "stream saw back-pressure");
+    // beat numbers run on from the first one over the taken beats, through the wrap at 2^16
     for (int i = 0; i < 3000 && u_sink.available() != 0; i++) begin
-      logic [80:0] got;
+      logic [96:0] got;
       got = u_sink.pop();
-      if (got[79:0] != {sent[i].user, sent[i].data})
-        fail($sformatf("stream beat %0d: got %h, sent %h", i, got[79:0], {
-             sent[i].user, sent[i].data}));
+      if (got[95:0] != {16'(16'hFF00 + i), sent[i].user, sent[i].data})
+        fail($sformatf("stream beat %0d: got %h, sent %h", i, got[95:0], {
+             16'(16'hFF00 + i), sent[i].user, sent[i].data}));
       else pass();
     end
     check_eq(u_source.pending(), 0, "source queue drained");

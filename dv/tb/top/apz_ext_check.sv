@@ -2,19 +2,21 @@ module apz_ext_check
   import apz_pkg::*;
   import apz_tb_pkg::*;
   import apz_model_pkg::*;
-(
+#(
+    parameter int unsigned N_APERTURE = N_APERTURE_MAX
+) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic              i_fe_valid,
-    input logic [BEAT_W-1:0] i_fe_data,
-    input logic [ LANES-1:0] i_fe_erased,
-    input logic              i_fe_cw_first,
-    input logic              i_fe_cw_last,
-    input logic              i_fe_commit,
-    input desc_t             i_fe_desc,
-    input logic              i_fe_discard,
-    input logic              i_fe_lost,
+    input logic                                  i_fe_valid,
+    input logic  [N_APERTURE_MAX-1:0][BEAT_W-1:0] i_fe_data,
+    input logic  [N_APERTURE_MAX-1:0][ LANES-1:0] i_fe_erased,
+    input logic                                  i_fe_cw_first,
+    input logic                                  i_fe_cw_last,
+    input logic                                  i_fe_commit,
+    input desc_t                                 i_fe_desc,
+    input logic                                  i_fe_discard,
+    input logic                                  i_fe_lost,
 
     input logic     i_in_start,
     input slot_id_t i_in_slot,
@@ -100,6 +102,12 @@ module apz_ext_check
   string     held[2][$];
   int        held_more[2];
 
+  // apertures that must reach the ingest idle (data 0, every lane erased): those the build lacks
+  // always, and those that AP_CTRL leaves disabled as far as the test says
+  ap_mask_t  idle_apertures = 4'b1110;
+  longint    idle_beats = 0;
+  int        idle_errors = 0;
+
   longint    compared = 0;
   longint    skipped = 0;
   int        passes_checked[2] = '{0, 0};
@@ -141,8 +149,22 @@ module apz_ext_check
     return -1;
   endfunction
 
+  function automatic void idle_check();
+    for (int a = 1; a < N_APERTURE_MAX; a++) begin
+      if (!idle_apertures[a] && a < N_APERTURE) continue;
+      if (i_fe_data[a] != '0 || i_fe_erased[a] != '1) begin
+        if (idle_errors < 4)
+          error($sformatf("aperture %0d not idle at the ingest: data 0x%016h erased 0x%04h", a,
+                          i_fe_data[a], i_fe_erased[a]));
+        idle_errors++;
+      end
+    end
+    idle_beats++;
+  endfunction
+
   function automatic void ingest_cycle();
     int index;
+    if (i_fe_valid) idle_check();
     if (i_fe_valid) begin
       if (i_fe_cw_first) begin
         capture_t capture;
@@ -158,7 +180,9 @@ module apz_ext_check
       if (index < 0) begin
         error("ingest beat outside a codeword");
       end else begin
-        apz_m_capture_beat(captures[index].id, longint'(i_fe_data), int'(i_fe_erased));
+        for (int a = 0; a < N_APERTURE_MAX; a++)
+          apz_m_capture_beat_ap(captures[index].id, a, longint'(i_fe_data[a]),
+                                int'(i_fe_erased[a]));
         if (i_fe_cw_last) captures[index].ended = 1'b1;
       end
     end
@@ -187,14 +211,21 @@ module apz_ext_check
   // model decoder of a codeword at its first inner pass, from the beats the ingest forwarded
 
   function automatic int build_decoder(input desc_t desc);
-    int h;
+    int    h;
+    desc_t bound;
     foreach (captures[i]) begin
       if (captures[i].committed && captures[i].desc.seq == desc.seq) begin
-        if (captures[i].desc != desc) error($sformatf(
+        // the channel store adds the absent apertures to the descriptor the ingest committed
+        bound = desc;
+        bound.absent = '0;
+        if (captures[i].desc != bound) error($sformatf(
               "seq %0d bound with a descriptor other than the one committed", desc.seq));
-        h = apz_m_capture_decoder(captures[i].id, int'(desc.mode) + 4, int'(desc.rate), NZ_MAX,
-                                  LLR_W, SM_W, N_OUTER, WIN_LEN, int'(desc.scale),
-                                  int'(desc.erase));
+        h = apz_m_capture_decoder_ap(captures[i].id, int'(desc.mode) + 4, int'(desc.rate),
+                                     NZ_MAX, LLR_W, SM_W, N_OUTER, WIN_LEN,
+                                     int'(desc.scale[0]), int'(desc.erase[0]),
+                                     int'(desc.scale[1]), int'(desc.erase[1]),
+                                     int'(desc.scale[2]), int'(desc.erase[2]),
+                                     int'(desc.scale[3]), int'(desc.erase[3]));
         if (h < 0)
           error($sformatf("seq %0d: %0d beats forwarded, not a whole codeword at M = %0d",
                           desc.seq, apz_m_capture_beats(captures[i].id), 16 << int'(desc.mode)));
@@ -527,6 +558,8 @@ module apz_ext_check
     end
     if (passes_unknown != 0)
       error($sformatf("%0d passes of codewords whose expected values are unknown", passes_unknown));
+    $display("extrinsics: %0d ingest beats with apertures 0x%0h idle, %0d not idle", idle_beats,
+             idle_apertures | ap_mask_t'(~((1 << N_APERTURE) - 1)), idle_errors);
     $display(
         "extrinsics: %0d compared in %0d inner and %0d outer passes (%0d cut short) of %0d codewords, %0d passes and %0d writes of %0d codewords left out, %0d mismatches",
         compared, passes_checked[INNER], passes_checked[OUTER], passes_cut, codewords_bound,

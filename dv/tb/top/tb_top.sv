@@ -1,4 +1,6 @@
-module tb_top;
+module tb_top #(
+    parameter int unsigned N_APERTURE = 4
+);
   import apz_pkg::*;
   import apz_tb_pkg::*;
   import apz_model_pkg::*;
@@ -45,7 +47,7 @@ module tb_top;
   localparam logic [31:0] SYNC_ACQ_RESET = 32'h0B0C_0E10;
   localparam logic [31:0] SYNC_LOCK_RESET = 32'h0809_0A0D;
   localparam logic [31:0] PARAMS_VALUE = {
-    2'b0, 6'(WIN_LEN), 3'b0, 5'(N_OUTER), 4'b0, 4'(SM_W), 4'(LLR_W), 4'(NZ_MAX)
+    2'b0, 6'(WIN_LEN), 3'b0, 5'(N_OUTER), 4'(N_APERTURE), 4'(SM_W), 4'(LLR_W), 4'(NZ_MAX)
   };
 
   // register fields
@@ -104,10 +106,15 @@ module tb_top;
   logic         rst_n = 1'b0;
   logic         apb_rst_n = 1'b0;
 
-  logic         slot_tvalid;
-  logic         slot_tready;
-  logic [ 63:0] slot_tdata;
-  logic [ 15:0] slot_tuser;
+  logic [N_APERTURE-1:0]                  ap_tvalid;
+  logic [N_APERTURE-1:0]                  ap_tready;
+  logic [N_APERTURE-1:0][     BEAT_W-1:0] ap_tdata;
+  logic [N_APERTURE-1:0][ AP_TUSER_W-1:0] ap_tuser;
+  logic                                   slot_tvalid;
+  logic                                   slot_tready;
+  logic [     BEAT_W-1:0]                 slot_tdata;
+  logic [      LANES-1:0]                 slot_tuser;
+  beat_num_t                              slot_beat_num;
   logic         data_tvalid;
   logic         data_tready;
   logic [ 63:0] data_tdata;
@@ -149,6 +156,7 @@ module tb_top;
 
   string        test_name = "smoke";
   int unsigned  seed = 1;
+  int unsigned  beat_start = 0;
   logic  [31:0] rng = 32'h1;
 
   // one cycle count for every monitor. It is stepped in the clock process ahead of the rising
@@ -161,13 +169,15 @@ module tb_top;
     clk = !clk;
   end
 
-  apz_scppm u_dut (
+  apz_scppm #(
+      .N_APERTURE(N_APERTURE)
+  ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
-      .i_slot_tvalid(slot_tvalid),
-      .o_slot_tready(slot_tready),
-      .i_slot_tdata (slot_tdata),
-      .i_slot_tuser (slot_tuser),
+      .i_ap_tvalid  (ap_tvalid),
+      .o_ap_tready  (ap_tready),
+      .i_ap_tdata   (ap_tdata),
+      .i_ap_tuser   (ap_tuser),
       .i_data_tvalid(data_tvalid),
       .o_data_tready(data_tready),
       .i_data_tdata (data_tdata),
@@ -221,9 +231,55 @@ module tb_top;
       .i_rst_n (rst_n),
       .o_tvalid(slot_tvalid),
       .i_tready(slot_tready),
-      .o_tdata (slot_tdata),
-      .o_tuser (slot_tuser)
+      .o_tdata   (slot_tdata),
+      .o_tuser   (slot_tuser),
+      .o_beat_num(slot_beat_num)
   );
+
+  // aperture 0 carries the slot source, and apertures 1 and up idle or carry noise while AP_CTRL
+  // leaves them disabled
+  int unsigned                            ap_noise_percent = 0;
+  logic        [          31:0]           ap_noise_rng = 32'h5EED_0A9E;
+  logic        [N_APERTURE-1:0]           noise_tvalid = '0;
+  logic        [N_APERTURE-1:0][BEAT_W-1:0] noise_tdata = '0;
+  logic        [N_APERTURE-1:0][AP_TUSER_W-1:0] noise_tuser = '0;
+
+  always @(posedge clk) begin
+    for (int a = 1; a < N_APERTURE; a++) begin
+      if (!noise_tvalid[a] || ap_tready[a]) begin
+        ap_noise_rng = rng_next(ap_noise_rng);
+        noise_tvalid[a] <= rng_percent(ap_noise_rng, ap_noise_percent);
+        ap_noise_rng = rng_next(ap_noise_rng);
+        noise_tdata[a][31:0] <= ap_noise_rng;
+        ap_noise_rng = rng_next(ap_noise_rng);
+        noise_tdata[a][63:32] <= ap_noise_rng;
+        ap_noise_rng = rng_next(ap_noise_rng);
+        noise_tuser[a] <= ap_noise_rng;
+      end
+    end
+  end
+
+  always_comb begin
+    ap_tvalid = noise_tvalid;
+    ap_tdata = noise_tdata;
+    ap_tuser = noise_tuser;
+    ap_tvalid[0] = slot_tvalid;
+    ap_tdata[0] = slot_tdata;
+    ap_tuser[0] = {slot_beat_num, slot_tuser};
+  end
+  assign slot_tready = ap_tready[0];
+
+  // Beats of aperture 0 as the ingest takes them, COMBINE_LAT cycles after the port. The count
+  // includes the beats that a datapath reset discards on their way, so that it keeps to the beat
+  // positions of the feed, and it runs behind the port count by nothing at the end of such a
+  // reset, since the port takes no beat during its COMBINE_LAT cycles.
+  logic [COMBINE_LAT-1:0] slot_ingest_pipe = '0;
+  logic                   slot_ingest;
+
+  always @(posedge clk) begin
+    slot_ingest_pipe <= rst_n ? {slot_ingest_pipe[COMBINE_LAT-2:0], slot_tvalid && slot_tready} : '0;
+  end
+  assign slot_ingest = slot_ingest_pipe[COMBINE_LAT-1];
 
   apz_tb_frame_source #(
       .SEED(32'd102)
@@ -310,7 +366,9 @@ module tb_top;
   `include "dv/tb/top/tb_top_meet.svh"
 
   // extrinsics of every pass against the model, from the codeword the ingest forwarded
-  bind apz_scppm apz_ext_check u_ext_check (
+  bind apz_scppm apz_ext_check #(
+      .N_APERTURE(N_APERTURE)
+  ) u_ext_check (
       .i_clk        (i_clk),
       .i_rst_n      (dp_rst_n),
       .i_fe_valid   (fe_valid),
@@ -369,13 +427,24 @@ module tb_top;
   // no port accepts or offers while the hard reset is asserted
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n && reset_cycles > 0 |->
-      !slot_tready && !data_tready && !tx_tvalid && !awvalid && !wvalid && !irq)
+      ap_tready == '0 && !data_tready && !tx_tvalid && !awvalid && !wvalid && !irq)
   else fail("top: a port accepts or offers during the hard reset");
+
+  // the aperture inputs are never back-pressured, so their ready bits move together
+  a_ap_ready_together :
+  assert property (@(posedge clk) ap_tready == '0 || ap_tready == '1)
+  else fail($sformatf("top: o_ap_tready 0x%0h, neither all low nor all high", ap_tready));
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
     rng = 32'(seed) ^ 32'h9E37_79B9;
+    beat_start = int'(rng_next(rng ^ 32'h0000_BEA7) & 32'hFFFF);
+    void'($value$plusargs("beat_start=%d", beat_start));
+    u_slot_source.first_beat_num = 16'(beat_start);
+    void'($value$plusargs("ap_noise=%d", ap_noise_percent));
+    $display("aperture 0 beats numbered from %0d, noise on %0d disabled apertures at %0d%%",
+             u_slot_source.first_beat_num, N_APERTURE - 1, ap_noise_percent);
     repeat (4) @(posedge clk);
     apb_rst_n <= 1'b1;
     repeat (4) @(posedge clk);

@@ -181,6 +181,7 @@
   aw_t             aw_q[$];
   top_record       records[$];
   int unsigned     last_status_burst[longint unsigned];
+  // aperture 0 beats, counted in the cycle in which they reach the ingest
   longint unsigned slot_beats = 0;
   longint unsigned irq_rise_cycle = 0;
   longint unsigned irq_fall_cycle = 0;
@@ -293,7 +294,7 @@
     if (!rst_n) begin
       aw_q.delete();
     end else begin
-      if (slot_tvalid && slot_tready) slot_beats++;
+      if (slot_ingest) slot_beats++;
       if (awvalid && awready) begin
         aw.addr = awaddr;
         aw.len = awlen;
@@ -438,7 +439,11 @@
     return job;
   endfunction
 
-  // record checks
+  // record checks. With aperture 0 alone and its beats in order no aperture is ever absent, so
+  // every record has ABSENT 0 unless a test clears this.
+  localparam int unsigned STATUS_ABSENT = 'h11;
+  bit absent_allowed = 1'b0;
+
   function automatic void expected_status(input job_t job, input int unsigned seq,
                                           input int iters, input bit crc, input int ovf,
                                           input logic [31:0] extra, input bit has_data,
@@ -506,12 +511,18 @@
     flags = rec.flags();
     what = $sformatf("entry %0d seq %0d", rec.entry, rec.seq());
     check((flags & ~FLAGS_DEFINED) == 0, $sformatf("%s: reserved FLAGS bits 0x%08h", what, flags));
-    for (int b = 17; b < STATUS_BYTES; b++) begin
+    for (int b = STATUS_ABSENT + 1; b < STATUS_BYTES; b++) begin
       if (rec.status[b] != 0) begin
         fail($sformatf("%s: reserved status byte 0x%02h is 0x%02h", what, b, rec.status[b]));
         break;
       end
     end
+    check((rec.status[STATUS_ABSENT] & ~8'((1 << N_APERTURE) - 1)) == 0, $sformatf(
+          "%s: ABSENT 0x%02h names an aperture the build does not have", what,
+          rec.status[STATUS_ABSENT]));
+    if (!absent_allowed)
+      check_eq(rec.status[STATUS_ABSENT], 0, $sformatf("%s: ABSENT with aperture 0 alone in order",
+                                                       what));
     if (flags[F_GOOD])
       check(flags[F_CRC_OK] && flags[F_HAS_DATA] && (flags & 32'h1F4) == 0, $sformatf(
             "%s: good without a passing CRC, with data and no error flag (FLAGS 0x%03h)", what,

@@ -77,7 +77,7 @@
       tx_prev = {tx_tvalid, tx_tready};
       aw_wait_prev = awvalid && !awready;
       w_wait_prev = wvalid && !wready;
-      if (slot_tvalid && slot_tready) begin
+      if (slot_ingest) begin
         slot_taken++;
         if (frame_end_beat.size() > frame_end_cycle.size() &&
             slot_taken == frame_end_beat[frame_end_cycle.size()])
@@ -107,7 +107,7 @@
     end
   endfunction
 
-  // cycle in which the last beat of frame i was taken
+  // cycle in which the ingest took the last beat of frame i
   task automatic wait_frame_end(input int i);
     while (frame_end_cycle.size() <= i) @(posedge clk);
   endtask
