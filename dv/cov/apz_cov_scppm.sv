@@ -1,11 +1,16 @@
 module apz_cov_scppm
   import apz_pkg::*;
-(
+#(
+    parameter int unsigned N_APERTURE = N_APERTURE_MAX
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic dp_rst_n,
 
     // ports
+    input logic [N_APERTURE-1:0] i_ap_tvalid,
+    input logic [N_APERTURE-1:0] o_ap_tready,
+    input logic [N_APERTURE-1:0][AP_TUSER_W-1:0] i_ap_tuser,
     input logic o_m_awvalid,
     input logic i_m_awready,
     input logic o_m_wvalid,
@@ -252,12 +257,42 @@ module apz_cov_scppm
   cp_lost_to_reset :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) lost_valid);
 
+  // aperture inputs: the beat number of aperture 0 through its wrap, and beats on the others
+  logic       ap0_taken_r;
+  beat_num_t  ap0_number_r;
+  ap_mask_t   ap_taken;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ap0_taken_r <= 1'b0;
+      ap0_number_r <= '0;
+    end else if (i_ap_tvalid[0] && o_ap_tready[0]) begin
+      ap0_taken_r <= 1'b1;
+      ap0_number_r <= i_ap_tuser[0][AP_TUSER_W-1-:BEAT_NUM_W];
+    end
+  end
+
+  assign ap_taken = ap_mask_t'(i_ap_tvalid & o_ap_tready);
+
+  cp_ap0_number_wrap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    ap_taken[0] && ap0_taken_r && ap0_number_r == '1 &&
+    i_ap_tuser[0][AP_TUSER_W-1-:BEAT_NUM_W] == '0);
+
+  cp_ap_upper_beat :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (ap_taken & 4'b1110) != '0);
+
 endmodule
 
-bind apz_scppm apz_cov_scppm u_cov_scppm (
+bind apz_scppm apz_cov_scppm #(
+    .N_APERTURE(N_APERTURE)
+) u_cov_scppm (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .dp_rst_n        (dp_rst_n),
+    .i_ap_tvalid     (i_ap_tvalid),
+    .o_ap_tready     (o_ap_tready),
+    .i_ap_tuser      (i_ap_tuser),
     .o_m_awvalid     (o_m_awvalid),
     .i_m_awready     (i_m_awready),
     .o_m_wvalid      (o_m_wvalid),
