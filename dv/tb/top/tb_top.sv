@@ -259,6 +259,12 @@ module tb_top #(
     end
   end
 
+  // the aperture tests drive every aperture themselves
+  bit                                     ap_drive_on = 1'b0;
+  logic [N_APERTURE-1:0]                  ap_drive_tvalid;
+  logic [N_APERTURE-1:0][     BEAT_W-1:0] ap_drive_tdata;
+  logic [N_APERTURE-1:0][ AP_TUSER_W-1:0] ap_drive_tuser;
+
   always_comb begin
     ap_tvalid = noise_tvalid;
     ap_tdata = noise_tdata;
@@ -266,6 +272,11 @@ module tb_top #(
     ap_tvalid[0] = slot_tvalid;
     ap_tdata[0] = slot_tdata;
     ap_tuser[0] = {slot_beat_num, slot_tuser};
+    if (ap_drive_on) begin
+      ap_tvalid = ap_drive_tvalid;
+      ap_tdata  = ap_drive_tdata;
+      ap_tuser  = ap_drive_tuser;
+    end
   end
   assign slot_tready = ap_tready[0];
 
@@ -364,6 +375,7 @@ module tb_top #(
   `include "dv/tb/top/tb_top_abort.svh"
   `include "dv/tb/top/tb_top_collide.svh"
   `include "dv/tb/top/tb_top_meet.svh"
+  `include "dv/tb/top/tb_top_ap.svh"
 
   // extrinsics of every pass against the model, from the codeword the ingest forwarded
   bind apz_scppm apz_ext_check #(
@@ -532,6 +544,14 @@ module tb_top #(
       "loopback-commit": test_loopback_commit();
       "flush-provisional": test_flush_provisional();
       "bresp-write": test_bresp_write();
+      "ap-skew": test_ap_skew();
+      "ap-gain": test_ap_gain();
+      "ap-silent": test_ap_silent();
+      "ap-jump": test_ap_jump();
+      "ap-burst": test_ap_burst();
+      "ap-deadtime": test_ap_deadtime();
+      "ap-jobs": test_ap_jobs();
+      "ap-restart": test_ap_restart();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     u_dut.u_ext_check.report();

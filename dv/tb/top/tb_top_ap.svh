@@ -14,11 +14,6 @@
   localparam int unsigned AP_ALL = (1 << N_APERTURE) - 1;
 
   // driver of the aperture inputs, which tb_top selects while ap_drive_on is set
-  bit                                           ap_drive_on = 1'b0;
-  logic      [N_APERTURE-1:0]                   ap_drive_tvalid;
-  logic      [N_APERTURE-1:0][            63:0] ap_drive_tdata;
-  logic      [N_APERTURE-1:0][            31:0] ap_drive_tuser;
-
   apz_tb_ap_source #(
       .N_APERTURE(N_APERTURE),
       .SEED      (32'd105)
