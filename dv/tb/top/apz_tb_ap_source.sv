@@ -2,11 +2,11 @@ module apz_tb_ap_source #(
     parameter int unsigned N_APERTURE = 4,
     parameter logic [31:0] SEED = 32'd1
 ) (
-    input  logic                                   i_clk,
-    output logic [N_APERTURE-1:0]                  o_tvalid,
-    input  logic [N_APERTURE-1:0]                  i_tready,
-    output logic [N_APERTURE-1:0][           63:0] o_tdata,
-    output logic [N_APERTURE-1:0][           31:0] o_tuser
+    input  logic                        i_clk,
+    output logic [N_APERTURE-1:0]       o_tvalid,
+    input  logic [N_APERTURE-1:0]       i_tready,
+    output logic [N_APERTURE-1:0][63:0] o_tdata,
+    output logic [N_APERTURE-1:0][31:0] o_tuser
 );
   import apz_tb_pkg::*;
 
@@ -16,19 +16,19 @@ module apz_tb_ap_source #(
     logic [15:0] number;
   } ap_beat_t;
 
-  ap_beat_t        beats        [N_APERTURE] [$];
-  int unsigned     gap_percent  [N_APERTURE];
-  bit              stopped      [N_APERTURE];
+  ap_beat_t               beats          [N_APERTURE] [$];
+  int unsigned            gap_percent    [N_APERTURE];
+  bit                     stopped        [N_APERTURE];
   // holds every aperture at once, which pauses the slot timing without a gap between them
-  bit              hold = 1'b0;
-  int unsigned     period       [N_APERTURE];
-  int unsigned     phase        [N_APERTURE];
-  longint unsigned taken        [N_APERTURE];
+  bit                     hold = 1'b0;
+  int unsigned            period         [N_APERTURE];
+  int unsigned            phase          [N_APERTURE];
+  longint unsigned        taken          [N_APERTURE];
   // an aperture offers number x only while x is less than lead_limit numbers past the lowest
   // number that any other running aperture has not yet had taken; 0 turns the rule off
-  int unsigned     lead_limit = 0;
-  longint unsigned tick = 0;
-  logic     [31:0] rng = SEED;
+  int unsigned            lead_limit = 0;
+  longint unsigned        tick = 0;
+  logic            [31:0] rng = SEED;
 
   initial begin
     for (int a = 0; a < int'(N_APERTURE); a++) begin
@@ -46,7 +46,7 @@ module apz_tb_ap_source #(
   function automatic void push(input int a, input logic [63:0] data, input logic [15:0] erased,
                                input logic [15:0] number);
     ap_beat_t beat;
-    beat.data = data;
+    beat.data   = data;
     beat.erased = erased;
     beat.number = number;
     beats[a].push_back(beat);
@@ -97,8 +97,8 @@ module apz_tb_ap_source #(
       if (o_tvalid[a] && !i_tready[a]) begin
         offer[a] = 1'b1;
       end else begin
-        offer[a] = beats[a].size() != 0 && !stopped[a] && !hold && !rng_percent(rng, gap_percent[a]) &&
-            (period[a] == 0 || tick % period[a] == phase[a]) && within_lead(a);
+        offer[a] = beats[a].size() != 0 && !stopped[a] && !hold && !rng_percent(rng, gap_percent[a])
+            && (period[a] == 0 || tick % period[a] == phase[a]) && within_lead(a);
       end
     end
     for (int a = 0; a < int'(N_APERTURE); a++) begin

@@ -922,7 +922,6 @@
     int              index;
     logic     [31:0] data;
     start = cycle;
-    reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_LOCK));
     do begin
       wait_cycles(20);
       reg_read(REG_STATUS, data);
@@ -1042,13 +1041,15 @@
     consumer_stop();
     ap_pace_on = 1'b0;
     reg_write(REG_CTRL, CTRL_ENABLE | CTRL_SOFT_RESET);
-    while (ap_tready != '0) @(posedge clk);
-    @(posedge clk);
-    @(negedge clk);
+
+    // the ready bits are sampled mid-cycle; a command queued in the third of the four reset cycles
+    // has its setup phase in the last and its access phase in the first cycle after
+    do @(negedge clk); while (ap_tready != '0);
+    repeat (2) @(negedge clk);
     fork
       u_apb.write(REG_AP_CTRL, 32'(AP_ALL), 4'hF, slverr);
     join_none
-    while (ap_tready == '0) @(posedge clk);
+    do @(negedge clk); while (ap_tready == '0);
     check(psel && penable, "soft reset: no APB access phase in the first cycle after the reset");
     apb_idle();
     restart = ap_restart_last;
