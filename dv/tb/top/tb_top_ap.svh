@@ -12,6 +12,9 @@
   localparam int unsigned AP_LEAD = AP_FORCE_BEATS;
   localparam int unsigned NUMBER_MASK = 16'hFFFF;
   localparam int unsigned AP_ALL = (1 << N_APERTURE) - 1;
+  // background in micro photons a slot on every aperture, below the four-aperture overflow limit
+  // of the performance analysis, so that overflow stays rare
+  localparam int AP_KB = 500;
 
   // driver of the aperture inputs, which tb_top selects while ap_drive_on is set
   apz_tb_ap_source #(
@@ -140,7 +143,7 @@
     apz_m_encode(h);
     apz_m_ap_enable(h, AP_ALL);
     for (int a = 0; a < N_APERTURE; a++)
-      apz_m_channel_ap(h, a, frame_seed * 7 + 3, ks[a], kb, 0, 0, dead);
+      apz_m_channel_ap_micro(h, a, frame_seed * 7 + 3, 1000 * ks[a], kb, 0, 0, dead);
     frame = new(h, mode, rate);
     for (int a = 0; a < N_APERTURE; a++) begin
       for (int beat = 0; beat < frame.shape.marker_beats; beat++) begin
@@ -312,6 +315,7 @@
     ap_restart_last = cycle;
     ap_watch = 1'b1;
     ap_drive_on = 1'b1;
+    u_dut.u_ext_check.idle_apertures = '0;
     ap_base = int'(rng_next(rng ^ 32'hA9E7_0001) & NUMBER_MASK);
     void'($value$plusargs("ap_base=%d", ap_base));
     $display("aperture timeline numbered from %0d", ap_base);
@@ -346,7 +350,9 @@
                                           input int rate = RATE_12, input int limit = 8);
     ap_job_t job;
     for (int a = 0; a < N_APERTURE_MAX; a++) begin
-      job.scale[a] = apz_m_nominal_scale(ks[a] > 0 ? ks[a] : 1, kb);
+      real scale;
+      scale = 8.0 * $ln(1.0 + 1000.0 * real'(ks[a]) / real'(kb));
+      job.scale[a] = (scale > 255.0) ? 255 : int'(scale);
       job.erase[a] = apz_m_nominal_erase(ks[a]);
     end
     job.base = make_job(id, limit, 1, job.scale[0], job.erase[0], 0, mode, rate);
@@ -601,11 +607,11 @@
     int unsigned good;
     ap_begin(1_500_000);
     ap_default_delays();
-    job = ap_make_job(8'h51, ks, 10);
+    job = ap_make_job(8'h51, ks, AP_KB);
     ap_silence(80);
     for (int f = 0; f < FRAMES; f++) begin
       ap_frame frame;
-      frame = ap_new_frame(seed * 100 + f, ks, 10);
+      frame = ap_new_frame(seed * 100 + f, ks, AP_KB);
       ap_place(frame, job);
       check(ap_model_good(frame, AP_ALL), $sformatf("input: frame %0d not good combined", f));
     end
@@ -651,11 +657,11 @@
     int unsigned good;
     ap_begin(1_500_000);
     ap_default_delays();
-    job = ap_make_job(8'h52, ks, 10);
+    job = ap_make_job(8'h52, ks, AP_KB);
     ap_silence(70);
     for (int f = 0; f < FRAMES; f++) begin
       ap_frame frame;
-      frame = ap_new_frame(seed * 100 + 40 + f, ks, 10);
+      frame = ap_new_frame(seed * 100 + 40 + f, ks, AP_KB);
       ap_place(frame, job);
       for (int a = 0; a < N_APERTURE; a++)
         check(!ap_model_good(frame, 1 << a), $sformatf(
@@ -696,9 +702,9 @@
     ap_default_delays();
     quiet = N_APERTURE - 1;
     stopped_one = (N_APERTURE > 2) ? 1 : 0;
-    job = ap_make_job(8'h53, ks, 10);
+    job = ap_make_job(8'h53, ks, AP_KB);
     ap_silence(70);
-    for (int f = 0; f < FRAMES; f++) ap_place(ap_new_frame(seed * 100 + 60 + f, ks, 10), job);
+    for (int f = 0; f < FRAMES; f++) ap_place(ap_new_frame(seed * 100 + 60 + f, ks, AP_KB), job);
     ap_set_sync(MODE_M16, N_APERTURE);
     ap_configure(4'(AP_ALL));
     ap_push_job(job);
@@ -766,9 +772,9 @@
     ap_base = (65536 - 70 - frame_beats(MODE_M16) - 1000) & NUMBER_MASK;
     $display("aperture timeline renumbered from %0d", ap_base);
     jumper = N_APERTURE - 1;
-    job = ap_make_job(8'h54, ks, 10);
+    job = ap_make_job(8'h54, ks, AP_KB);
     ap_silence(70);
-    for (int f = 0; f < FRAMES; f++) ap_place(ap_new_frame(seed * 100 + 80 + f, ks, 10), job);
+    for (int f = 0; f < FRAMES; f++) ap_place(ap_new_frame(seed * 100 + 80 + f, ks, AP_KB), job);
 
     // in the second frame a forward jump, lost beats, then a jump back onto numbers already sent;
     // in the fourth a jump back of 40 and a forward jump of 20 on another aperture
@@ -810,9 +816,9 @@
     int          first;
     ap_begin(1_500_000);
     ap_default_delays();
-    job = ap_make_job(8'h55, ks, 10);
+    job = ap_make_job(8'h55, ks, AP_KB);
     ap_silence(70);
-    for (int f = 0; f < FRAMES; f++) ap_place(ap_new_frame(seed * 100 + 100 + f, ks, 10), job);
+    for (int f = 0; f < FRAMES; f++) ap_place(ap_new_frame(seed * 100 + 100 + f, ks, AP_KB), job);
 
     // one aperture in the first codeword, every aperture in the third, each 1,203 slots
     first = 16 * (ap_frames[0].start + ap_frames[0].shape.marker_beats + 700) + 5;
@@ -846,10 +852,10 @@
     int unsigned good;
     ap_begin(1_500_000);
     ap_default_delays();
-    job = ap_make_job(8'h56, ks, 10);
+    job = ap_make_job(8'h56, ks, AP_KB);
     ap_silence(70);
     for (int f = 0; f < FRAMES; f++)
-      ap_place(ap_new_frame(seed * 100 + 120 + f, ks, 10, dead[f]), job);
+      ap_place(ap_new_frame(seed * 100 + 120 + f, ks, AP_KB, dead[f]), job);
     ap_set_sync(MODE_M16, N_APERTURE);
     ap_configure(4'(AP_ALL));
     ap_push_job(job);
@@ -880,14 +886,14 @@
     int unsigned good;
     ap_begin(2_500_000);
     ap_default_delays();
-    job_a = ap_make_job(8'h57, ks_a, 10, MODE_M16, RATE_12);
-    job_b = ap_make_job(8'h58, ks_b, 12, MODE_M32, RATE_23);
+    job_a = ap_make_job(8'h57, ks_a, AP_KB, MODE_M16, RATE_12);
+    job_b = ap_make_job(8'h58, ks_b, AP_KB, MODE_M32, RATE_23);
     job_a.base.count = 3;
     job_b.base.count = 3;
     ap_silence(70);
-    for (int f = 0; f < 3; f++) ap_place(ap_new_frame(seed * 100 + 140 + f, ks_a, 10), job_a);
+    for (int f = 0; f < 3; f++) ap_place(ap_new_frame(seed * 100 + 140 + f, ks_a, AP_KB), job_a);
     for (int f = 0; f < 4; f++)
-      ap_place(ap_new_frame(seed * 100 + 150 + f, ks_b, 12, 0, MODE_M32, RATE_23), job_b);
+      ap_place(ap_new_frame(seed * 100 + 150 + f, ks_b, AP_KB, 0, MODE_M32, RATE_23), job_b);
     ap_frames[6].required = 1'b0;
 
     ap_set_sync(MODE_M16, N_APERTURE);
@@ -998,10 +1004,10 @@
     int              smallest;
     ap_begin(4_000_000);
     ap_default_delays();
-    job = ap_make_job(8'h59, ks, 10);
+    job = ap_make_job(8'h59, ks, AP_KB);
     ap_silence(70);
     for (int f = 0; f < FRAMES; f++) begin
-      ap_place(ap_new_frame(seed * 100 + 160 + f, ks, 10), job);
+      ap_place(ap_new_frame(seed * 100 + 160 + f, ks, AP_KB), job);
     end
     // the codewords cut by the restart and the soft reset, and the one after the soft reset,
     // which may meet the job pushed again
@@ -1075,7 +1081,7 @@
     ap_length = 0;
     ap_silence(70);
     for (int f = 0; f < 6 * N_APERTURE + 4; f++)
-      ap_place(ap_new_frame(seed * 100 + 180 + f, ks, 10), job);
+      ap_place(ap_new_frame(seed * 100 + 180 + f, ks, AP_KB), job);
     reg_write(REG_CTRL, 0);
     for (int a = 0; a < N_APERTURE; a++) begin
       ap_rewind(a, 0);
