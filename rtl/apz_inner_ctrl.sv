@@ -92,9 +92,10 @@ module apz_inner_ctrl
   assign o_mode  = mode_r;
   assign o_slot  = slot_r;
 
-  // erasure sums by span mask, from apertures 0 and 1 and from 2 and 3, then joined
-  // the sums settle two cycles after the start, well before the first symbol reaches the lanes,
-  // and saturating each part gives the saturated whole because every term is positive
+  // erasure sums by span mask
+  // the sums settle within three cycles of the start, long before the first symbol reaches the
+  // lanes, and the two halves are saturated on their own, which gives the same total because no
+  // term is negative
   pair_metric_t [3:0] low_sum_r;
   pair_metric_t [3:0] high_sum_r;
   erase_sums_t        erase_sums_r;
