@@ -238,10 +238,10 @@ module tb_top #(
 
   // aperture 0 carries the slot source, and apertures 1 and up idle or carry noise while AP_CTRL
   // leaves them disabled
-  int unsigned                            ap_noise_percent = 0;
-  logic        [          31:0]           ap_noise_rng = 32'h5EED_0A9E;
-  logic        [N_APERTURE-1:0]           noise_tvalid = '0;
-  logic        [N_APERTURE-1:0][BEAT_W-1:0] noise_tdata = '0;
+  int unsigned                                 ap_noise_percent = 0;
+  logic        [          31:0]                 ap_noise_rng = 32'h5EED_0A9E;
+  logic        [N_APERTURE-1:0]                 noise_tvalid = '0;
+  logic        [N_APERTURE-1:0][    BEAT_W-1:0] noise_tdata = '0;
   logic        [N_APERTURE-1:0][AP_TUSER_W-1:0] noise_tuser = '0;
 
   always @(posedge clk) begin
@@ -277,7 +277,8 @@ module tb_top #(
   logic                   slot_ingest;
 
   always @(posedge clk) begin
-    slot_ingest_pipe <= rst_n ? {slot_ingest_pipe[COMBINE_LAT-2:0], slot_tvalid && slot_tready} : '0;
+    if (!rst_n) slot_ingest_pipe <= '0;
+    else slot_ingest_pipe <= {slot_ingest_pipe[COMBINE_LAT-2:0], slot_tvalid && slot_tready};
   end
   assign slot_ingest = slot_ingest_pipe[COMBINE_LAT-1];
 
