@@ -73,7 +73,8 @@ Encoder                ``apz_encoder.f``       ``apz_encoder``, ``apz_encoder_in
                                                ``apz_encoder_mapper``
 Output DMA             ``apz_dma.f``           ``apz_dma``, ``apz_dma_wr``, ``apz_dma_resp``
 Job manager            ``apz_ctrl.f``          ``apz_jobmgr``
-Registers              ``apz_ctrl.f``          ``apz_regs``, ``apz_regs_counter``, ``apz_regs_pkg``
+Registers              ``apz_ctrl.f``          ``apz_regs``, ``apz_regs_ap``, ``apz_regs_counter``,
+                                               ``apz_regs_pkg``
 Primitives, RAMs       ``apz_prim.f``,         ``apz_maxstar``, ``apz_secded_enc``,
                        ``apz_ram_macros.f``    ``apz_secded_dec``, ``apz_crc32_step``,
                                                ``apz_fifo``, ``apz_ram_1p``, ``apz_ram_1r1w``,
@@ -278,17 +279,22 @@ placed area, halos included, than four ``fakeregfile_32x46`` or two
 Ingest and sync
 ***************
 
-The ingest takes the external slot stream, or in loopback the encoder's
-stream, finds the marker, runs the sync states of the code and decoder
-specification and forwards the beats of accepted codewords to the compressor.
-It never back-pressures the external input, whose ready is the datapath reset
-itself.
+The ingest takes the combined stream of the aperture combiner, or in loopback
+the encoder's stream, finds the marker, runs the sync states of the code and
+decoder specification and forwards the beats of accepted codewords to the
+compressor. A combined beat carries the counts and erasure masks of all four
+apertures, and the top level presents every aperture at or above
+``N_APERTURE`` as not enabled (count 0, every lane erased). The encoder's
+stream becomes aperture 0 with the other three not enabled. The combined
+stream has no ready, and the ingest takes every beat it offers.
 
 Beats pass an input register and then the correlator ``apz_ingest_corr``, a
 transposed delay line of 256 stages of 6-bit partial sums, which covers the
 256-beat marker at M = 128. Each stage adds the fired flag (nonzero count,
 lane not erased) of the one lane that the marker table of the current order
-places at that distance. The taps are constants computed from the marker
+places at that distance. A lane fired when its count is nonzero and it is not
+erased in any of the four apertures, so a disabled aperture, being erased
+everywhere, never adds a hit. The taps are constants computed from the marker
 tables, and the stage at the marker length of the current order starts from
 zero. A fill count masks the stale sums after a restart until a whole marker
 length has been shifted in, so the chain itself needs no reset. Two register
@@ -313,6 +319,13 @@ the machine back to LOCK with the frame position of the old marker and
 discards the provisional codeword, whose remaining beats are not forwarded.
 
 A restart clears the correlator's fill count and puts the machine in SEARCH.
+The combiner's restart pulse runs through a delay line of ``COMBINE_LAT + 1``
+stages and then acts as a change of input does, but only while the combined
+stream is selected, so the last combined beat of the old configuration is
+handled before it. ``MARKER_BEAT`` is written with the beat number of the
+marker's first combined beat whenever sync acts on a hit, never on the
+encoder's stream, and is cleared when the delayed restart acts, which wins
+over a hit in the same cycle.
 A change of ``i_cfg_loopback`` restarts in the cycle in which the first beat
 of the new input is taken, so the beat already in the input register is the
 last one that the clear masks. A change of PPM order at the head job restarts
@@ -330,7 +343,11 @@ order.
 Beats leave on registered ``o_fe_*`` outputs with the beat index inside the
 symbol and the first and last flags of the symbol and the codeword. Three
 codeword events travel with them in order: commit (with the descriptor),
-discard and lost.
+discard and lost. The descriptor is also shown from the codeword's first beat,
+so the compressor scales the counts with the job that accepts the codeword.
+The absent flags of the combined beats are gathered from the beat after the
+marker to the codeword's last beat and leave with the last beat or with the
+lost event as ``o_fe_absent``.
 
 The ingest pulses ``o_desc_take`` only in a cycle with ``i_desc_valid`` high
 and stores the descriptor shown in that cycle. A locked codeword is taken a
@@ -343,24 +360,32 @@ advance the sequence number, and an assertion checks it.
 Compressor
 **********
 
-``apz_pstat`` reduces every PPM symbol to the pairs, erasure span and overflow
+``apz_pstat`` reduces every PPM symbol to the pairs, erasure spans and overflow
 flag of the code and decoder specification, section "Partial statistics". It
-takes one 16-lane beat a cycle through three stages.
+takes one combined beat a cycle through five stages.
 
-#. Each lane is ranked against the other fifteen, a lower lane winning a tie,
-   and one-hot selects are formed for the first ``NZ_MAX`` ranks among the
-   nonzero observed lanes. The first and last erased lanes are found at the
-   same time.
+#. Each count is multiplied by its aperture's scale, which the compressor
+   binds from the descriptor at the codeword's first beat.
+#. The four products of a lane are summed and saturated to the 12-bit pair
+   metric, and the lane's fired flag and the erased lanes of each aperture are
+   registered.
+#. Each fired lane is ranked against the other fifteen, a lower lane winning a tie,
+   on a 13-bit key (a used bit above the metric, so that a fired slot of
+   metric 0 still ranks above an unused entry), and one-hot selects are formed
+   for the first ``NZ_MAX`` ranks. The first and last erased lanes of each
+   aperture are found at the same time.
 #. The selects build the beat's own sorted pair list with full slot numbers
-   (beat index and lane) and the beat's erasure span.
+   (beat index and lane) and the beat's four erasure spans.
 #. The beat list is merged into the running list of the symbol by a rank merge
    of two sorted lists, in which the older list wins ties because it holds the
-   lower slots. The span is widened, and the count of nonzero slots saturates
-   at ``NZ_MAX + 1``, which sets the overflow flag.
+   lower slots. The spans are widened, and the count of fired slots saturates
+   at ``NZ_MAX + 1``, which sets the overflow flag. A span from the first slot
+   of the symbol to its last is dropped as the symbol leaves.
 
 A symbol leaves on its last beat together with the running count of
-overflowed symbols of its codeword. The codeword events are delayed by the
-same three stages, so they stay in order with the symbols.
+overflowed symbols of its codeword and, on the codeword's last symbol, its
+absent apertures. The codeword events are delayed by the same five stages, so
+they stay in order with the symbols.
 
 Channel store
 *************
@@ -368,7 +393,7 @@ Channel store
 ``apz_chstore`` holds three codeword buffers of compressed symbols. One buffer
 fills while the other two hold codewords that are being decoded.
 
-Every symbol is coded with its own SECDED word (60 data and 8 check bits at
+Every symbol is coded with its own SECDED word (137 data and 9 check bits at
 the defaults). Three symbols wait in registers and the fourth completes a row,
 which is written in one access, so row ``r`` holds data symbols ``4r`` to
 ``4r + 3``. Each buffer is one ``apz_ram_1p`` of 945 rows. The filling buffer
@@ -385,8 +410,8 @@ state      meaning
            is released
 =========  ====================================================================
 
-A commit flag, a sync-lost flag, the descriptor and the overflow count are
-kept per buffer, and an age matrix records the reservation order. Symbols go
+A commit flag, a sync-lost flag, the descriptor, the overflow count and the
+absent apertures are kept per buffer, and an age matrix records the reservation order. Symbols go
 to the oldest filling buffer, commits and discards to the oldest uncommitted
 one, and the offer comes from the oldest buffer that fills or is held. That
 buffer is offered only once it is held and committed, so codewords are
@@ -402,7 +427,8 @@ positions) of the first symbol of the next row written.
 The inner SISO reads only rows of a bound buffer and only rows of the
 codeword's own symbols (945 rows at M = 16, 756 at 32, 630 at 64 and 540 at
 128), and assertions check both. ``o_rdy_*`` offers one codeword at a time
-with its descriptor, overflow count and sync-lost flag, and the offer stays
+with its descriptor (whose ``absent`` field the store fills in), overflow
+count and sync-lost flag, and the offer stays
 stable until it is taken. ``i_rel_valid`` returns a bound buffer to ``FREE``.
 The iteration controller releases a buffer only after the SISO has finished
 or acknowledged a cancel.
@@ -432,15 +458,18 @@ segment tracks the symbols fetched and not yet reserved. A segment that starts
 inside a row (segments 1 to 3 at M = 16) is credited only with its own symbols
 of that row.
 
-The forward path has 11 pipeline stages ahead of the recursion loop.
+The forward path has 13 pipeline stages ahead of the recursion loop.
 
 =====================  ======  ==================================================================
 module                 stages  work
 =====================  ======  ==================================================================
-``apz_inner_lanes``    2       Count times scale for every pair and the prior sum of every input
-                               word, per group of 16 lanes. Per lane the slots of the two edges
-                               (the state-0 slot and its odd neighbour for state 1) are matched
-                               against the pairs and the erasure span, and both gammas formed.
+``apz_inner_lanes``    4       Per lane the slots of the two edges (the state-0 slot and its odd
+                               neighbour for state 1) are matched against the pairs and the four
+                               erasure spans. The mask of spans that hold a slot selects its sum
+                               of erasure metrics from a 16-entry table that the pass controller
+                               forms from the job's ``E_a`` at the start of the pass. The pair
+                               metric and that sum are added and saturated to 12 bits, and the
+                               gammas are formed with the prior sum of every input word.
 ``apz_inner_sgtree``   6       Maxstar tree by state and parity. Levels 1 to 3 work inside a
                                16-lane group (``apz_inner_sggroup``, one per group). In
                                ``apz_inner_sgjoin`` level 4 joins two groups at M = 32 and
@@ -925,6 +954,14 @@ registered from the status and the enable. The 17 error counters are
 keeps the event of its own cycle. The C register header describes the same
 map for software.
 
+The aperture registers sit in ``apz_regs_ap``: ``AP_CTRL``, ``AP_DELAY0`` to
+``AP_DELAY3``, ``AP_STATUS``, ``MARKER_BEAT`` and the eight saturating absent
+and late counters. Every ``AP_CTRL`` write, whatever its strobes, pulses the
+restart of the combiner and the ingest in the cycle after its access phase.
+Registers and counters of apertures at or above ``N_APERTURE`` are not built
+and read 0. ``JOB_LLR_AP1`` to ``JOB_LLR_AP3`` stay in ``apz_regs`` beside the
+other job registers, and a push carries the four scales and erasure metrics.
+
 Shared primitives and RAM wrappers
 **********************************
 
@@ -980,9 +1017,9 @@ memory                wrapper             ASAP7 mapping                   organi
 Skew buffers          ``apz_ram_1r1w``    ``fakeregfile_64x64``, 2 per    4 apertures of 64 entries of 80
                                           aperture, 8 in all              bits (16 counts and the erasure
                                                                           mask), 20,480 bits
-Channel store         ``apz_ram_1p``      ``fakeram7_256x34``, 4 by 8     3 buffers of 945 rows of 272 bits
-                                          per buffer, 96 in all           (4 symbols of 60 data and 8 check
-                                                                          bits), 771,120 bits
+Channel store         ``apz_ram_1p``      ``fakeram7_256x256``, 4 by 3    3 buffers of 945 rows of 584 bits
+                                          per buffer, 36 in all           (4 symbols of 137 data and 9 check
+                                                                          bits), 1,655,640 bits
 Extrinsic memory      ``apz_ram_1r1w``    ``fakeregfile_128x64``, four    2 slots of 16 banks of 945 entries
                                           entries a word, 2 per bank,     of 12 bits (7 data and 5 check
                                           64 in all, flops in the         bits), 362,880 bits
@@ -990,10 +1027,10 @@ Extrinsic memory      ``apz_ram_1r1w``    ``fakeregfile_128x64``, four    2 slot
 Decision buffers      ``apz_ram_1r1w``    ``fakeregfile_64x64``, 2 per    3 buffers of even and odd arrays of
                                           array, 12 in all                40 words of 128 bits (79 words
                                                                           used), 30,720 bits
-Inner window store    ``apz_ram_1r1w``    ``fakeregfile_64x64``, 8        64 entries of 508 bits (two windows
+Inner window store    ``apz_ram_1r1w``    ``fakeregfile_64x64``, 13       64 entries of 816 bits (two windows
                                                                           of symbols, priors, beta loop
                                                                           parameters and alpha of four
-                                                                          segments), 32,512 bits
+                                                                          segments), 52,224 bits
 Inner boundary store  ``apz_ram_1r1w``    flops                           beta: 2 slots of 79, 48, 30 and 30
                       and registers                                       windows of 8 bits in four banks.
                                                                           Alpha: 2 slots of 3 segment starts
