@@ -627,7 +627,7 @@ module apz_ingest
       fe_cw_last_r <= fe_cw_last_nxt;
     end
 
-    // the first beat binds the job's scales, which stay stable until the commit or the discard
+    // a provisional codeword shows the head job of its first beat until its commit
     if (commit_nxt || start_nxt) desc_r <= i_desc;
   end
 

@@ -37,7 +37,12 @@ module apz_pstat
   localparam int unsigned PRODUCT_W = COUNT_W + SCALE_W;
   localparam int unsigned SUM_W = PRODUCT_W + $clog2(N_APERTURE_MAX);
   localparam int unsigned KEY_W = CH_W + 1;
-  localparam int unsigned STAGES = 5;
+
+  // the latest commit reaches the descriptor input three cycles after the codeword's first beat,
+  // behind a provisional codeword, so the beats wait that long ahead of the multiply
+  localparam int unsigned BIND_DELAY = 3;
+  localparam int unsigned STAGES = BIND_DELAY + 5;
+  localparam int unsigned HELD_DESCS = 2;
   localparam pair_metric_t METRIC_MAX = '1;
 
   typedef logic [KEY_W-1:0] key_t;
@@ -62,6 +67,16 @@ module apz_pstat
   } beat_erasure_t;
 
   typedef beat_erasure_t [N_APERTURE_MAX-1:0] beat_erasures_t;
+
+  // a beat on its way to the multiply, erased counts already cleared
+  typedef struct packed {
+    logic [N_APERTURE_MAX-1:0][BEAT_W-1:0] counts;
+    beat_erasures_t                        erasures;
+    logic [BEAT_IDX_W-1:0]                 beat;
+    logic                                  sym_last;
+    logic                                  cw_first;
+    logic                                  cw_last;
+  } beat_t;
 
   // merge two key-descending lists, the first list wins ties because it holds the lower slots
   function automatic list_t merge_lists(input list_t lower, input list_t upper);
@@ -89,12 +104,18 @@ module apz_pstat
     return merged;
   endfunction
 
+  // bind delay
+  beat_t                                          beat_in;
+  logic           [    BIND_DELAY-1:0]            valid_dly_r;
+  beat_t                                          beat_dly_r      [BIND_DELAY];
+  logic                                           delayed_valid;
+  beat_t                                          delayed_beat;
+
   // stage 1: products of count and scale
   scale_t         [N_APERTURE_MAX-1:0]            scale_r;
   scale_t         [N_APERTURE_MAX-1:0]            scale;
   product_t       [N_APERTURE_MAX-1:0][LANES-1:0] product;
   logic           [         LANES-1:0]            lane_fired;
-  beat_erasures_t                                 erasures;
 
   logic                                           valid1_r;
   product_t       [N_APERTURE_MAX-1:0][LANES-1:0] product1_r;
@@ -116,11 +137,11 @@ module apz_pstat
   logic                                           cw_last2_r;
 
   // stage 3: lane ranks
-  logic           [         LANES-1:0]            sel             [NZ_MAX];
+  logic           [         LANES-1:0]            sel             [    NZ_MAX];
   logic           [    LANE_CNT_W-1:0]            fired;
   logic                                           valid3_r;
   key_t           [         LANES-1:0]            key3_r;
-  logic           [         LANES-1:0]            sel3_r          [NZ_MAX];
+  logic           [         LANES-1:0]            sel3_r          [    NZ_MAX];
   logic           [    LANE_CNT_W-1:0]            fired3_r;
   beat_erasures_t                                 erasures3_r;
   logic           [    BEAT_IDX_W-1:0]            beat3_r;
@@ -164,14 +185,55 @@ module apz_pstat
   logic           [        STAGES-1:0]            commit_dly_r;
   logic           [        STAGES-1:0]            discard_dly_r;
   logic           [        STAGES-1:0]            lost_dly_r;
-  desc_t                                          desc_dly_r      [STAGES];
-  ap_mask_t                                       absent_dly_r    [STAGES];
+  ap_mask_t                                       absent_dly_r    [    STAGES];
 
-  // scales of the codeword, bound at its first beat
-  assign scale = i_fe_cw_first ? i_fe_desc.scale : scale_r;
+  // descriptors of the commits in flight
+  desc_t                                          desc_held_r     [HELD_DESCS];
+  logic                                           desc_wr_r;
+  logic                                           desc_rd_r;
+
+  // bind delay, with the erased counts cleared and the erased lanes of each aperture found first
+  always_comb begin
+    beat_in = '0;
+    for (int a = 0; a < N_APERTURE_MAX; a++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (!i_fe_erased[a][lane]) begin
+          beat_in.counts[a][lane*COUNT_W+:COUNT_W] = i_fe_data[a][lane*COUNT_W+:COUNT_W];
+        end
+      end
+
+      beat_in.erasures[a].any = |i_fe_erased[a];
+      beat_in.erasures[a].first_lane = i_fe_erased[a][0];
+      beat_in.erasures[a].last_lane = i_fe_erased[a][LANES-1];
+      for (int lane = LANES - 1; lane >= 0; lane--) begin
+        if (i_fe_erased[a][lane]) beat_in.erasures[a].first = LANE_W'(lane);
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (i_fe_erased[a][lane]) beat_in.erasures[a].last = LANE_W'(lane);
+      end
+    end
+    beat_in.beat = i_fe_beat;
+    beat_in.sym_last = i_fe_sym_last;
+    beat_in.cw_first = i_fe_cw_first;
+    beat_in.cw_last = i_fe_cw_last;
+  end
 
   always_ff @(posedge i_clk) begin
-    if (i_fe_valid && i_fe_cw_first) scale_r <= i_fe_desc.scale;
+    if (i_fe_valid) beat_dly_r[0] <= beat_in;
+    for (int stage = 1; stage < BIND_DELAY; stage++) begin
+      if (valid_dly_r[stage-1]) beat_dly_r[stage] <= beat_dly_r[stage-1];
+    end
+  end
+
+  assign delayed_valid = valid_dly_r[BIND_DELAY-1];
+  assign delayed_beat = beat_dly_r[BIND_DELAY-1];
+
+  // scales of the job that commits the codeword, or of the head job at the first beat of a
+  // provisional one, which keeps its descriptor until its commit
+  assign scale = delayed_beat.cw_first ? i_fe_desc.scale : scale_r;
+
+  always_ff @(posedge i_clk) begin
+    if (delayed_valid && delayed_beat.cw_first) scale_r <= i_fe_desc.scale;
   end
 
   // stage 1
@@ -179,40 +241,21 @@ module apz_pstat
     for (int lane = 0; lane < LANES; lane++) begin
       lane_fired[lane] = 1'b0;
       for (int a = 0; a < N_APERTURE_MAX; a++) begin
-        if (i_fe_erased[a][lane]) product[a][lane] = '0;
-        else product[a][lane] = PRODUCT_W'(i_fe_data[a][lane*COUNT_W+:COUNT_W]) * scale[a];
-        if (!i_fe_erased[a][lane] && i_fe_data[a][lane*COUNT_W+:COUNT_W] != '0) begin
-          lane_fired[lane] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int a = 0; a < N_APERTURE_MAX; a++) begin
-      erasures[a].any = |i_fe_erased[a];
-      erasures[a].first = '0;
-      erasures[a].last = '0;
-      erasures[a].first_lane = i_fe_erased[a][0];
-      erasures[a].last_lane = i_fe_erased[a][LANES-1];
-      for (int lane = LANES - 1; lane >= 0; lane--) begin
-        if (i_fe_erased[a][lane]) erasures[a].first = LANE_W'(lane);
-      end
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (i_fe_erased[a][lane]) erasures[a].last = LANE_W'(lane);
+        product[a][lane] = PRODUCT_W'(delayed_beat.counts[a][lane*COUNT_W+:COUNT_W]) * scale[a];
+        if (delayed_beat.counts[a][lane*COUNT_W+:COUNT_W] != '0) lane_fired[lane] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_fe_valid) begin
+    if (delayed_valid) begin
       product1_r <= product;
       lane_fired1_r <= lane_fired;
-      erasures1_r <= erasures;
-      beat1_r <= i_fe_beat;
-      sym_last1_r <= i_fe_sym_last;
-      cw_first1_r <= i_fe_cw_first;
-      cw_last1_r <= i_fe_cw_last;
+      erasures1_r <= delayed_beat.erasures;
+      beat1_r <= delayed_beat.beat;
+      sym_last1_r <= delayed_beat.sym_last;
+      cw_first1_r <= delayed_beat.cw_first;
+      cw_last1_r <= delayed_beat.cw_last;
     end
   end
 
@@ -358,6 +401,7 @@ module apz_pstat
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      valid_dly_r <= '0;
       valid1_r <= 1'b0;
       valid2_r <= 1'b0;
       valid3_r <= 1'b0;
@@ -366,8 +410,11 @@ module apz_pstat
       commit_dly_r <= '0;
       discard_dly_r <= '0;
       lost_dly_r <= '0;
+      desc_wr_r <= 1'b0;
+      desc_rd_r <= 1'b0;
     end else begin
-      valid1_r <= i_fe_valid;
+      valid_dly_r <= {valid_dly_r[BIND_DELAY-2:0], i_fe_valid};
+      valid1_r <= delayed_valid;
       valid2_r <= valid1_r;
       valid3_r <= valid2_r;
       valid4_r <= valid3_r;
@@ -375,16 +422,17 @@ module apz_pstat
       commit_dly_r <= {commit_dly_r[STAGES-2:0], i_fe_commit};
       discard_dly_r <= {discard_dly_r[STAGES-2:0], i_fe_discard};
       lost_dly_r <= {lost_dly_r[STAGES-2:0], i_fe_lost};
+      if (i_fe_commit) desc_wr_r <= !desc_wr_r;
+      if (o_ev_commit) desc_rd_r <= !desc_rd_r;
     end
   end
 
+  // the descriptor is kept only for the commits in flight, at most two because only a provisional
+  // commit and the one behind it come closer than a codeword
   always_ff @(posedge i_clk) begin
-    desc_dly_r[0]   <= i_fe_desc;
+    if (i_fe_commit) desc_held_r[desc_wr_r] <= i_fe_desc;
     absent_dly_r[0] <= i_fe_absent;
-    for (int stage = 1; stage < STAGES; stage++) begin
-      desc_dly_r[stage]   <= desc_dly_r[stage-1];
-      absent_dly_r[stage] <= absent_dly_r[stage-1];
-    end
+    for (int stage = 1; stage < STAGES; stage++) absent_dly_r[stage] <= absent_dly_r[stage-1];
   end
 
   assign o_sym_valid = sym_valid_r;
@@ -393,7 +441,7 @@ module apz_pstat
   assign o_sym_ovf_count = sym_ovf_r;
   assign o_sym_absent = absent_dly_r[STAGES-1];
   assign o_ev_commit = commit_dly_r[STAGES-1];
-  assign o_ev_desc = desc_dly_r[STAGES-1];
+  assign o_ev_desc = desc_held_r[desc_rd_r];
   assign o_ev_discard = discard_dly_r[STAGES-1];
   assign o_ev_lost = lost_dly_r[STAGES-1];
 
@@ -415,6 +463,14 @@ module apz_pstat
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_fe_commit && i_fe_discard))
   else $error("apz_pstat: commit and discard together");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fe_commit |-> $countones(
+      commit_dly_r[STAGES-2:0]
+  ) <= 1)
+  else $error("apz_pstat: more commits in flight than descriptors held");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_wr_r == (desc_rd_r ^ ^commit_dly_r))
+  else $error("apz_pstat: descriptor pointers out of step with the commits in flight");
 
   // pair order, the used entries ahead of the unused ones, which are (0, 0)
   for (genvar n = 1; n < NZ_MAX; n++) begin : g_order
