@@ -219,6 +219,7 @@ module tb_frontend;
   beat_t frame_beats[$][$];
   sym_t frame_syms[$][$];
   int frame_ovf[$];
+  scale_t [N_APERTURE_MAX-1:0] frame_scales[$];
 
   // scales and erasure metrics of the job, set in the model of every frame and in the descriptor
   scale_t job_scale[N_APERTURE_MAX] = '{default: scale_t'(12)};
@@ -248,7 +249,11 @@ module tb_frontend;
     beat_t beats[$];
     sym_t syms[$];
     beat_t b;
-    for (int a = 0; a < N_APERTURE_MAX; a++) apz_m_set_job_ap(h, a, job_scale[a], job_erase[a]);
+    scale_t [N_APERTURE_MAX-1:0] scales;
+    for (int a = 0; a < N_APERTURE_MAX; a++) begin
+      apz_m_set_job_ap(h, a, job_scale[a], job_erase[a]);
+      scales[a] = job_scale[a];
+    end
     apz_m_compress(h);
     nbeats = apz_m_frame_beats(h);
     nsyms  = 15120 / m_log2;
@@ -269,6 +274,7 @@ module tb_frontend;
     frame_beats.push_back(beats);
     frame_syms.push_back(syms);
     frame_ovf.push_back(apz_m_cs_ovf_count(h));
+    frame_scales.push_back(scales);
     return f;
   endfunction
 
@@ -585,6 +591,12 @@ module tb_frontend;
                       n_accepted,
                       rdy_ovf_count,
                       frame_ovf[e.frame]
+                      ));
+                check(rdy_desc.scale == frame_scales[e.frame], $sformatf(
+                      "codeword %0d descriptor scales %h, model %h",
+                      n_accepted,
+                      rdy_desc.scale,
+                      frame_scales[e.frame]
                       ));
               end
             end

@@ -252,7 +252,47 @@ task automatic test_aperture(input int seed);
   desc_valid = 1'b1;
   finish_stream("scales of a new job");
   check(n_drop_cw == 0, "scales of a new job: codeword dropped");
+
+  // new jobs between the first beat of a codeword and its commit: the codeword behind the
+  // provisional one and a locked one each take the scales of the job that commits them
+  f.delete();
+  set_job(16, 9, 130, 3, 40, 24, 100, 8);
+  f.push_back(noisy_frame_ap(4, seed * 800));
+  set_job(20, 250, 5, 61, 38, 20, 90, 12);
+  f.push_back(noisy_frame_ap(4, seed * 800 + 1));
+  set_job(3, 17, 200, 44, 30, 28, 80, 16);
+  for (int i = 2; i < 4; i++) f.push_back(noisy_frame_ap(4, seed * 800 + i));
+  set_job(16, 9, 130, 3, 40, 24, 100, 8);
+  reset_dut(MODE_M16);
+  set_thresholds();
+  gap_pct = 0;
+  foreach (f[i]) begin
+    append_frame(f[i], 0, period - 1);
+    expect_frame(f[i]);
+  end
+  do @(negedge clk); while (!desc_take);
+  new_job(20, 250, 5, 61, 38, 20, 90, 12);
+  do @(negedge clk); while (!(drv_valid && stream_pos == 2 * period + marker));
+  new_job(3, 17, 200, 44, 30, 28, 80, 16);
+  finish_stream("new job before a commit");
+  check(commit_beat.size() == 4 && commit_beat[1] == period + marker + 2 &&
+        commit_beat[2] == 2 * period + marker, $sformatf(
+        "new job before a commit: %0d takes, the second and third at beats %0d and %0d",
+        commit_beat.size(),
+        commit_beat[1],
+        commit_beat[2]
+        ));
   set_job(12, 12, 12, 12, 32, 32, 32, 32);
+endtask
+
+// a new job reaches the head in the cycle after the next, one cycle without an accepting job
+task automatic new_job(input int s0, input int s1, input int s2, input int s3, input int e0,
+                       input int e1, input int e2, input int e3);
+  @(negedge clk);
+  desc_valid = 1'b0;
+  set_job(s0, s1, s2, s3, e0, e1, e2, e3);
+  @(negedge clk);
+  desc_valid = 1'b1;
 endtask
 
 // marker beat changes, each with the sync state shown before and in the cycle it appears
