@@ -287,6 +287,13 @@
     end
   end
 
+  // the watcher gives the model the beats of a cycle at its rising edge, in no known order against
+  // the test tasks, so a task runs the model from the falling edge
+  task automatic ap_run_model();
+    @(negedge clk);
+    apz_m_comb_run(ap_comb, int'(cycle));
+  endtask
+
   // pauses every aperture at once while three codewords hold the channel buffers
   task automatic ap_pace();
     logic [31:0] next_seq;
@@ -378,7 +385,7 @@
     drain_records(timeout, count);
     consumer_stop();
     ap_pace_on = 1'b0;
-    apz_m_comb_run(ap_comb, int'(cycle));
+    ap_run_model();
   endtask
 
   // expected results of a placed frame, from the combined beats of the model's combiner
@@ -933,7 +940,7 @@
       reg_read(REG_STATUS, data);
     end while (data[1:0] != SYNC_LOCK && cycle - start < 80_000);
     check_eq(data[1:0], SYNC_LOCK, $sformatf("%s: STATUS.SYNC", what));
-    apz_m_comb_run(ap_comb, int'(cycle));
+    ap_run_model();
     index = 0;
     while (index < apz_m_comb_outputs(ap_comb) &&
            longint'(apz_m_comb_out_cycle(ap_comb, index)) <= restart + COMBINE_LAT)
@@ -1002,6 +1009,7 @@
     int              found[N_APERTURE_MAX];
     int              largest;
     int              smallest;
+    int unsigned     restarts;
     ap_begin(4_000_000);
     ap_default_delays();
     job = ap_make_job(8'h59, ks, AP_KB);
@@ -1026,6 +1034,7 @@
     while (ap_cursor[0] < ap_frames[1].start + 1500) @(posedge clk);
     consumer_stop();
     ap_pace_on = 1'b0;
+    restarts = ap_restarts;
     fork
       u_apb.write(REG_AP_CTRL, 32'(AP_ALL), 4'hF, slverr);
       begin
@@ -1033,7 +1042,7 @@
         check_eq(data, ID_VALUE, "ID read right behind the AP_CTRL write");
       end
     join
-    check_eq(ap_restarts, 1, "model: AP_CTRL writes seen");
+    check_eq(ap_restarts, restarts + 1, "model: AP_CTRL writes seen");
     restart = ap_restart_last;
     wait_cycles(COMBINE_LAT + 2);
     reg_check(REG_MARKER_BEAT, 32'hFFFF_FFFF, 0, "MARKER_BEAT after the restart, before a hit");
@@ -1052,14 +1061,19 @@
     // has its setup phase in the last and its access phase in the first cycle after
     do @(negedge clk); while (ap_tready != '0);
     repeat (2) @(negedge clk);
+    restarts = ap_restarts;
     fork
       u_apb.write(REG_AP_CTRL, 32'(AP_ALL), 4'hF, slverr);
     join_none
     do @(negedge clk); while (ap_tready == '0);
     check(psel && penable, "soft reset: no APB access phase in the first cycle after the reset");
     apb_idle();
+    check(ap_resets >= 1, "model: soft reset not seen");
+
+    // the write may complete at the edge ahead of its restart cycle
+    for (int t = 0; t < 2 && ap_restarts == restarts; t++) @(negedge clk);
+    check_eq(ap_restarts, restarts + 1, "model: AP_CTRL write after the soft reset seen");
     restart = ap_restart_last;
-    check(restart > 0 && ap_resets >= 1, "model: soft reset not seen");
     reg_wait(REG_CTRL, CTRL_SOFT_RESET, 0, 10_000, "soft reset done");
 
     // the soft reset ended the head job
@@ -1075,14 +1089,16 @@
     check_eq(sync_lost, 1, "records with SYNC_LOST, the codeword filling at the AP_CTRL write");
     ap_check_counters(1'b0);
 
-    // alignment: each aperture alone, a wrong lane shift that must not lock, then its own
+    // alignment: each aperture alone, a wrong lane shift that must not lock, then its own. The
+    // write comes before the new timeline, because the feeder would queue beats of it from the old
+    // cursor during the write.
+    reg_write(REG_CTRL, 0);
     foreach (ap_frames[f]) apz_m_free(ap_frames[f].h);
     ap_frames.delete();
     ap_length = 0;
     ap_silence(70);
     for (int f = 0; f < 6 * N_APERTURE + 4; f++)
       ap_place(ap_new_frame(seed * 100 + 180 + f, ks, AP_KB), job);
-    reg_write(REG_CTRL, 0);
     for (int a = 0; a < N_APERTURE; a++) begin
       ap_rewind(a, 0);
       u_ap_source.gap_percent[a] = 0;
