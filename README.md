@@ -9,12 +9,12 @@ iterations with CRC-32 early stopping, and writes frames and status records to
 memory over AXI4.
 
 ```
- slot AXIS in --> ingest/sync --> pstat --> channel store ==rows==> inner SISO <==> extrinsic memory <==> outer SISO
-        ^            (apz_ingest)  (apz_pstat) (apz_chstore)        (apz_inner_siso)    (apz_ileave)     (apz_outer_siso)
-        | loopback                                   ^                     ^                                   |
- data AXIS in --> encoder --> slot AXIS out          +------ iteration controller (apz_iterctl) <--decisions---+
-                  (apz_encoder)                                  | records, decision words
- APB <--> registers (apz_regs) <--> job manager (apz_jobmgr)     +--> output DMA (apz_dma) --> AXI4 write --> ring
+ aperture AXIS in (N_APERTURE) --> combiner --> ingest/sync --> pstat --> channel store ==rows==> inner SISO <==> extrinsic memory <==> outer SISO
+                                 (apz_combine) (apz_ingest)  (apz_pstat) (apz_chstore)        (apz_inner_siso)    (apz_ileave)     (apz_outer_siso)
+                                                 ^ loopback                    ^                     ^                                   |
+ data AXIS in --> encoder --> slot AXIS out -----+                             +------ iteration controller (apz_iterctl) <--decisions---+
+                  (apz_encoder)                                                                | records, decision words
+ APB <--> registers (apz_regs) <--> job manager (apz_jobmgr)                                   +--> output DMA (apz_dma) --> AXI4 write --> ring
 ```
 
 ## Release 1.0
@@ -39,28 +39,38 @@ level. The figures of the release, each with the make target that measured it:
 The known issues below remain. None is a data corruption or a hang. Later
 changes that alter the design are named here until the next release.
 
+Since release 1.0, aperture combining is wired into the top level: the
+`N_APERTURE` aperture inputs (default 4) pass the combiner, the ingest counts
+marker hits over every enabled aperture, the compressor forms the pair metric
+from the counts and scale of every aperture with one erasure span for each,
+the channel store keeps the wider symbols, the inner SISO adds the erasure
+metric of every span that holds a slot, and the aperture registers, job fields
+and the ABSENT byte of the status record are in place. The figures of the
+table above are those of release 1.0 and were not measured again on this
+RTL, except where the known issues say so.
+
 ## Features
 
-Every unit below but the aperture combiner is built to its final
-microarchitecture, is wired into the top level `apz_scppm`, and passes its own tests and the top-level tests
+Every unit below is built to its final microarchitecture, is wired into the
+top level `apz_scppm`, and passes its own tests and the top-level tests
 (`make test`).
 
 | unit | module | tested by |
 | --- | --- | --- |
-| Ingest and sync: marker correlator, SEARCH/VERIFY/LOCK/FLYWHEEL, provisional codeword, slips, drops, loopback hold, restarts on an input switch or an order change | `apz_ingest` | `test-frontend-acq`, `-sync`, `-slip`, `-drop`, `-input`, `-order`, `-order-gap`, `-thr`, `-provisional` |
-| Partial statistics: NZ_MAX largest counts, erasure span, overflow | `apz_pstat` | `test-frontend-pstat` |
-| Channel store: three buffers with SECDED, ownership, ready in acceptance order | `apz_chstore` | `test-frontend-drop`, `test-frontend-ecc` |
-| Inner SISO: 64 slot lanes, super gammas, windowed one-cycle recursion, M = 16 to 128 | `apz_inner_siso` | `test-inner`, `test-inner-cancel`, bit-exact against the C model |
+| Ingest and sync: marker correlator over every enabled aperture, SEARCH/VERIFY/LOCK/FLYWHEEL, provisional codeword, slips, drops, loopback hold, restarts on an input switch, an order change or a combiner restart, the beat number of the last marker, the absent apertures of a codeword | `apz_ingest` | `test-frontend-acq`, `-sync`, `-slip`, `-drop`, `-input`, `-order`, `-order-gap`, `-thr`, `-provisional`, `-restart` |
+| Partial statistics: pair metric summed over the apertures with each one's scale, NZ_MAX largest, one erasure span for each aperture, overflow | `apz_pstat` | `test-frontend-pstat`, `test-frontend-aperture` |
+| Channel store: three buffers of four-span symbols with SECDED, ownership, ready in acceptance order | `apz_chstore` | `test-frontend-drop`, `test-frontend-ecc` |
+| Inner SISO: 64 slot lanes, channel metric from the pair metric and the erasure metrics of the spans, super gammas, windowed one-cycle recursion, M = 16 to 128 | `apz_inner_siso` | `test-inner`, `test-inner-cancel`, bit-exact against the C model |
 | Outer SISO: 4, 8 or 16 window engines, depuncturing, decisions | `apz_outer_siso` | `test-outer`, bit-exact against the C model |
 | Extrinsic memory: two slots of banked SECDED memory, QPP address generators, crossbars, write buffers that keep a read and a write out of one register-file word | `apz_ileave` | `test-ileave`, `test-ilv-check` |
 | Iteration controller: two codewords in flight, CRC, stop rules, cancel, records in order | `apz_iterctl` | `test-iterctl`, `test-iterctl-edges`, `test-core`, `make formal` |
 | Encoder: CRC, (5,7) code, puncturing, QPP interleave, accumulator, anti-Gray mapping, marker | `apz_encoder` | `test-encoder`, against the C encoder |
 | Output DMA: ring of 2 KiB entries, status records, soft-reset drain, lost-to-reset records | `apz_dma` | `test-dma`, `test-dma-soft-status`, `test-dma-soft-resp`, `-soft-resp-9`, `make formal` |
 | Job manager: two-entry job queue, descriptors, abort, flush, soft-reset sequence | `apz_jobmgr` | `test-regs`, `test-regs-queue`, `test-top-flush-provisional` |
-| Registers: APB4, interrupts, saturating counters, error injection | `apz_regs` | `test-regs` |
-| Top level: decode at every PPM order and rate from the slot input and through the loopback, job changes in flight, the corner cases at every order and rate, slips, AXI stalls and errors, resets, interrupts | `apz_scppm` | `test-top-*` (the test plan) |
+| Registers: APB4, interrupts, saturating counters, error injection, aperture control, delays, status, marker beat and counters | `apz_regs` | `test-regs`, `test-regs-n1` |
+| Top level: decode at every PPM order and rate from aperture 0 and through the loopback, decode from four apertures with delays, skew, gaps, absent and late beats, dead time and per-aperture job settings, job changes in flight, the corner cases at every order and rate, slips, AXI stalls and errors, resets, interrupts | `apz_scppm` | `test-top-*` (the test plan) |
 | C register header | `sw/apz_regs.h` | `test-regs` |
-| Aperture combiner: pairing of up to four apertures by beat number less the delay, skew buffers, absent and late beats, restart. Built, proved and tested alone, and not yet in the top level (known issues) | `apz_combine` | `test-combine`, `-reset`, `-reset-events`, `make formal` |
+| Aperture combiner: pairing of up to four apertures by beat number less the delay, skew buffers, absent and late beats, restart | `apz_combine` | `test-combine`, `-reset`, `-reset-events`, `make formal`, `test-top-ap-*` |
 
 The decoder core (both SISOs, the extrinsic memory and the iteration
 controller) is also checked as a whole against the C model, extrinsic by
