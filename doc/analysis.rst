@@ -585,6 +585,29 @@ against 12 by the floating-point one at 0.00 dB. Twenty-seven frames at 0.00 dB
 and count as fixed-point errors, so part of the gap at M = 64 is the
 ``NZ_MAX`` limit rather than the arithmetic.
 
+Apertures
+=========
+
+``make fer-ap`` runs the same comparison with four apertures of relative
+signal 1.0, 0.8, 0.6 and 0.4 (the level is aperture 0's ``Ks``) at an equal
+background of 4e-4 photons a slot per aperture at M = 16 and 1e-4 at M = 64,
+below the four-aperture overflow limits of Partial-statistics overflow, and
+with aperture 0 alone on the same draws, so that the combining gain is a
+paired comparison. Aperture ``a`` draws from the seed plus ``a`` times 2^32.
+The floating-point decoder combines the apertures exactly: an observed slot
+adds ``count ln(1 + Ks_a / Kb_a)`` and an erased one ``Ks_a`` for every
+enabled aperture. Each mode also runs with dead time. After a detection in an
+aperture (a count of 1 or more in a slot that is not erased) the next 16
+slots of that aperture are erased, across beats and symbols. Counts drawn in
+those slots are kept but neither detect nor extend the dead time, and a slot
+erased by a burst does not detect. Dead time often leaves two runs of erased
+slots in one aperture's symbol, so the loss measured with it includes the
+rule for two bursts of the code and decoder specification.
+
+Only a pilot of 1,000 frames a point has run, which leaves every point below
+100 frame errors, so it gives no figure. Where a curve crossed FER 1e-2, the
+gap between the two decoders was at most 0.012 dB (README, Known issues).
+
 State-metric width
 ******************
 

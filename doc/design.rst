@@ -362,10 +362,15 @@ Compressor
 
 ``apz_pstat`` reduces every PPM symbol to the pairs, erasure spans and overflow
 flag of the code and decoder specification, section "Partial statistics". It
-takes one combined beat a cycle through five stages.
+takes one combined beat a cycle. Each beat waits three cycles and then passes
+five stages.
 
-#. Each count is multiplied by its aperture's scale, which the compressor
-   binds from the descriptor at the codeword's first beat.
+#. Each count is multiplied by its aperture's scale, taken from the
+   descriptor shown when the codeword's delayed first beat arrives. A commit
+   reaches the compressor at most three cycles after the first beat, so by
+   then the descriptor of the job that commits the codeword is shown, also
+   behind a provisional codeword. A provisional codeword shows the head job
+   at its first beat, which stays in force until its commit.
 #. The four products of a lane are summed and saturated to the 12-bit pair
    metric, and the lane's fired flag and the erased lanes of each aperture are
    registered.
@@ -384,8 +389,10 @@ takes one combined beat a cycle through five stages.
 
 A symbol leaves on its last beat together with the running count of
 overflowed symbols of its codeword and, on the codeword's last symbol, its
-absent apertures. The codeword events are delayed by the same five stages, so
-they stay in order with the symbols.
+absent apertures. The codeword events are delayed by the same eight cycles, so
+they stay in order with the symbols. The descriptor of each commit waits in one
+of two registers, because only a provisional commit and the one behind it come
+closer together than a codeword.
 
 Channel store
 *************

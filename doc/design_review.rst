@@ -10,12 +10,13 @@ or the interface specification. The last column names the make targets or
 runs that cover it and what they showed. Every test of ``make test`` named in
 the rows 1 to R20 passes on the present RTL, and so do ``make elab``, ``make
 formal``, ``make analysis`` and ``test-frontend-acq-every``. The rows A1 to A5
-name the tests and runs that must cover them. Of those, ``test-combine`` and
-the combiner proof of ``make formal`` exist and pass, and ``make analysis``
-gives the overflow table for one to four apertures. The top-level tests
-``test-top-ap-*``, the aperture cases of ``test-frontend-pstat`` and ``make
-fer`` with several apertures are planned and have no target yet, because the
-top level does not yet have the apertures. The figures of ``make synth``, ``make fer`` and
+name the tests and runs that cover them. ``test-combine``, the combiner proof
+of ``make formal``, ``test-frontend-aperture``, ``test-frontend-restart`` and
+the top-level tests ``test-top-ap-*`` pass on the present RTL, and ``make
+analysis`` gives the overflow table for one to four apertures. The error-rate
+run with four apertures (``make fer-ap``) has had a pilot of 1,000 frames a
+point only, below the 100 frame errors a point that a figure needs, so the
+0.2 dB check of A3 and A4 is still open (README, Known issues). The figures of ``make synth``, ``make fer`` and
 ``make mix-seeds``, which run outside CI, are those of the README and the
 documents it names.
 
@@ -463,7 +464,7 @@ documents it names.
        apertures, and the error-rate run uses a background below the
        four-aperture limit.
      - ``make analysis`` (overflow table for one to four apertures at every
-       M); ``make fer`` with four apertures
+       M); ``make fer-ap`` with four apertures (pilot only)
    * - A4
      - Partial erasures contributed nothing. Aperture 0 (Ks 3, Kb 0.01)
        counts 1 in slot 5 and is dead in slots 6 to 15 while aperture 1 sees
@@ -474,12 +475,14 @@ documents it names.
      - One erasure span per aperture with its own ``E_a``, added by the inner
        SISO for each span that holds a slot. Exact for one run of erased
        slots per aperture in a symbol, with a rule of stated cost for two.
-     - ``test-frontend-pstat`` (pair metrics and the spans of four
-       apertures); ``test-top-ap-deadtime`` (dead-time erasures after
-       detections, a burst on one aperture and on all, two runs in one
-       symbol, bit-exact against the model); ``make fer`` with four apertures
-       and dead-time erasures, within 0.2 dB of exact floating-point
-       combining
+     - ``test-frontend-aperture`` (pair metrics and the spans of four
+       apertures); ``test-top-ap-deadtime`` (dead-time erasures of 3 to 20 slots
+       after detections, bit-exact against the model, which does not count
+       the symbols with two runs in one aperture), ``test-top-ap-burst`` (a
+       burst on one aperture and on all); ``test-inner`` (two to four spans
+       on one slot);
+       ``make fer-ap`` with four apertures and dead-time erasures, within
+       0.2 dB of exact floating-point combining (pilot only)
    * - A5
      - Weights were registers applied at whatever beat a write landed on,
        while the scale and erasure metric bind per codeword. After a job
@@ -493,4 +496,6 @@ documents it names.
        set of active apertures.
      - ``test-top-ap-jobs`` (jobs with different ``SCALE_a`` and ``E_a`` back
        to back, an aperture stopped in mid-codeword, bit-exact against the
-       model)
+       model); ``test-frontend-aperture`` and ``test-top-flush-provisional``
+       (a new job between a codeword's first beat and its commit, whose
+       scales the codeword must take)

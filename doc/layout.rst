@@ -209,7 +209,13 @@ the peak memory is the largest resident size of any step, both as measured
 by GNU time (``time -v``) around ``make pnr``.
 
 These units were laid out with the present constraints and flow
-configuration:
+configuration. The aperture combiner (``make pnr UNIT=apz_combine``, four
+apertures, eight ``fakeregfile_64x64`` skew-buffer macros) is the layout of
+the present RTL. Every other row is of the release 1.0 RTL. The compressor,
+the ingest, the channel store and the inner SISO's lane stage changed with
+aperture combining and have not been laid out again.
+
+
 
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes  peak GB
@@ -236,6 +242,7 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_outer_siso``       4 engines    33,895 / 36,392  +106.5    +8.2     +4.6     0    102      12.9
 ``apz_inner_extjoin``    sub-module   25,638 / 26,719  +312.6    +9.1     +13.8    0    52       10.3
 ``apz_inner_extgroup``   sub-module   22,277 / 22,969  +328.7    +25.4    +26.8    0    22       8.4
+``apz_combine``          whole        19,737 / 21,698  +372.5    +20.5    +1.8     0    83       7.4
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 
 The hold repair after clock-tree synthesis found no violation in any of

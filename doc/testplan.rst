@@ -2210,6 +2210,101 @@ jumps of 32000 onto a beat still held, which is late while the held beat keeps
 its data; and late beats 4, 3 and 1 cycles before a two-cycle reset at
 ``COMBINE_LAT`` 4, of which only the first is counted.
 
+Aperture tests
+**************
+
+The aperture tests drive the four aperture inputs of the shipped build through
+their own stream driver, which sends numbered beats on each aperture with its
+own valid gaps, holds an aperture at most 32 beats ahead of the others, and can
+stop an aperture, send on alternate cycles or hold every aperture at once. The
+expected values come from the C model: its combiner is fed the beats taken at
+the ports, the ``AP_CTRL`` and ``AP_DELAY`` writes and the cycles of the
+datapath reset, and the model decodes each frame's codeword from the combined
+beats with the scales and erasure metrics of its job. Records are compared byte
+for byte, ``ABSENT`` included, and ``AP_ABSENT_CNTa``, ``AP_LATE_CNTa``,
+``AP_STATUS`` and ``IRQ_STATUS.AP_ABSENT`` are compared with the model. The
+extrinsic checker compares every extrinsic as in the other tests. The
+background is 5e-4 photons a slot on every aperture, below the four-aperture
+overflow limit, with the scales and erasure metrics of the code and decoder
+specification and the marker thresholds of the performance analysis for the
+number of apertures enabled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 60 18
+
+   * - test
+     - checks
+     - status
+   * - ``test-top-ap-skew``
+     - Four apertures of unequal signal, delays that are not all multiples of
+       16 slots, independent valid gaps and arrival skew at the restart.
+     - passes
+   * - ``test-top-ap-gain``
+     - Codewords that the model fails on every aperture alone and that pass
+       combined.
+     - passes
+   * - ``test-top-ap-silent``
+     - An enabled aperture stopped and back, a restart with one enabled
+       aperture silent, apertures valid on alternate cycles, the absent
+       counters, ``AP_STATUS``, the interrupt after 32 absent beats and the
+       records' ``ABSENT``.
+     - passes
+   * - ``test-top-ap-jump``
+     - Beat numbers that jump forward and back and wrap at 2^16, and the late
+       counters.
+     - passes
+   * - ``test-top-ap-burst``
+     - An erasure burst on one aperture and on all.
+     - passes
+   * - ``test-top-ap-deadtime``
+     - Dead-time erasures of 3 to 20 slots after every detection.
+     - passes
+   * - ``test-top-ap-jobs``
+     - Jobs with different ``SCALE_a`` and ``E_a`` back to back at different
+       M.
+     - passes
+   * - ``test-top-ap-restart``
+     - An ``AP_CTRL`` write and a soft reset in mid-traffic, an access in the
+       first cycle after each, lock within two codewords after each restart,
+       ``MARKER_BEAT`` after a lock on each aperture alone and the alignment
+       procedure of the interface specification (Alignment), with one wrong
+       lane shift tried for each aperture instead of all sixteen.
+     - passes
+   * - ``test-top-ap-n2``
+     - The skew test on the build with ``N_APERTURE`` = 2.
+     - in the suite
+   * - ``test-top-smoke-n1``, ``-n2``, ``test-top-modes-slot-16-n1``, ``-n2``
+     - The smoke and the M = 16 decode on the builds with one and two
+       apertures.
+     - in the suite
+   * - ``make top-suite-n1``
+     - The release 1.0 top-level suite on the build with one aperture (outside
+       CI).
+     - run before the compressor's scale fix: every test passed but
+       ``test-top-flush-provisional``, the case that fix corrects
+
+Every release 1.0 test drives aperture 0 with consecutive beat numbers from a
+start drawn from the seed, with the other apertures idle. Six of them (decode,
+sync-loss, soft-reset, modes-slot-32, mix-slot-31 and mix-loopback-32) carry
+random beats, beat numbers included, on the disabled apertures 40% of the
+time, which must change nothing. The extrinsic checker checks that every
+disabled aperture and every aperture the build lacks reaches the ingest with
+count 0 and every lane erased.
+
+The front-end testbench adds ``test-frontend-aperture`` (four apertures with
+different scales, slots erased in one aperture and fired in another, a slot
+fired only where the scale is 0, a span in each aperture, whole-symbol spans
+dropped, metrics saturating at 4,095, the worked example of the code and
+decoder specification, the marker through aperture 3 alone, and new jobs
+between a codeword's first beat and its commit) and
+``test-frontend-restart`` (the cycle in which the ingest acts on a combiner
+restart, ``MARKER_BEAT``, a restart meeting a hit, a restart in loopback and
+the absent apertures of stored and lost codewords). The inner SISO testbench
+adds two to four apertures with dead time and bursts, up to four spans on one
+slot and saturated slot metrics, and the decoder core decodes three codewords
+of two to four apertures.
+
 Rare cases in the unit testbenches
 **********************************
 

@@ -284,15 +284,37 @@ only `LOSS_COUNT`.
   two seeds require the case to be reached. The interleaver checker does not
   count the evaluations of its write-position rule, and its outer side has no
   such rule. The `+invert` run of the meeting tests has no target.
-- Aperture combining is specified (Code and decoder specification, Channel
-  metric, and Interface specification, Aperture combining) and its combiner
-  is built and tested alone, but the top level still has the single slot
-  input. The ingest, the compressor, the channel store, the inner SISO's
-  metric stage, the registers and the C register header do not yet have the
-  apertures, so the ports, registers, status-record field and metric rules of
-  aperture combining in those documents are not in the RTL, and the C model
-  has the combiner but not the combined metrics or the channel of several
-  apertures.
+- Aperture combining is in the RTL and passes its tests, but its figures
+  and sign-off are not complete. The error-rate run with four apertures
+  (`make fer-ap`, four apertures of relative signal 1.0, 0.8, 0.6 and 0.4 at
+  4e-4 photons a slot each at M = 16 and 1e-4 at M = 64, with and without a
+  dead time of 16 slots after every detection) has had a pilot of 1,000
+  frames a point only, below the 100 frame errors a point that a figure
+  needs, and the levels of half the curves missed FER 1e-2. Where a curve
+  crossed it, the fixed-point model was within 0.012 dB of the
+  floating-point decoder (five of eight curves), and four apertures gained
+  4.3 dB over aperture 0 alone at M = 16 without dead time and 4.5 dB at
+  M = 64 with it. The full set takes about 30 processor hours. Throughput
+  and lock regain with four apertures were not measured again. The
+  compressor, the ingest, the channel store and the inner SISO's lane stage
+  have not been laid out again, and the whole block has not been synthesized
+  or run at gate level on this RTL (the combiner's layout closed, Layout,
+  Results). No mutants were drawn on the new and changed lines, and two
+  compressor rows left the mutant table because the rewrite removed their
+  lines. The random mix does not draw aperture settings, and the only new
+  top-level cover points are the beat-number wrap of aperture 0 and beats on
+  the other apertures. `make top-suite-n1` (the release 1.0 top-level suite
+  with one aperture) ran before the compressor's scale fix, with every test
+  passing but `test-top-flush-provisional`, the case the fix corrects.
+- Weaknesses of the aperture tests: their expected combined beats come from
+  the model's combiner, so a fault shared by that model and the RTL would not
+  show, apart from the lanes that the skew, gain and dead-time tests also
+  check against the streams as drawn. The dead-time test does not count the
+  symbols with two runs of erasures in one aperture. The jump test does not
+  read `IRQ_STATUS`, the restart test's lock deadline has so far always been
+  met with room, and the alignment case relies on its 28 frames lasting
+  through the procedure. The compressor's 13-bit ranking and merge have not
+  been timed at 533 MHz.
 - The iteration controller was laid out from its text before a rewrite for
   readability. The eqy proof that found the two texts equal used eqy's sat
   strategy, which also proves partitions whose registers differ (Layout,
