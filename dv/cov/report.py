@@ -116,7 +116,8 @@ def main():
     cover_points = {}
     for key, count in points.items():
         file_name, line, column, kind, comment, span = key[:6]
-        if kind == "user" and key[6] == f"v_user/{COVER_MODULE}":
+        # a parameterized module's page carries its parameter values after two underscores
+        if kind == "user" and re.fullmatch(rf"v_user/{COVER_MODULE}(__\w+)?", key[6]):
             cover_points[key[7]] = cover_points.get(key[7], 0) + count
             continue
         if not file_name.startswith("rtl/"):
