@@ -47,7 +47,17 @@ the channel store keeps the wider symbols, the inner SISO adds the erasure
 metric of every span that holds a slot, and the aperture registers, job fields
 and the ABSENT byte of the status record are in place. The figures of the
 table above are those of release 1.0 and were not measured again on this
-RTL, except where the known issues say so.
+RTL, except where the known issues say so. `.ci/run` on this RTL and tests,
+from a fresh clone with an empty HOME on an 8-core machine, took 4,214 s
+(70 minutes, far over the target of about 30): lint 81 s, elab 256 s (the
+top level at one, two and four apertures), formal 1,014 s (every task PASS),
+test 3,888 s (208 passed, 0 failed), mutants 321 s (25 killed, 1 proved
+equivalent, 2 waived). Its coverage step failed, because the coverage report
+did not find the cover points of the cover module once that module had a
+parameter, and two exclusions named package lines that had moved. With both
+fixed, `make coverage` on the data of that run passed: 98.1% of lines (1,909
+of 1,945), 95.9% of branch arms (1,509 of 1,574) and all 45 cover points. A
+whole `.ci/run` after that fix has not been made.
 
 ## Features
 
