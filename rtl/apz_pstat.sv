@@ -62,20 +62,24 @@ module apz_pstat
     logic              any;
     logic [LANE_W-1:0] first;
     logic [LANE_W-1:0] last;
-    logic              first_lane;
     logic              last_lane;
   } beat_erasure_t;
 
   typedef beat_erasure_t [N_APERTURE_MAX-1:0] beat_erasures_t;
 
+  // position of a beat in its symbol and codeword
+  typedef struct packed {
+    logic [BEAT_IDX_W-1:0] beat;
+    logic                  sym_last;
+    logic                  cw_first;
+    logic                  cw_last;
+  } tag_t;
+
   // a beat on its way to the multiply, erased counts already cleared
   typedef struct packed {
     logic [N_APERTURE_MAX-1:0][BEAT_W-1:0] counts;
     beat_erasures_t                        erasures;
-    logic [BEAT_IDX_W-1:0]                 beat;
-    logic                                  sym_last;
-    logic                                  cw_first;
-    logic                                  cw_last;
+    tag_t                                  tag;
   } beat_t;
 
   // merge two key-descending lists, the first list wins ties because it holds the lower slots
@@ -107,7 +111,7 @@ module apz_pstat
   // bind delay
   beat_t                                          beat_in;
   logic           [    BIND_DELAY-1:0]            valid_dly_r;
-  beat_t                                          beat_dly_r      [BIND_DELAY];
+  beat_t                                          beat_dly_r    [BIND_DELAY];
   logic                                           delayed_valid;
   beat_t                                          delayed_beat;
 
@@ -121,33 +125,24 @@ module apz_pstat
   product_t       [N_APERTURE_MAX-1:0][LANES-1:0] product1_r;
   logic           [         LANES-1:0]            lane_fired1_r;
   beat_erasures_t                                 erasures1_r;
-  logic           [    BEAT_IDX_W-1:0]            beat1_r;
-  logic                                           sym_last1_r;
-  logic                                           cw_first1_r;
-  logic                                           cw_last1_r;
+  tag_t                                           tag1_r;
 
   // stage 2: saturated pair metric of every lane
   key_t           [         LANES-1:0]            key;
   logic                                           valid2_r;
   key_t           [         LANES-1:0]            key2_r;
   beat_erasures_t                                 erasures2_r;
-  logic           [    BEAT_IDX_W-1:0]            beat2_r;
-  logic                                           sym_last2_r;
-  logic                                           cw_first2_r;
-  logic                                           cw_last2_r;
+  tag_t                                           tag2_r;
 
   // stage 3: lane ranks
-  logic           [         LANES-1:0]            sel             [    NZ_MAX];
+  logic           [         LANES-1:0]            sel           [    NZ_MAX];
   logic           [    LANE_CNT_W-1:0]            fired;
   logic                                           valid3_r;
   key_t           [         LANES-1:0]            key3_r;
-  logic           [         LANES-1:0]            sel3_r          [    NZ_MAX];
+  logic           [         LANES-1:0]            sel3_r        [    NZ_MAX];
   logic           [    LANE_CNT_W-1:0]            fired3_r;
   beat_erasures_t                                 erasures3_r;
-  logic           [    BEAT_IDX_W-1:0]            beat3_r;
-  logic                                           sym_last3_r;
-  logic                                           cw_first3_r;
-  logic                                           cw_last3_r;
+  tag_t                                           tag3_r;
 
   // stage 4: pairs and spans of one beat
   list_t                                          beat_list;
@@ -155,12 +150,8 @@ module apz_pstat
   list_t                                          list4_r;
   logic           [    LANE_CNT_W-1:0]            fired4_r;
   span_t          [N_APERTURE_MAX-1:0]            span4_r;
-  logic           [N_APERTURE_MAX-1:0]            first_lane4_r;
   logic           [N_APERTURE_MAX-1:0]            last_lane4_r;
-  logic           [    BEAT_IDX_W-1:0]            beat4_r;
-  logic                                           sym_last4_r;
-  logic                                           cw_first4_r;
-  logic                                           cw_last4_r;
+  tag_t                                           tag4_r;
 
   // stage 5: running symbol
   logic                                           sym_first;
@@ -168,8 +159,6 @@ module apz_pstat
   list_t                                          list_nxt;
   span_t          [N_APERTURE_MAX-1:0]            span_r;
   span_t          [N_APERTURE_MAX-1:0]            span_nxt;
-  logic           [N_APERTURE_MAX-1:0]            head_erased_r;
-  logic           [N_APERTURE_MAX-1:0]            head_erased_nxt;
   span_t          [N_APERTURE_MAX-1:0]            span_out;
   logic           [      NZ_CNT_W-1:0]            nz_r;
   logic           [      NZ_CNT_W-1:0]            nz_nxt;
@@ -185,10 +174,10 @@ module apz_pstat
   logic           [        STAGES-1:0]            commit_dly_r;
   logic           [        STAGES-1:0]            discard_dly_r;
   logic           [        STAGES-1:0]            lost_dly_r;
-  ap_mask_t                                       absent_dly_r    [    STAGES];
+  ap_mask_t                                       absent_dly_r  [    STAGES];
 
   // descriptors of the commits in flight
-  desc_t                                          desc_held_r     [HELD_DESCS];
+  desc_t                                          desc_held_r   [HELD_DESCS];
   logic                                           desc_wr_r;
   logic                                           desc_rd_r;
 
@@ -203,7 +192,6 @@ module apz_pstat
       end
 
       beat_in.erasures[a].any = |i_fe_erased[a];
-      beat_in.erasures[a].first_lane = i_fe_erased[a][0];
       beat_in.erasures[a].last_lane = i_fe_erased[a][LANES-1];
       for (int lane = LANES - 1; lane >= 0; lane--) begin
         if (i_fe_erased[a][lane]) beat_in.erasures[a].first = LANE_W'(lane);
@@ -212,10 +200,10 @@ module apz_pstat
         if (i_fe_erased[a][lane]) beat_in.erasures[a].last = LANE_W'(lane);
       end
     end
-    beat_in.beat = i_fe_beat;
-    beat_in.sym_last = i_fe_sym_last;
-    beat_in.cw_first = i_fe_cw_first;
-    beat_in.cw_last = i_fe_cw_last;
+    beat_in.tag.beat = i_fe_beat;
+    beat_in.tag.sym_last = i_fe_sym_last;
+    beat_in.tag.cw_first = i_fe_cw_first;
+    beat_in.tag.cw_last = i_fe_cw_last;
   end
 
   always_ff @(posedge i_clk) begin
@@ -230,10 +218,10 @@ module apz_pstat
 
   // scales of the job that commits the codeword, or of the head job at the first beat of a
   // provisional one, which keeps its descriptor until its commit
-  assign scale = delayed_beat.cw_first ? i_fe_desc.scale : scale_r;
+  assign scale = delayed_beat.tag.cw_first ? i_fe_desc.scale : scale_r;
 
   always_ff @(posedge i_clk) begin
-    if (delayed_valid && delayed_beat.cw_first) scale_r <= i_fe_desc.scale;
+    if (delayed_valid && delayed_beat.tag.cw_first) scale_r <= i_fe_desc.scale;
   end
 
   // stage 1
@@ -252,10 +240,7 @@ module apz_pstat
       product1_r <= product;
       lane_fired1_r <= lane_fired;
       erasures1_r <= delayed_beat.erasures;
-      beat1_r <= delayed_beat.beat;
-      sym_last1_r <= delayed_beat.sym_last;
-      cw_first1_r <= delayed_beat.cw_first;
-      cw_last1_r <= delayed_beat.cw_last;
+      tag1_r <= delayed_beat.tag;
     end
   end
 
@@ -274,10 +259,7 @@ module apz_pstat
     if (valid1_r) begin
       key2_r <= key;
       erasures2_r <= erasures1_r;
-      beat2_r <= beat1_r;
-      sym_last2_r <= sym_last1_r;
-      cw_first2_r <= cw_first1_r;
-      cw_last2_r <= cw_last1_r;
+      tag2_r <= tag1_r;
     end
   end
 
@@ -305,10 +287,7 @@ module apz_pstat
       sel3_r <= sel;
       fired3_r <= fired;
       erasures3_r <= erasures2_r;
-      beat3_r <= beat2_r;
-      sym_last3_r <= sym_last2_r;
-      cw_first3_r <= cw_first2_r;
-      cw_last3_r <= cw_last2_r;
+      tag3_r <= tag2_r;
     end
   end
 
@@ -319,7 +298,7 @@ module apz_pstat
       for (int lane = 0; lane < LANES; lane++) begin
         if (sel3_r[r][lane]) begin
           beat_list[r].key  = beat_list[r].key | key3_r[lane];
-          beat_list[r].slot = beat_list[r].slot | {beat3_r, LANE_W'(lane)};
+          beat_list[r].slot = beat_list[r].slot | {tag3_r.beat, LANE_W'(lane)};
         end
       end
     end
@@ -331,32 +310,25 @@ module apz_pstat
       fired4_r <= fired3_r;
       for (int a = 0; a < N_APERTURE_MAX; a++) begin
         span4_r[a].valid <= erasures3_r[a].any;
-        span4_r[a].first <= erasures3_r[a].any ? {beat3_r, erasures3_r[a].first} : '0;
-        span4_r[a].last  <= erasures3_r[a].any ? {beat3_r, erasures3_r[a].last} : '0;
-        first_lane4_r[a] <= erasures3_r[a].first_lane;
+        span4_r[a].first <= erasures3_r[a].any ? {tag3_r.beat, erasures3_r[a].first} : '0;
+        span4_r[a].last  <= erasures3_r[a].any ? {tag3_r.beat, erasures3_r[a].last} : '0;
         last_lane4_r[a]  <= erasures3_r[a].last_lane;
       end
-      beat4_r <= beat3_r;
-      sym_last4_r <= sym_last3_r;
-      cw_first4_r <= cw_first3_r;
-      cw_last4_r <= cw_last3_r;
+      tag4_r <= tag3_r;
     end
   end
 
   // stage 5: merge into the running symbol
-  assign sym_first = (beat4_r == '0);
+  assign sym_first = (tag4_r.beat == '0);
 
   always_comb begin
     logic [NZ_CNT_W:0] nz_sum;
     list_nxt = merge_lists(sym_first ? '0 : list_r, list4_r);
 
     for (int a = 0; a < N_APERTURE_MAX; a++) begin
-      if (sym_first) begin
-        span_nxt[a] = span4_r[a];
-        head_erased_nxt[a] = first_lane4_r[a];
-      end else begin
+      if (sym_first) span_nxt[a] = span4_r[a];
+      else begin
         span_nxt[a] = span_r[a];
-        head_erased_nxt[a] = head_erased_r[a];
         if (span4_r[a].valid) begin
           if (!span_r[a].valid) span_nxt[a].first = span4_r[a].first;
           span_nxt[a].valid = 1'b1;
@@ -365,7 +337,7 @@ module apz_pstat
       end
 
       // a span from the first slot to the last is dropped
-      if (head_erased_nxt[a] && last_lane4_r[a]) span_out[a] = '0;
+      if (span_nxt[a].valid && (span_nxt[a].first == '0) && last_lane4_r[a]) span_out[a] = '0;
       else span_out[a] = span_nxt[a];
     end
 
@@ -375,26 +347,25 @@ module apz_pstat
     nz_nxt = NZ_CNT_W'(nz_sum);
     overflow = (nz_nxt > NZ_CNT_W'(NZ_MAX));
 
-    ovf_cw_nxt = cw_first4_r ? '0 : ovf_cw_r;
-    if (sym_last4_r && overflow) ovf_cw_nxt = ovf_cw_nxt + 1'b1;
+    ovf_cw_nxt = tag4_r.cw_first ? '0 : ovf_cw_r;
+    if (tag4_r.sym_last && overflow) ovf_cw_nxt = ovf_cw_nxt + 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
     if (valid4_r) begin
       list_r <= list_nxt;
       span_r <= span_nxt;
-      head_erased_r <= head_erased_nxt;
       nz_r <= nz_nxt;
       ovf_cw_r <= ovf_cw_nxt;
     end
-    if (valid4_r && sym_last4_r) begin
+    if (valid4_r && tag4_r.sym_last) begin
       for (int n = 0; n < NZ_MAX; n++) begin
         sym_r.pairs[n].slot   <= list_nxt[n].slot;
         sym_r.pairs[n].metric <= list_nxt[n].key[CH_W-1:0];
       end
       sym_r.spans <= span_out;
       sym_r.overflow <= overflow;
-      sym_cw_last_r <= cw_last4_r;
+      sym_cw_last_r <= tag4_r.cw_last;
       sym_ovf_r <= ovf_cw_nxt;
     end
   end
@@ -418,7 +389,7 @@ module apz_pstat
       valid2_r <= valid1_r;
       valid3_r <= valid2_r;
       valid4_r <= valid3_r;
-      sym_valid_r <= valid4_r && sym_last4_r;
+      sym_valid_r <= valid4_r && tag4_r.sym_last;
       commit_dly_r <= {commit_dly_r[STAGES-2:0], i_fe_commit};
       discard_dly_r <= {discard_dly_r[STAGES-2:0], i_fe_discard};
       lost_dly_r <= {lost_dly_r[STAGES-2:0], i_fe_lost};
@@ -475,7 +446,7 @@ module apz_pstat
   // pair order, the used entries ahead of the unused ones, which are (0, 0)
   for (genvar n = 1; n < NZ_MAX; n++) begin : g_order
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        valid4_r && sym_last4_r |-> (list_nxt[n].key < list_nxt[n-1].key) ||
+        valid4_r && tag4_r.sym_last |-> (list_nxt[n].key < list_nxt[n-1].key) ||
         ((list_nxt[n].key == list_nxt[n-1].key) &&
          (!list_nxt[n].key[KEY_W-1] || (list_nxt[n].slot > list_nxt[n-1].slot))))
     else $error("apz_pstat: pairs out of order");
@@ -483,7 +454,7 @@ module apz_pstat
 
   for (genvar n = 0; n < NZ_MAX; n++) begin : g_unused
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        valid4_r && sym_last4_r && !list_nxt[n].key[KEY_W-1] |-> list_nxt[n] == '0)
+        valid4_r && tag4_r.sym_last && !list_nxt[n].key[KEY_W-1] |-> list_nxt[n] == '0)
     else $error("apz_pstat: unused pair not cleared");
   end
 
@@ -497,8 +468,8 @@ module apz_pstat
     else $error("apz_pstat: span dropped without clearing its slots");
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        valid4_r && sym_last4_r && span_out[a].valid |->
-        span_out[a].first != '0 || span_out[a].last != {beat4_r, LANE_W'(LANES - 1)})
+        valid4_r && tag4_r.sym_last && span_out[a].valid |->
+        span_out[a].first != '0 || span_out[a].last != {tag4_r.beat, LANE_W'(LANES - 1)})
     else $error("apz_pstat: span over the whole symbol kept");
   end
 `endif
