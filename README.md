@@ -57,7 +57,9 @@ did not find the cover points of the cover module once that module had a
 parameter, and two exclusions named package lines that had moved. With both
 fixed, `make coverage` on the data of that run passed: 98.1% of lines (1,909
 of 1,945), 95.9% of branch arms (1,509 of 1,574) and all 45 cover points. A
-whole `.ci/run` after that fix has not been made.
+whole `.ci/run` after that fix has not been made. The compressor's stage registers were then
+regrouped, with no change of behaviour, and that change was checked by
+`make lint`, the 13 front-end tests and five top-level tests only.
 
 ## Features
 
