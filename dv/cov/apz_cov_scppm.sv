@@ -316,8 +316,8 @@ module apz_cov_scppm
   localparam int unsigned ALTERNATE_W = $clog2(ALTERNATE_CYCLES + 1);
   localparam int unsigned LOCK_FRAMES = 3;
   localparam int unsigned SINCE_W = 17;
-  // every aperture at this scale or below is the weak case, which the model fails on each
-  // aperture alone at the background of the aperture tests
+  // the weakest signals of the aperture tests (Ks/Kb of 1,200 and below), at which the model fails
+  // every codeword of the gain test on each aperture alone
   localparam logic [SCALE_W-1:0] WEAK_SCALE = SCALE_W'(57);
 
   ap_mask_t valid_all;
@@ -360,8 +360,8 @@ module apz_cov_scppm
   end
 
   // last decoded record
-  logic                             prev_decoded_r;
-  mode_e                            prev_mode_r;
+  logic                        prev_decoded_r;
+  mode_e                       prev_mode_r;
   scale_t [N_APERTURE_MAX-1:0] prev_scale_r;
   erase_t [N_APERTURE_MAX-1:0] prev_erase_r;
 

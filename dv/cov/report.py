@@ -84,6 +84,9 @@ def main():
     parser.add_argument("--branch-target", type=float, required=True)
     parser.add_argument("--points", required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--only", default="",
+                        help="count only the cover points whose names start with this prefix, "
+                             "without the line and branch figures")
     args = parser.parse_args()
 
     # every simulated test must have left its data
@@ -95,6 +98,11 @@ def main():
             missing.append(test)
     if missing:
         fail(f"no coverage data from {' '.join(missing)}")
+    # a check of some points counts the runs of its own tests only
+    if args.only:
+        files = [f for f in files if any(os.path.basename(f) == f"{test}.dat" or
+                                         os.path.basename(f).startswith(f"{test}.")
+                                         for test in args.tests.split())]
 
     os.makedirs(args.out, exist_ok=True)
     merged = os.path.join(args.out, "merged.dat")
@@ -118,9 +126,10 @@ def main():
         file_name, line, column, kind, comment, span = key[:6]
         # a parameterized module's page carries its parameter values after two underscores
         if kind == "user" and re.fullmatch(rf"v_user/{COVER_MODULE}(__\w+)?", key[6]):
-            cover_points[key[7]] = cover_points.get(key[7], 0) + count
+            if key[7].startswith(args.only):
+                cover_points[key[7]] = cover_points.get(key[7], 0) + count
             continue
-        if not file_name.startswith("rtl/"):
+        if args.only or not file_name.startswith("rtl/"):
             continue
         if kind == "line":
             for number in span_lines(span):
@@ -140,7 +149,7 @@ def main():
             arms[arm] = arms.get(arm, 0) + count
 
     for rule in rules:
-        if not rule["used"]:
+        if not rule["used"] and not args.only:
             problems.append(f"{rule['where']}: exclusion of {rule['file']}:{rule['first']} matches no point")
 
     per_file = collections.defaultdict(lambda: [0, 0, 0, 0])
@@ -154,10 +163,10 @@ def main():
     lines_hit = sum(v[1] for v in per_file.values())
     arms_total = sum(v[2] for v in per_file.values())
     arms_hit = sum(v[3] for v in per_file.values())
-    if not lines_total or not arms_total:
+    if not args.only and (not lines_total or not arms_total):
         fail("no line or branch points of rtl/ in the data")
-    line_pct = 100.0 * lines_hit / lines_total
-    branch_pct = 100.0 * arms_hit / arms_total
+    line_pct = 100.0 * lines_hit / lines_total if lines_total else 0.0
+    branch_pct = 100.0 * arms_hit / arms_total if arms_total else 0.0
 
     report = []
     report.append(f"data files: {len(files)}")
@@ -183,6 +192,7 @@ def main():
     # every cover property of the plan must appear in the data
     with open(args.points) as handle:
         declared = set(re.findall(r"^\s*(cp_\w+)\s*:", handle.read(), re.M))
+    declared = {name for name in declared if name.startswith(args.only)}
     if not declared:
         problems.append(f"{args.points}: no cover properties found")
     absent = sorted(declared - set(cover_points))
@@ -196,9 +206,10 @@ def main():
     for (file_name, line, column, comment, span) in sorted(k for k, c in arms.items() if not c):
         report.append(f"  {file_name}:{line} {comment}")
     report.append("")
-    report.append(f"exclusions: {len(rules)}")
-    report.append(f"line coverage: {lines_hit}/{lines_total} = {line_pct:.1f}% (target {args.line_target:g}%)")
-    report.append(f"branch coverage: {arms_hit}/{arms_total} = {branch_pct:.1f}% (target {args.branch_target:g}%)")
+    if not args.only:
+        report.append(f"exclusions: {len(rules)}")
+        report.append(f"line coverage: {lines_hit}/{lines_total} = {line_pct:.1f}% (target {args.line_target:g}%)")
+        report.append(f"branch coverage: {arms_hit}/{arms_total} = {branch_pct:.1f}% (target {args.branch_target:g}%)")
     with open(os.path.join(args.out, "report.txt"), "w") as handle:
         handle.write("\n".join(report) + "\n")
 
@@ -210,6 +221,8 @@ def main():
     for text in problems:
         print(f"coverage FAIL: {text}")
     status = 1 if problems else 0
+    if args.only:
+        sys.exit(status)
     if line_pct < args.line_target:
         print(f"coverage FAIL: line coverage {line_pct:.1f}% below {args.line_target:g}%")
         status = 1

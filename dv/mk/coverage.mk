@@ -32,3 +32,14 @@ coverage:
 		--tests "$(filter-out $(COV_NO_SIM) $(KNOWN_FAIL),$(TESTS))" --exclusions $(COV_EXCLUSIONS) \
 		--line-target $(COV_LINE_TARGET) --branch-target $(COV_BRANCH_TARGET) \
 		--points dv/cov/apz_cov_scppm.sv --out $(COV_DIR))
+
+# the aperture cover points over the runs of the aperture tests alone, once those have run; it
+# fails on an aperture point that they did not hit, as the whole-suite target does
+COV_AP_TESTS = $(filter-out $(KNOWN_FAIL),$(filter test-top-ap-%,$(TESTS)))
+
+.PHONY: coverage-ap
+coverage-ap:
+	@test "$(COVERAGE)" = 1 || { echo "coverage-ap: the builds were made with COVERAGE=$(COVERAGE)"; exit 1; }
+	@$(call TIMED,mkdir -p $(COV_DIR)/ap && python3 dv/cov/report.py --data $(COV_DAT_DIR) \
+		--tests "$(COV_AP_TESTS)" --exclusions $(COV_EXCLUSIONS) --line-target 0 --branch-target 0 \
+		--points dv/cov/apz_cov_scppm.sv --only cp_ap --out $(COV_DIR)/ap)
