@@ -2574,6 +2574,71 @@ the watchdog or by a double-bit error.
      - a soft reset request while the DMA is halted
    * - ``cp_lost_to_reset``
      - the lost-to-reset records after a soft reset
+   * - ``cp_ap0_number_wrap``
+     - a beat of aperture 0 whose number wraps from 0xFFFF to 0
+   * - ``cp_ap_upper_beat``
+     - a beat taken on aperture 1, 2 or 3
+   * - ``cp_ap_unequal_signal_good``
+     - a good decoded record with four apertures enabled, none absent, and four different SCALE values
+   * - ``cp_ap_unaligned_delays``
+     - a combined beat of four present apertures whose delays all differ, one of them not a multiple of 16 slots
+   * - ``cp_ap_independent_gaps``
+     - exactly two of four enabled apertures offering a beat
+   * - ``cp_ap_arrival_skew``
+     - the timebase of the combiner set while an enabled aperture has not yet delivered a beat
+   * - ``cp_ap_weak_good``
+     - a good decoded four-aperture record with every SCALE at or below 57 (signal to background of 1,200 or less), the scales at which the model fails every codeword of ``test-top-ap-gain`` on each aperture alone
+   * - ``cp_ap_two_aperture_good``
+     - a good decoded record of the two-aperture build with both apertures present
+   * - ``cp_ap_absent_run_in_lock``
+     - 32 absent beats in a row on one aperture while locked
+   * - ``cp_ap_absent_return``
+     - an aperture present in the combined beat after one in which it was absent
+   * - ``cp_ap_record_absent``
+     - a decoded record with a nonzero ABSENT field
+   * - ``cp_ap_silent_from_restart``
+     - an enabled aperture absent that has sent nothing since the restart
+   * - ``cp_ap_alternate_cycles``
+     - apertures 0 and 1 valid on alternate cycles for 16 cycles
+   * - ``cp_ap_alternate_from_restart``
+     - the first combined beat after a restart while apertures 0 and 1 alternate
+   * - ``cp_ap_number_ahead``, ``cp_ap_number_behind``
+     - a beat number more than one past the aperture's last, and one at or before it
+   * - ``cp_ap_late_beat``
+     - a late beat discarded by the combiner
+   * - ``cp_ap_upper_number_wrap``
+     - a beat number of aperture 1, 2 or 3 wrapping from 0xFFFF to 0
+   * - ``cp_ap_combined_wrap``
+     - a combined beat number wrapping
+   * - ``cp_ap_burst_one``
+     - 16 combined beats in a row with one present aperture wholly erased and another not
+   * - ``cp_ap_burst_every``
+     - 16 combined beats in a row with all four apertures present and wholly erased
+   * - ``cp_ap_erased_after_count``
+     - an erased slot directly after a slot with a count on the same aperture (dead time)
+   * - ``cp_ap_two_erasure_runs``
+     - two separate erasure runs of one aperture in one symbol, at the compressor's input
+   * - ``cp_ap_job_change_good``
+     - a good decoded record whose M and every SCALE and ERASE differ from the last decoded record
+   * - ``cp_ap_restart_in_lock``, ``cp_ap_soft_reset_in_lock``
+     - an ``AP_CTRL`` restart, and a soft reset request, while locked
+   * - ``cp_ap_access_after_restart``
+     - an APB transfer in the first cycle after the ``AP_CTRL`` write
+   * - ``cp_ap_valid_in_reset``
+     - an enabled aperture offering a beat during the soft datapath reset
+   * - ``cp_ap_ctrl_after_soft_reset``
+     - an ``AP_CTRL`` write in its access phase in the first cycle after the soft datapath reset
+   * - ``cp_ap_lock_after_restart``, ``cp_ap_lock_after_soft_reset``
+     - LOCK within three frame periods of combined beats after a restart in lock, and after a soft reset (the bound counts from the restart, so it allows the first whole marker one frame)
+   * - ``cp_ap_lock_upper_alone``
+     - LOCK with exactly one aperture enabled, not aperture 0
+
+The aperture points (``cp_ap*``) can also be checked over the aperture tests
+alone: ``make coverage-ap``, after those tests have run, counts only these
+points over those tests' own data and fails on any point they did not hit.
+Several of them (unequal signal, unaligned delays, independent gaps, arrival
+skew and beats on the upper apertures) are hit by almost every aperture test,
+so they tell the cases apart poorly, and none is split by aperture.
 
 Coverage results
 ================
