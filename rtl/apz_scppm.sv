@@ -458,8 +458,10 @@ module apz_scppm
   end
 
   // the settings of apertures beyond the build stay 0
-  logic unused_settings;
-  assign unused_settings = ^{ap_enable, ap_delay};
+  for (genvar a = N_APERTURE; a < N_APERTURE_MAX; a++) begin : g_unused_settings
+    logic unused_settings;
+    assign unused_settings = ^{ap_enable[a], ap_delay[a]};
+  end
 
   // ingest and sync
   apz_ingest u_ingest (
