@@ -269,16 +269,24 @@ and the register block were laid out from a tree that differs from the
 present one in units they do not contain and in the renames below.
 
 The iteration controller was laid out from its text before a rewrite for
-readability, which defines each abort and watchdog event once. An eqy proof
-of the two texts (``read_slang`` of ``rtl/apz_iterctl.f``, SAT strategy of
-depth 5, with the decision buffers as a black box of the same text on both
-sides) found them equivalent. The register renames and the types moved into
-the package give equal Yosys cell counts, cell by cell, in every unit they
-touch, and eqy also proved those changes equivalent in the address
-generator and the DMA.
+readability, which defines each abort and watchdog event once. That text is
+proved equivalent to the present one by eqy with the SymbiYosys strategy
+(``dv/formal/iterctl_layout.eqy``, row below): both read with ``-D
+SYNTHESIS`` and the present package, so the descriptor carries the
+per-aperture fields on both sides, and the decision buffers a black box of the
+same text. The four stop terms of the present text (``stopping``,
+``ded_now``, ``abort_now``, ``wdog_now``) are amended into the partitions that
+read them, because the earlier text sets a stop only for a live codeword not
+yet done and the present one leaves that condition to these terms, which a
+cut at them loses. The controller as laid out had the descriptor of one
+aperture, and the present controller with its wider descriptor has not been
+laid out. The register renames and the types moved into the package give
+equal Yosys cell counts, cell by cell, in every unit they touch, and eqy also
+proved those changes equivalent in the address generator and the DMA, with
+the SAT strategy described below.
 
 Three later cleanups were proved equivalent to the text before them with
-eqy. Both sides were read by ``read_slang`` and prepared with ``prep`` and
+eqy, and the controller as laid out to the present text. Both sides were read by ``read_slang`` and prepared with ``prep`` and
 ``memory_map``, and every partition was proved with the SymbiYosys strategy
 (``smtbmc`` with Yices in prove mode, k-induction of depth 5):
 
@@ -288,6 +296,7 @@ change                      design as read                                partit
 one DMA response pair       ``apz_dma_resp`` with ``-D SYNTHESIS``        128         equivalent
 DMA error event             ``apz_dma`` flattened, with ``-D SYNTHESIS``  1,844       equivalent
 controller history rename   ``apz_iterctl`` with ``-U SYNTHESIS``         317         equivalent
+controller as laid out      ``apz_iterctl`` with ``-D SYNTHESIS``         377         equivalent
 ==========================  ============================================  ==========  ==========
 
 The controller was read with its assertions, because the renamed register
@@ -298,15 +307,17 @@ partitions that read the live response pair of the DMA take in its logic
 through the relation between the pairs, which a cut at the live pair loses.
 Each proof was also run against a faulted copy and failed there: the
 registered datapath reset tied high, the event taken from the datapath pair,
-and one bit of the history register inverted.
+one bit of the history register inverted, and the controller's watchdog
+counter cleared by a take that binds no slot (2 of 377 partitions fail).
 
 The SAT strategy of the earlier proofs was not used. With Yosys 0.69 it
 proves every partition that contains a register, because the undefined
 initial state that it sets contradicts the defined values it requires of the
 register's arbitrary initial value, and it found a register of a signal
-equivalent to a register of its inverse. The earlier proofs above therefore
-hold for their combinational partitions only, and they have not been run
-again with the SymbiYosys strategy.
+equivalent to a register of its inverse. The rename proofs of the address
+generator and the DMA above therefore hold for their combinational
+partitions only, and they have not been run again with the SymbiYosys
+strategy.
 
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
 of the tree, with ``SYN_CORES=8`` for the address generator and the lane group and join of
