@@ -48,7 +48,7 @@ TESTS :=
 SWEEP_TESTS :=
 KNOWN_FAIL :=
 LINT_TOPS :=
-MUTANT_UNITS := dma encoder regs jobmgr ileave iterctl outer inner ingest pstat chstore
+MUTANT_UNITS := dma encoder regs jobmgr ileave iterctl outer inner ingest pstat chstore combine
 
 # result file of a test; a testbench shared by several tests is made once as their prerequisite
 RESULT = $(addprefix $(BUILD)/logs/,$(addsuffix .result,$(1)))

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import concurrent.futures
+import hashlib
 import os
 import re
 import shutil
@@ -27,10 +28,22 @@ SKIP = re.compile(r"^\s*(//|`|assert|cover|assume|else \$|\$error|import|module|
                   r"default:|always|initial|genvar|for\s*\(|\.|property)")
 
 
-def candidate_lines(files):
+def changed_lines(path, since):
+    """numbers of the lines of path added or changed since the revision, every line of a new file"""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], capture_output=True,
+                          text=True, check=True).stdout
+    numbers = set()
+    for start, length in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first = int(start)
+        numbers.update(range(first, first + (1 if length == "" else int(length))))
+    return numbers
+
+
+def candidate_lines(files, since=None):
     out = []
     for path in files:
         in_assert = False
+        changed = changed_lines(path, since) if since else None
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 if text.startswith("`ifndef SYNTHESIS"):
@@ -39,18 +52,34 @@ def candidate_lines(files):
                     in_assert = False
                 if in_assert or SKIP.match(text) or not text.strip():
                     continue
+                if changed is not None and number not in changed:
+                    continue
                 code = text.split("//")[0]
                 if any(re.search(op, code) for op, _ in OPERATORS):
                     out.append((path, number, text.rstrip("\n")))
     return out
 
 
+# a seeded draw gives each shuf call its own random source, taken from the seed, the unit and the
+# call's position, so that the same seed and tree repeat the draw
+SEED = {"value": None, "calls": 0}
+
+
 def shuf(items, count):
     if not items:
         return []
     data = "\n".join(str(i) for i in range(len(items))) + "\n"
-    picked = subprocess.run(["shuf", "-n", str(count)], input=data, capture_output=True,
-                            text=True, check=True).stdout.split()
+    command = ["shuf", "-n", str(count)]
+    if SEED["value"] is not None:
+        SEED["calls"] += 1
+        source = os.path.join("build", "mutants", "random_source")
+        os.makedirs(os.path.dirname(source), exist_ok=True)
+        with open(source, "wb") as handle:
+            key = f"{SEED['value']}:{SEED['calls']}".encode()
+            handle.write(hashlib.shake_256(key).digest(1 << 20))
+        command.append("--random-source=" + source)
+    picked = subprocess.run(command, input=data, capture_output=True, text=True,
+                            check=True).stdout.split()
     return [items[int(i)] for i in picked]
 
 
@@ -79,8 +108,8 @@ def mutate(text):
     return None
 
 
-def draw(unit, count, test, files):
-    lines = candidate_lines(files)
+def draw(unit, count, test, files, since=None):
+    lines = candidate_lines(files, since)
     control = [line for line in lines if CONTROL.search(line[2].split("//")[0])]
     data = [line for line in lines if line not in control]
     half = count // 2
@@ -210,13 +239,13 @@ def prove(ident, top, files, path, number, old, new):
     return proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout
 
 
-def run(units, jobs):
+def run(units, jobs, only=None):
     rows = []
     with open(TABLE) as handle:
         next(handle)
         for row in handle:
             fields = row.rstrip("\n").split("\t")
-            if fields[1] in units:
+            if fields[1] in units and (not only or fields[0] in only):
                 rows.append(fields)
     sources = source_files()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -262,6 +291,17 @@ def run(units, jobs):
 
 if __name__ == "__main__":
     if sys.argv[1] == "draw":
-        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5:])
+        # draw [--seed N] [--since REV] unit count test files...; --since keeps the lines added
+        # or changed since that revision
+        args = sys.argv[2:]
+        options = {}
+        while args and args[0] in ("--seed", "--since"):
+            options[args[0]] = args[1]
+            args = args[2:]
+        if "--seed" in options:
+            SEED["value"] = f"{options['--seed']}:{args[0]}"
+        draw(args[0], int(args[1]), args[2], args[3:], options.get("--since"))
     elif sys.argv[1] == "run":
-        sys.exit(run(sys.argv[2].split(), int(os.environ.get("JOBS", "4"))))
+        # MUTANT_IDS, when set, runs those rows of the units alone
+        sys.exit(run(sys.argv[2].split(), int(os.environ.get("JOBS", "4")),
+                     os.environ.get("MUTANT_IDS", "").split()))
