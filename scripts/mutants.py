@@ -172,6 +172,13 @@ def run_mutant(fields, sources):
     proc = subprocess.run(["timeout", "1800", "make", "--no-print-directory", "-C", work] +
                           test.split() + ["BUILD=build"], capture_output=True, text=True)
     output = proc.stdout + proc.stderr
+    # some test targets keep each run's output in a log of its own in the copy's build folder
+    for root, dirs, files in os.walk(os.path.join(work, "build")):
+        dirs[:] = [name for name in dirs if name != "ccache"]
+        for name in sorted(files):
+            if name.endswith(".log"):
+                with open(os.path.join(root, name), errors="replace") as handle:
+                    output += handle.read()
     # the log stays beside the copy, and a killed mutant's copy and build are removed for space
     with open(work + ".log", "w") as handle:
         handle.write(output)
