@@ -12,6 +12,9 @@ TABLE = "dv/mutants/mutants.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
 # survivors proved equivalent: id, top module, its source files
 EQUIVALENT = "dv/mutants/equivalent.tsv"
+# survivors proved equivalent from reset by a symbiyosys miter: id, job in dv/formal, and a control
+# fault on the same file, old and new text, that the miter must show to differ
+MITER = "dv/mutants/miter.tsv"
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\n"
 
 # operator list, tried in order of the shuf draw; each rewrites the first match on the line
@@ -246,6 +249,49 @@ def prove(ident, top, files, path, number, old, new):
     return proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout
 
 
+def write_mutant(source, copy, number, old, new):
+    """the mutated file, its module renamed with a _mutant suffix to sit beside the original"""
+    if not apply_fault(source, copy, number, old, new):
+        return False
+    with open(copy) as handle:
+        text = handle.read()
+    text, count = re.subn(r"^module (\w+)", r"module \1_mutant", text, count=1, flags=re.MULTILINE)
+    with open(copy, "w") as handle:
+        handle.write(text)
+    return count == 1
+
+
+def run_miter(work, job, task, path, number, old, new):
+    """the sby result of one task of the miter job on the fault, or None when it cannot be set up"""
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree("rtl", os.path.join(work, "rtl"))
+    shutil.copytree(os.path.join("dv", "formal"), os.path.join(work, "dv", "formal"))
+    name = os.path.splitext(os.path.basename(path))[0] + "_mutant.sv"
+    if not write_mutant(path, os.path.join(work, "dv", "formal", name), number, old, new):
+        return None
+    proc = subprocess.run(["timeout", "1800", "sby", "-f", job + ".sby", task],
+                          cwd=os.path.join(work, "dv", "formal"), capture_output=True, text=True)
+    with open(work + ".log", "w") as handle:
+        handle.write(proc.stdout + proc.stderr)
+    done = re.findall(r"\] DONE \(([A-Z]+)", proc.stdout)
+    return done[-1] if done else None
+
+
+def prove_miter(ident, job, path, number, old, new, control_old, control_new):
+    """k-induction proof of the row, trusted only when the control fault fails the same miter"""
+    base = os.path.join("build", "mutants", "miter_" + ident)
+    with open(path) as handle:
+        lines = [line.strip() for line in handle]
+    if lines.count(control_old) != 1:
+        return False
+    control = run_miter(base + "_control", job, "outputs", path, lines.index(control_old) + 1,
+                        control_old, control_new)
+    if control != "FAIL":
+        print(f"mutants: miter of {ident} misses its control fault ({control or 'no result'})")
+        return False
+    return run_miter(base, job, "prove", path, number, old, new) == "PASS"
+
+
 def run(units, jobs, only=None):
     rows = []
     with open(TABLE) as handle:
@@ -273,25 +319,38 @@ def run(units, jobs, only=None):
                 if row[0].isdigit():
                     ident, top, files = row.rstrip("\n").split("\t")
                     equivalent[ident] = (top, files.split())
+    miter = {}
+    if os.path.exists(MITER):
+        with open(MITER) as handle:
+            for row in handle:
+                if row[0].isdigit():
+                    ident, job, control_old, control_new = row.rstrip("\n").split("\t")
+                    miter[ident] = (job, control_old, control_new)
     failed = 0
     for index, fields in enumerate(rows):
         if results[index] == "SURVIVED" and fields[0] in equivalent:
             top, files = equivalent[fields[0]]
             if prove(fields[0], top, files, fields[2], fields[3], fields[5], fields[6]):
                 results[index] = "equivalent (eqy)"
+        if results[index] == "SURVIVED" and fields[0] in miter:
+            job, control_old, control_new = miter[fields[0]]
+            if prove_miter(fields[0], job, fields[2], fields[3], fields[5], fields[6], control_old,
+                           control_new):
+                results[index] = "equivalent (miter)"
     # the table allows at most two waivers
     if len(waived) > 2:
         print(f"mutants: {len(waived)} waivers, at most 2 allowed")
         failed += 1
     for fields, status, took in zip(rows, results, seconds):
-        if status not in ("killed", "equivalent (eqy)"):
+        if status not in ("killed", "equivalent (eqy)", "equivalent (miter)"):
             if fields[0] in waived:
                 status = "waived: " + waived[fields[0]]
             else:
                 failed += 1
         print(f"{fields[0]:>3} {fields[1]:<10} {fields[2]}:{fields[3]} {status} ({took} s)")
     print(f"mutants: {results.count('killed')} killed, "
-          f"{results.count('equivalent (eqy)')} proved equivalent, {failed} neither")
+          f"{results.count('equivalent (eqy)') + results.count('equivalent (miter)')} proved "
+          f"equivalent, {failed} neither")
     print(f"{len(rows) - failed} passed, {failed} failed")
     return 0 if rows and failed == 0 else 1
 
