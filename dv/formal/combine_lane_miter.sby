@@ -1,5 +1,5 @@
 # the proof runs at a window of four beats, because the induction at the 64-beat window was still
-# open after twenty minutes
+# undecided after ten minutes
 
 [tasks]
 prove
