@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import concurrent.futures
+import hashlib
 import os
 import re
 import shutil
@@ -11,6 +12,9 @@ TABLE = "dv/mutants/mutants.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
 # survivors proved equivalent: id, top module, its source files
 EQUIVALENT = "dv/mutants/equivalent.tsv"
+# survivors proved equivalent from reset by a symbiyosys miter: id, job in dv/formal, and a control
+# fault on the same file, old and new text, that the miter must show to differ
+MITER = "dv/mutants/miter.tsv"
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\n"
 
 # operator list, tried in order of the shuf draw; each rewrites the first match on the line
@@ -27,10 +31,22 @@ SKIP = re.compile(r"^\s*(//|`|assert|cover|assume|else \$|\$error|import|module|
                   r"default:|always|initial|genvar|for\s*\(|\.|property)")
 
 
-def candidate_lines(files):
+def changed_lines(path, since):
+    """numbers of the lines of path added or changed since the revision, every line of a new file"""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], capture_output=True,
+                          text=True, check=True).stdout
+    numbers = set()
+    for start, length in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first = int(start)
+        numbers.update(range(first, first + (1 if length == "" else int(length))))
+    return numbers
+
+
+def candidate_lines(files, since=None):
     out = []
     for path in files:
         in_assert = False
+        changed = changed_lines(path, since) if since else None
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 if text.startswith("`ifndef SYNTHESIS"):
@@ -39,18 +55,34 @@ def candidate_lines(files):
                     in_assert = False
                 if in_assert or SKIP.match(text) or not text.strip():
                     continue
+                if changed is not None and number not in changed:
+                    continue
                 code = text.split("//")[0]
                 if any(re.search(op, code) for op, _ in OPERATORS):
                     out.append((path, number, text.rstrip("\n")))
     return out
 
 
+# a seeded draw gives each shuf call its own random source, taken from the seed, the unit and the
+# call's position, so that the same seed and tree repeat the draw
+SEED = {"value": None, "calls": 0}
+
+
 def shuf(items, count):
     if not items:
         return []
     data = "\n".join(str(i) for i in range(len(items))) + "\n"
-    picked = subprocess.run(["shuf", "-n", str(count)], input=data, capture_output=True,
-                            text=True, check=True).stdout.split()
+    command = ["shuf", "-n", str(count)]
+    if SEED["value"] is not None:
+        SEED["calls"] += 1
+        source = os.path.join("build", "mutants", "random_source")
+        os.makedirs(os.path.dirname(source), exist_ok=True)
+        with open(source, "wb") as handle:
+            key = f"{SEED['value']}:{SEED['calls']}".encode()
+            handle.write(hashlib.shake_256(key).digest(1 << 20))
+        command.append("--random-source=" + source)
+    picked = subprocess.run(command, input=data, capture_output=True, text=True,
+                            check=True).stdout.split()
     return [items[int(i)] for i in picked]
 
 
@@ -79,8 +111,8 @@ def mutate(text):
     return None
 
 
-def draw(unit, count, test, files):
-    lines = candidate_lines(files)
+def draw(unit, count, test, files, since=None):
+    lines = candidate_lines(files, since)
     control = [line for line in lines if CONTROL.search(line[2].split("//")[0])]
     data = [line for line in lines if line not in control]
     half = count // 2
@@ -143,6 +175,13 @@ def run_mutant(fields, sources):
     proc = subprocess.run(["timeout", "1800", "make", "--no-print-directory", "-C", work] +
                           test.split() + ["BUILD=build"], capture_output=True, text=True)
     output = proc.stdout + proc.stderr
+    # some test targets keep each run's output in a log of its own in the copy's build folder
+    for root, dirs, files in os.walk(os.path.join(work, "build")):
+        dirs[:] = [name for name in dirs if name != "ccache"]
+        for name in sorted(files):
+            if name.endswith(".log"):
+                with open(os.path.join(root, name), errors="replace") as handle:
+                    output += handle.read()
     # the log stays beside the copy, and a killed mutant's copy and build are removed for space
     with open(work + ".log", "w") as handle:
         handle.write(output)
@@ -210,13 +249,56 @@ def prove(ident, top, files, path, number, old, new):
     return proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout
 
 
-def run(units, jobs):
+def write_mutant(source, copy, number, old, new):
+    """the mutated file, its module renamed with a _mutant suffix to sit beside the original"""
+    if not apply_fault(source, copy, number, old, new):
+        return False
+    with open(copy) as handle:
+        text = handle.read()
+    text, count = re.subn(r"^module (\w+)", r"module \1_mutant", text, count=1, flags=re.MULTILINE)
+    with open(copy, "w") as handle:
+        handle.write(text)
+    return count == 1
+
+
+def run_miter(work, job, task, path, number, old, new):
+    """the sby result of one task of the miter job on the fault, or None when it cannot be set up"""
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree("rtl", os.path.join(work, "rtl"))
+    shutil.copytree(os.path.join("dv", "formal"), os.path.join(work, "dv", "formal"))
+    name = os.path.splitext(os.path.basename(path))[0] + "_mutant.sv"
+    if not write_mutant(path, os.path.join(work, "dv", "formal", name), number, old, new):
+        return None
+    proc = subprocess.run(["timeout", "1800", "sby", "-f", job + ".sby", task],
+                          cwd=os.path.join(work, "dv", "formal"), capture_output=True, text=True)
+    with open(work + ".log", "w") as handle:
+        handle.write(proc.stdout + proc.stderr)
+    done = re.findall(r"\] DONE \(([A-Z]+)", proc.stdout)
+    return done[-1] if done else None
+
+
+def prove_miter(ident, job, path, number, old, new, control_old, control_new):
+    """k-induction proof of the row, trusted only when the control fault fails the same miter"""
+    base = os.path.join("build", "mutants", "miter_" + ident)
+    with open(path) as handle:
+        lines = [line.strip() for line in handle]
+    if lines.count(control_old) != 1:
+        return False
+    control = run_miter(base + "_control", job, "outputs", path, lines.index(control_old) + 1,
+                        control_old, control_new)
+    if control != "FAIL":
+        print(f"mutants: miter of {ident} misses its control fault ({control or 'no result'})")
+        return False
+    return run_miter(base, job, "prove", path, number, old, new) == "PASS"
+
+
+def run(units, jobs, only=None):
     rows = []
     with open(TABLE) as handle:
         next(handle)
         for row in handle:
             fields = row.rstrip("\n").split("\t")
-            if fields[1] in units:
+            if fields[1] in units and (not only or fields[0] in only):
                 rows.append(fields)
     sources = source_files()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -237,31 +319,55 @@ def run(units, jobs):
                 if row[0].isdigit():
                     ident, top, files = row.rstrip("\n").split("\t")
                     equivalent[ident] = (top, files.split())
+    miter = {}
+    if os.path.exists(MITER):
+        with open(MITER) as handle:
+            for row in handle:
+                if row[0].isdigit():
+                    ident, job, control_old, control_new = row.rstrip("\n").split("\t")
+                    miter[ident] = (job, control_old, control_new)
     failed = 0
     for index, fields in enumerate(rows):
         if results[index] == "SURVIVED" and fields[0] in equivalent:
             top, files = equivalent[fields[0]]
             if prove(fields[0], top, files, fields[2], fields[3], fields[5], fields[6]):
                 results[index] = "equivalent (eqy)"
+        if results[index] == "SURVIVED" and fields[0] in miter:
+            job, control_old, control_new = miter[fields[0]]
+            if prove_miter(fields[0], job, fields[2], fields[3], fields[5], fields[6], control_old,
+                           control_new):
+                results[index] = "equivalent (miter)"
     # the table allows at most two waivers
     if len(waived) > 2:
         print(f"mutants: {len(waived)} waivers, at most 2 allowed")
         failed += 1
     for fields, status, took in zip(rows, results, seconds):
-        if status not in ("killed", "equivalent (eqy)"):
+        if status not in ("killed", "equivalent (eqy)", "equivalent (miter)"):
             if fields[0] in waived:
                 status = "waived: " + waived[fields[0]]
             else:
                 failed += 1
         print(f"{fields[0]:>3} {fields[1]:<10} {fields[2]}:{fields[3]} {status} ({took} s)")
     print(f"mutants: {results.count('killed')} killed, "
-          f"{results.count('equivalent (eqy)')} proved equivalent, {failed} neither")
+          f"{results.count('equivalent (eqy)') + results.count('equivalent (miter)')} proved "
+          f"equivalent, {failed} neither")
     print(f"{len(rows) - failed} passed, {failed} failed")
     return 0 if rows and failed == 0 else 1
 
 
 if __name__ == "__main__":
     if sys.argv[1] == "draw":
-        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5:])
+        # draw [--seed N] [--since REV] unit count test files...; --since keeps the lines added
+        # or changed since that revision
+        args = sys.argv[2:]
+        options = {}
+        while args and args[0] in ("--seed", "--since"):
+            options[args[0]] = args[1]
+            args = args[2:]
+        if "--seed" in options:
+            SEED["value"] = f"{options['--seed']}:{args[0]}"
+        draw(args[0], int(args[1]), args[2], args[3:], options.get("--since"))
     elif sys.argv[1] == "run":
-        sys.exit(run(sys.argv[2].split(), int(os.environ.get("JOBS", "4"))))
+        # MUTANT_IDS, when set, runs those rows of the units alone
+        sys.exit(run(sys.argv[2].split(), int(os.environ.get("JOBS", "4")),
+                     os.environ.get("MUTANT_IDS", "").split()))
