@@ -2,7 +2,7 @@
 # binary, and one decode in the build of two apertures; a test that fails on the design stays in
 # TESTS and is listed in KNOWN_FAIL as well
 
-TOP_AP_TESTS := skew gain silent jump burst deadtime jobs restart
+TOP_AP_TESTS := skew gain silent jump burst deadtime jobs restart throughput lock-time
 TOP_AP_KNOWN_FAIL :=
 
 # the aperture driver is part of every build of the testbench

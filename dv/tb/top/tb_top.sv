@@ -553,6 +553,8 @@ module tb_top #(
       "ap-deadtime": test_ap_deadtime();
       "ap-jobs": test_ap_jobs();
       "ap-restart": test_ap_restart();
+      "ap-throughput": test_ap_throughput();
+      "ap-lock-time": test_ap_lock_time();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     u_dut.u_ext_check.report();

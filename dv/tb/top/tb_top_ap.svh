@@ -42,6 +42,8 @@
     int         rate;
     layout_t    shape;
     int         start;
+    // leading beats sent as silence, so that clean input starts inside the frame
+    int         skip;
     ap_job_t    job;
     bit         required;
     bit         found;
@@ -58,6 +60,7 @@
       rate = frame_rate;
       shape = layout(mode, rate);
       required = 1'b1;
+      skip = 0;
       found = 1'b0;
       matched_seq = -1;
     endfunction
@@ -180,6 +183,7 @@
     foreach (ap_frames[f]) begin
       if (beat >= ap_frames[f].start && beat < ap_frames[f].start + ap_frames[f].shape.frame_beats)
       begin
+        if (beat - ap_frames[f].start < ap_frames[f].skip) break;
         count = apz_m_rx_count_ap(ap_frames[f].h, a, beat - ap_frames[f].start, slot - 16 * beat);
         erased = apz_m_rx_erased_ap(ap_frames[f].h, a, beat - ap_frames[f].start,
                                     slot - 16 * beat) != 0;
@@ -765,6 +769,41 @@
     ap_free();
   endtask
 
+  function automatic longint ap_total_runs();
+    longint runs;
+    runs = 0;
+    for (int a = 0; a < N_APERTURE; a++) runs += apz_m_comb_absent_runs(ap_comb, a);
+    return runs;
+  endfunction
+
+  // IRQ_STATUS.AP_ABSENT is set exactly when the model has raised an absent run since the last
+  // clear, and o_irq follows it with only AP_ABSENT enabled. A late beat has no interrupt bit.
+  // The read must lie clear of absent runs, which the second model run confirms.
+  task automatic ap_check_absent_irq(inout longint runs_seen, input string what);
+    logic   [31:0] data;
+    longint        runs;
+    ap_run_model();
+    runs = ap_total_runs();
+    reg_read(REG_IRQ_STATUS, data);
+    $display("%s: IRQ_STATUS 0x%08h, %0d absent runs in the model, %0d at the last clear", what,
+             data, runs, runs_seen);
+    check_eq(data[IRQ_AP_ABSENT], runs != runs_seen, $sformatf(
+             "%s: IRQ_STATUS.AP_ABSENT against the model's absent runs since the last clear",
+             what));
+    check_eq(irq, data[IRQ_AP_ABSENT], $sformatf("%s: o_irq against IRQ_STATUS.AP_ABSENT", what));
+    if (data[IRQ_AP_ABSENT]) begin
+      reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_AP_ABSENT));
+      wait_cycles(2);
+      reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_AP_ABSENT), 0, $sformatf(
+                "%s: IRQ_STATUS.AP_ABSENT after its clear", what));
+      check(!irq, $sformatf("%s: o_irq high after AP_ABSENT was cleared", what));
+    end
+    ap_run_model();
+    check_eq(ap_total_runs(), runs, $sformatf("%s: absent run in the model during the check",
+                                              what));
+    runs_seen = runs;
+  endtask
+
   // numbers that jump forward and back on one aperture, and the timeline across the wrap
   task automatic test_ap_jump();
     localparam int FRAMES = 5;
@@ -773,6 +812,11 @@
     int unsigned sync_lost;
     int unsigned good;
     int          jumper;
+    int          period;
+    int          points[5];
+    bit          late_only[5] = '{1'b0, 1'b0, 1'b1, 1'b1, 1'b0};
+    longint      runs_seen;
+    longint      late_seen;
     ap_begin(2_000_000);
     ap_default_delays();
     // the wrap falls inside the second frame
@@ -794,19 +838,44 @@
     ap_jump_at[0].push_back(70 + 3 * frame_beats(MODE_M16) + 1700);
     ap_jump_by[0].push_back(20);
 
+    // interrupt checks at points clear of the jumps: before the first, after the forward jump,
+    // after each jump back, after the short jump forward
+    period = frame_beats(MODE_M16);
+    points = '{70 + period + 400, 70 + period + 800, 70 + period + 1300, 70 + 3 * period + 1000,
+               70 + 3 * period + 2100};
+
     ap_set_sync(MODE_M16, N_APERTURE);
     ap_configure(4'(AP_ALL));
     ap_push_job(job);
+    reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_AP_ABSENT));
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_AP_ABSENT));
     reg_write(REG_CTRL, CTRL_ENABLE);
     ap_gaps(10);
     for (int a = 0; a < N_APERTURE; a++) ap_rewind(a, 0);
     ap_feed_on = 1'b1;
+    runs_seen = 0;
+    late_seen = 0;
+    foreach (points[p]) begin
+      longint late;
+      while (ap_cursor[0] < points[p]) @(posedge clk);
+      ap_check_absent_irq(runs_seen, $sformatf("timeline beat %0d", points[p]));
+      late = 0;
+      for (int a = 0; a < N_APERTURE; a++) late += apz_m_comb_late(ap_comb, a);
+      if (late_only[p])
+        check(late > late_seen, $sformatf("model: no late beat before timeline beat %0d",
+                                          points[p]));
+      late_seen = late;
+    end
     ap_finish_stream(900_000);
+    ap_check_absent_irq(runs_seen, "end of the stream");
+    reg_write(REG_IRQ_ENABLE, 0);
 
     ap_expect_all();
     ap_check_records(sync_lost, good);
     check(apz_m_comb_late(ap_comb, jumper) != 0, "model: no late beat after the jumps back");
     check(apz_m_comb_absent(ap_comb, jumper) != 0, "model: no absent beat after the jump forward");
+    check(apz_m_comb_absent_runs(ap_comb, jumper) != 0,
+          "model: no absent run after the jump forward");
     check(apz_m_comb_case(ap_comb, COMB_WRAP) != 0, "model: numbers never wrapped");
 
     ap_check_counters(1'b0);
@@ -849,6 +918,32 @@
     ap_free();
   endtask
 
+  // codeword symbols in which some aperture has two or more separate runs of erased slots, from
+  // the streams as drawn (M = 16, a symbol a beat)
+  function automatic int ap_split_symbols(input ap_frame frame);
+    int symbols;
+    symbols = 0;
+    for (int k = 0; k < frame.shape.codeword_beats; k++) begin
+      bit split;
+      split = 1'b0;
+      for (int a = 0; a < N_APERTURE; a++) begin
+        int runs;
+        bit previous;
+        runs = 0;
+        previous = 1'b0;
+        for (int lane = 0; lane < LANES; lane++) begin
+          bit erased;
+          erased = apz_m_rx_erased_ap(frame.h, a, frame.shape.marker_beats + k, lane) != 0;
+          if (erased && !previous) runs++;
+          previous = erased;
+        end
+        if (runs >= 2) split = 1'b1;
+      end
+      if (split) symbols++;
+    end
+    return symbols;
+  endfunction
+
   // dead time after every detection, longer in every frame
   task automatic test_ap_deadtime();
     localparam int FRAMES = 4;
@@ -873,9 +968,15 @@
     ap_finish_stream(700_000);
 
     ap_expect_all();
-    foreach (ap_frames[f])
+    foreach (ap_frames[f]) begin
+      int split;
       check_eq(ap_beats_differing(ap_frames[f]), 0, $sformatf(
                "frame %0d: combined lanes differing from the streams sent", f));
+      split = ap_split_symbols(ap_frames[f]);
+      $display("frame %0d, dead time %0d slots: %0d symbols with two runs of erasures in one aperture",
+               f, dead[f], split);
+      check(split != 0, $sformatf("input: frame %0d has no symbol with two runs of erasures", f));
+    end
     ap_check_records(sync_lost, good);
     check(good != 0, "no good codeword with dead time");
     ap_check_counters();
@@ -927,20 +1028,26 @@
     ap_free();
   endtask
 
-  // lock within two frames of the first combined beat after a restart, counted from the first
-  // complete marker whose beats reach the ingest after the restart
-  task automatic ap_lock_after(input longint unsigned restart, input string what);
+  // lock regain after a restart, in combined beats from the first beat of the first complete
+  // marker of the new configuration to the rise of o_irq for IRQ_STATUS.LOCK, at most two frame
+  // periods (performance analysis, Lock time); rises is the count of rises before the restart
+  task automatic ap_lock_after(input longint unsigned restart, input int unsigned rises,
+                               input string what);
     longint unsigned start;
-    int              marker;
+    int              period;
     int              index;
-    logic     [31:0] data;
-    start = cycle;
-    do begin
-      wait_cycles(20);
-      reg_read(REG_STATUS, data);
-    end while (data[1:0] != SYNC_LOCK && cycle - start < 80_000);
-    check_eq(data[1:0], SYNC_LOCK, $sformatf("%s: STATUS.SYNC", what));
+    int              marker;
+    int              reached;
+    int              beats;
+    period = frame_beats(MODE_M16);
+    start  = cycle;
+    while (irq_rises == rises && cycle - start < 80_000) wait_cycles(10);
+    check(irq_rises != rises, $sformatf("%s: no rise of o_irq for LOCK", what));
+    if (irq_rises == rises) return;
     ap_run_model();
+
+    // first combined beat of the new configuration, then the first marker that starts on or
+    // after it
     index = 0;
     while (index < apz_m_comb_outputs(ap_comb) &&
            longint'(apz_m_comb_out_cycle(ap_comb, index)) <= restart + COMBINE_LAT)
@@ -960,19 +1067,26 @@
     check(marker >= 0, $sformatf("%s: no complete marker after the restart", what));
     if (marker < 0) return;
 
-    // a lock seen before the last beat of the second frame reached the ingest is in time; the
-    // status is polled, so the bound allows one poll
-    if (marker + 2 * frame_beats(MODE_M16) - 1 < apz_m_comb_outputs(ap_comb)) begin
-      longint unsigned deadline;
-      deadline = longint'(apz_m_comb_out_cycle(ap_comb, marker + 2 * frame_beats(MODE_M16) - 1)) +
-          LOCK_LATENCY;
-      $display("%s: LOCK seen by cycle %0d, bound %0d", what, cycle, deadline);
-      check(cycle <= deadline + 30, $sformatf(
-            "%s: LOCK later than two frames after the first marker", what));
-    end else begin
-      $display("%s: LOCK seen by cycle %0d, before the second frame ended", what, cycle);
-      pass();
-    end
+    // beats that reached the ingest up to the rise, from the marker's first beat on
+    reached = marker;
+    while (reached < apz_m_comb_outputs(ap_comb) &&
+           longint'(apz_m_comb_out_cycle(ap_comb, reached)) <= irq_rise_cycle)
+      reached++;
+    beats = reached - marker;
+    $display("%s: lock %0d beats (%0.3f frame periods) from the first complete marker, margin %0d beats (%0.3f) to the bound of %0d",
+             what, beats, real'(beats) / period, 2 * period - beats,
+             real'(2 * period - beats) / period, 2 * period);
+    check(beats > 0 && beats <= 2 * period, $sformatf(
+          "%s: lock %0d beats from the first complete marker, outside 1 to %0d", what, beats,
+          2 * period));
+  endtask
+
+  // clears IRQ_STATUS.LOCK ahead of a restart and returns the count of o_irq rises
+  task automatic ap_arm_lock(output int unsigned rises);
+    reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_LOCK));
+    wait_cycles(2);
+    check(!irq, "o_irq high after IRQ_STATUS.LOCK was cleared");
+    rises = irq_rises;
   endtask
 
   // MARKER_BEAT against the placed markers. With aperture a alone and a delay below 16 slots
@@ -1010,6 +1124,7 @@
     int              largest;
     int              smallest;
     int unsigned     restarts;
+    int unsigned     rises;
     ap_begin(4_000_000);
     ap_default_delays();
     job = ap_make_job(8'h59, ks, AP_KB);
@@ -1025,6 +1140,7 @@
     ap_set_sync(MODE_M16, N_APERTURE);
     ap_configure(4'(AP_ALL));
     ap_push_job(job);
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_LOCK));
     reg_write(REG_CTRL, CTRL_ENABLE);
     ap_gaps(5);
     for (int a = 0; a < N_APERTURE; a++) ap_rewind(a, 0);
@@ -1034,6 +1150,7 @@
     while (ap_cursor[0] < ap_frames[1].start + 1500) @(posedge clk);
     consumer_stop();
     ap_pace_on = 1'b0;
+    ap_arm_lock(rises);
     restarts = ap_restarts;
     fork
       u_apb.write(REG_AP_CTRL, 32'(AP_ALL), 4'hF, slverr);
@@ -1048,13 +1165,14 @@
     reg_check(REG_MARKER_BEAT, 32'hFFFF_FFFF, 0, "MARKER_BEAT after the restart, before a hit");
     start_consumer();
     ap_pace_on = 1'b1;
-    ap_lock_after(restart, "after the AP_CTRL write");
+    ap_lock_after(restart, rises, "after the AP_CTRL write");
 
     // a soft reset in the middle of the fifth codeword, an AP_CTRL write as the first access
     // after the datapath reset
     while (ap_cursor[0] < ap_frames[4].start + 2000) @(posedge clk);
     consumer_stop();
     ap_pace_on = 1'b0;
+    ap_arm_lock(rises);
     reg_write(REG_CTRL, CTRL_ENABLE | CTRL_SOFT_RESET);
 
     // the ready bits are sampled mid-cycle; a command queued in the third of the four reset cycles
@@ -1080,7 +1198,7 @@
     ap_push_job(job);
     start_consumer();
     ap_pace_on = 1'b1;
-    ap_lock_after(restart, "after the soft reset");
+    ap_lock_after(restart, rises, "after the soft reset");
     ap_finish_stream(1_500_000);
     ap_expect_all();
     foreach (ap_frames[f])
@@ -1105,22 +1223,31 @@
     end
     ap_feed_on = 1'b1;
 
-    // without gaps a frame period of beats takes as many cycles
+    // each wait lasts three frame periods of beats taken on the aperture, and a stream that
+    // runs out within one fails the step rather than passing it for want of input
     for (int a = 0; a < N_APERTURE; a++) begin
       bit locked;
       shift[a] = ap_path_delay[a] % 16;
       for (int attempt = 0; attempt < 2; attempt++) begin
-        int s;
+        int              s;
+        longint unsigned taken_start;
+        longint unsigned wait_start;
         s = (attempt == 0) ? (shift[a] + 5) % 16 : shift[a];
         for (int b = 0; b < N_APERTURE; b++)
           reg_write(REG_AP_DELAY0 + 12'(4 * b), (b == a) ? s : 0);
         reg_write(REG_AP_CTRL, 32'(1 << a));
+        taken_start = u_ap_source.taken[a];
+        wait_start = cycle;
         locked = 1'b0;
-        for (int t = 0; t < 3 * frame_beats(MODE_M16) / 100 + 2 && !locked; t++) begin
+        while (!locked && u_ap_source.taken[a] - taken_start < 3 * frame_beats(MODE_M16) &&
+               cycle - wait_start < 6 * frame_beats(MODE_M16)) begin
           wait_cycles(100);
           reg_read(REG_STATUS, data);
           locked = data[1:0] == SYNC_LOCK;
         end
+        check(locked || u_ap_source.taken[a] - taken_start >= 3 * frame_beats(MODE_M16),
+              $sformatf("aperture %0d alone, lane shift %0d: %0d beats taken, the stream ended within three frame periods",
+                        a, s, u_ap_source.taken[a] - taken_start));
         check_eq(locked, attempt, $sformatf("aperture %0d alone, lane shift %0d: LOCK", a, s));
       end
       ap_check_marker_beat(a, number[a]);
@@ -1150,12 +1277,232 @@
                "alignment: delay of aperture %0d", a));
     end
     // the delays found, every aperture enabled, decoding again
+    ap_arm_lock(rises);
     for (int a = 0; a < N_APERTURE; a++) reg_write(REG_AP_DELAY0 + 12'(4 * a), found[a]);
     reg_write(REG_AP_CTRL, 32'(AP_ALL));
     reg_write(REG_CTRL, CTRL_ENABLE);
     restart = ap_restart_last;
-    ap_lock_after(restart, "after the alignment");
+    ap_lock_after(restart, rises, "after the alignment");
+    check(!ap_fed(0), "alignment: the stream ended before the lock with the delays found");
     reg_read(REG_AP_STATUS, data);
     check_eq(data, 0, "AP_STATUS with the delays found");
+    ap_free();
+  endtask
+
+  // continuous input on four apertures of unequal delays at M = 16, rate 1/2 and a fixed 8
+  // iterations; the decoder drops the codewords it cannot take
+  task automatic test_ap_throughput();
+    localparam int FRAMES = 16;
+    int              ks[N_APERTURE_MAX] = '{1000, 700, 450, 300};
+    ap_job_t         job;
+    top_record       list[$];
+    int unsigned     sync_lost;
+    int unsigned     good;
+    longint unsigned input_end;
+    int unsigned     steady;
+    longint unsigned first_cycle;
+    longint unsigned last_cycle;
+    logic     [31:0] drops;
+    real             per_codeword;
+    ap_begin(1_500_000);
+    ap_pace_on = 1'b0;
+    ap_default_delays();
+    job = ap_make_job(8'h5B, ks, AP_KB, MODE_M16, RATE_12, 8);
+    job.base.early = 0;
+    ap_silence(70);
+    for (int f = 0; f < FRAMES; f++) begin
+      ap_frame frame;
+      frame = ap_new_frame(seed * 100 + 200 + f, ks, AP_KB);
+      frame.required = 1'b0;
+      ap_place(frame, job);
+    end
+    ap_set_sync(MODE_M16, N_APERTURE);
+    ap_configure(4'(AP_ALL));
+    ap_push_job(job);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    u_ap_source.lead_limit = AP_LEAD;
+    for (int a = 0; a < N_APERTURE; a++) ap_rewind(a, 0);
+    ap_feed_on = 1'b1;
+
+    // every aperture offers a beat in every cycle until its stream ends
+    forever begin
+      bit fed;
+      fed = u_ap_source.pending_all() == 0;
+      for (int a = 0; a < N_APERTURE; a++) fed &= ap_fed(a);
+      if (fed) break;
+      @(posedge clk);
+    end
+    input_end = cycle;
+    ap_finish_stream(400_000);
+
+    ap_expect_all();
+    foreach (ap_frames[f])
+      if (ap_frames[f].found)
+        check_eq(ap_beats_differing(ap_frames[f]), 0, $sformatf(
+                 "frame %0d: combined lanes differing from the streams sent", f));
+    ap_check_records(sync_lost, good);
+    check_eq(sync_lost, 0, "records with SYNC_LOST");
+    ap_check_counters();
+    for (int a = 0; a < N_APERTURE; a++)
+      check_eq(apz_m_comb_absent(ap_comb, a), 0, $sformatf("input: aperture %0d absent beats", a));
+    final_records(list);
+    reg_read(REG_CNT_DROP_CW, drops);
+    check_eq(list.size() + drops, FRAMES, "records and dropped codewords against the frames sent");
+
+    // records completed while input still arrived, after the first
+    steady = 0;
+    first_cycle = 0;
+    last_cycle = 0;
+    foreach (list[i]) begin
+      if (i == 0 || list[i].cycle > input_end) continue;
+      if (steady == 0) first_cycle = list[i].cycle;
+      last_cycle = list[i].cycle;
+      steady++;
+    end
+    check(steady >= 3, $sformatf("only %0d records during continuous input", steady));
+    if (steady >= 3) begin
+      per_codeword = real'(last_cycle - first_cycle) / (steady - 1);
+      $display("MEASURED throughput with %0d apertures: %0.0f cycles per codeword over %0d codewords (target %0d)",
+               N_APERTURE, per_codeword, steady - 1, CYCLES_PER_CODEWORD_TARGET);
+      check(per_codeword <= CYCLES_PER_CODEWORD_TARGET, $sformatf(
+            "%0.0f cycles per codeword, above the target", per_codeword));
+    end
+    ap_free();
+  endtask
+
+  // clean input on four apertures after a loss of lock, started at several offsets into a frame.
+  // Lock is counted in combined beats from the first beat of the first complete marker of clean
+  // input to the rise of o_irq for IRQ_STATUS.LOCK, and from the first clean beat for the record.
+  task automatic test_ap_lock_time();
+    localparam int OFFSETS = 5;
+    localparam int SILENT = LOSS_COUNT + 1;
+    int              ks[N_APERTURE_MAX] = '{1000, 800, 700, 600};
+    int              offsets[OFFSETS];
+    int              clean_beat[OFFSETS];
+    int              marker_beat[OFFSETS];
+    ap_job_t         job;
+    top_record       list[$];
+    int              period;
+    int              from;
+    int              next;
+    int              unmatched;
+    longint unsigned worst_clean;
+    longint unsigned worst_marker;
+    ap_begin(3_000_000);
+    ap_default_delays();
+    period = frame_beats(MODE_M16);
+    offsets = '{0, 1, 31, 1906, period - 1};
+    job = ap_make_job(8'h5C, ks, AP_KB, MODE_M16, RATE_12, 2);
+
+    // two frames to lock on, then for every offset a silence long enough to lose lock, a frame
+    // entered at the offset and two whole frames
+    ap_silence(70);
+    for (int f = 0; f < 2; f++) ap_place(ap_new_frame(seed * 100 + 220 + f, ks, AP_KB), job);
+    for (int o = 0; o < OFFSETS; o++) begin
+      ap_frame frame;
+      ap_silence(SILENT * period);
+      frame = ap_new_frame(seed * 100 + 230 + 3 * o, ks, AP_KB);
+      frame.skip = offsets[o];
+      frame.required = offsets[o] == 0;
+      ap_place(frame, job);
+      clean_beat[o] = frame.start + offsets[o];
+      marker_beat[o] = frame.start + ((offsets[o] == 0) ? 0 : period);
+      for (int f = 1; f < 3; f++) ap_place(ap_new_frame(seed * 100 + 230 + 3 * o + f, ks, AP_KB), job);
+    end
+
+    ap_set_sync(MODE_M16, N_APERTURE);
+    ap_configure(4'(AP_ALL));
+    ap_push_job(job);
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_LOCK));
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    ap_gaps(5);
+    for (int a = 0; a < N_APERTURE; a++) ap_rewind(a, 0);
+    ap_feed_on = 1'b1;
+
+    worst_clean = 0;
+    worst_marker = 0;
+    from = 0;
+    for (int o = 0; o < OFFSETS; o++) begin
+      int unsigned     rises;
+      longint unsigned start;
+      int              clean;
+      int              marker;
+      int              reached;
+      longint          from_clean;
+      longint          from_marker;
+      string           what;
+      what = $sformatf("four apertures, offset %0d", offsets[o]);
+
+      // lock lost in the silence, LOCK cleared before the clean input
+      while (ap_cursor[0] < clean_beat[o] - period / 2) @(posedge clk);
+      reg_check(REG_STATUS, 32'h3, SYNC_SEARCH, $sformatf("%s: STATUS.SYNC after the silence",
+                                                          what));
+      ap_arm_lock(rises);
+      start = cycle;
+      while (irq_rises == rises && cycle - start < 8 * period) @(posedge clk);
+      check(irq_rises != rises, $sformatf("%s: no lock on clean input", what));
+      if (irq_rises == rises) continue;
+      ap_run_model();
+      clean = ap_find_output((ap_base + clean_beat[o]) & NUMBER_MASK, from);
+      marker = (clean < 0) ? -1 : ap_find_output((ap_base + marker_beat[o]) & NUMBER_MASK, clean);
+      check(clean >= 0 && marker >= 0, $sformatf(
+            "%s: first clean beat or first complete marker not in the combined beats", what));
+      if (clean < 0 || marker < 0) continue;
+      reached = clean;
+      while (reached < apz_m_comb_outputs(ap_comb) &&
+             longint'(apz_m_comb_out_cycle(ap_comb, reached)) <= irq_rise_cycle)
+        reached++;
+      from = reached;
+      from_clean = reached - clean;
+      from_marker = reached - marker;
+      $display("%s: lock %0d beats (%0.3f frame periods) from the first clean beat, %0d beats (%0.3f) from the first complete marker",
+               what, from_clean, real'(from_clean) / period, from_marker,
+               real'(from_marker) / period);
+      check(from_clean > 0, $sformatf("%s: lock before the clean input", what));
+      check(from_marker <= 2 * period, $sformatf(
+            "%s: lock %0d beats from the first complete marker of clean input, after the last beat of the second complete frame (%0d)",
+            what, from_marker, 2 * period));
+      if (from_clean > 0 && longint'(worst_clean) < from_clean) worst_clean = from_clean;
+      if (from_marker > 0 && longint'(worst_marker) < from_marker) worst_marker = from_marker;
+    end
+    ap_finish_stream(600_000);
+    reg_write(REG_IRQ_ENABLE, 0);
+
+    // every frame of clean input whose marker is whole decodes as the model does; other records
+    // come from the silence in FLYWHEEL or from a frame entered past its start
+    ap_expect_all();
+    final_records(list);
+    next = 0;
+    unmatched = 0;
+    foreach (list[i]) begin
+      int f;
+      if (!list[i].flag(F_HAS_DATA)) continue;
+      f = -1;
+      for (int g = next; g < ap_frames.size(); g++) begin
+        if (ap_frames[g].found && bytes_differing(list[i].data, ap_frames[g].decided) == 0) begin
+          f = g;
+          break;
+        end
+      end
+      if (f < 0) begin
+        unmatched++;
+        continue;
+      end
+      begin
+        logic [7:0] status[STATUS_BYTES];
+        for (int g = next; g < f; g++)
+          check(!ap_frames[g].required, $sformatf("frame %0d: required but without a record", g));
+        ap_frames[f].matched_seq = int'(list[i].seq());
+        ap_expected_status(ap_frames[f], list[i].seq(), status);
+        compare_status(list[i], status, $sformatf("seq %0d (frame %0d)", list[i].seq(), f));
+        next = f + 1;
+      end
+    end
+    for (int g = next; g < ap_frames.size(); g++)
+      check(!ap_frames[g].required, $sformatf("frame %0d: required but without a record", g));
+    $display("%0d records, %0d with data matching no frame", list.size(), unmatched);
+    ap_check_counters();
+    sync_lock_summary($sformatf("with %0d apertures at M = 16", N_APERTURE), period, worst_clean,
+                      worst_marker);
     ap_free();
   endtask
