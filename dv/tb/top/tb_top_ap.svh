@@ -1407,7 +1407,8 @@
       ap_place(frame, job);
       clean_beat[o] = frame.start + offsets[o];
       marker_beat[o] = frame.start + ((offsets[o] == 0) ? 0 : period);
-      for (int f = 1; f < 3; f++) ap_place(ap_new_frame(seed * 100 + 230 + 3 * o + f, ks, AP_KB), job);
+      for (int f = 1; f < 3; f++)
+        ap_place(ap_new_frame(seed * 100 + 230 + 3 * o + f, ks, AP_KB), job);
     end
 
     ap_set_sync(MODE_M16, N_APERTURE);
