@@ -7,7 +7,7 @@ TOP_AP_KNOWN_FAIL :=
 
 # the aperture driver is part of every build of the testbench
 TOP_TB += dv/tb/top/apz_tb_ap_source.sv
-$(TOP_DIR)/Vtb_top $(BUILD)/top_n2/Vtb_top: dv/tb/top/apz_tb_ap_source.sv
+$(TOP_DIR)/Vtb_top $(BUILD)/top_n2/Vtb_top: dv/tb/top/apz_tb_ap_source.sv dv/tb/top/tb_top_ap.svh
 
 TESTS += $(addprefix test-top-ap-,$(TOP_AP_TESTS)) test-top-ap-n2
 KNOWN_FAIL += $(addprefix test-top-ap-,$(TOP_AP_KNOWN_FAIL))

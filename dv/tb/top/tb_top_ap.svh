@@ -1470,8 +1470,11 @@
     reg_write(REG_IRQ_ENABLE, 0);
 
     // every frame of clean input whose marker is whole decodes as the model does; other records
-    // come from the silence in FLYWHEEL or from a frame entered past its start
+    // come from the silence in FLYWHEEL. A frame entered past its marker has no record, and its
+    // codeword, nearly all silence, would match those records, so it is left out.
     ap_expect_all();
+    foreach (ap_frames[f])
+      if (ap_frames[f].skip >= ap_frames[f].shape.marker_beats) ap_frames[f].found = 1'b0;
     final_records(list);
     next = 0;
     unmatched = 0;
