@@ -2,12 +2,12 @@
 # binary, and one decode in the build of two apertures; a test that fails on the design stays in
 # TESTS and is listed in KNOWN_FAIL as well
 
-TOP_AP_TESTS := skew gain silent jump burst deadtime jobs restart
+TOP_AP_TESTS := skew gain silent jump burst deadtime jobs restart throughput lock-time
 TOP_AP_KNOWN_FAIL :=
 
 # the aperture driver is part of every build of the testbench
 TOP_TB += dv/tb/top/apz_tb_ap_source.sv
-$(TOP_DIR)/Vtb_top $(BUILD)/top_n2/Vtb_top: dv/tb/top/apz_tb_ap_source.sv
+$(TOP_DIR)/Vtb_top $(BUILD)/top_n2/Vtb_top: dv/tb/top/apz_tb_ap_source.sv dv/tb/top/tb_top_ap.svh
 
 TESTS += $(addprefix test-top-ap-,$(TOP_AP_TESTS)) test-top-ap-n2
 KNOWN_FAIL += $(addprefix test-top-ap-,$(TOP_AP_KNOWN_FAIL))
