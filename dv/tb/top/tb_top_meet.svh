@@ -921,8 +921,9 @@
   // and queues the next, with acceptance off for at least the cycle after its access phase. In the
   // commit cycle the codeword is kept by the flushed job. From one cycle earlier on, the head job's
   // descriptor falls while the codeword waits, so it is discarded, even where the new job is
-  // already at the head in the commit cycle.
-  localparam int unsigned FLUSH_GAP_LONG = 3;
+  // already at the head in the commit cycle. The earliest writes must reach that case, which shows
+  // as the codeword behind being accepted.
+  localparam int unsigned FLUSH_GAP_LONG = 16;
 
   // whether the codeword behind the provisional one is accepted, for a write placed ahead cycles
   // before the commit and a gap of the given length between the jobs. Its first beat is checked
@@ -932,27 +933,103 @@
     return ahead > int'(gap);
   endfunction
 
+  // noisy frames with erasure bursts and a clean marker, so that SCALE and ERASE both show in the
+  // decode
+  localparam int FLUSH_KS = 1300;
+  localparam int FLUSH_KB = 10;
+  localparam int FLUSH_BURST_PPM = 3000;
+  localparam int FLUSH_BURST_SLOTS = 16;
+  localparam int FLUSH_DRAWS = 24;
+
+  function automatic bit flush_decode_alike(input top_frame frame, input job_t first_job,
+                                            input job_t second_job);
+    int         iters;
+    bit         crc;
+    logic [7:0] decided[];
+    frame.decode(first_job);
+    iters = frame.iters;
+    crc = frame.crc;
+    decided = frame.decided;
+    frame.decode(second_job);
+    frame.decoded = 1'b0;
+    return frame.iters == iters && frame.crc == crc && bytes_differing(frame.decided, decided) == 0;
+  endfunction
+
+  function automatic job_t flush_other_llr(input job_t own, input job_t other, input bit scale,
+                                           input bit erase);
+    job_t job;
+    job = own;
+    if (scale) job.scale = other.scale;
+    if (erase) job.erase = other.erase;
+    return job;
+  endfunction
+
+  // a frame whose decode under its own job changes with the other job's SCALE alone and with its
+  // ERASE alone, checked on the model before the frame is used
+  function automatic top_frame flush_frame(input int index, input job_t own, input job_t other);
+    top_frame frame;
+    bit       apart;
+    int       frame_seed;
+    for (int t = 0; t < FLUSH_DRAWS; t++) begin
+      frame_seed = int'(seed) * 100 + index + 1000 * t;
+      frame = new_frame(frame_seed, 0, 0);
+      apz_m_channel(frame.h, frame_seed * 7 + 3, FLUSH_KS, FLUSH_KB, FLUSH_BURST_PPM,
+                    FLUSH_BURST_SLOTS);
+      clean_marker(frame.h);
+      apart = !flush_decode_alike(frame, own, flush_other_llr(own, other, 1'b1, 1'b0)) &&
+          !flush_decode_alike(frame, own, flush_other_llr(own, other, 1'b0, 1'b1));
+      if (apart || t == FLUSH_DRAWS - 1) break;
+      apz_m_free(frame.h);
+    end
+    check(apart, $sformatf(
+          "input: frame %0d decodes alike under the SCALE or the ERASE of jobs 0x%02h and 0x%02h in %0d draws",
+          index, own.id, other.id, FLUSH_DRAWS));
+    frame.decode(own);
+    $display("frame %0d (draw seed %0d): job 0x%02h %0d iterations crc %0b, with the SCALE and ERASE of 0x%02h apart",
+             index, frame_seed, own.id, frame.iters, frame.crc, other.id);
+    return frame;
+  endfunction
+
+  // whether a record holds the model's ITERS and decisions of its frame under a job
+  function automatic bit flush_record_alike(input top_record rec, input top_frame frame,
+                                            input job_t job);
+    bit alike;
+    frame.decode(job);
+    alike = rec.iters() == frame.iters && bytes_differing(rec.data, frame.decided) == 0;
+    frame.decoded = 1'b0;
+    return alike;
+  endfunction
+
   task automatic test_flush_provisional();
-    localparam int CASES = 4;
+    localparam int CASES = 7;
     localparam int GROUPS = CASES + 1;
     localparam int FRAMES = 3 * GROUPS;
-    int              ahead[CASES] = '{0, 1, 2, 3};
+    int              ahead[CASES] = '{0, 1, 2, 3, 4, 6, FLUSH_GAP_LONG};
     bit              behind[CASES];
     int              frame_of_seq[$];
     int              job_of_seq[$];
+    int              other_of_seq[$];
     top_frame        frames[$];
     top_record       list  [$];
     job_t            jobs  [GROUPS];
     int unsigned     latency;
-    int unsigned     gaps_matching;
+    int unsigned     gap_low;
+    int unsigned     gap_high;
+    int              reached;
     logic     [31:0] data;
     logic     [31:0] seq_before;
-    u_watchdog.set_limit(400_000);
+    u_watchdog.set_limit(100_000 * GROUPS);
 
     // every job without a count, each with its own settings in the record
     for (int k = 0; k < GROUPS; k++)
       jobs[k] = make_job(8'(8'hD0 + k), 2 + k % 3, 1, 16 + 4 * k, 40 - 2 * k, 0);
-    for (int i = 0; i < FRAMES; i++) frames.push_back(new_frame(seed * 100 + i, 0, 0));
+
+    // clean frames for the first group, then each group's frames apart under its two jobs
+    for (int i = 0; i < 3; i++) frames.push_back(new_frame(seed * 100 + i, 0, 0));
+    for (int p = 0; p < CASES; p++) begin
+      frames.push_back(flush_frame(3 * (p + 1), jobs[p], jobs[p+1]));
+      for (int i = 1; i < 3; i++) frames.push_back(flush_frame(3 * (p + 1) + i, jobs[p+1], jobs[p]));
+    end
     axi_random(100, 0, 0);
     u_slot_source.gap_percent = 0;
     setup_ring(16);
@@ -970,6 +1047,7 @@
       feed_frame(frames[i].h);
       frame_of_seq.push_back(i);
       job_of_seq.push_back(0);
+      other_of_seq.push_back(0);
     end
     rules_commit_low = -1_000_000;
     rules_commit_high = 1_000_000;
@@ -1037,43 +1115,71 @@
       for (int i = 0; i < kept && i < 3; i++) begin
         frame_of_seq.push_back(first + i);
         job_of_seq.push_back(p);
+        other_of_seq.push_back(p + 1);
       end
       for (int i = 3 - accepted; i < 3; i++) begin
         if (i < 0) continue;
         frame_of_seq.push_back(first + i);
         job_of_seq.push_back(p + 1);
+        other_of_seq.push_back(p);
       end
       loopback_restart($sformatf("group %0d", p + 1));
     end
 
     // the codewords behind the provisional ones against one gap between the jobs
-    gaps_matching = 0;
+    gap_low = 0;
+    gap_high = 0;
     for (int unsigned gap = 1; gap <= FLUSH_GAP_LONG; gap++) begin
-      bit    agrees;
-      string cycles;
+      bit agrees;
       agrees = 1'b1;
-      if (gap == 1) cycles = "1 cycle";
-      else if (gap == FLUSH_GAP_LONG) cycles = $sformatf("%0d cycles or more", gap);
-      else cycles = $sformatf("%0d cycles", gap);
       foreach (ahead[p]) if (flush_behind_taken(ahead[p], gap) != behind[p]) agrees = 1'b0;
       if (agrees) begin
-        $display("codewords behind the provisional ones taken as with acceptance off for %s between the jobs",
-                 cycles);
-        gaps_matching++;
+        if (gap_low == 0) gap_low = gap;
+        gap_high = gap;
       end
     end
-    check(gaps_matching == 1, $sformatf(
+    check(gap_low != 0, $sformatf(
           "codewords behind the provisional ones taken %p, which no single gap between the jobs gives",
           behind));
+    if (gap_low != 0)
+      $display("codewords behind the provisional ones taken %p, as with acceptance off for %0d to %0d%s cycles between the jobs",
+               behind, gap_low, gap_high, gap_high == FLUSH_GAP_LONG ? " or more" : "");
+
+    // the new job at the head in the commit cycle, shown by the codeword behind
+    reached = 0;
+    foreach (ahead[p]) begin
+      if (ahead[p] == 0 || !behind[p]) continue;
+      $display("FLUSH and PUSH %0d cycles before the commit of frame %0d: new job 0x%02h at the head in the commit cycle",
+               ahead[p], 3 * (p + 1), jobs[p+1].id);
+      reached++;
+    end
+    check(reached > 0, $sformatf(
+          "no write up to %0d cycles before the commit had the new job at the head in the commit cycle",
+          FLUSH_GAP_LONG));
 
     wait_records(frame_of_seq.size(), 100_000, "flush-provisional");
     wait_cycles(1_000);
     consumer_stop();
     check_sequence(0, 0, frame_of_seq.size(), list);
-    if (list.size() == frame_of_seq.size())
-      foreach (list[i])
-        check_decoded(list[i], frames[frame_of_seq[i]], jobs[job_of_seq[i]], i, $sformatf(
-                      "seq %0d (frame %0d, job 0x%02h)", i, frame_of_seq[i], jobs[job_of_seq[i]].id));
+    if (list.size() == frame_of_seq.size()) begin
+      foreach (list[i]) begin
+        top_frame frame;
+        job_t     own;
+        job_t     other;
+        string    what;
+        frame = frames[frame_of_seq[i]];
+        own = jobs[job_of_seq[i]];
+        other = jobs[other_of_seq[i]];
+        what = $sformatf("seq %0d (frame %0d, job 0x%02h)", i, frame_of_seq[i], own.id);
+        if (job_of_seq[i] != other_of_seq[i] && !flush_record_alike(list[i], frame, own)) begin
+          if (flush_record_alike(list[i], frame, flush_other_llr(own, other, 1'b1, 1'b0)))
+            $display("%s: decoded as with the SCALE of job 0x%02h", what, other.id);
+          if (flush_record_alike(list[i], frame, flush_other_llr(own, other, 1'b0, 1'b1)))
+            $display("%s: decoded as with the ERASE of job 0x%02h", what, other.id);
+        end
+        check_decoded(list[i], frame, own, i, what);
+      end
+    end
     reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
     reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, GROUPS, "CNT_LOCK");
     reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, 0, "CNT_LOCK_LOSS");
