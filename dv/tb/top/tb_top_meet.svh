@@ -934,8 +934,10 @@
   endfunction
 
   // noisy frames with erasure bursts and a clean marker, so that SCALE and ERASE both show in the
-  // decode
+  // decode. Each new draw is a little weaker, because the higher scales of the later jobs let more
+  // frames pass, which then decode alike.
   localparam int FLUSH_KS = 1300;
+  localparam int FLUSH_KS_STEP = 20;
   localparam int FLUSH_KB = 10;
   localparam int FLUSH_BURST_PPM = 3000;
   localparam int FLUSH_BURST_SLOTS = 16;
@@ -970,11 +972,12 @@
     top_frame frame;
     bit       apart;
     int       frame_seed;
+    int       ks;
     for (int t = 0; t < FLUSH_DRAWS; t++) begin
       frame_seed = int'(seed) * 100 + index + 1000 * t;
+      ks = FLUSH_KS - FLUSH_KS_STEP * t;
       frame = new_frame(frame_seed, 0, 0);
-      apz_m_channel(frame.h, frame_seed * 7 + 3, FLUSH_KS, FLUSH_KB, FLUSH_BURST_PPM,
-                    FLUSH_BURST_SLOTS);
+      apz_m_channel(frame.h, frame_seed * 7 + 3, ks, FLUSH_KB, FLUSH_BURST_PPM, FLUSH_BURST_SLOTS);
       clean_marker(frame.h);
       apart = !flush_decode_alike(frame, own, flush_other_llr(own, other, 1'b1, 1'b0)) &&
           !flush_decode_alike(frame, own, flush_other_llr(own, other, 1'b0, 1'b1));
@@ -985,8 +988,8 @@
           "input: frame %0d decodes alike under the SCALE or the ERASE of jobs 0x%02h and 0x%02h in %0d draws",
           index, own.id, other.id, FLUSH_DRAWS));
     frame.decode(own);
-    $display("frame %0d (draw seed %0d): job 0x%02h %0d iterations crc %0b, with the SCALE and ERASE of 0x%02h apart",
-             index, frame_seed, own.id, frame.iters, frame.crc, other.id);
+    $display("frame %0d (seed %0d, Ks %0d milli): job 0x%02h %0d iterations crc %0b, apart from the SCALE and ERASE of 0x%02h",
+             index, frame_seed, ks, own.id, frame.iters, frame.crc, other.id);
     return frame;
   endfunction
 
