@@ -2251,14 +2251,17 @@ number of apertures enabled.
        records' ``ABSENT``.
      - passes
    * - ``test-top-ap-jump``
-     - Beat numbers that jump forward and back and wrap at 2^16, and the late
-       counters.
+     - Beat numbers that jump forward and back and wrap at 2^16, the late
+       counters, and ``IRQ_STATUS.AP_ABSENT`` set by the absent run of a
+       forward jump and cleared, and left clear by late beats.
      - passes
    * - ``test-top-ap-burst``
      - An erasure burst on one aperture and on all.
      - passes
    * - ``test-top-ap-deadtime``
-     - Dead-time erasures of 3 to 20 slots after every detection.
+     - Dead-time erasures of 3 to 20 slots after every detection. The symbols
+       with two erasure runs in one aperture are counted from the streams as
+       drawn, and every frame must hold some (464 to 995 a frame at seed 11).
      - passes
    * - ``test-top-ap-jobs``
      - Jobs with different ``SCALE_a`` and ``E_a`` back to back at different
@@ -2269,8 +2272,23 @@ number of apertures enabled.
        first cycle after each, lock within two codewords after each restart,
        ``MARKER_BEAT`` after a lock on each aperture alone and the alignment
        procedure of the interface specification (Alignment), with one wrong
-       lane shift tried for each aperture instead of all sixteen.
+       lane shift tried for each aperture instead of all sixteen. The lock
+       deadline is two frame periods of combined beats from the first whole
+       marker after the restart, and the margin is printed. Each step of the
+       alignment waits at most three frame periods of beats and fails if the
+       stream ends first.
      - passes
+   * - ``test-top-ap-throughput``
+     - The case of ``test-top-throughput`` (M = 16, rate 1/2, 8 iterations,
+       continuous input) on four apertures with delays of 0, 37, 203 and 96
+       slots, bit-exact against the model, cycles a codeword against 12,000.
+     - passes, 8,849 cycles a codeword at seed 11
+   * - ``test-top-ap-lock-time``
+     - Lock regain on four apertures after a loss of lock, from five start
+       offsets, counted in combined beats from the first whole marker to the
+       lock as ``test-top-lock-time`` counts it, against two frame periods.
+     - worst 1.010 frame periods from the first whole marker and 2.001 from
+       the first clean beat at seed 11
    * - ``test-top-ap-n2``
      - The skew test on the build with ``N_APERTURE`` = 2.
      - in the suite
