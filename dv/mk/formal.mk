@@ -2,14 +2,14 @@
 # record response, cancel and drain bounds, aperture combining against its rules
 
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_JOBS := fifo iterctl dma records chbuf drain combine
+FORMAL_JOBS := records combine chbuf drain dma iterctl fifo
 FORMAL_COVER_JOBS := records:cover
 FORMAL_TOOLS := sby yosys yosys-smtbmc bitwuzla
 
 .PHONY: formal formal-cover
 
-# a job is a .sby file, run task by task over its default tasks, or file:task for one task
-# a missing tool, an error or an undecided proof fails the target
+# a job is a .sby file, run task by task over its default tasks, or file:task for one task; a
+# missing tool, an error or an undecided proof fails the target
 FORMAL_RUN = @for tool in $(FORMAL_TOOLS); do \
 		command -v $$tool >/dev/null || { echo "FORMAL FAIL: $$tool not found"; exit 1; }; \
 	done; \
@@ -29,8 +29,39 @@ FORMAL_RUN = @for tool in $(FORMAL_TOOLS); do \
 	done; \
 	echo "formal time: $$(( $$(date +%s) - start )) s"; exit $$status
 
-formal:
-	$(call FORMAL_RUN,$(FORMAL_JOBS))
+# make formal runs each task as a job of its own, the longest proofs first, so that the tasks
+# share the job slots. The task lists are read only when formal is a goal; a file whose list
+# cannot be read gets the task "?", which fails.
+ifneq ($(filter formal,$(MAKECMDGOALS)),)
+FORMAL_TASKS := $(foreach job,$(FORMAL_JOBS),$(if $(findstring :,$(job)),$(job),$(addprefix $(job):, \
+	$(or $(shell cd dv/formal && { sby --dumpdefaults $(job).sby || echo "?"; } 2>/dev/null),.))))
+endif
+FORMAL_NAME = $(subst :,_,$(patsubst %:.,%,$(1)))
+FORMAL_RESULTS := $(foreach t,$(FORMAL_TASKS),$(FORMAL_DIR)/$(call FORMAL_NAME,$(t)).result)
+
+# a task records its result and succeeds, so that one failed proof stops no other job
+define FORMAL_TASK_RULE
+$(FORMAL_DIR)/$(call FORMAL_NAME,$(1)).result:
+	@mkdir -p $(FORMAL_DIR); rm -f $$@; start=$$$$(date +%s); result=; \
+	for tool in $(FORMAL_TOOLS); do command -v $$$$tool >/dev/null || result="$$$$tool not found"; done; \
+	if [[ "$(lastword $(subst :, ,$(1)))" == "?" ]]; then result="no task list"; fi; \
+	if [[ -z $$$$result ]]; then \
+		(cd dv/formal && sby -f --prefix $(abspath $(FORMAL_DIR))/$(firstword $(subst :, ,$(1))) \
+			$(firstword $(subst :, ,$(1))).sby $(filter-out . ?,$(lastword $(subst :, ,$(1))))) \
+			>$(FORMAL_DIR)/$(call FORMAL_NAME,$(1)).log 2>&1; \
+		result=$$$$(grep -E '\] DONE \(' $(FORMAL_DIR)/$(call FORMAL_NAME,$(1)).log | \
+			sed -E 's/.*\] DONE \(([A-Z]+).*/\1/' | tail -n 1); \
+	fi; \
+	echo "formal $(call FORMAL_NAME,$(1)): $$$${result:-no result} ($$$$(( $$$$(date +%s) - start )) s)"; \
+	echo "$$$${result:-none}" >$$@
+endef
+$(foreach t,$(FORMAL_TASKS),$(eval $(call FORMAL_TASK_RULE,$(t))))
+.PHONY: $(FORMAL_RESULTS)
+
+formal: $(FORMAL_RESULTS)
+	@passed=$$(cat $(FORMAL_RESULTS) /dev/null 2>/dev/null | grep -c -x PASS); \
+	echo "formal: $(words $(FORMAL_RESULTS)) tasks, $$passed passed"; \
+	[[ $(words $(FORMAL_RESULTS)) -gt 0 && $$passed -eq $(words $(FORMAL_RESULTS)) ]]
 
 # reachability of both record kinds in the record proof, outside CI
 formal-cover:
