@@ -66,6 +66,20 @@ include $(filter-out dv/mk/model.mk,$(sort $(wildcard dv/mk/*.mk)))
 
 .PHONY: all lint format test sweep elab mutants coverage clean $(TESTS)
 
+# each top-level testbench build takes the lock of its lane, the lanes taken in turn in the order
+# of TOP_BUILD_ORDER. In make test each build also waits, as an order-only prerequisite, for the
+# one before it in its lane, so that none holds a job slot while it waits on its lock; a build that
+# fails there leaves the later builds of its lane, and their tests, unmade.
+TOP_BUILD_LANES := $(shell for ((i = 0; i < $(words $(TOP_BUILD_ORDER)); i++)); do \
+	echo $$((i % $(TOP_BUILDS))); done)
+$(foreach pair,$(join $(addsuffix :,$(TOP_BUILD_ORDER)),$(TOP_BUILD_LANES)), \
+	$(eval $(firstword $(subst :, ,$(pair))): private TOP_BUILD_LANE := $(lastword $(subst :, ,$(pair)))))
+ifeq ($(TOP_BUILD_CHAIN),1)
+$(foreach pair,$(join $(addsuffix :|,$(wordlist $(shell echo $$(($(TOP_BUILDS) + 1))),$(words \
+	$(TOP_BUILD_ORDER)),$(TOP_BUILD_ORDER))),$(TOP_BUILD_ORDER)), \
+	$(if $(findstring :|,$(pair)),$(eval $(subst :|,: | ,$(pair)))))
+endif
+
 all: lint test elab
 
 # each test runs in a sub-make of its own with its log in build/logs, once the testbenches that
@@ -77,7 +91,7 @@ LONG = test-top-soft-reset test-top-params-high test-top-cancel-late-128 test-to
 	test-top-modes-slot-128 test-top-sync-loss test-top-lock-time-m64 test-top-slip-m128-early \
 	test-top-axi-stall test-top-modes-loopback-128 test-top-errors-128-sync test-top-slip-m128-late
 run_suite = mkdir -p $(BUILD)/logs && rm -f $(call RESULT,$(1)); \
-	$(MAKE) --no-print-directory -k $(call RESULT,$(filter $(1),$(LONG)) \
+	$(MAKE) --no-print-directory -k $(2) $(call RESULT,$(filter $(1),$(LONG)) \
 		$(filter-out $(LONG),$(filter $(LARGE),$(1))) $(filter-out $(LARGE),$(1))) \
 		>$(BUILD)/logs/$@-builds.log 2>&1; \
 	BUILD=$(BUILD) scripts/run_tests.sh "$(1)" "$(KNOWN_FAIL)"
@@ -86,13 +100,13 @@ run_suite = mkdir -p $(BUILD)/logs && rm -f $(call RESULT,$(1)); \
 TIMED = start=$$SECONDS; $(1); status=$$?; echo "$@: $$((SECONDS - start)) s"; exit $$status
 
 $(BUILD)/logs/%.result:
-	@if [[ -n "$(DRY_RUN)" ]]; then $(MAKE) --no-print-directory $*; exit; fi; \
+	@if [[ -n "$(DRY_RUN)" ]]; then $(MAKE) --no-print-directory TOP_BUILD_CHAIN= $*; exit; fi; \
 	mkdir -p $(@D); rm -f $(COV_DAT_DIR)/$*.dat $(COV_DAT_DIR)/$*.*.dat; start=$$SECONDS; \
-	if $(MAKE) --no-print-directory $* >$(BUILD)/logs/$*.log 2>&1; then result=PASS; \
+	if $(MAKE) --no-print-directory TOP_BUILD_CHAIN= $* >$(BUILD)/logs/$*.log 2>&1; then result=PASS; \
 		else result=FAIL; fi; echo "$$result $$((SECONDS - start))" >$@
 
 test:
-	@$(call TIMED,$(call run_suite,$(TESTS)))
+	@$(call TIMED,$(call run_suite,$(TESTS),TOP_BUILD_CHAIN=1))
 
 # parameter values between the range ends, outside ci, and the front end's own sweep where its
 # fragment has one
@@ -110,12 +124,12 @@ format:
 elab:
 	@$(call TIMED,scripts/elab.sh "$(LINT_TOPS)")
 
-# next to the tests the mutants wait for them, whose builds fill the compiler cache
-ifneq ($(filter test,$(MAKECMDGOALS)),)
-mutants: | test
-endif
+# Next to the tests the mutants run beside them on MUTANT_JOBS copies at once, which fill the
+# compiler cache for each other, so that they end well before the tests and take few job slots
+# from them.
+MUTANT_JOBS ?= $(if $(filter test,$(MAKECMDGOALS)),2,$(JOBS))
 mutants:
-	@$(call TIMED,JOBS=$(JOBS) scripts/mutants.py run "$(MUTANT_UNITS)")
+	@$(call TIMED,JOBS=$(MUTANT_JOBS) scripts/mutants.py run "$(MUTANT_UNITS)")
 
 clean:
 	rm -rf $(BUILD)

@@ -6,12 +6,21 @@ LINT_TOPS += apz_scppm:rtl/apz_scppm.f
 # apertures has a folder of its own
 TOP_N_APERTURE ?= 4
 TOP_DIR := $(BUILD)/top$(if $(filter-out 4,$(TOP_N_APERTURE)),_n$(TOP_N_APERTURE))
-# every whole-block testbench build takes this lock, since each compile needs about 7 GB; set it
-# to one file to share the lock between trees
+# the tests that run a binary start its build under this lock, so that it is made once; set it to
+# one file to share it between trees
 TOP_LOCK ?= $(TOP_DIR).lock
-# the compile of every whole-block testbench also takes this lock of its own tree, because a result
-# file reaches its binary as a prerequisite, outside TOP_LOCK
-TOP_COMPILE_LOCK := $(BUILD)/top-compile.lock
+
+# Top-level testbench builds made at once in one tree. gcc needs up to 8 GB for the coroutine of
+# the testbench, which is also the longest compile of a build, so each build holds one of
+# TOP_BUILDS lane locks, named after TOP_LOCK, from its verilator run to its link, and a TOP_LOCK
+# shared between trees limits their builds together. The lanes are dealt out in this order, which
+# is also the order in which make test wants the binaries.
+TOP_BUILDS ?= 1
+TOP_BUILD_ORDER = $(TOP_DIR)/Vtb_top $(BUILD)/top_high/Vtb_top $(BUILD)/top_low/Vtb_top \
+	$(BUILD)/top_n2/Vtb_top $(BUILD)/top_n1/Vtb_top
+TOP_BUILD_LANE := 0
+TOP_BUILD_LOCK = flock $(TOP_LOCK).build$(TOP_BUILD_LANE)
+
 TOP_TB := dv/tb/apz_model_pkg.sv $(TBCOMMON_SRCS) dv/tb/top/tb_top.sv \
 	dv/tb/top/apz_soft_bound_pkg.sv dv/tb/top/apz_soft_check.sv dv/tb/top/apz_record_check.sv \
 	dv/tb/top/apz_live_bound_pkg.sv dv/tb/top/apz_live_check.sv \
@@ -20,9 +29,9 @@ TOP_TB := dv/tb/apz_model_pkg.sv $(TBCOMMON_SRCS) dv/tb/top/tb_top.sv \
 TOP_RTL := $(shell cat rtl/apz_scppm.f 2>/dev/null)
 
 # the initial block of the testbench, with every test task inlined into it, becomes one coroutine of
-# about 390,000 lines, which gcc had not finished after 47 minutes at -O1. The file that defines it
+# about 800,000 lines, which gcc had not finished after 47 minutes at -O1. The file that defines it
 # alone is compiled at -O0, and it includes the plain header because gcc rejects the precompiled
-# one, which is made at -O1.
+# one, which is made at -O1. Even at -O0 it took 23 minutes and 7.9 GB on a loaded machine.
 TOP_TB_COROUTINE := Vtb_top_tb_top___eval_initial__TOP__tb_top__Vtiming__0
 TOP_TB_OBJECT := Vtb_top_tb_top__0.o
 
@@ -67,15 +76,15 @@ endef
 $(TOP_DIR)/Vtb_top: $(TOP_TB) rtl/apz_pkg.sv rtl/apz_scppm.sv $(TOP_RTL) $(MODEL_SRCS) \
 		$(wildcard dv/cov/*.vlt)
 	mkdir -p $(TOP_DIR)
-	flock $(TOP_COMPILE_LOCK) $(VERILATOR) $(TOP_FLAGS) --top-module tb_top -Mdir $(TOP_DIR) -o Vtb_top \
+	$(TOP_BUILD_LOCK) $(VERILATOR) $(TOP_FLAGS) --top-module tb_top -Mdir $(TOP_DIR) -o Vtb_top \
 		-f rtl/apz_scppm.f $(TOP_TB) $(abspath $(MODEL_SRCS)) \
 		-CFLAGS "-I$(abspath $(MODEL_INC))" >$(TOP_DIR).build.log 2>&1 \
 		|| (tail -n 30 $(TOP_DIR).build.log; false)
 
-# builds of fewer apertures for the tests that name them, under the same locks
+# builds of fewer apertures for the tests that name them
 $(BUILD)/top_n%/Vtb_top: $(TOP_TB) rtl/apz_pkg.sv rtl/apz_scppm.sv $(TOP_RTL) $(MODEL_SRCS) \
 		$(wildcard dv/tb/top/tb_top_*.svh) $(wildcard dv/cov/*.vlt)
 	mkdir -p $(@D)
-	flock $(TOP_COMPILE_LOCK) $(VERILATOR) $(filter-out -GN_APERTURE=%,$(TOP_FLAGS)) -GN_APERTURE=$* \
+	$(TOP_BUILD_LOCK) $(VERILATOR) $(filter-out -GN_APERTURE=%,$(TOP_FLAGS)) -GN_APERTURE=$* \
 		--top-module tb_top -Mdir $(@D) -o Vtb_top -f rtl/apz_scppm.f $(TOP_TB) $(abspath $(MODEL_SRCS)) \
 		-CFLAGS "-I$(abspath $(MODEL_INC))" >$(@D).build.log 2>&1 || (tail -n 30 $(@D).build.log; false)

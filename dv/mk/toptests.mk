@@ -65,14 +65,12 @@ $(foreach b,$(TOP_PARAM_BUILDS),$(BUILD)/top_$(b)/Vtb_top): $(BUILD)/top_%/Vtb_t
 		rtl/apz_pkg.sv rtl/apz_scppm.sv $(TOP_RTL) $(MODEL_SRCS) $(wildcard dv/tb/top/tb_top_*.svh) \
 		$(wildcard dv/cov/*.vlt)
 	mkdir -p $(BUILD)/top_$*
-	flock $(TOP_COMPILE_LOCK) $(VERILATOR) $(TOP_PARAM_FLAGS) $(TOP_PARAM_DEFINES_$*) --top-module tb_top \
+	$(TOP_BUILD_LOCK) $(VERILATOR) $(TOP_PARAM_FLAGS) $(TOP_PARAM_DEFINES_$*) --top-module tb_top \
 		-Mdir $(BUILD)/top_$* \
 		-o Vtb_top -f rtl/apz_scppm.f $(TOP_TB) $(abspath $(MODEL_SRCS)) \
 		-CFLAGS "-I$(abspath $(MODEL_INC))" >$(BUILD)/top_$*.build.log 2>&1 \
 		|| (tail -n 30 $(BUILD)/top_$*.build.log; false)
 
-# every build of the testbench takes the lock of the main build, because one compile needs about
-# 7 GB
 $(addprefix test-top-params-,$(TOP_PARAM_BUILDS)): test-top-params-%:
 	@mkdir -p $(BUILD) && flock $(TOP_LOCK) $(MAKE) --no-print-directory $(BUILD)/top_$*/Vtb_top
 	$(BUILD)/top_$*/Vtb_top +test=modes +path=slot +mode=0 +rate=2 +seed=17 +verilator+seed+17 \
@@ -142,4 +140,4 @@ top-suite:
 
 top-suite-n1:
 	@$(MAKE) --no-print-directory BUILD=$(BUILD)/n1 TOP_N_APERTURE=1 TOP_DIR=$(BUILD)/top_n1 \
-		TOP_LOCK=$(abspath $(TOP_LOCK)) TOP_COMPILE_LOCK=$(abspath $(TOP_COMPILE_LOCK)) top-suite
+		TOP_LOCK=$(abspath $(TOP_LOCK)) top-suite
