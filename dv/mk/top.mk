@@ -16,8 +16,8 @@ TOP_LOCK ?= $(TOP_DIR).lock
 # shared between trees limits their builds together. The lanes are dealt out in this order, which
 # is also the order in which make test wants the binaries.
 TOP_BUILDS ?= 1
-TOP_BUILD_ORDER = $(TOP_DIR)/Vtb_top $(BUILD)/top_high/Vtb_top $(BUILD)/top_low/Vtb_top \
-	$(BUILD)/top_n2/Vtb_top $(BUILD)/top_n1/Vtb_top
+TOP_BUILD_ORDER = $(TOP_DIR)/Vtb_top $(filter-out $(TOP_DIR)/Vtb_top,$(BUILD)/top_high/Vtb_top \
+	$(BUILD)/top_low/Vtb_top $(BUILD)/top_n2/Vtb_top $(BUILD)/top_n1/Vtb_top)
 TOP_BUILD_LANE := 0
 TOP_BUILD_LOCK = flock $(TOP_LOCK).build$(TOP_BUILD_LANE)
 
