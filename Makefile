@@ -124,12 +124,13 @@ format:
 elab:
 	@$(call TIMED,scripts/elab.sh "$(LINT_TOPS)")
 
-# Next to the tests the mutants run beside them on MUTANT_JOBS copies at once, which fill the
-# compiler cache for each other, so that they end well before the tests and take few job slots
-# from them.
-MUTANT_JOBS ?= $(if $(filter test,$(MAKECMDGOALS)),2,$(JOBS))
+# next to the tests the mutants wait for them, whose builds fill the compiler cache; the copies run
+# outside the job slots, so beside two top-level builds they could pass the machine's memory
+ifneq ($(filter test,$(MAKECMDGOALS)),)
+mutants: | test
+endif
 mutants:
-	@$(call TIMED,JOBS=$(MUTANT_JOBS) scripts/mutants.py run "$(MUTANT_UNITS)")
+	@$(call TIMED,JOBS=$(JOBS) scripts/mutants.py run "$(MUTANT_UNITS)")
 
 clean:
 	rm -rf $(BUILD)
