@@ -31,7 +31,8 @@ TOP_RTL := $(shell cat rtl/apz_scppm.f 2>/dev/null)
 # the initial block of the testbench, with every test task inlined into it, becomes one coroutine of
 # about 800,000 lines, which gcc had not finished after 47 minutes at -O1. The file that defines it
 # alone is compiled at -O0, and it includes the plain header because gcc rejects the precompiled
-# one, which is made at -O1. Even at -O0 it took 23 minutes and 7.9 GB on a loaded machine.
+# one, which is made at -O1. At -O0 it still took 23 minutes and 7.9 GB in the build of one
+# aperture on a loaded machine.
 TOP_TB_COROUTINE := Vtb_top_tb_top___eval_initial__TOP__tb_top__Vtiming__0
 TOP_TB_OBJECT := Vtb_top_tb_top__0.o
 
