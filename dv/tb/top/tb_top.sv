@@ -448,6 +448,21 @@ module tb_top #(
   assert property (@(posedge clk) ap_tready == '0 || ap_tready == '1)
   else fail($sformatf("top: o_ap_tready 0x%0h, neither all low nor all high", ap_tready));
 
+  // Test dispatch. The tests are spread over several initial blocks, each a coroutine of its own,
+  // because gcc needs most of the build time and up to 8 GB for one coroutine holding every test.
+  // The last block waits until the others have declined the name, so that it alone fails an
+  // unknown test.
+  localparam int unsigned DISPATCH_BLOCKS = 4;
+  bit          prologue_done = 1'b0;
+  int unsigned dispatch_declined = 0;
+
+  task automatic dispatch_close();
+    if (dispatch_declined != DISPATCH_BLOCKS - 2)
+      fail($sformatf("test %s is dispatched by more than one block", test_name));
+    u_dut.u_ext_check.report();
+    finish();
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
@@ -463,6 +478,12 @@ module tb_top #(
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+    prologue_done = 1'b1;
+  end
+
+  initial begin
+    automatic bit known = 1'b1;
+    wait (prologue_done);
     @(posedge clk);
     case (test_name)
       "smoke": test_smoke();
@@ -487,6 +508,17 @@ module tb_top #(
       "errors-128-stall": test_errors_128_stall();
       "jobs": test_job_change(MODE_M16, RATE_12, MODE_M128, RATE_23, 950, 16, CHANGE_COUNT);
       "jobs-64": test_job_change(MODE_M64, RATE_12, MODE_M32, RATE_23, 700, 10, CHANGE_COUNT);
+      default: known = 1'b0;
+    endcase
+    if (known) dispatch_close();
+    else dispatch_declined++;
+  end
+
+  initial begin
+    automatic bit known = 1'b1;
+    wait (prologue_done);
+    @(posedge clk);
+    case (test_name)
       "jobs-gap": test_job_change(MODE_M16, RATE_12, MODE_M128, RATE_23, 950, 16, CHANGE_COUNT, 20);
       "jobs-abort": test_job_change(MODE_M16, RATE_12, MODE_M128, RATE_23, 950, 16, CHANGE_ABORT);
       "jobs-flush": test_job_change(MODE_M64, RATE_12, MODE_M32, RATE_23, 700, 10, CHANGE_FLUSH);
@@ -509,6 +541,17 @@ module tb_top #(
       "encoder-modes": test_encoder_modes();
       "mix": test_mix();
       "drop-order": test_drop_order();
+      default: known = 1'b0;
+    endcase
+    if (known) dispatch_close();
+    else dispatch_declined++;
+  end
+
+  initial begin
+    automatic bit known = 1'b1;
+    wait (prologue_done);
+    @(posedge clk);
+    case (test_name)
       "enable-pause": test_enable_pause();
       "late-error": test_late_error();
       "inj-arm": test_inj_arm();
@@ -530,6 +573,17 @@ module tb_top #(
       "abort-twice": test_abort_waiting(ABORT_TWICE);
       "abort-behind": test_abort_waiting(ABORT_BEHIND);
       "abort-other": test_abort_waiting(ABORT_OTHER);
+      default: known = 1'b0;
+    endcase
+    if (known) dispatch_close();
+    else dispatch_declined++;
+  end
+
+  initial begin
+    wait (prologue_done);
+    @(posedge clk);
+    wait (dispatch_declined == DISPATCH_BLOCKS - 1);
+    case (test_name)
       "collide-jobs": test_collide_jobs();
       "collide-soft": test_collide_soft();
       "collide-inj": test_collide_inj();
