@@ -28,29 +28,33 @@ TOP_TB := dv/tb/apz_model_pkg.sv $(TBCOMMON_SRCS) dv/tb/top/tb_top.sv \
 	$(ILEAVE_CHECK) $(COV_BIND)
 TOP_RTL := $(shell cat rtl/apz_scppm.f 2>/dev/null)
 
-# the initial block of the testbench, with every test task inlined into it, becomes one coroutine of
-# about 800,000 lines, which gcc had not finished after 47 minutes at -O1. The file that defines it
-# alone is compiled at -O0, and it includes the plain header because gcc rejects the precompiled
-# one, which is made at -O1. At -O0 it still took 23 minutes and 7.9 GB in the build of one
-# aperture on a loaded machine.
-TOP_TB_COROUTINE := Vtb_top_tb_top___eval_initial__TOP__tb_top__Vtiming__0
-TOP_TB_OBJECT := Vtb_top_tb_top__0.o
+# Every test task is inlined into the dispatch block that calls it, and each of the testbench's
+# TOP_TB_DISPATCH dispatch blocks becomes a coroutine of about 200,000 lines in a generated file of
+# its own, which gcc compiles in reasonable time only at -O0. Those files alone are compiled at -O0,
+# and they include the plain header because gcc rejects the precompiled one, which is made at -O1.
+TOP_TB_DISPATCH := 4
+TOP_TB_COROUTINE := Vtb_top_tb_top___eval_initial__TOP__tb_top__Vtiming__
 
-# The verilated makefile stops before compiling unless exactly one generated file defines the
-# coroutine and that file is TOP_TB_OBJECT's, because a testbench change can move it to another
-# file, which would then take the whole build time at -O1.
-TOP_TB_FIND := APZ_TB_DEFINED := $$(shell grep -l -E "^VlCoroutine $(TOP_TB_COROUTINE)\(.*\) *\{$$$$" *.cpp)
-TOP_TB_CHECK := $$(if $$(filter-out 1,$$(words $$(APZ_TB_DEFINED))),$$(error \
-	$$(words $$(APZ_TB_DEFINED)) generated files define $(TOP_TB_COROUTINE) ($$(APZ_TB_DEFINED)), \
-	so the file to compile at -O0 is not known),$$(if $$(filter-out $(TOP_TB_OBJECT:.o=.cpp), \
-	$$(APZ_TB_DEFINED)),$$(error $(TOP_TB_COROUTINE) is defined in $$(APZ_TB_DEFINED) and would \
-	compile at -O1. Set TOP_TB_OBJECT in dv/mk/top.mk to its object)))
+# The verilated makefile stops before compiling unless exactly TOP_TB_DISPATCH generated files
+# compare the test name, as the case of a dispatch block does, and each of them defines a
+# testbench coroutine, because a dispatch coroutine that is missed compiles at -O1 and then takes
+# the whole build time.
+TOP_TB_FIND := APZ_TB_DEFINED := $$(shell grep -l -E "^VlCoroutine $(TOP_TB_COROUTINE)[0-9_]+\(.*\) *\{$$$$" *.cpp)
+TOP_TB_CASE := APZ_TB_CASE := $$(shell grep -l -F "s == vlSelfRef.__PVT__test_name" /dev/null *.cpp)
+TOP_TB_CHECK := $$(if $$(filter-out $$(APZ_TB_DEFINED),$$(APZ_TB_CASE)),$$(error \
+	$$(filter-out $$(APZ_TB_DEFINED),$$(APZ_TB_CASE)) compare the test name outside a testbench \
+	coroutine, so a dispatch block would compile at -O1),$$(if $$(filter-out $(TOP_TB_DISPATCH), \
+	$$(words $$(APZ_TB_CASE))),$$(error $$(words $$(APZ_TB_CASE)) generated files hold the \
+	dispatch coroutines ($$(APZ_TB_CASE)) against TOP_TB_DISPATCH = $(TOP_TB_DISPATCH) in \
+	dv/mk/top.mk, so the files to compile at -O0 are not known)))
+TOP_TB_OBJECTS := $$(APZ_TB_CASE:.cpp=.o)
 
 TOP_FLAGS := $(VSIM_FLAGS) -GN_APERTURE=$(TOP_N_APERTURE) \
 	--MAKEFLAGS \''--eval=$(TOP_TB_FIND)'\' \
+	--MAKEFLAGS \''--eval=$(TOP_TB_CASE)'\' \
 	--MAKEFLAGS \''--eval=$(TOP_TB_CHECK)'\' \
-	--MAKEFLAGS "'--eval=$(TOP_TB_OBJECT): private override OPT_FAST := -O0'" \
-	--MAKEFLAGS "'--eval=$(TOP_TB_OBJECT): private VK_PCH_I_FAST := -include Vtb_top__pch.h'"
+	--MAKEFLAGS \''--eval=$(TOP_TB_OBJECTS): private override OPT_FAST := -O0'\' \
+	--MAKEFLAGS \''--eval=$(TOP_TB_OBJECTS): private VK_PCH_I_FAST := -include Vtb_top__pch.h'\'
 ifeq ($(COVERAGE),1)
 TOP_FLAGS += dv/cov/apz_cov_top.vlt
 endif
