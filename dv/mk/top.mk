@@ -10,11 +10,11 @@ TOP_DIR := $(BUILD)/top$(if $(filter-out 4,$(TOP_N_APERTURE)),_n$(TOP_N_APERTURE
 # one file to share it between trees
 TOP_LOCK ?= $(TOP_DIR).lock
 
-# Top-level testbench builds made at once in one tree. gcc needs up to 8 GB for the coroutine of
-# the testbench, which is also the longest compile of a build, so each build holds one of
-# TOP_BUILDS lane locks, named after TOP_LOCK, from its verilator run to its link, and a TOP_LOCK
-# shared between trees limits their builds together. The lanes are dealt out in this order, which
-# is also the order in which make test wants the binaries.
+# Top-level testbench builds made at once in one tree. gcc needs about 2.3 GB for each dispatch
+# coroutine of the testbench, and these are also the longest compiles of a build, so each build
+# holds one of TOP_BUILDS lane locks, named after TOP_LOCK, from its verilator run to its link, and
+# a TOP_LOCK shared between trees limits their builds together. The lanes are dealt out in this
+# order, which is also the order in which make test wants the binaries.
 TOP_BUILDS ?= 1
 TOP_BUILD_ORDER = $(TOP_DIR)/Vtb_top $(filter-out $(TOP_DIR)/Vtb_top,$(BUILD)/top_high/Vtb_top \
 	$(BUILD)/top_low/Vtb_top $(BUILD)/top_n2/Vtb_top $(BUILD)/top_n1/Vtb_top)
