@@ -79,7 +79,7 @@ $(addprefix test-top-,$(1)): test-top-%:
 endef
 
 $(TOP_DIR)/Vtb_top: $(TOP_TB) rtl/apz_pkg.sv rtl/apz_scppm.sv $(TOP_RTL) $(MODEL_SRCS) \
-		$(wildcard dv/cov/*.vlt)
+		$(wildcard dv/tb/top/tb_top_*.svh) $(wildcard dv/cov/*.vlt)
 	mkdir -p $(TOP_DIR)
 	$(TOP_BUILD_LOCK) $(VERILATOR) $(TOP_FLAGS) --top-module tb_top -Mdir $(TOP_DIR) -o Vtb_top \
 		-f rtl/apz_scppm.f $(TOP_TB) $(abspath $(MODEL_SRCS)) \
