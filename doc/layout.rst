@@ -151,8 +151,9 @@ with one thread under ``nice -n 19``, beside layout flows on the shared
 8-core machine.
 
 Every row was measured on an earlier tree than the present one. The layout
-runs (Results) synthesized the same cell counts for the job manager, the
-partial statistics, the ingest, the DMA and the channel store. The register
+runs (Results) synthesized the same cell counts for the job manager, the DMA
+and the channel store of release 1.0. With aperture combining the compressor
+synthesized to 30,275 cells in its layout run and the ingest to 11,960. The register
 block, the encoder and the iteration controller were laid out from later
 RTL, which synthesized to 5,937, 8,114 and 17,307 cells, and the DMA has
 changed since its row (Design review, R20). Its layout run synthesized 9,359
