@@ -1076,6 +1076,10 @@
       else if (ahead[p] == 1) what = "FLUSH and PUSH one cycle before the commit";
       else what = $sformatf("FLUSH and PUSH %0d cycles before the commit", ahead[p]);
       what = $sformatf("%s of the provisional codeword of frame %0d", what, first);
+
+      // the earlier groups are drained first, because a discarded provisional codeword frees its
+      // buffer only some cycles after the discard and the codeword behind must still find one
+      wait_records(frame_of_seq.size(), 100_000, what);
       consumer_stop();
       collide_stage(jobs[p+1]);
       reg_write(REG_IRQ_STATUS, 32'h1FFF);
