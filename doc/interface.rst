@@ -586,7 +586,11 @@ stream that ends behind such a codeword leaves it without a record, with
 
 The channel store holds three codewords, one filling and two decoding, and a
 codeword keeps its buffer from its first beat until its decode ends. A
-provisional codeword holds its buffer while it waits for VERIFY. The input
+provisional codeword holds its buffer while it waits for VERIFY. A provisional
+codeword that is discarded because its job ended keeps its buffer up to the
+eleventh cycle after the access phase of the write that ended the job, so a
+codeword whose first beat is checked before then is dropped when no other
+buffer is free. The input
 keeps pace with the decoder when every marker arrives with at most two buffers
 held. Software that may not lose codewords paces the source with it, and
 ``NEXT_SEQ`` less the records written bounds the accepted codewords still
