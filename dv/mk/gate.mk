@@ -7,7 +7,7 @@
 GATE_SYN_DIR := $(BUILD)/syn/apz_scppm
 GATE_NETLIST ?= $(GATE_SYN_DIR)/results/asap7/apz_scppm/base/1_2_yosys.v
 GATE_DIR := $(BUILD)/gate
-GATE_MEMORY ?= 6442450944
+GATE_MEMORY ?= 12884901888
 GATE_TIMEOUT ?= 3600
 IVERILOG ?= iverilog
 VVP ?= vvp
