@@ -604,9 +604,45 @@ erased by a burst does not detect. Dead time often leaves two runs of erased
 slots in one aperture's symbol, so the loss measured with it includes the
 rule for two bursts of the code and decoder specification.
 
-Only a pilot of 1,000 frames a point has run, which leaves every point below
-100 frame errors, so it gives no figure. Where a curve crossed FER 1e-2, the
-gap between the two decoders was at most 0.012 dB (README, Known issues).
+At M = 16 the run below has at least 100 frame errors for each decoder at
+every point of the two four-aperture curves. The levels bracket FER 1e-2, and
+the crossing is interpolated in log FER between them, with the range from the
+95% bounds of each point as for one aperture.
+
+=================  ========  =============  =============  =========  ====================
+mode               level dB  frames         fixed / float  gap dB     gap range dB
+                             a point        errors
+=================  ========  =============  =============  =========  ====================
+four               -4.80     5,500          154 / 127
+four               -4.76     12,000         163 / 124
+four               -4.72     25,000         129 / 109      +0.011     -0.004 to +0.027
+four-dead          -4.15     5,000          149 / 113
+four-dead          -4.11     13,000         162 / 121
+four-dead          -4.08     25,000         165 / 118      +0.014     -0.002 to +0.029
+=================  ========  =============  =============  =========  ====================
+
+The fixed-point decoder reaches FER 1e-2 at -4.747 dB without dead time and at
+-4.100 dB with it, against -4.758 and -4.113 dB for the floating-point one, so
+both gaps are far inside the 0.2 dB target (``make -j4 fer-ap
+FER_AP_POINTS="four:16:-4.80:22 four:16:-4.76:48 four:16:-4.72:100
+four-dead:16:-4.15:20 four-dead:16:-4.11:52 four-dead:16:-4.08:100
+alone:16:-0.43:20 alone:16:-0.40:40"``). Dead time costs 0.65 dB at M = 16.
+Aperture 0 alone on the same draws reaches FER 1e-2 at -0.406 dB in the
+floating-point decoder, which puts the combining gain of four apertures at
++4.35 dB (at least +4.33 dB over the 95% range), and +4.34 dB for the
+fixed-point decoder with four apertures against the floating-point one alone.
+The two aperture 0 points have 81 and 89 floating-point errors, fewer than a
+figure of the comparison needs, and the fixed-point curve of aperture 0 alone
+stays above FER 1e-2 at both (114 and 109 errors), so its own crossing and
+gain are not resolved.
+
+At M = 64 the run did not reach a figure. One level (-4.65 dB, 6,500 frames)
+has 133 and 114 errors at FER 0.020 and 0.018, and the levels below it were
+not completed. An earlier pilot of 1,000 frames a point crossed FER 1e-2 at
+M = 64 with dead time and gave a gap of 0.000 dB and a combining gain of
+4.5 dB, with fewer than 30 errors a point, which is not a figure. A frame at
+M = 64 takes about 0.5 s of both decoders, so a curve of three levels with 100
+errors each is about 12 processor hours.
 
 State-metric width
 ******************
