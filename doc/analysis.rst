@@ -642,7 +642,7 @@ not completed. An earlier pilot of 1,000 frames a point crossed FER 1e-2 at
 M = 64 with dead time and gave a gap of 0.000 dB and a combining gain of
 4.5 dB, with fewer than 30 errors a point, which is not a figure. A frame at
 M = 64 takes about 0.5 s of both decoders, so a curve of three levels with 100
-errors each is about 12 processor hours.
+errors each is about 6 processor hours.
 
 State-metric width
 ******************
