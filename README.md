@@ -219,8 +219,12 @@ any divider or remainder cell left in the whole design after constant folding,
 mutants` runs the faults of `dv/mutants/mutants.tsv` against their tests.
 These are deliberate test bugs, each applied to a copy of the tree, never to
 the product. A survivor must be proved equivalent by eqy
-(`dv/mutants/equivalent.tsv`) or, at most twice, waived with its reason
-(`dv/mutants/waivers.tsv`). Every simulation build carries Verilator's line
+(`dv/mutants/equivalent.tsv`) or by a SymbiYosys miter of the unit and its
+mutant from a shared reset (`dv/mutants/miter.tsv`, which also names a
+control fault the miter must catch first), or, at most twice, waived with its
+reason (`dv/mutants/waivers.tsv`). `MUTANT_IDS` runs single rows, and
+`scripts/mutants.py draw --seed N --since REV` repeats a draw over the lines
+changed since a commit. Every simulation build carries Verilator's line
 and user coverage (`COVERAGE=0` turns it off), each run writes its own data
 file, and `make coverage` merges them over the files of `rtl/`, applies the
 exclusions of `dv/cov/exclusions.txt` (each with its reason) and fails below
@@ -250,20 +254,20 @@ generated C++ is compiled one file a unit at -O1 (`VSIM_OPT`), at which
 `test-core` takes 18.6 s of processor time, the same as at -O2, against 79.8 s
 at -O0 (`make test-core VSIM_OPT=-O2` and `-O0`, each with its own `BUILD`
 folder). The top-level builds are
-compiled at -O1 too, except the file that holds the initial block of their
-testbench. With every test task inlined, that block is one coroutine of about
-390,000 lines, which gcc compiles in reasonable time only at -O0. When ccache
+compiled at -O1 too, except the four files that hold the dispatch blocks of
+their testbench. With every test task inlined, each block is a coroutine of
+about 200,000 lines, which gcc compiles in reasonable time only at -O0 (about
+2.3 GB each). When ccache
 is installed it keeps the objects in `build/ccache` for the mutant copies,
 which differ from the tree in one line. `.ci/run` installs GNU make, gcc, g++,
 Python 3, coreutils, util-linux and ccache from the distribution when one of
 them is missing, stops when Verilator, slang, Yosys, eqy, SymbiYosys, Bitwuzla,
 Yices or Verible is not installed, and runs the test command with one job a core, or
-fewer where there is less than 4 GB of memory a job. On an 8-core machine
-`.ci/run` from a fresh clone with an empty HOME took 2,173 s (36 minutes),
-beside the layout flow of the extrinsic tree's lane group.
-The steps run side by side: lint 26 s, elab 103 s, formal 848 s (every task
-PASS), test 2,095 s (192 passed, 0 failed, no known issue), coverage 2 s
-and mutants 75 s (27 killed, 1 proved equivalent, 2 waived).
+fewer where there is less than 1 GB of memory a job, and as many top-level
+testbench builds at once (`TOP_BUILDS`) as leave 7 GB each beside the jobs
+(two on an 8-core, 23 GB machine). `make formal` runs each proof task as a
+job of its own, the longest first. The figures of a `.ci/run` are in the
+section on aperture combining above.
 
 Build parameters are set with `+define+APZ_NZ_MAX=`, `APZ_LLR_W`, `APZ_SM_W`,
 `APZ_N_OUTER` and `APZ_WIN_LEN` (defaults 4, 7, 8, 8 and 32). One build ships,
@@ -287,58 +291,59 @@ only `LOSS_COUNT`.
 ## Known issues
 
 - A review of the newer tests found them weaker than their aim in places.
-  `test-top-flush-provisional` accepts any gap from one cycle up between the
-  flushed and the new job, so with a gap of three or more the case of the new
-  job at the head in the commit cycle is not reached, and its clean frames
-  decode alike under either job's SCALE and ERASE. In the random mix the draw
+  `test-top-flush-provisional` feeds each group after the records of the
+  earlier ones are written, so that the codeword behind the provisional one
+  finds a free channel buffer, and no test places a flush a few cycles before
+  a provisional commit with all three buffers held. In the random mix the draw
   of a third soft reset is tied to its placement by the linear generator, so
   with an even number of rerun frames it comes after an odd number, and only
   two seeds require the case to be reached. The interleaver checker does not
   count the evaluations of its write-position rule, and its outer side has no
   such rule. The `+invert` run of the meeting tests has no target.
-- Aperture combining is in the RTL and passes its tests, but its figures
-  and sign-off are not complete. The error-rate run with four apertures
-  (`make fer-ap`, four apertures of relative signal 1.0, 0.8, 0.6 and 0.4 at
-  4e-4 photons a slot each at M = 16 and 1e-4 at M = 64, with and without a
-  dead time of 16 slots after every detection) has had a pilot of 1,000
-  frames a point only, below the 100 frame errors a point that a figure
-  needs, and the levels of half the curves missed FER 1e-2. Where a curve
-  crossed it, the fixed-point model was within 0.012 dB of the
-  floating-point decoder (five of eight curves), and four apertures gained
-  4.3 dB over aperture 0 alone at M = 16 without dead time and 4.5 dB at
-  M = 64 with it. The full set takes about 30 processor hours. Throughput
-  and lock regain with four apertures were not measured again. The
-  compressor, the ingest, the channel store and the inner SISO's lane stage
-  have not been laid out again, and the whole block has not been synthesized
-  or run at gate level on this RTL (the combiner's layout closed, Layout,
-  Results). No mutants were drawn on the new and changed lines, and two
-  compressor rows left the mutant table because the rewrite removed their
-  lines. The random mix does not draw aperture settings, and the only new
-  top-level cover points are the beat-number wrap of aperture 0 and beats on
-  the other apertures. `make top-suite-n1` (the release 1.0 top-level suite
-  with one aperture) ran before the compressor's scale fix, with every test
-  passing but `test-top-flush-provisional`, the case the fix corrects.
+- Aperture combining is not yet released. Of its layouts only the combiner
+  and the compressor have closed (Layout, Results). The ingest, the channel
+  store (36 `fakeram7_256x256`, which took 16.5 GB at release 1.0) and the
+  inner SISO's lane stage have not been laid out on this RTL, because one
+  flow of more than 10,000 cells runs at a time and the compressor's took
+  135 minutes. `make gate` passes on the whole-block netlist of this RTL, and
+  `make gate-decode` has not been run on it.
+- The fixed-point comparison with four apertures has no figure at M = 64
+  after two attempts. One level has 100 errors (FER 0.020 fixed and 0.018
+  float at -4.65 dB, 6,500 frames), and the pilot that crossed FER 1e-2 at
+  M = 64 with dead time (gap 0.000 dB, gain 4.5 dB) had fewer than 30 errors
+  a point. A curve at M = 64 takes about 6 processor hours. At M = 16 the
+  fixed-point crossing of aperture 0 alone is not resolved and its
+  floating-point points have fewer than 100 errors, so the combining gain is
+  given against the floating-point decoder alone (Performance analysis,
+  Apertures).
+- The random mix does not draw aperture settings. A version that draws them
+  (enable sets, delays, signals, dead time, bursts, stops, `AP_CTRL` writes
+  between jobs) was written and run on 10 of its 50 CI runs, 4 of which
+  passed. Its failures are undiagnosed and may lie in that testbench: an
+  `AP_CTRL` write planned ahead of a job never made after a soft reset, a
+  drawn dead time with no erased lane in the combined codeword, records at
+  M = 128 for codewords the model's combined beats do not hold whole, and,
+  in loopback with random `AP_CTRL` and `AP_DELAY` writes and noise on the
+  apertures, `AP_ABSENT_CNT` differing from the model by 3 to 15.
+- `make top-suite-n1` (the release 1.0 top-level suite with one aperture)
+  has run 38 of its 158 tests on this RTL, all passing, and the N_APERTURE =
+  2 decode runs only in CI (`test-top-ap-n2`, smoke and M = 16 at two
+  apertures). The mutant of row 40 (the reset value of a combiner lane's
+  `took_r`) is proved equivalent by a SymbiYosys miter at a buffer of 4
+  beats only, because the proof at the real size of 64 did not finish.
 - Weaknesses of the aperture tests: their expected combined beats come from
   the model's combiner, so a fault shared by that model and the RTL would not
   show, apart from the lanes that the skew, gain and dead-time tests also
-  check against the streams as drawn. The dead-time test does not count the
-  symbols with two runs of erasures in one aperture. The jump test does not
-  read `IRQ_STATUS`, the restart test's lock deadline has so far always been
-  met with room, and the alignment case relies on its 28 frames lasting
-  through the procedure. The compressor's 13-bit ranking and merge have not
-  been timed at 533 MHz.
+  check against the streams as drawn. Five of the aperture cover points are
+  hit by almost every aperture test, and none is split by aperture. Two of
+  the new compressor mutants were killed by the design's own assertions, not
+  by a testbench check. The throughput and lock time with four apertures
+  were measured at one seed.
 - The iteration controller was laid out from its text before a rewrite for
-  readability. The eqy proof that found the two texts equal used eqy's sat
-  strategy, which also proves partitions whose registers differ (Layout,
-  Results), so that equality holds for the combinational partitions only. The
-  layout has not been repeated on the present text, nor the proof with the
-  SymbiYosys strategy. The synthesis and gate-level runs above are of the
-  present text.
-- A testbench build of the whole block that a result file of `make test`
-  reaches as a prerequisite takes its tree's own compile lock, which keeps
-  the builds of one tree (about 7 GB each) apart, but not `TOP_LOCK`, so a
-  `TOP_LOCK` shared between trees serializes only the builds that the test
-  targets themselves start.
+  readability and before its descriptor took the fields of four apertures.
+  The laid-out text is proved equal to the present one by eqy with the
+  SymbiYosys strategy, both read with the present package (Layout, Results),
+  but the controller with the wider descriptor has not been laid out.
 - Lock regain is measured from the first whole marker of clean input, as the
   Performance analysis (Lock time) defines the target, and takes at worst
   1.015 frame periods. Counted instead from the first clean beat, which can
