@@ -340,9 +340,9 @@ Tests
      - ``CTRL.LOOPBACK`` switched in the commit cycle of a provisional codeword
      - passes (822 checks)
    * - ``test-top-flush-provisional``
-     - At M = 16 on the slot input in groups of three frames, with sync restarted between groups as in ``test-top-loopback-commit``, so that the first frame of every group is provisional. Every job has a count of 0 and settings of its own, so each record shows its job. On the first group the provisional commit must lie within the bracket of ``NEXT_SEQ`` reads, at the fourth cycle after the last beat of the next marker. In each later group ``JOB_CMD`` is written with ``FLUSH`` and ``PUSH``, the next job staged, with its access phase in the commit cycle of the provisional codeword and one, two and three cycles before it. The flush ends the head job and acceptance stays off for at least the cycle after the write. In the commit cycle the codeword is accepted by the flushed job and decoded under its settings. One cycle earlier its commit falls in that gap, so it is discarded, and the codeword behind it, whose first beat is checked in the commit cycle, is not accepted either. Two and three cycles earlier the new job may already accept in the commit cycle, but the flushed job's descriptor fell while the codeword waited for VERIFY, so it is discarded without a record or sequence number. Whether the new job takes the codeword behind depends on the length of the gap between the jobs, which the interface specification gives only as at least one cycle, so its outcomes in the three other placements must agree with one gap length, which the test reports. After each write there is no ``PSLVERR``, ``JOB_STATUS`` shows the flushed job ended by flush and the pushed job at the head, ``IRQ_STATUS.JOB_END`` is set without ``JOB_REJECT`` and sync is in LOCK. ``NEXT_SEQ`` and ``JOB_ACCEPTED`` give the codewords of each job, every record matches the model under its own job, nothing is dropped and ``CNT_LOCK`` counts one lock a group.
+     - At M = 16 on the slot input in groups of three frames, with sync restarted between groups as in ``test-top-loopback-commit``, so that the first frame of every group is provisional. Every job has a count of 0 and settings of its own, so each record shows its job. On the first group the provisional commit must lie within the bracket of ``NEXT_SEQ`` reads, at the fourth cycle after the last beat of the next marker. In each later group ``JOB_CMD`` is written with ``FLUSH`` and ``PUSH``, the next job staged, with its access phase in the commit cycle of the provisional codeword and 1, 2, 3, 4, 6 and 16 cycles before it. Each group is fed after the records of the earlier ones are written, so the codeword behind finds a free channel buffer. In the commit cycle the codeword is accepted by the flushed job and decoded under its settings. Earlier it is discarded without a record or sequence number. Whether the new job takes the codeword behind, whose first beat is checked in the commit cycle, depends on the gap between the jobs, which the interface specification gives only as at least one cycle, so the outcomes must agree with one gap length from 1 to 16, which the test reports, and some placement must show the new job at the head in the commit cycle. The frames of the later groups are noisy, with erasure bursts and a clean marker, and each is checked on the model before use: its decode under the job that should take it must change when only the other job's ``SCALE`` is used, and again when only its ``ERASE`` is. After each write there is no ``PSLVERR``, ``JOB_STATUS`` shows the flushed job ended by flush and the pushed job at the head, ``IRQ_STATUS.JOB_END`` is set without ``JOB_REJECT`` and sync is in LOCK. ``NEXT_SEQ`` and ``JOB_ACCEPTED`` give the codewords of each job, every record matches the model under its own job, nothing is dropped and ``CNT_LOCK`` counts one lock a group.
      - ``JOB_CMD`` with ``FLUSH`` and ``PUSH`` next to the commit of a provisional codeword
-     - passes (637 checks). The provisional codeword is kept by the flushed job in the commit cycle and discarded from one cycle before it, and the codeword behind it is taken as with acceptance off for one cycle between the jobs.
+     - passes (1,268 checks). The provisional codeword is kept by the flushed job in the commit cycle and discarded from one cycle before it, and the outcomes match a gap of one cycle between the jobs.
    * - ``test-top-bresp-write``
      - At M = 16 with ``BRESP_TIMEOUT`` at 300, the write beats of a status burst are let through one at a time and its response is withheld. A write of 3,000 one cycle before the last beat is accepted holds the burst to the new limit: no timeout 600 cycles after the beat, and the response then returns and the record is written. A write of 3,000 in the cycle of the last beat of the next record's status burst holds it to the old limit. A write of 0 a hundred cycles later stops the check, so no timeout is raised 600 cycles after the beat, and 300 written again raises the timeout at once (``CNT_BRESP_TIMEOUT`` 1, ``STATUS.HALTED``, ``IRQ_STATUS.TIMEOUT``).
      - ``BRESP_TIMEOUT`` write in the cycle of a burst's last W beat
@@ -2299,8 +2299,8 @@ number of apertures enabled.
    * - ``make top-suite-n1``
      - The release 1.0 top-level suite on the build with one aperture (outside
        CI).
-     - run before the compressor's scale fix: every test passed but
-       ``test-top-flush-provisional``, the case that fix corrects
+     - 38 of the 158 tests run on the present RTL, all passing; the rest
+       not run
 
 Every release 1.0 test drives aperture 0 with consecutive beat numbers from a
 start drawn from the seed, with the other apertures idle. Six of them (decode,

@@ -45,21 +45,25 @@ marker hits over every enabled aperture, the compressor forms the pair metric
 from the counts and scale of every aperture with one erasure span for each,
 the channel store keeps the wider symbols, the inner SISO adds the erasure
 metric of every span that holds a slot, and the aperture registers, job fields
-and the ABSENT byte of the status record are in place. The figures of the
-table above are those of release 1.0 and were not measured again on this
-RTL, except where the known issues say so. `.ci/run` on this RTL and tests,
-from a fresh clone with an empty HOME on an 8-core machine, took 4,214 s
-(70 minutes, far over the target of about 30): lint 81 s, elab 256 s (the
-top level at one, two and four apertures), formal 1,014 s (every task PASS),
-test 3,888 s (208 passed, 0 failed), mutants 321 s (25 killed, 1 proved
-equivalent, 2 waived). Its coverage step failed, because the coverage report
-did not find the cover points of the cover module once that module had a
-parameter, and two exclusions named package lines that had moved. With both
-fixed, `make coverage` on the data of that run passed: 98.1% of lines (1,909
-of 1,945), 95.9% of branch arms (1,509 of 1,574) and all 45 cover points. A
-whole `.ci/run` after that fix has not been made. The compressor's stage registers were then
-regrouped, with no change of behaviour, and that change was checked by
-`make lint`, the 13 front-end tests and five top-level tests only.
+and the ABSENT byte of the status record are in place. The figures measured
+on this RTL, each with the make target that measured it, are below. The
+Measured results section gives those of release 1.0, which were not measured
+again except where this table says so.
+
+| figure | target | result | make target |
+| --- | --- | --- | --- |
+| cycles a codeword, M = 16, rate 1/2, 8 iterations, four apertures | 12,000 or fewer | 8,849 (one seed) | `test-top-ap-throughput` |
+| lock regained with four apertures | within 2 codewords | at worst 1.010 frame periods from the first whole marker, 2.001 from the first clean beat, over five start offsets | `test-top-ap-lock-time` |
+| lock after an `AP_CTRL` restart, a soft reset and the alignment procedure | within 2 codewords | 1.009, 1.009 and 1.010 frame periods from the first whole marker | `test-top-ap-restart` |
+| fixed against floating point at FER 1e-2, M = 16, four apertures of relative signal 1.0, 0.8, 0.6 and 0.4 at 4e-4 photons a slot each | within 0.2 dB | +0.011 dB (range -0.004 to +0.027), and +0.014 dB (-0.002 to +0.029) with a dead time of 16 slots, at least 100 errors a point (Performance analysis, Apertures) | `make -j4 fer-ap FER_AP_POINTS="..."` as that section gives |
+| the same at M = 64 | within 0.2 dB | no figure (known issues) | `make fer-ap` |
+| combining gain of four apertures over aperture 0 alone, M = 16 | reported | +4.35 dB in the floating-point decoder, +4.34 dB for the fixed-point decoder with four apertures | as above |
+| whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | 650,814 cells with 160 macros (36 `fakeram7_256x256`, 67 `fakeregfile_128x64`, 57 `fakeregfile_64x64`), 217,558 um2, worst setup +163.0 ps (`i_apb_paddr` to `o_apb_pslverr`), +214.8 ps register to register (inner forward recursion), +499.7 ps between units (73% of the period), 52 minutes at 4.8 GB and 19 minutes of timing | `make synth` |
+| gate level from reset on that netlist | every control output known | pass, 547 cycles after a 16-cycle reset (compile 85 s at 7.0 GB, run 130 s) | `make gate` |
+| layout of the combiner and the compressor at 1,876 ps | closed at WC and BC | combiner 21,698 cells, +372.5 ps setup, +1.8 ps hold; compressor 30,803 cells, +444.1 ps setup, +14.5 ps hold (Layout, Results) | `make pnr UNIT=apz_combine`, `make pnr UNIT=apz_pstat FLIST=rtl/apz_frontend.f` |
+| mutants on the lines changed for aperture combining | each survivor tested or proved | CI_MUTANTS | `make mutants` |
+| coverage | 90% of lines and branches, every cover point | CI_COVERAGE | `make coverage` |
+| CI | about 30 minutes | CI_TIME | `.ci/run` |
 
 ## Features
 
@@ -134,10 +138,10 @@ decodes (Top-level test plan, Extrinsic comparison).
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 | Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +202.5 ps worst setup after the design repair, -298.3 ps before it (see below) | `make synth` |
 | Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by every unit, whole (job manager, register block, partial statistics, ingest, channel store, iteration controller, DMA, encoder, outer SISO at four engines) or by its sub-modules (thirteen of the inner SISO, the outer SISO and the extrinsic memory), worst setup +0.4 ps and worst hold +1.0 ps (Layout, Results). All 22 were laid out under the present constraints | `make pnr` |
-| Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the present RTL, the decode in four cases: clean frames through the loopback at M = 16, rate 1/2 and M = 32, rate 2/3, and noisy frames on the slot input at M = 16, rate 1/2 (up to 8 iterations, a failure at the limit, an overflow) and at M = 64, rate 2/3 | `make gate-decode`, `make gate` |
+| Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the release 1.0 RTL, the decode in four cases: clean frames through the loopback at M = 16, rate 1/2 and M = 32, rate 2/3, and noisy frames on the slot input at M = 16, rate 1/2 (up to 8 iterations, a failure at the limit, an overflow) and at M = 64, rate 2/3 | `make gate-decode`, `make gate` |
 | CI time | about 30 minutes | 2,173 s (36 minutes) from a fresh clone with an empty HOME, beside one layout flow, over the target | `.ci/run` |
 
-Synthesis of the whole block (`make synth`), flat, with every RAM wrapper
+Synthesis of the release 1.0 RTL of the whole block (`make synth`), flat, with every RAM wrapper
 mapped to the ASAP7 macros and timed at the slow corner (RVT, SS, 0.63 V,
 100 C) at 1,876 ps with the port delays of `syn/constraints.sdc`, before
 placement:
@@ -159,7 +163,7 @@ fan-out of the channel store's state register to its macro address pins.
 Each unit synthesized alone and the layout of the units are in the Layout
 document (Synthesis of the units, Results).
 
-`make gate` runs the synthesized netlist of the whole block in Icarus from
+On the release 1.0 netlist, `make gate` runs the synthesized netlist of the whole block in Icarus from
 unknown state: after a 16-cycle reset every control output is known in all
 547 cycles checked, and the register reset values and access rules match the
 interface specification. `make gate-decode` rewrites the netlist into Yosys
