@@ -213,10 +213,12 @@ These units were laid out with the present constraints and flow
 configuration. The aperture combiner (``make pnr UNIT=apz_combine``, four
 apertures, eight ``fakeregfile_64x64`` skew-buffer macros) and the
 compressor (``make pnr UNIT=apz_pstat FLIST=rtl/apz_frontend.f``, four
-apertures, with the 13-bit ranking and merge of the pair metric) are layouts
-of the present RTL. Every other row is of the release 1.0 RTL. The ingest,
-the channel store and the inner SISO's lane stage changed with aperture
-combining and have not been laid out again. The compressor's flow ran with
+apertures, with the 13-bit ranking and merge of the pair metric) and the
+ingest (``make pnr UNIT=apz_ingest FLIST=rtl/apz_frontend.f``) are layouts
+of the present RTL. Every other row is of the release 1.0 RTL. The channel
+store and the inner SISO's lane stage changed with aperture combining and
+have not been laid out again. The ingest's worst setup path is the
+loopback ready output, ``o_lb_tready``. The compressor's flow ran with
 two threads beside the whole-block synthesis, the error-rate run and
 testbench builds. Its detailed routing took 104 of its 135 minutes, in eight
 passes from 7,994 violations to none, and the hold repair buffered one
@@ -237,7 +239,7 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_inner_sggroup``    sub-module   9,571 / 10,400   +375.6    +46.4    +33.9    0    14       3.2
 ``apz_inner_prep``       sub-module   5,662 / 6,586    +640.8    +50.6    +32.5    0    17       2.6
 ``apz_pstat``            whole        30,275 / 30,803  +444.1    +14.5    +17.4    0    135      9.5
-``apz_ingest``           whole        8,182 / 8,954    +378.5    +54.8    +40.4    0    16       3.3
+``apz_ingest``           whole        11,960 / 13,442  +153.2    +55.8    +39.9    0    42       5.9
 ``apz_regs``             whole        5,937 / 6,595    +252.3    +66.5    +45.9    0    21       2.7
 ``apz_encoder``          whole        8,114 / 9,009    +263.2    +48.5    +2.4     0    34       4.1
 ``apz_inner_fetch``      sub-module   14,718 / 15,139  +296.2    +20.4    +24.2    0    28       6.7

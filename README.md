@@ -60,7 +60,7 @@ again except where this table says so.
 | combining gain of four apertures over aperture 0 alone, M = 16 | reported | +4.35 dB in the floating-point decoder, +4.34 dB for the fixed-point decoder with four apertures | as above |
 | whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | 650,814 cells with 160 macros (36 `fakeram7_256x256`, 67 `fakeregfile_128x64`, 57 `fakeregfile_64x64`), 217,558 um2, worst setup +163.0 ps (`i_apb_paddr` to `o_apb_pslverr`), +214.8 ps register to register (inner forward recursion), +499.7 ps between units (73% of the period), 52 minutes at 4.8 GB and 19 minutes of timing | `make synth` |
 | gate level from reset on that netlist | every control output known | pass, 547 cycles after a 16-cycle reset (compile 85 s at 7.0 GB, run 130 s) | `make gate` |
-| layout of the combiner and the compressor at 1,876 ps | closed at WC and BC | combiner 21,698 cells, +372.5 ps setup, +1.8 ps hold; compressor 30,803 cells, +444.1 ps setup, +14.5 ps hold (Layout, Results) | `make pnr UNIT=apz_combine`, `make pnr UNIT=apz_pstat FLIST=rtl/apz_frontend.f` |
+| layout of the combiner, the compressor and the ingest at 1,876 ps | closed at WC and BC | combiner 21,698 cells, +372.5 ps setup, +1.8 ps hold; compressor 30,803 cells, +444.1 ps setup, +14.5 ps hold; ingest 13,442 cells, +153.2 ps setup, +39.9 ps hold (Layout, Results) | `make pnr UNIT=apz_combine`, `make pnr UNIT=apz_pstat FLIST=rtl/apz_frontend.f`, `make pnr UNIT=apz_ingest FLIST=rtl/apz_frontend.f` |
 | mutants on the lines changed for aperture combining | each survivor tested or proved | CI_MUTANTS | `make mutants` |
 | coverage | 90% of lines and branches, every cover point | CI_COVERAGE | `make coverage` |
 | CI | about 30 minutes | CI_TIME | `.ci/run` |
@@ -304,9 +304,9 @@ only `LOSS_COUNT`.
   two seeds require the case to be reached. The interleaver checker does not
   count the evaluations of its write-position rule, and its outer side has no
   such rule. The `+invert` run of the meeting tests has no target.
-- Aperture combining is not yet released. Of its layouts only the combiner
-  and the compressor have closed (Layout, Results). The ingest, the channel
-  store (36 `fakeram7_256x256`, which took 16.5 GB at release 1.0) and the
+- Aperture combining is not yet released. Of its layouts the combiner, the
+  compressor and the ingest have closed (Layout, Results). The channel store
+  (36 `fakeram7_256x256`; the store of release 1.0 took 16.5 GB) and the
   inner SISO's lane stage have not been laid out on this RTL, because one
   flow of more than 10,000 cells runs at a time and the compressor's took
   135 minutes. `make gate` passes on the whole-block netlist of this RTL, and
