@@ -13,7 +13,9 @@ $(REGS_DIR)/Vtb_regs: rtl/apz_ctrl.f $(shell cat rtl/apz_ctrl.f) $(REGS_TB)
 		-f rtl/apz_ctrl.f dv/tb/regs/tb_regs.sv >$(REGS_DIR).build.log 2>&1 \
 		|| (tail -n 30 $(REGS_DIR).build.log; false)
 
-$(REGS_DIR)/n1/Vtb_regs: rtl/apz_ctrl.f $(shell cat rtl/apz_ctrl.f) $(REGS_TB)
+# made after the four-aperture build: the two ran side by side in CI once and the one-aperture
+# build lost its slow precompiled header
+$(REGS_DIR)/n1/Vtb_regs: rtl/apz_ctrl.f $(shell cat rtl/apz_ctrl.f) $(REGS_TB) | $(REGS_DIR)/Vtb_regs
 	mkdir -p $(REGS_DIR)/n1
 	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_regs -GN_APERTURE=1 -Mdir $(REGS_DIR)/n1 \
 		-o Vtb_regs -Idv/tb/regs -f rtl/apz_ctrl.f dv/tb/regs/tb_regs.sv \
