@@ -13,11 +13,12 @@ $(REGS_DIR)/Vtb_regs: rtl/apz_ctrl.f $(shell cat rtl/apz_ctrl.f) $(REGS_TB)
 		-f rtl/apz_ctrl.f dv/tb/regs/tb_regs.sv >$(REGS_DIR).build.log 2>&1 \
 		|| (tail -n 30 $(REGS_DIR).build.log; false)
 
-# made after the four-aperture build: the two ran side by side in CI once and the one-aperture
-# build lost its slow precompiled header
+# Made after the four-aperture build and without the compiler cache. Side by side and through the
+# cache, the one-aperture build twice lost its slow precompiled header, which the two builds
+# generate alike.
 $(REGS_DIR)/n1/Vtb_regs: rtl/apz_ctrl.f $(shell cat rtl/apz_ctrl.f) $(REGS_TB) | $(REGS_DIR)/Vtb_regs
 	mkdir -p $(REGS_DIR)/n1
-	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_regs -GN_APERTURE=1 -Mdir $(REGS_DIR)/n1 \
+	OBJCACHE= $(VERILATOR) $(VSIM_FLAGS) --top-module tb_regs -GN_APERTURE=1 -Mdir $(REGS_DIR)/n1 \
 		-o Vtb_regs -Idv/tb/regs -f rtl/apz_ctrl.f dv/tb/regs/tb_regs.sv \
 		>$(REGS_DIR)/n1.build.log 2>&1 || (tail -n 30 $(REGS_DIR)/n1.build.log; false)
 
