@@ -39,14 +39,16 @@ endif
 FORMAL_NAME = $(subst :,_,$(patsubst %:.,%,$(1)))
 FORMAL_RESULTS := $(foreach t,$(FORMAL_TASKS),$(FORMAL_DIR)/$(call FORMAL_NAME,$(t)).result)
 
-# a task records its result and succeeds, so that one failed proof stops no other job
+# A task records its result and succeeds, so that one failed proof stops no other job. Each task
+# has a folder prefix of its own, because sby keeps one status database under a prefix, and two
+# tasks of one file writing it at once have left it malformed.
 define FORMAL_TASK_RULE
 $(FORMAL_DIR)/$(call FORMAL_NAME,$(1)).result:
 	@mkdir -p $(FORMAL_DIR); rm -f $$@; start=$$$$(date +%s); result=; \
 	for tool in $(FORMAL_TOOLS); do command -v $$$$tool >/dev/null || result="$$$$tool not found"; done; \
 	if [[ "$(lastword $(subst :, ,$(1)))" == "?" ]]; then result="no task list"; fi; \
 	if [[ -z $$$$result ]]; then \
-		(cd dv/formal && sby -f --prefix $(abspath $(FORMAL_DIR))/$(firstword $(subst :, ,$(1))) \
+		(cd dv/formal && sby -f --prefix $(abspath $(FORMAL_DIR))/$(call FORMAL_NAME,$(1)) \
 			$(firstword $(subst :, ,$(1))).sby $(filter-out . ?,$(lastword $(subst :, ,$(1))))) \
 			>$(FORMAL_DIR)/$(call FORMAL_NAME,$(1)).log 2>&1; \
 		result=$$$$(grep -E '\] DONE \(' $(FORMAL_DIR)/$(call FORMAL_NAME,$(1)).log | \
