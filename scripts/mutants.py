@@ -192,7 +192,9 @@ def run_mutant(fields, sources):
         ran = None
     if proc.returncode == 0:
         return "SURVIVED"
-    if proc.returncode == 124:
+    # a test of the row that failed its checks kills the mutant even when another test of the
+    # row then ran into the wall-clock limit
+    if proc.returncode == 124 and not re.search(r"\d+ passed, [1-9]\d* failed", output):
         return "timeout (no kill)"
     if not ran:
         return "no build (no kill)"

@@ -61,9 +61,9 @@ again except where this table says so.
 | whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | 650,814 cells with 160 macros (36 `fakeram7_256x256`, 67 `fakeregfile_128x64`, 57 `fakeregfile_64x64`), 217,558 um2, worst setup +163.0 ps (`i_apb_paddr` to `o_apb_pslverr`), +214.8 ps register to register (inner forward recursion), +499.7 ps between units (73% of the period), 52 minutes at 4.8 GB and 19 minutes of timing | `make synth` |
 | gate level from reset on that netlist | every control output known | pass, 547 cycles after a 16-cycle reset (compile 85 s at 7.0 GB, run 130 s) | `make gate` |
 | layout of the combiner, the compressor and the ingest at 1,876 ps | closed at WC and BC | combiner 21,698 cells, +372.5 ps setup, +1.8 ps hold; compressor 30,803 cells, +444.1 ps setup, +14.5 ps hold; ingest 13,442 cells, +153.2 ps setup, +39.9 ps hold (Layout, Results) | `make pnr UNIT=apz_combine`, `make pnr UNIT=apz_pstat FLIST=rtl/apz_frontend.f`, `make pnr UNIT=apz_ingest FLIST=rtl/apz_frontend.f` |
-| mutants on the lines changed for aperture combining | each survivor tested or proved | CI_MUTANTS | `make mutants` |
-| coverage | 90% of lines and branches, every cover point | CI_COVERAGE | `make coverage` |
-| CI | about 30 minutes | CI_TIME | `.ci/run` |
+| mutants on the lines changed for aperture combining | each survivor tested or proved | 12 new rows (36 to 47), drawn by `scripts/mutants.py draw --seed 1101 --since 8d9375d`: 10 killed, row 40 proved equivalent by a miter, row 44 failed 12 checks of `test-frontend-restart` and others but was counted a time-out (known issues); all 40 rows: 35 killed, 2 proved equivalent, 2 waived, 1 time-out | `make mutants` |
+| coverage | 90% of lines and branches, every cover point | 98.1% of lines (1,908 of 1,944), 95.9% of branch arms (1,509 of 1,574), all 75 cover points, 30 of them new for the aperture cases | `make coverage` |
+| CI | about 30 minutes | failed at its mutant step after 3,364 s from a fresh clone with an empty HOME: lint 83 s, elab 245 s, formal 10 of 10 tasks PASS (the longest 511 s), test 1,443 s (210 passed, 0 failed), coverage 7 s, mutants 1,919 s, of which 1,800 s were row 44's time-out | `.ci/run` |
 
 ## Features
 
@@ -311,6 +311,20 @@ only `LOSS_COUNT`.
   flow of more than 10,000 cells runs at a time and the compressor's took
   135 minutes. `make gate` passes on the whole-block netlist of this RTL, and
   `make gate-decode` has not been run on it.
+- `.ci/run` failed at its mutant step on the present tree. Mutant row 44 (a
+  correlator hit held low) failed 12 checks of `test-frontend-restart` and
+  the checks of `test-frontend-sync`, but `test-frontend-aperture`, run
+  beside them, went on to the 30-minute wall-clock limit without its cycle
+  watchdog firing, and the script took the time-out before the failed
+  checks. The script now counts failed checks of a row's tests as a kill
+  ahead of a time-out; this change and row 44 have not been run again, and
+  the aperture test's watchdog limit under this fault has not been looked
+  at. Without the time-out the run would take about 26 minutes. Two earlier
+  runs on this tree stopped on a build of `test-regs-n1` that lost its
+  precompiled header beside the four-aperture build (now built after it,
+  without the compiler cache) and on two proof tasks of one file that
+  corrupted sby's shared status database (now a folder prefix for each
+  task).
 - The fixed-point comparison with four apertures has no figure at M = 64
   after two attempts. One level has 100 errors (FER 0.020 fixed and 0.018
   float at -4.65 dB, 6,500 frames), and the pilot that crossed FER 1e-2 at
