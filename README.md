@@ -319,7 +319,8 @@ only `LOSS_COUNT`.
   checks. The script now counts failed checks of a row's tests as a kill
   ahead of a time-out; this change and row 44 have not been run again, and
   the aperture test's watchdog limit under this fault has not been looked
-  at. Without the time-out the run would take about 26 minutes. Two earlier
+  at. Without the time-out the run would take about 27 minutes (estimated
+  from the steps above, not run). Two earlier
   runs on this tree stopped on a build of `test-regs-n1` that lost its
   precompiled header beside the four-aperture build (now built after it,
   without the compiler cache) and on two proof tasks of one file that
