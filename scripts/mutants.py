@@ -16,6 +16,8 @@ EQUIVALENT = "dv/mutants/equivalent.tsv"
 # fault on the same file, old and new text, that the miter must show to differ
 MITER = "dv/mutants/miter.tsv"
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\n"
+# the summary line of a testbench run in which a check failed
+FAILED_CHECKS = r"\d+ passed, [1-9]\d* failed"
 
 # operator list, tried in order of the shuf draw; each rewrites the first match on the line
 OPERATORS = [
@@ -186,7 +188,7 @@ def run_mutant(fields, sources):
     with open(work + ".log", "w") as handle:
         handle.write(output)
     # a kill needs the testbench to have run: a failed check, an assertion or the cycle watchdog
-    ran = re.search(r"\d+ passed, [1-9]\d* failed|watchdog|Assertion failed|%Fatal|"
+    ran = re.search(FAILED_CHECKS + r"|watchdog|Assertion failed|%Fatal|"
                     r"%Error: \S+\.sv:\d+: ", output)
     if re.search(r"%Error: Exiting due to|No rule to make", output):
         ran = None
@@ -194,7 +196,7 @@ def run_mutant(fields, sources):
         return "SURVIVED"
     # a test of the row that failed its checks kills the mutant even when another test of the
     # row then ran into the wall-clock limit
-    if proc.returncode == 124 and not re.search(r"\d+ passed, [1-9]\d* failed", output):
+    if proc.returncode == 124 and not re.search(FAILED_CHECKS, output):
         return "timeout (no kill)"
     if not ran:
         return "no build (no kill)"
