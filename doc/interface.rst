@@ -231,14 +231,19 @@ leaves a hard reset in the same cycle as the register block.
 No port accepts a transfer while the logic behind it is in reset.
 ``o_ap_tready`` and ``o_data_tready`` are low while the datapath reset is
 asserted. With ``ENC_CTRL.ENABLE`` at 1, ``o_data_tready`` is high in the
-first cycle after the datapath reset. ``PREADY`` is low from the first clock
-edge that samples ``i_rst_n`` low until the first edge that samples it high,
-so it is high again in the first cycle after the reset. The encoder offers no
-new beat on ``o_tx`` from the cycle after the write to ``CTRL.SOFT_RESET``
-until the soft reset is complete. A beat already offered in that cycle is held
-unchanged until it is accepted, even through the datapath reset, and
-``o_tx_tvalid`` is otherwise low. Aperture beats offered while the datapath
-reset is asserted are not taken and not counted.
+first cycle after the datapath reset. ``o_ap_tready`` and ``o_m_bready``
+follow ``i_rst_n`` without a register, and ``o_data_tready`` is gated by it.
+They are therefore low from the cycle in which ``i_rst_n`` is driven low,
+``o_ap_tready`` and ``o_m_bready`` are high in the cycle in which it is driven
+high, and a beat taken at the edge that first samples it high is handled.
+``PREADY`` is low from the first clock edge that samples ``i_rst_n`` low until
+the first edge that samples it high, so it is high again in the first cycle
+after the reset. The encoder offers no new beat on ``o_tx`` from cycle
+``A + 2``, with ``A`` the access phase of the ``CTRL.SOFT_RESET`` write, until
+the soft reset is complete. The beat on offer in ``A + 1``, which can be a new
+one, is held unchanged until it is accepted, even through the datapath reset,
+and ``o_tx_tvalid`` is otherwise low. Aperture beats offered while the
+datapath reset is asserted are not taken and not counted.
 
 Soft-reset sequence
 ===================
@@ -250,12 +255,13 @@ A soft reset runs these steps in order.
    still accepted.
 2. One cycle later, with acceptance stopped, the next sequence number is
    captured as ``LOST_UPTO``.
-3. The DMA is asked to drain. It keeps a raised AWVALID until the address is
-   accepted and sends every W beat it owes for the addresses it has raised,
-   with WLAST in place. A beat already offered is held unchanged until it is
-   accepted, and every beat not yet offered goes out with WSTRB cleared. It
-   starts no new burst. When no AWVALID is raised and no W beat is owed it
-   reports drained. BREADY stays high throughout.
+3. The DMA is asked to drain. From cycle ``A + 3``, with ``A`` the access
+   phase of the ``CTRL.SOFT_RESET`` write, no new burst starts and every W
+   beat first offered has WSTRB cleared. The DMA keeps a raised AWVALID until
+   the address is accepted and sends every W beat it owes for the addresses
+   it has raised, with WLAST in place. A beat already offered is held
+   unchanged until it is accepted. When no AWVALID is raised and no W beat is
+   owed it reports drained. BREADY stays high throughout.
 4. The datapath reset is asserted for 4 cycles and released.
 5. In the first cycle after the release the DMA is given ``LOST_UPTO``. It
    then writes a status record with the ``LOST_RESET`` flag, and no frame
@@ -665,10 +671,9 @@ The encoded output sends one frame period of beats per user frame, first the
 32 marker symbols and then the codeword. ``o_tx_tlast`` marks the last beat of the
 codeword. A pulse slot carries the count ``ENC_CTRL.PULSE`` and every other
 slot carries 0. ``o_tx_tvalid`` is low between frames when no user frame is
-waiting. A soft reset during the output ends the stream after the beat on
-offer in the cycle after the ``CTRL.SOFT_RESET`` write, so the receiver sees a
-short frame without TLAST. ``i_tx_tready`` may be low in any cycle, and the encoder then holds
-its beat. At M = 16 the encoder produces one codeword in 3,780 cycles, so a
+waiting. A soft reset during the output ends the stream early (see
+`Resets`_), so the receiver sees a short frame without TLAST. ``i_tx_tready``
+may be low in any cycle, and the encoder then holds its beat. At M = 16 the encoder produces one codeword in 3,780 cycles, so a
 frame (3,812 beats) follows the previous one without a gap when frames are
 offered back to back and ``i_tx_tready`` stays high.
 
@@ -943,9 +948,11 @@ accepted. Up to 8 bursts may be outstanding (address issued, response not yet
 received). All bursts use id 0, so responses return in order.
 
 ``BREADY`` is high in every cycle out of the hard reset. A response other than
-OKAY halts the DMA. It then starts no new burst, sends the W beats it owes with
-strobes cleared (a beat already offered is held unchanged), counts
-``CNT_AXI_ERR`` for every such response, sets
+OKAY halts the DMA. With that response accepted in cycle ``b``, no new burst
+starts and every W beat first offered has its strobes cleared from cycle
+``b + 3`` on. Beats first offered in ``b + 1`` and ``b + 2`` keep their
+strobes. The DMA still sends every W beat it owes, and a beat already offered
+is held unchanged. It counts ``CNT_AXI_ERR`` for every such response, sets
 ``IRQ_STATUS.AXI_ERR`` and ``STATUS.HALTED``, and writes no further record.
 The decoder then backs up as for a full ring. A soft reset clears the halt
 and writes the lost-to-reset records, which include the frame whose write
@@ -957,9 +964,12 @@ of the oldest outstanding burst was accepted without its response. With that
 beat accepted in cycle ``c``, a response in cycle ``c + BRESP_TIMEOUT`` is in
 time, and the timeout is raised in the cycle after. The DMA then halts as
 above, counts ``CNT_BRESP_TIMEOUT`` and sets ``IRQ_STATUS.TIMEOUT``, and only
-the hard reset clears this halt. Each burst is held to the value in force when
-its last W beat is accepted, and a burst whose last beat is accepted while the
-value is 0 is never checked. While ``BRESP_TIMEOUT`` is 0 no burst times out.
+the hard reset clears this halt. A response that returns after its burst
+timed out commits nothing, so ``RING_WR_IDX``, ``CNT_RECORDS`` and
+``IRQ_STATUS.RECORD`` stay as they are. Each burst is held to the value in
+force when its last W beat is accepted, and a burst whose last beat is
+accepted while the value is 0 is never checked. While ``BRESP_TIMEOUT`` is 0
+no burst times out.
 A burst that becomes the oldest after its limit has already run out, behind an
 older burst with a longer limit, times out in the cycle after it becomes the
 oldest. Bursts sent before a soft reset are checked as well, so a response
@@ -1788,7 +1798,8 @@ The top-level behaviour above relies on these rules between units.
   owed. It writes the lost-to-reset records from ``o_oldest_unreported`` up
   to ``i_lost_upto - 1`` after the ``i_lost_valid`` pulse, and its
   ``o_ev_record`` pulses once for every record (lost-to-reset records
-  included) when the record's response returns OKAY.
+  included) when the record's response returns OKAY before its burst times
+  out.
 * The DMA returns the decision buffer of a record with data after the
   record's status write. A codeword that completes without data
   (``HAS_DATA`` = 0) holds no decision buffer when it reaches the DMA, so the
