@@ -291,7 +291,10 @@ Sync states
      - A hit that enters VERIFY while a codeword is still filling at the old
        position ends that codeword at once. It is released as failed with
        its sync-lost flag, in its normal order and without a decode, and its
-       channel buffer is freed. The provisional codeword then starts.
+       channel buffer is freed. The provisional codeword then starts. A hit
+       completed by the last beat of a codeword at the old position counts
+       as one while it fills, so in LOCK it is ignored and in FLYWHEEL it
+       ends the codeword as above.
 
 A codeword at the old position starts with the beat after the expected
 position. When that beat itself completes a hit that enters VERIFY, no
