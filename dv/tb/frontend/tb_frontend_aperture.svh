@@ -179,6 +179,7 @@ task automatic test_aperture(input int seed);
   int nsyms;
   int period;
   int marker;
+  int waited;
   set_job(24, 16, 255, 0, 40, 24, 100, 8);
 
   // pair metrics and spans of four apertures at every order
@@ -245,7 +246,8 @@ task automatic test_aperture(input int seed);
     append_frame(f[i], 0, period - 1);
     expect_frame(f[i]);
   end
-  while (stream_pos < 2 * period + 8) @(posedge clk);
+  for (waited = 0; stream_pos < 2 * period + 8 && waited < 4 * period; waited++) @(posedge clk);
+  check(stream_pos >= 2 * period + 8, "scales of a new job: stream stalled before the job change");
   desc_valid = 1'b0;
   set_job(7, 200, 33, 90, 40, 24, 100, 8);
   @(posedge clk);
@@ -270,9 +272,26 @@ task automatic test_aperture(input int seed);
     append_frame(f[i], 0, period - 1);
     expect_frame(f[i]);
   end
-  do @(negedge clk); while (!desc_take);
+
+  // the waits are bounded so that a design that never takes a job fails here, well before the
+  // watchdog
+  waited = 0;
+  do begin
+    @(negedge clk);
+    waited++;
+  end while (!desc_take && waited < 2 * period);
+  check(desc_take, $sformatf("new job before a commit: no job taken in %0d cycles", waited));
   new_job(20, 250, 5, 61, 38, 20, 90, 12);
-  do @(negedge clk); while (!(drv_valid && stream_pos == 2 * period + marker));
+  waited = 0;
+  do begin
+    @(negedge clk);
+    waited++;
+  end while (!(drv_valid && stream_pos == 2 * period + marker) && waited < 3 * period);
+  check(drv_valid && stream_pos == 2 * period + marker, $sformatf(
+        "new job before a commit: beat %0d not offered in %0d cycles",
+        2 * period + marker,
+        waited
+        ));
   new_job(3, 17, 200, 44, 30, 28, 80, 16);
   finish_stream("new job before a commit");
   check(commit_beat.size() == 4 && commit_beat[1] == period + marker + 2 &&
