@@ -311,15 +311,25 @@ only `LOSS_COUNT`.
   flow of more than 10,000 cells runs at a time and the compressor's took
   135 minutes. `make gate` passes on the whole-block netlist of this RTL, and
   `make gate-decode` has not been run on it.
-- `.ci/run` failed at its mutant step on the present tree. Mutant row 44 (a
-  correlator hit held low) failed 12 checks of `test-frontend-restart` and
-  the checks of `test-frontend-sync`, but `test-frontend-aperture`, run
-  beside them, went on to the 30-minute wall-clock limit without its cycle
-  watchdog firing, and the script took the time-out before the failed
-  checks. The script now counts failed checks of a row's tests as a kill
-  ahead of a time-out; this change and row 44 have not been run again, and
-  the aperture test's watchdog limit under this fault has not been looked
-  at. Without the time-out the run would take about 27 minutes (estimated
+- `.ci/run` failed at its mutant step on the tree before the aperture test's
+  waits were bounded. Mutant row 44 (a correlator hit held low) failed 12
+  checks of `test-frontend-restart` and the checks of `test-frontend-sync`,
+  but `test-frontend-aperture`, run beside them, went on to the 30-minute
+  wall-clock limit, and the script took the time-out before the failed
+  checks. Under this fault the front end never takes a job, and the
+  aperture test waited for one with no bound in cycles, so only the
+  testbench watchdog of 60,000,000 cycles could end it. That takes about
+  9 minutes for each of the test's three builds at the speed measured under
+  the fault. Every wait of the aperture test on the front end is now bounded
+  in cycles, and under the fault the test fails its three builds in 22 s.
+  The script now
+  counts failed checks of a row's tests as a kill ahead of a time-out, but
+  it still decides only when every test of the row has ended. Row 44 alone
+  is killed in 80 s (`make JOBS=2 mutants MUTANT_IDS=44`), in which the
+  aperture test does not start beside the two tests that fail first.
+  `.ci/run` has not been run again. The other front-end tests still wait
+  for stream positions with no bound in cycles in places, under the same
+  watchdog. Without the time-out the run would take about 27 minutes (estimated
   from the steps above, not run). Two earlier
   runs on this tree stopped on a build of `test-regs-n1` that lost its
   precompiled header beside the four-aperture build (now built after it,
