@@ -573,7 +573,8 @@ specification. Every marker check uses the acquisition and lock thresholds of
 the PPM order that sync searches or tracks at that beat (``SYNC_ACQ`` and
 ``SYNC_LOCK``) and the loss count in ``SYNC_CFG``. A codeword is accepted only
 while a job is active and accepting (see `Jobs`_). A codeword whose marker
-arrives while no channel buffer is free is dropped whole. It takes no sequence
+arrives while no channel buffer is free, or while four accepted codewords
+wait to be taken by the decoder, is dropped whole. It takes no sequence
 number and counts once in ``CNT_DROP_CW``, and each of its beats counts in
 ``CNT_DROP_BEAT``. Codewords that arrive while no job accepts are neither
 accepted nor counted.
@@ -592,6 +593,10 @@ stream that ends behind such a codeword leaves it without a record, with
 
 The channel store holds three codewords, one filling and two decoding, and a
 codeword keeps its buffer from its first beat until its decode ends. A
+codeword ended by a loss of sync gives its buffer back for the first beat after
+the hit, so the provisional codeword behind the hit can be stored in it. It
+still counts among the codewords that wait to be taken until the decoder
+takes it. A
 provisional codeword holds its buffer while it waits for VERIFY. A provisional
 codeword that is discarded because its job ended keeps its buffer up to the
 eleventh cycle after the access phase of the write that ended the job, so a
@@ -1782,9 +1787,10 @@ The top-level behaviour above relies on these rules between units.
   ``i_desc_valid`` falls while a provisional codeword waits for VERIFY, that
   codeword is discarded without a record.
 * The iteration controller receives an ``i_accept`` pulse with the job id
-  (``i_accept_job``) in the cycle of every ``o_desc_take``. At most three
+  (``i_accept_job``) in the cycle of every ``o_desc_take``. At most four
   accepted codewords are not yet taken by the controller at any time, because
-  each holds a channel buffer, and every codeword offered to it was accepted.
+  each holds one of the channel store's four records, and every codeword
+  offered to it was accepted.
   The controller stops every codeword with job id ``i_abort_job`` accepted
   before the ``i_abort`` pulse whose decode has not ended, including codewords
   still in the front end or the channel store, whatever other aborts and
