@@ -16,6 +16,9 @@ module apz_chstore
     input logic                     i_ev_discard,
     input logic                     i_ev_lost,
 
+    // sync loss straight from the ingest, ahead of the compressor
+    input logic i_cw_lost,
+
     // filling status for the ingest
     output logic o_buf_free,
 
@@ -53,50 +56,72 @@ module apz_chstore
   localparam int unsigned INJ_BIT_A = 3;
   localparam int unsigned INJ_BIT_B = 5;
 
-  // buffer bookkeeping
-  buf_state_e                  state_r       [   N_CHBUF];
-  buf_state_e                  state_nxt     [   N_CHBUF];
-  logic       [   N_CHBUF-1:0] committed_r;
-  logic       [   N_CHBUF-1:0] committed_nxt;
-  logic       [   N_CHBUF-1:0] lost_r;
-  logic       [   N_CHBUF-1:0] lost_nxt;
-  logic       [   N_CHBUF-1:0] older_r       [   N_CHBUF];
-  logic       [   N_CHBUF-1:0] older_nxt     [   N_CHBUF];
-  desc_t                       desc_r        [   N_CHBUF];
-  logic       [ OVF_CNT_W-1:0] ovf_r         [   N_CHBUF];
-  ap_mask_t                    absent_r      [   N_CHBUF];
+  localparam int unsigned REC_W = $clog2(N_CHREC);
+
+  typedef logic [REC_W-1:0] rec_t;
+
+  // buffer ownership
+  buf_state_e                  state_r        [   N_CHBUF];
+  buf_state_e                  state_nxt      [   N_CHBUF];
   logic       [   N_CHBUF-1:0] is_free;
-  logic       [   N_CHBUF-1:0] is_fill;
-  logic       [   N_CHBUF-1:0] is_live;
-  logic       [   N_CHBUF-1:0] is_waiting;
-  logic       [   N_CHBUF-1:0] is_open;
-  logic       [   N_CHBUF-1:0] fill_oh;
-  logic       [   N_CHBUF-1:0] head_oh;
-  logic       [   N_CHBUF-1:0] open_oh;
   logic       [   N_CHBUF-1:0] alloc_oh;
-  chbuf_t                      fill_buf;
-  chbuf_t                      head_buf;
-  chbuf_t                      open_buf;
   logic       [           1:0] free_count;
+
+  // codeword records in acceptance order, each with its buffer unless sync was lost
+  logic       [   N_CHREC-1:0] live_r;
+  logic       [   N_CHREC-1:0] live_nxt;
+  logic       [   N_CHREC-1:0] fill_r;
+  logic       [   N_CHREC-1:0] fill_nxt;
+  logic       [   N_CHREC-1:0] committed_r;
+  logic       [   N_CHREC-1:0] committed_nxt;
+  logic       [   N_CHREC-1:0] lost_r;
+  logic       [   N_CHREC-1:0] lost_nxt;
+  logic       [   N_CHBUF-1:0] rec_buf_r      [   N_CHREC];
+  logic       [   N_CHBUF-1:0] rec_buf_nxt    [   N_CHREC];
+  logic       [   N_CHREC-1:0] older_r        [   N_CHREC];
+  logic       [   N_CHREC-1:0] older_nxt      [   N_CHREC];
+  rec_t                        cur_rec_r;
+  rec_t                        cur_rec_nxt;
+  desc_t                       desc_r         [   N_CHREC];
+  logic       [ OVF_CNT_W-1:0] ovf_r          [   N_CHREC];
+  ap_mask_t                    absent_r       [   N_CHREC];
+  logic       [   N_CHREC-1:0] is_fill;
+  logic       [   N_CHREC-1:0] is_open;
+  logic       [   N_CHREC-1:0] fill_oh;
+  logic       [   N_CHREC-1:0] head_oh;
+  logic       [   N_CHREC-1:0] open_oh;
+  logic       [   N_CHREC-1:0] rec_alloc_oh;
+  rec_t                        fill_rec;
+  rec_t                        head_rec;
+  rec_t                        open_rec;
+  rec_t                        alloc_rec;
+  logic       [   N_CHBUF-1:0] fill_buf_oh;
+  logic       [   N_CHBUF-1:0] head_buf_oh;
+  logic       [   N_CHBUF-1:0] open_buf_oh;
+  logic       [   N_CHBUF-1:0] lost_buf_oh;
+  logic       [           1:0] rec_free_count;
+  logic                        buf_ok;
+  logic                        rec_ok;
 
   // row gathering
   logic       [  GATHER_W-1:0] gather_r;
   logic       [  GATHER_W-1:0] gather_nxt;
   row_t                        row_r;
   row_t                        row_nxt;
-  logic       [    CODE_W-1:0] code_r        [ROW_SYMS-1];
+  logic       [    CODE_W-1:0] code_r         [ROW_SYMS-1];
   logic       [    CODE_W-1:0] sym_code;
   logic       [ROW_W_BITS-1:0] wr_data;
   logic                        wr_en;
   logic                        wr_last;
+  logic                        row_write;
   logic                        inj_arm_r;
   logic                        inj_double_r;
 
   // memories and read pipeline
   logic       [   N_CHBUF-1:0] ram_en;
   logic       [   N_CHBUF-1:0] ram_we;
-  row_t                        ram_addr      [   N_CHBUF];
-  logic       [ROW_W_BITS-1:0] ram_rdata     [   N_CHBUF];
+  row_t                        ram_addr       [   N_CHBUF];
+  logic       [ROW_W_BITS-1:0] ram_rdata      [   N_CHBUF];
   logic                        rd_valid1_r;
   chbuf_t                      rd_buf1_r;
   logic       [ROW_W_BITS-1:0] rd_row_code;
@@ -108,7 +133,7 @@ module apz_chstore
   logic                        ecc_ded2_r;
   chbuf_t                      ecc_buf2_r;
 
-  function automatic chbuf_t oh_index(input logic [N_CHBUF-1:0] onehot);
+  function automatic chbuf_t buf_index(input logic [N_CHBUF-1:0] onehot);
     chbuf_t index;
     index = '0;
     for (int b = 0; b < N_CHBUF; b++) begin
@@ -117,60 +142,91 @@ module apz_chstore
     return index;
   endfunction
 
+  function automatic rec_t rec_index(input logic [N_CHREC-1:0] onehot);
+    rec_t index;
+    index = '0;
+    for (int r = 0; r < N_CHREC; r++) begin
+      if (onehot[r]) index = index | rec_t'(r);
+    end
+    return index;
+  endfunction
+
   // oldest member of a set, by start order
-  function automatic logic [N_CHBUF-1:0] oldest(input logic [N_CHBUF-1:0] members,
-                                                input logic [N_CHBUF-1:0] older[N_CHBUF]);
-    logic [N_CHBUF-1:0] pick;
-    for (int b = 0; b < N_CHBUF; b++) begin
-      pick[b] = members[b];
-      for (int other = 0; other < N_CHBUF; other++) begin
-        if (other != b && members[other] && older[other][b]) pick[b] = 1'b0;
+  function automatic logic [N_CHREC-1:0] oldest(input logic [N_CHREC-1:0] members,
+                                                input logic [N_CHREC-1:0] older[N_CHREC]);
+    logic [N_CHREC-1:0] pick;
+    for (int r = 0; r < N_CHREC; r++) begin
+      pick[r] = members[r];
+      for (int other = 0; other < N_CHREC; other++) begin
+        if (other != r && members[other] && older[other][r]) pick[r] = 1'b0;
       end
     end
     return pick;
   endfunction
 
-  always_comb begin
-    for (int b = 0; b < N_CHBUF; b++) begin
-      is_free[b] = (state_r[b] == BUF_FREE);
-      is_fill[b] = (state_r[b] == BUF_FILL);
-      is_live[b] = (state_r[b] != BUF_FREE);
-      is_waiting[b] = (state_r[b] == BUF_FILL) || (state_r[b] == BUF_HELD);
-      is_open[b] = is_live[b] && !committed_r[b];
+  // buffer of a record set, none for a record that lost sync
+  function automatic logic [N_CHBUF-1:0] buf_of(input logic [N_CHREC-1:0] onehot,
+                                                input logic [N_CHREC-1:0] lost,
+                                                input logic [N_CHBUF-1:0] rec_buf[N_CHREC]);
+    logic [N_CHBUF-1:0] owned;
+    owned = '0;
+    for (int r = 0; r < N_CHREC; r++) begin
+      if (onehot[r] && !lost[r]) owned = owned | rec_buf[r];
     end
+    return owned;
+  endfunction
+
+  always_comb begin
+    for (int b = 0; b < N_CHBUF; b++) is_free[b] = (state_r[b] == BUF_FREE);
+    is_fill = live_r & fill_r;
+    is_open = live_r & ~committed_r;
   end
 
-  // oldest filling, waiting and open buffers
+  // oldest filling, waiting and open records
   always_comb begin
-    fill_oh  = oldest(is_fill, older_r);
-    head_oh  = oldest(is_waiting, older_r);
-    open_oh  = oldest(is_open, older_r);
-    fill_buf = oh_index(fill_oh);
-    head_buf = oh_index(head_oh);
-    open_buf = oh_index(open_oh);
+    fill_oh = oldest(is_fill, older_r);
+    head_oh = oldest(live_r, older_r);
+    open_oh = oldest(is_open, older_r);
+    fill_rec = rec_index(fill_oh);
+    head_rec = rec_index(head_oh);
+    open_rec = rec_index(open_oh);
+    fill_buf_oh = buf_of(fill_oh, lost_r, rec_buf_r);
+    head_buf_oh = buf_of(head_oh, lost_r, rec_buf_r);
+    open_buf_oh = buf_of(open_oh, lost_r, rec_buf_r);
+    lost_buf_oh = rec_buf_r[cur_rec_r];
 
     alloc_oh = '0;
     for (int b = N_CHBUF - 1; b >= 0; b--) begin
       if (is_free[b]) alloc_oh = N_CHBUF'(1) << b;
     end
+    rec_alloc_oh = '0;
+    for (int r = N_CHREC - 1; r >= 0; r--) begin
+      if (!live_r[r]) rec_alloc_oh = N_CHREC'(1) << r;
+    end
+    alloc_rec  = rec_index(rec_alloc_oh);
 
     free_count = '0;
     for (int b = 0; b < N_CHBUF; b++) free_count = free_count + 2'(is_free[b]);
+    rec_free_count = '0;
+    for (int r = 0; r < N_CHREC; r++) rec_free_count = rec_free_count + 2'(!live_r[r]);
   end
 
-  // a reservation in flight already counts against the free buffers
-  assign o_buf_free  = (free_count > 2'(i_cw_start));
+  // a reservation in flight already counts against the free buffers and records, and the buffer
+  // of a codeword that lost sync is free for the first beat after the hit, whose record stays
+  assign buf_ok = i_cw_lost || (free_count > 2'(i_cw_start));
+  assign rec_ok = rec_free_count > 2'(i_cw_start);
+  assign o_buf_free = buf_ok && rec_ok;
 
-  assign o_rdy_valid = |(head_oh & committed_r) && (state_r[head_buf] == BUF_HELD);
-  assign o_rdy_buf   = head_buf;
+  assign o_rdy_valid = |(head_oh & committed_r & ~fill_r);
+  assign o_rdy_buf = buf_index(rec_buf_r[head_rec]);
 
   always_comb begin
-    o_rdy_desc = desc_r[head_buf];
-    o_rdy_desc.absent = absent_r[head_buf];
+    o_rdy_desc = desc_r[head_rec];
+    o_rdy_desc.absent = absent_r[head_rec];
   end
 
-  assign o_rdy_ovf_count = ovf_r[head_buf];
-  assign o_rdy_sync_lost = lost_r[head_buf];
+  assign o_rdy_ovf_count = ovf_r[head_rec];
+  assign o_rdy_sync_lost = lost_r[head_rec];
 
   // row gathering and write
   apz_secded_enc #(
@@ -184,6 +240,7 @@ module apz_chstore
   always_comb begin
     wr_en = i_sym_valid && (gather_r == GATHER_W'(ROW_SYMS - 1));
     wr_last = wr_en && i_sym_cw_last;
+    row_write = wr_en && (fill_buf_oh != '0);
     wr_data[ROW_SYMS*CODE_W-1-:CODE_W] = sym_code;
     for (int q = 0; q < ROW_SYMS - 1; q++) wr_data[q*CODE_W+:CODE_W] = code_r[q];
     if (inj_arm_r) begin
@@ -192,14 +249,18 @@ module apz_chstore
     end
   end
 
-  // buffer states
+  // buffer and record states
   always_comb begin
-    for (int b = 0; b < N_CHBUF; b++) begin
-      state_nxt[b] = state_r[b];
-      older_nxt[b] = older_r[b];
+    for (int b = 0; b < N_CHBUF; b++) state_nxt[b] = state_r[b];
+    for (int r = 0; r < N_CHREC; r++) begin
+      rec_buf_nxt[r] = rec_buf_r[r];
+      older_nxt[r]   = older_r[r];
     end
+    live_nxt = live_r;
+    fill_nxt = fill_r;
     committed_nxt = committed_r;
     lost_nxt = lost_r;
+    cur_rec_nxt = cur_rec_r;
     gather_nxt = gather_r;
     row_nxt = row_r;
 
@@ -208,71 +269,103 @@ module apz_chstore
       if (wr_en) row_nxt = row_r + 1'b1;
     end
     if (wr_last) begin
-      state_nxt[fill_buf] = BUF_HELD;
+      for (int b = 0; b < N_CHBUF; b++) begin
+        if (fill_buf_oh[b]) state_nxt[b] = BUF_HELD;
+      end
+      fill_nxt[fill_rec] = 1'b0;
       gather_nxt = '0;
       row_nxt = '0;
+    end
+
+    // the buffer goes back at once, and the record waits for its last symbols to drain
+    if (i_cw_lost) begin
+      for (int b = 0; b < N_CHBUF; b++) begin
+        if (lost_buf_oh[b]) state_nxt[b] = BUF_FREE;
+      end
+      lost_nxt[cur_rec_r] = 1'b1;
     end
 
     if (i_ev_lost) begin
-      state_nxt[fill_buf] = BUF_HELD;
-      lost_nxt[fill_buf] = 1'b1;
+      fill_nxt[fill_rec] = 1'b0;
       gather_nxt = '0;
       row_nxt = '0;
     end
 
-    if (i_ev_commit) committed_nxt[open_buf] = 1'b1;
+    if (i_ev_commit) committed_nxt[open_rec] = 1'b1;
 
     if (i_ev_discard) begin
-      state_nxt[open_buf] = BUF_FREE;
-      if (is_fill[open_buf] && open_oh == fill_oh) begin
+      for (int b = 0; b < N_CHBUF; b++) begin
+        if (open_buf_oh[b]) state_nxt[b] = BUF_FREE;
+      end
+      live_nxt[open_rec] = 1'b0;
+      if (fill_r[open_rec] && open_oh == fill_oh) begin
         gather_nxt = '0;
         row_nxt = '0;
       end
     end
 
-    if (o_rdy_valid && i_rdy_ready) state_nxt[head_buf] = BUF_BOUND;
+    if (o_rdy_valid && i_rdy_ready) begin
+      for (int b = 0; b < N_CHBUF; b++) begin
+        if (head_buf_oh[b]) state_nxt[b] = BUF_BOUND;
+      end
+      live_nxt[head_rec] = 1'b0;
+    end
 
     if (i_rel_valid) state_nxt[i_rel_buf] = BUF_FREE;
 
     if (i_cw_start) begin
       for (int b = 0; b < N_CHBUF; b++) begin
-        if (alloc_oh[b]) begin
-          state_nxt[b] = BUF_FILL;
-          committed_nxt[b] = 1'b0;
-          lost_nxt[b] = 1'b0;
-          older_nxt[b] = '0;
+        if (alloc_oh[b]) state_nxt[b] = BUF_FILL;
+      end
+      for (int r = 0; r < N_CHREC; r++) begin
+        if (rec_alloc_oh[r]) begin
+          live_nxt[r] = 1'b1;
+          fill_nxt[r] = 1'b1;
+          committed_nxt[r] = 1'b0;
+          lost_nxt[r] = 1'b0;
+          rec_buf_nxt[r] = alloc_oh;
+          older_nxt[r] = '0;
         end else begin
-          older_nxt[b] = older_r[b] | (alloc_oh & {N_CHBUF{is_live[b]}});
+          older_nxt[r] = older_r[r] | (rec_alloc_oh & {N_CHREC{live_r[r]}});
         end
       end
+      cur_rec_nxt = alloc_rec;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int b = 0; b < N_CHBUF; b++) begin
-        state_r[b] <= BUF_FREE;
-        older_r[b] <= '0;
+      for (int b = 0; b < N_CHBUF; b++) state_r[b] <= BUF_FREE;
+      for (int r = 0; r < N_CHREC; r++) begin
+        rec_buf_r[r] <= '0;
+        older_r[r]   <= '0;
       end
+      live_r <= '0;
+      fill_r <= '0;
       committed_r <= '0;
       lost_r <= '0;
+      cur_rec_r <= '0;
       gather_r <= '0;
       row_r <= '0;
       inj_arm_r <= 1'b0;
       inj_double_r <= 1'b0;
     end else begin
-      for (int b = 0; b < N_CHBUF; b++) begin
-        state_r[b] <= state_nxt[b];
-        older_r[b] <= older_nxt[b];
+      for (int b = 0; b < N_CHBUF; b++) state_r[b] <= state_nxt[b];
+      for (int r = 0; r < N_CHREC; r++) begin
+        rec_buf_r[r] <= rec_buf_nxt[r];
+        older_r[r]   <= older_nxt[r];
       end
+      live_r <= live_nxt;
+      fill_r <= fill_nxt;
       committed_r <= committed_nxt;
       lost_r <= lost_nxt;
+      cur_rec_r <= cur_rec_nxt;
       gather_r <= gather_nxt;
       row_r <= row_nxt;
       if (i_inj_arm) begin
         inj_arm_r <= 1'b1;
         inj_double_r <= i_inj_double;
-      end else if (wr_en) begin
+      end else if (row_write) begin
         inj_arm_r <= 1'b0;
         inj_double_r <= 1'b0;
       end
@@ -281,23 +374,19 @@ module apz_chstore
 
   always_ff @(posedge i_clk) begin
     if (i_sym_valid && !wr_en) code_r[gather_r] <= sym_code;
-    if (i_ev_commit) desc_r[open_buf] <= i_ev_desc;
+    if (i_ev_commit) desc_r[open_rec] <= i_ev_desc;
     if (i_cw_start) begin
-      for (int b = 0; b < N_CHBUF; b++) begin
-        if (alloc_oh[b]) begin
-          ovf_r[b] <= '0;
-          absent_r[b] <= '0;
-        end
-      end
+      ovf_r[alloc_rec] <= '0;
+      absent_r[alloc_rec] <= '0;
     end
-    if (wr_last) ovf_r[fill_buf] <= i_sym_ovf_count;
-    if (wr_last || i_ev_lost) absent_r[fill_buf] <= i_sym_absent;
+    if (wr_last) ovf_r[fill_rec] <= i_sym_ovf_count;
+    if (wr_last || i_ev_lost) absent_r[fill_rec] <= i_sym_absent;
   end
 
   // one-port buffer memories
   for (genvar b = 0; b < N_CHBUF; b++) begin : g_buf
     always_comb begin
-      ram_we[b]   = wr_en && fill_oh[b];
+      ram_we[b]   = row_write && fill_buf_oh[b];
       ram_en[b]   = ram_we[b] || (i_rd_valid && i_rd_buf == chbuf_t'(b));
       ram_addr[b] = ram_we[b] ? row_r : i_rd_row;
     end
@@ -374,23 +463,60 @@ module apz_chstore
   logic                     rdy_stall_r;
   chbuf_t                   rdy_buf_prev_r;
   desc_t                    rdy_desc_prev_r;
+  logic                     rdy_lost_prev_r;
   logic                     open_committed;
   logic       [N_CHBUF-1:0] is_bound;
+  logic       [N_CHBUF-1:0] is_fill_buf;
+  logic       [N_CHBUF-1:0] is_held_buf;
+  logic       [N_CHBUF-1:0] owned;
+  logic       [N_CHBUF-1:0] owned_twice;
+  logic       [N_CHBUF-1:0] owned_filling;
+  logic       [N_CHREC-1:0] rec_buf_one;
+  logic       [N_CHREC-1:0] draining;
+  logic                     cur_live;
+  logic                     cur_fill;
+  logic                     cur_lost;
+  logic                     fill_lost;
 
   always_comb begin
-    for (int b = 0; b < N_CHBUF; b++) is_bound[b] = (state_r[b] == BUF_BOUND);
+    for (int b = 0; b < N_CHBUF; b++) begin
+      is_bound[b] = (state_r[b] == BUF_BOUND);
+      is_fill_buf[b] = (state_r[b] == BUF_FILL);
+      is_held_buf[b] = (state_r[b] == BUF_HELD);
+    end
+  end
+
+  // buffers owned by waiting records, each by one at most
+  always_comb begin
+    owned = '0;
+    owned_twice = '0;
+    owned_filling = '0;
+    for (int r = 0; r < N_CHREC; r++) begin
+      rec_buf_one[r] = (rec_buf_r[r] != '0) && ((rec_buf_r[r] & (rec_buf_r[r] - 1'b1)) == '0);
+      draining[r] = live_r[r] && fill_r[r] && lost_r[r];
+      if (live_r[r] && !lost_r[r]) begin
+        owned_twice = owned_twice | (owned & rec_buf_r[r]);
+        owned = owned | rec_buf_r[r];
+        if (fill_r[r]) owned_filling = owned_filling | rec_buf_r[r];
+      end
+    end
   end
 
   // array elements are read here, because yosys cannot read them inside an assertion
   assign rd_buf_state   = state_r[i_rd_buf];
   assign rel_buf_state  = state_r[i_rel_buf];
-  assign open_committed = committed_r[open_buf];
+  assign open_committed = committed_r[open_rec];
+  assign cur_live       = live_r[cur_rec_r];
+  assign cur_fill       = fill_r[cur_rec_r];
+  assign cur_lost       = lost_r[cur_rec_r];
+  assign fill_lost      = lost_r[fill_rec];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) rdy_stall_r <= 1'b0;
     else rdy_stall_r <= o_rdy_valid && !i_rdy_ready;
     rdy_buf_prev_r  <= o_rdy_buf;
     rdy_desc_prev_r <= o_rdy_desc;
+    rdy_lost_prev_r <= o_rdy_sync_lost;
   end
 
   // reads only from bound buffers
@@ -410,13 +536,14 @@ module apz_chstore
 
   a_rdy_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !rdy_stall_r ||
-      (o_rdy_valid && (o_rdy_buf == rdy_buf_prev_r) && (o_rdy_desc == rdy_desc_prev_r)))
+    !rdy_stall_r || (o_rdy_valid && (o_rdy_buf == rdy_buf_prev_r) &&
+      (o_rdy_desc == rdy_desc_prev_r) && (o_rdy_sync_lost == rdy_lost_prev_r)))
   else $error("apz_chstore: ready offer withdrawn or changed");
 
   a_start_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cw_start || (|is_free))
-  else $error("apz_chstore: reservation without a free buffer");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_cw_start || ((|is_free) && (rec_free_count != '0)))
+  else $error("apz_chstore: reservation without a free buffer and record");
 
   a_sym_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_sym_valid || i_ev_lost) || (|is_fill))
@@ -445,16 +572,57 @@ module apz_chstore
 
   a_offer_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_rdy_valid || ((head_oh & committed_r & ~is_fill) == head_oh && (head_oh & (head_oh - 1'b1)) == '0))
+    !o_rdy_valid || ((head_oh & committed_r & ~fill_r) == head_oh && (head_oh & (head_oh - 1'b1)) == '0))
   else $error("apz_chstore: offer of a buffer that is not held");
 
+  a_owned_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) owned_twice == '0)
+  else $error("apz_chstore: buffer owned by two waiting codewords");
+
+  a_owned_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (owned == (is_fill_buf | is_held_buf)) && (owned_filling == is_fill_buf))
+  else $error("apz_chstore: buffer state differs from the waiting codeword that owns it");
+
+  // sync loss, the early indication and the event behind the compressor
+  a_lost_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_cw_lost && i_cw_start))
+  else $error("apz_chstore: sync loss and reservation together");
+
+  a_lost_filling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_cw_lost || (cur_live && cur_fill && !cur_lost && ((lost_buf_oh & is_fill_buf) == lost_buf_oh)))
+  else $error("apz_chstore: sync loss of a codeword that does not fill its own buffer");
+
+  a_cur_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cur_rec_r < rec_t'(N_CHREC))
+  else $error("apz_chstore: last reservation out of range");
+
+  a_lost_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ev_lost || fill_lost)
+  else $error("apz_chstore: sync-loss event for a codeword that kept its buffer");
+
+  a_drain_no_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !wr_last || !fill_lost)
+  else $error("apz_chstore: last row of a codeword that lost sync");
+
+  a_drain_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (draining & (draining - 1'b1)) == '0)
+  else $error("apz_chstore: two codewords draining after a sync loss");
+
+  for (genvar r = 0; r < N_CHREC; r++) begin : g_rec
+    a_rec_buf :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !live_r[r] || rec_buf_one[r])
+    else $error("apz_chstore: waiting codeword without one buffer");
+  end
+
   for (genvar b = 0; b < N_CHBUF; b++) begin : g_check
-    a_bound_committed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !is_bound[b] || committed_r[b])
-    else $error("apz_chstore: bound buffer was never committed");
+    a_bound_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !is_bound[b] || !owned[b])
+    else $error("apz_chstore: bound buffer still owned by a waiting codeword");
 
     a_write_fill :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !ram_we[b] || is_fill[b])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !ram_we[b] || is_fill_buf[b])
     else $error("apz_chstore: symbol written into a buffer that is not filling");
 
     a_read_write :

@@ -260,8 +260,8 @@ module apz_iterctl
 
   // accepted codewords not yet taken, oldest first
   // an abort marks these by job id, because they are still in the front end or the channel
-  // store where the contexts cannot see them, and every one holds its own channel buffer
-  localparam int unsigned N_PEND = N_CHBUF;
+  // store where the contexts cannot see them, and every one holds a record there
+  localparam int unsigned N_PEND = N_CHREC;
   localparam int unsigned PEND_W = $clog2(N_PEND + 1);
 
   job_t              pend_job_r     [N_PEND];
@@ -523,11 +523,12 @@ module apz_iterctl
       ctx_nxt[tail].slot  = free_slot;
       ctx_nxt[tail].dec   = free_dec;
       if (take_direct) begin
+        // a codeword that lost sync has already given its buffer back to the channel store
         ctx_nxt[tail].sync_lost = i_rdy_sync_lost;
         ctx_nxt[tail].aborted   = rdy_abort;
         ctx_nxt[tail].stop      = rdy_abort;
         ctx_nxt[tail].state     = CTX_DONE;
-        ctx_nxt[tail].rel_pend  = 1'b1;
+        ctx_nxt[tail].rel_pend  = !i_rdy_sync_lost;
       end else begin
         ctx_nxt[tail].bound = 1'b1;
         ctx_nxt[tail].state = CTX_WAIT_INNER;
@@ -704,6 +705,7 @@ module apz_iterctl
   logic       [ N_CHBUF-1:0] chbuf_held;
   logic       [ N_CHBUF-1:0] chbuf_dup;
   logic                      rdy_buf_held;
+  logic       [   N_CTX-1:0] lost_release;
   logic                      pend_clear;
   logic                      check_wdog;
   logic                      check_abort;
@@ -749,6 +751,9 @@ module apz_iterctl
       chbuf_held[rel_buf_r] = 1'b1;
     end
     rdy_buf_held = chbuf_held[i_rdy_buf];
+    for (int i = 0; i < N_CTX; i++) begin
+      lost_release[i] = live[i] && ctx_r[i].sync_lost && (ctx_r[i].rel_pend || ctx_r[i].bound);
+    end
   end
 
   // entries past the pending count
@@ -910,8 +915,12 @@ module apz_iterctl
 
   a_chbuf_offer_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_rdy_valid || ((i_rdy_buf < chbuf_t'(N_CHBUF)) && !rdy_buf_held))
+    !i_rdy_valid || i_rdy_sync_lost || ((i_rdy_buf < chbuf_t'(N_CHBUF)) && !rdy_buf_held))
   else $error("apz_iterctl: channel buffer offered while still held");
+
+  a_lost_no_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_release == '0)
+  else $error("apz_iterctl: release of a channel buffer for a codeword that lost sync");
 
   // extrinsic slots
   a_slot_inner_owner :

@@ -85,6 +85,8 @@ package apz_pkg;
 
   // buffers
   localparam int unsigned N_CHBUF = 3;
+  // codewords waiting in the channel store, one ended by a loss of sync without its buffer
+  localparam int unsigned N_CHREC = N_CHBUF;
   localparam int unsigned N_SLOT = 2;
   localparam int unsigned N_DECBUF = 3;
   localparam int unsigned DEC_WORDS = 79;

@@ -547,6 +547,7 @@ module apz_scppm
       .i_ev_desc      (ps_desc),
       .i_ev_discard   (ps_discard),
       .i_ev_lost      (ps_lost),
+      .i_cw_lost      (fe_lost),
       .o_buf_free     (buf_free),
       .o_rdy_valid    (rdy_valid),
       .i_rdy_ready    (rdy_ready),

@@ -193,6 +193,7 @@ module tb_frontend;
       .i_ev_desc      (ev_desc),
       .i_ev_discard   (ev_discard),
       .i_ev_lost      (ev_lost),
+      .i_cw_lost      (fe_lost),
       .o_buf_free     (buf_free),
       .o_rdy_valid    (rdy_valid),
       .i_rdy_ready    (rdy_ready),
@@ -475,6 +476,11 @@ module tb_frontend;
   expect_t exp_q[$];
   ctl_state_e ctl_state = CTL_IDLE;
   bit ctl_stall = 1'b0;
+
+  // with ctl_keep the controller holds the buffers of the codewords it read, as two decodes do,
+  // and gives them back one a cycle once it is cleared
+  bit ctl_keep = 1'b0;
+  chbuf_t kept_q[$];
   int unsigned n_accepted = 0;
   int unsigned n_sec = 0;
   int unsigned n_ded = 0;
@@ -553,7 +559,10 @@ module tb_frontend;
 
       case (ctl_state)
         CTL_IDLE: begin
-          if (rdy_valid && !ctl_stall) begin
+          if (!ctl_keep && kept_q.size() != 0) begin
+            rel_valid <= 1'b1;
+            rel_buf   <= kept_q.pop_front();
+          end else if (rdy_valid && !ctl_stall) begin
             take_delay <= $urandom_range(3);
             ctl_state  <= CTL_TAKE;
           end
@@ -604,7 +613,9 @@ module tb_frontend;
             cur_check <= e.check_data && !e.lost;
             cur_rows  <= int'(mode_symbols(rdy_desc.mode)) / ROW_SYMS;
             rows_left <= int'(mode_symbols(rdy_desc.mode)) / ROW_SYMS;
-            ctl_state <= (rdy_sync_lost || !(e.check_data)) ? CTL_REL : CTL_READ;
+            // a codeword that lost sync holds no buffer, so nothing is released for it
+            if (rdy_sync_lost) ctl_state <= CTL_IDLE;
+            else ctl_state <= e.check_data ? CTL_READ : CTL_REL;
           end
         end
         CTL_READ: begin
@@ -625,8 +636,12 @@ module tb_frontend;
           else drain <= drain - 1;
         end
         default: begin
-          rel_valid <= 1'b1;
-          rel_buf   <= cur_buf;
+          if (ctl_keep) begin
+            kept_q.push_back(cur_buf);
+          end else begin
+            rel_valid <= 1'b1;
+            rel_buf   <= cur_buf;
+          end
           ctl_state <= CTL_IDLE;
         end
       endcase
@@ -652,6 +667,8 @@ module tb_frontend;
     n_ded <= 0;
     rows_checked <= 0;
     ctl_stall <= 1'b0;
+    ctl_keep = 1'b0;
+    kept_q.delete();
     verify_takes <= 0;
     @(posedge clk);
     state_log.delete();

@@ -395,7 +395,8 @@ module tb_iterctl;
       int owner;
       owner = -1;
       for (int c = 0; c < n_cw; c++) begin
-        if (cws[c].accepted && !cws[c].released && cws[c].chbuf == int'(rel_buf)) owner = c;
+        if (cws[c].accepted && !cws[c].released && !cws[c].sync_lost && cws[c].chbuf == int'(rel_buf))
+          owner = c;
       end
       check(owner >= 0, $sformatf("release of buffer %0d that no codeword holds", rel_buf));
       check(!(in_active && in_cw == owner) && !(out_active && out_cw == owner), $sformatf(
@@ -426,8 +427,11 @@ module tb_iterctl;
       int c;
       b = 0;
       while (chbuf_used[b]) b++;
-      chbuf_used[b] = 1'b1;
       c = commit_next;
+
+      // a codeword that lost sync gave its buffer back at the hit, so the next codeword can fill
+      // the buffer that its offer still names
+      if (!cws[c].sync_lost) chbuf_used[b] = 1'b1;
       commit_next++;
       cws[c].chbuf     = b;
       cws[c].committed = 1'b1;
@@ -1035,7 +1039,10 @@ module tb_iterctl;
     wait_records(n_cw, "after reset");
 
     for (int c = 0; c < n_cw; c++) begin
-      if (!cws[c].lost)
+      if (!cws[c].lost && cws[c].sync_lost)
+        check(cws[c].recorded && !cws[c].released, $sformatf(
+              "codeword %0d that lost sync recorded without a release", c));
+      else if (!cws[c].lost)
         check(cws[c].recorded && cws[c].released, $sformatf("codeword %0d recorded and released", c
               ));
     end
