@@ -90,6 +90,8 @@ module apz_cov_scppm
 
   localparam int OWED_W = 5;
   localparam logic [OWED_W-1:0] BURST_LIMIT = OWED_W'(8);
+  localparam int RELOCK_W = 5;
+  localparam logic [RELOCK_W-1:0] RELOCK_WINDOW = RELOCK_W'(16);
 
   logic record;
   logic decoded;
@@ -100,6 +102,9 @@ module apz_cov_scppm
   logic taken_r;
   mode_e taken_mode_r;
   rate_e taken_rate_r;
+  sync_state_e sync_prev_r;
+  logic [RELOCK_W-1:0] relock_age_r;
+  logic relock_recent;
 
   assign record = cmp_valid && cmp_ready;
   assign decoded = record && cmp.has_data && !cmp.aborted && !cmp.watchdog && !cmp.ecc_ded;
@@ -132,6 +137,20 @@ module apz_cov_scppm
       end
     end
   end
+
+  // cycles since sync went from FLYWHEEL to VERIFY, saturating
+  always_ff @(posedge i_clk) begin
+    if (!dp_rst_n) begin
+      sync_prev_r <= SYNC_SEARCH;
+      relock_age_r <= '1;
+    end else begin
+      sync_prev_r <= sync_state;
+      if (sync_state == SYNC_VERIFY && sync_prev_r == SYNC_FLYWHEEL) relock_age_r <= '0;
+      else if (relock_age_r != '1) relock_age_r <= relock_age_r + 1'b1;
+    end
+  end
+  assign relock_recent = (sync_state == SYNC_VERIFY && sync_prev_r == SYNC_FLYWHEEL) ||
+      relock_age_r < RELOCK_WINDOW;
 
   // iteration outcomes
   cp_crc_pass_iter1 :
@@ -225,6 +244,12 @@ module apz_cov_scppm
 
   cp_sync_lost_record :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) record && cmp.sync_lost);
+
+  // a buffer taken for the provisional codeword just after a re-acquisition from FLYWHEEL, while
+  // both SISOs run
+  cp_relock_start_two_decoding :
+  cover property (@(posedge i_clk) disable iff (!dp_rst_n)
+    cw_start && sync_state == SYNC_VERIFY && relock_recent && in_busy && out_busy);
 
   // output side
   cp_w_stall_codeword_start :

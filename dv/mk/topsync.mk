@@ -5,7 +5,20 @@
 TOP_SYNC_TESTS := slip-m16 slip-m128-early slip-m128-late loopback-switch lock-time-m32 lock-time-m64 lock-time-m128 sync-loss
 TOP_SYNC_KNOWN_FAIL :=
 
-TESTS += $(addprefix test-top-,$(TOP_SYNC_TESTS))
-KNOWN_FAIL += $(addprefix test-top-,$(TOP_SYNC_KNOWN_FAIL))
-$(call RESULT,$(addprefix test-top-,$(TOP_SYNC_TESTS))): $(TOP_DIR)/Vtb_top
+# a late slip while the first two codewords decode at the iteration limit, at rate 1/2 and, with
+# -23, at rate 2/3, each with a slip of 2, 16 and 30 beats
+TOP_RELOCK_RUNS := relock-busy-k2 relock-busy-k16 relock-busy-k30 relock-busy-23-k2 \
+	relock-busy-23-k16 relock-busy-23-k30
+TOP_RELOCK_KNOWN_FAIL := $(TOP_RELOCK_RUNS)
+
+TESTS += $(addprefix test-top-,$(TOP_SYNC_TESTS) $(TOP_RELOCK_RUNS))
+KNOWN_FAIL += $(addprefix test-top-,$(TOP_SYNC_KNOWN_FAIL) $(TOP_RELOCK_KNOWN_FAIL))
+$(call RESULT,$(addprefix test-top-,$(TOP_SYNC_TESTS) $(TOP_RELOCK_RUNS))): $(TOP_DIR)/Vtb_top
 $(eval $(call TOP_PLAIN_RULE,$(TOP_SYNC_TESTS)))
+
+.PHONY: $(addprefix test-top-,$(TOP_RELOCK_RUNS))
+$(addprefix test-top-,$(TOP_RELOCK_RUNS)): test-top-relock-busy-%:
+	$(TOP_BINARY)
+	$(TOP_DIR)/Vtb_top +test=relock-busy +rate=$(if $(filter 23-%,$*),1,0) \
+		+slip=$(patsubst k%,%,$(lastword $(subst -, ,$*))) +seed=11 +verilator+seed+11 \
+		+verilator+rand+reset+2 $(call COV_RUN,$@)

@@ -573,6 +573,7 @@ module tb_top #(
       "abort-twice": test_abort_waiting(ABORT_TWICE);
       "abort-behind": test_abort_waiting(ABORT_BEHIND);
       "abort-other": test_abort_waiting(ABORT_OTHER);
+      "relock-busy": test_relock_busy();
       default: known = 1'b0;
     endcase
     if (known) dispatch_close();

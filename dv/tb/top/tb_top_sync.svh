@@ -801,6 +801,218 @@
     free_frames(frames);
   endtask
 
+  // cycles without a beat inside the input of the re-acquisition test
+  int relock_gaps = 0;
+
+  // A late slip of 2 to 30 beats while the first two codewords decode at a limit of 16 without
+  // early stopping. The codeword that FLYWHEEL starts at the old position ends with SYNC_LOST at
+  // the hit and frees its buffer, so the provisional codeword behind the hit is stored, committed
+  // at the next marker and decoded, and the codewords of the two frames after it find every
+  // buffer held and are dropped.
+  task automatic test_relock_busy();
+    localparam int FRAMES = 5;
+    localparam int LIMIT = 16;
+    top_frame        frames  [$];
+    top_frame        expected[$];
+    int              kinds   [$];
+    top_record       list    [$];
+    sync_beat_t      stream  [$];
+    int              start   [FRAMES];
+    int              item    [FRAMES];
+    job_t            job;
+    int              rate;
+    int              slip;
+    int              period;
+    int              marker;
+    int              codeword;
+    int              total;
+    int              good;
+    int unsigned     count;
+    logic     [31:0] data;
+    string           what;
+    string           trace;
+    rate = RATE_12;
+    slip = 2;
+    void'($value$plusargs("rate=%d", rate));
+    void'($value$plusargs("slip=%d", slip));
+    what = $sformatf("%s, slip +%0d", mode_name(MODE_M16, rate), slip);
+    check(slip >= 2 && slip <= 30, $sformatf("testbench: slip of %0d beats outside 2 to 30", slip));
+    period = frame_beats(MODE_M16);
+    marker = marker_beats(MODE_M16);
+    codeword = codeword_beats(MODE_M16);
+    u_watchdog.set_limit(300_000);
+    job = make_job(8'hE7, LIMIT, 0, sync_scale(MODE_M16), 40, 0, MODE_M16, rate);
+
+    // frames 0 and 1, the slip as silent beats, then frames 2, 3 and 4
+    for (int f = 0; f < FRAMES; f++) begin
+      sync_beat_t beat;
+      frames.push_back(new_frame(seed * 100 + f, 0, 0, MODE_M16, rate));
+      frames[f].decode(job);
+      check(frames[f].crc, $sformatf("input: clean frame %0d fails its CRC in the model", f));
+      if (f == 2) begin
+        beat.h = -1;
+        beat.beat = 0;
+        for (int b = 0; b < slip; b++) stream.push_back(beat);
+      end
+      start[f] = stream.size();
+      item[f] = f + ((f >= 2) ? 1 : 0);
+      for (int b = 0; b < period; b++) begin
+        beat.h = frames[f].h;
+        beat.beat = b;
+        stream.push_back(beat);
+      end
+    end
+    total = stream.size();
+
+    // the expected marker misses, and no position but the five markers hits at ACQ_THR
+    check(sync_hits(stream, 2 * period, MODE_M16) < lock_threshold(MODE_M16), $sformatf(
+          "input: the expected position still hits (%0d)", sync_hits(stream, 2 * period, MODE_M16)));
+    for (int s = 0; s + marker <= total; s++) begin
+      bit at_marker;
+      at_marker = 1'b0;
+      foreach (start[f]) if (s == start[f]) at_marker = 1'b1;
+      if (at_marker)
+        check(sync_hits(stream, s, MODE_M16) >= acq_threshold(MODE_M16), $sformatf(
+              "input: marker at beat %0d below the acquisition threshold", s));
+      else if (sync_hits(stream, s, MODE_M16) >= acq_threshold(MODE_M16))
+        fail($sformatf("input: an acquisition hit at beat %0d outside the markers", s));
+    end
+
+    // records: codewords 0 and 1, the codeword started in FLYWHEEL, then frame 2's codeword
+    for (int f = 0; f < 2; f++) begin
+      expected.push_back(frames[f]);
+      kinds.push_back(SYNC_RECORD_SENT);
+    end
+    expected.push_back(null);
+    kinds.push_back(SYNC_RECORD_LOST);
+    expected.push_back(frames[2]);
+    kinds.push_back(SYNC_RECORD_SENT);
+
+    axi_random(100, 0, 0);
+    u_slot_source.gap_percent = 0;
+    setup_ring(16);
+    reg_check(REG_SYNC_ACQ, 32'hFFFF_FFFF, SYNC_ACQ_RESET, "SYNC_ACQ at its reset value");
+    reg_check(REG_SYNC_LOCK, 32'hFFFF_FFFF, SYNC_LOCK_RESET, "SYNC_LOCK at its reset value");
+    reg_check(REG_SYNC_CFG, 32'hFFFF_FFFF, SYNC_CFG_RESET, "SYNC_CFG at its reset value");
+    push_job(job);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    foreach (frames[f]) begin
+      if (f == 2) feed_silence(slip);
+      feed_frame(frames[f].h);
+    end
+    sync_poll_start();
+    feed_on = 1'b1;
+
+    // one beat in every cycle from the first to the last
+    while (slot_beats == 0) @(posedge clk);
+    relock_gaps = 0;
+    fork
+      begin
+        longint unsigned last;
+        last = slot_beats;
+        while (slot_beats < total) begin
+          @(posedge clk);
+          if (slot_beats == last) relock_gaps++;
+          last = slot_beats;
+        end
+      end
+    join_none
+
+    // LOCK at the marker of frame 1
+    sync_wait_item_beat(item[1], marker + LOCK_LATENCY + 20, 2 * period, what);
+    reg_check(REG_STATUS, 32'h3, SYNC_STATE_LOCK, $sformatf("%s: STATUS.SYNC after frame 1's marker",
+                                                          what));
+    reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, 1, $sformatf("%s: CNT_LOCK after frame 1's marker", what));
+
+    // frame 2's codeword stored and waiting for VERIFY when the marker of frame 3 arrives, so
+    // nothing dropped and three sequence numbers taken
+    sync_wait_item_beat(item[3], 2, 2 * period, what);
+    reg_check(REG_NEXT_SEQ, 32'hFFFF, 3, $sformatf(
+              "%s: NEXT_SEQ ahead of frame 3's marker (codewords 0 and 1 and the one ended by the slip)",
+              what));
+    reg_check(REG_STATUS, 32'h3, SYNC_STATE_VERIFY, $sformatf(
+              "%s: STATUS.SYNC ahead of frame 3's marker", what));
+    check(slot_beats < feed_item_start[item[3]] + marker, $sformatf(
+          "testbench, %s: NEXT_SEQ and STATUS read after the end of frame 3's marker", what));
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, $sformatf(
+              "%s: CNT_DROP_CW ahead of frame 3's marker (frame 2's provisional codeword dropped)",
+              what));
+    reg_check(REG_CNT_DROP_BEAT, 32'hFFFF_FFFF, 0, $sformatf(
+              "%s: CNT_DROP_BEAT ahead of frame 3's marker", what));
+    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_DROP), 0, $sformatf(
+              "%s: IRQ_STATUS.DROP ahead of frame 3's marker", what));
+    reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, 1, $sformatf(
+              "%s: CNT_LOCK_LOSS after the re-acquisition", what));
+
+    // LOCK at frame 3's marker, which commits frame 2's codeword as SEQ 3 and finds every
+    // buffer held for the codeword of frame 3
+    sync_wait_item_beat(item[4], 12, 2 * period, what);
+    reg_check(REG_STATUS, 32'h3, SYNC_STATE_LOCK, $sformatf(
+              "%s: STATUS.SYNC at the marker of frame 4", what));
+    reg_check(REG_NEXT_SEQ, 32'hFFFF, 4, $sformatf("%s: NEXT_SEQ at the marker of frame 4", what));
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 1, $sformatf(
+              "%s: CNT_DROP_CW at the marker of frame 4 (frame 3's codeword)", what));
+    reg_check(REG_CNT_DROP_BEAT, 32'hFFFF_FFFF, codeword, $sformatf(
+              "%s: CNT_DROP_BEAT at the marker of frame 4", what));
+    check(slot_beats <= feed_item_start[item[4]] + marker, $sformatf(
+          "testbench, %s: drop counters read after the first beat of frame 4's codeword", what));
+    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_DROP), 32'(1 << IRQ_DROP), $sformatf(
+              "%s: IRQ_STATUS.DROP at the marker of frame 4", what));
+    reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, 2, $sformatf("%s: CNT_LOCK at the marker of frame 4",
+                                                        what));
+
+    // The first inner pass of codeword 0 starts no earlier than frame 1's marker, and 16 inner
+    // passes at 64 / M symbols a cycle outlast the input, so frame 4's codeword is dropped too.
+    sync_wait_item_beat(item[4], period - 1, 2 * period, what);
+    check_eq(records_valid(), 0, $sformatf(
+             "testbench, %s: a record before the last input beat, so a buffer may have come free",
+             what));
+    feed_wait_empty(2 * period);
+    wait_cycles(100);
+    sync_poll_stop();
+    trace = sync_state_trace();
+    $display("%s: STATUS.SYNC %s", what, trace);
+    check(trace == "SEARCH VERIFY LOCK FLYWHEEL VERIFY LOCK" ||
+          (slip < 16 && trace == "SEARCH VERIFY LOCK VERIFY LOCK"), $sformatf(
+          "%s: STATUS.SYNC went %s", what, trace));
+    check_eq(relock_gaps, 0, $sformatf("testbench, %s: cycles without a beat inside the input",
+                                       what));
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 2, $sformatf(
+              "%s: CNT_DROP_CW after the input (frames 3 and 4)", what));
+    reg_check(REG_CNT_DROP_BEAT, 32'hFFFF_FFFF, 2 * codeword, $sformatf(
+              "%s: CNT_DROP_BEAT after the input", what));
+
+    // one record for each accepted codeword, in order
+    drain_records(300_000, count);
+    consumer_stop();
+    check_sequence(0, 0, 4, list);
+    sync_check_records(list, kinds, expected, frames, job, what);
+    if (list.size() == 4) begin
+      check_eq(match_frame(list[3], frames, 0), 2, $sformatf(
+               "%s: frame of the bytes of SEQ 3 (frame 2 expected)", what));
+      check_eq(list[2].flags(), 32'(1 << SYNC_FLAG_LOST), $sformatf(
+               "%s: FLAGS of SEQ 2, ended by the slip", what));
+    end
+    reg_check(REG_NEXT_SEQ, 32'hFFFF, 4, $sformatf("%s: NEXT_SEQ at the end", what));
+    reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, 4, $sformatf("%s: CNT_RECORDS", what));
+    good = 0;
+    for (int f = 0; f < 3; f++) if (frames[f].crc && frames[f].ovf == 0) good++;
+    reg_check(REG_CNT_GOOD, 32'hFFFF_FFFF, good, $sformatf("%s: CNT_GOOD", what));
+    reg_check(REG_CNT_FAILED, 32'hFFFF_FFFF, 4 - good, $sformatf("%s: CNT_FAILED", what));
+    reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, 2, $sformatf("%s: CNT_LOCK at the end", what));
+    reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, 1, $sformatf("%s: CNT_LOCK_LOSS at the end", what));
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 2, $sformatf("%s: CNT_DROP_CW at the end", what));
+    reg_check(REG_IRQ_STATUS, 32'((1 << IRQ_LOCK) | (1 << IRQ_LOSS) | (1 << IRQ_DROP)),
+              32'((1 << IRQ_LOCK) | (1 << IRQ_LOSS) | (1 << IRQ_DROP)), $sformatf(
+              "%s: IRQ_STATUS at the end", what));
+    reg_check(REG_STATUS, 32'h3, SYNC_STATE_LOCK, $sformatf("%s: STATUS.SYNC at the end", what));
+    free_frames(frames);
+  endtask
+
   // the slot input stays ready in loopback and across the switches
   a_sync_slot_ready :
   assert property (@(posedge clk) disable iff (!rst_n) sync_watch_ready |-> slot_tready)
