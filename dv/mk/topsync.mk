@@ -9,7 +9,7 @@ TOP_SYNC_KNOWN_FAIL :=
 # -23, at rate 2/3, each with a slip of 2, 16 and 30 beats
 TOP_RELOCK_RUNS := relock-busy-k2 relock-busy-k16 relock-busy-k30 relock-busy-23-k2 \
 	relock-busy-23-k16 relock-busy-23-k30
-TOP_RELOCK_KNOWN_FAIL := $(TOP_RELOCK_RUNS)
+TOP_RELOCK_KNOWN_FAIL :=
 
 TESTS += $(addprefix test-top-,$(TOP_SYNC_TESTS) $(TOP_RELOCK_RUNS))
 KNOWN_FAIL += $(addprefix test-top-,$(TOP_SYNC_KNOWN_FAIL) $(TOP_RELOCK_KNOWN_FAIL))
