@@ -151,6 +151,10 @@ Tests
      - One job of clean M = 16 codewords at rate 1/2 (2/3 in the ``-23`` runs) with a limit of 16, early stopping off and a count of 0, the sync registers at their reset values, on aperture 0 alone with a beat in every cycle. Frames 0 and 1 come back to back, then 2, 16 or 30 silent beats (a late slip of k beats) and frames 2, 3 and 4 back to back. The input is checked first: the expected marker of frame 2 stays below ``LOCK_THR``, and only the five markers reach ``ACQ_THR``. Sixteen inner passes of codeword 0 outlast the input, so codewords 0 and 1 hold two channel buffers throughout it, and no record may appear before its last beat. The codeword that FLYWHEEL starts at the old position is ended by the hit at frame 2's marker and its buffer is freed, so frame 2's provisional codeword is stored. Read between beats 2 and 31 of frame 3's marker, ``NEXT_SEQ`` is 3, sync is in VERIFY, ``CNT_DROP_CW``, ``CNT_DROP_BEAT`` and ``IRQ_STATUS.DROP`` are 0 and one loss of lock is counted. From beat 12 of frame 4's marker sync is in LOCK, ``NEXT_SEQ`` is 4, and frame 3's codeword has found every buffer held (``CNT_DROP_CW`` 1, ``CNT_DROP_BEAT`` 3,780, ``IRQ_STATUS.DROP``). Frame 4's codeword is dropped as well (2 and 7,560 after the input). There are exactly four records, in order: SEQ 0 and 1 with frames 0 and 1, SEQ 2 failed with ``SYNC_LOST`` alone and without data, and SEQ 3 with frame 2's decode against the model (status record and frame bytes), good. STATUS.SYNC goes SEARCH, VERIFY, LOCK, FLYWHEEL, VERIFY, LOCK, where FLYWHEEL may fall between two reads at k = 2. At the end ``CNT_LOCK`` is 2, ``CNT_LOCK_LOSS`` 1, ``CNT_RECORDS`` 4, and ``CNT_GOOD`` and ``CNT_FAILED`` are as the records give.
      - Slips while two codewords decode; the buffer of a codeword ended by a re-acquisition
      - passes (4,858, 4,860 and 4,864 checks at rate 1/2, 5,069, 5,071 and 5,075 at rate 2/3)
+   * - ``test-top-relock-ring-full-k2``, ``-k30``
+     - The slip of ``test-top-relock-busy`` with the decoder backed up by a full ring, so that the codewords ahead of the one that FLYWHEEL starts wait in the channel store without a slot. Clean M = 16 frames at rate 1/2 with a limit of 2 and early stopping go in one at a time, each followed by 20,000 cycles without a beat, into a ring of two entries that software leaves unread, until one is dropped (``CNT_DROP_CW`` 1, one record written, sync in LOCK). Three accepted codewords then hold the buffers. One entry is read, so exactly one more record is written and the decoder takes one more codeword, and k = 2 or 30 silent beats and three frames follow back to back. The codeword started in FLYWHEEL is accepted and ended by the hit, and the first of the three frames is stored in its buffer. Ahead of the next marker ``NEXT_SEQ`` counts that codeword, sync is in VERIFY and nothing more is dropped. A marker later the provisional codeword has its sequence number and the codeword behind it is dropped, and so is the last (``CNT_DROP_CW`` 3 and ``CNT_DROP_BEAT`` 11,340 after the input), with no further record while the ring is full. Software then reads the ring: every accepted codeword has one record, in order, the frames against the model and good, the codeword ended by the slip with ``SYNC_LOST`` alone, and the provisional codeword last. Four accepted codewords are without a record and not yet decoded at once.
+     - Slips while the decoder is backed up; the buffer of a codeword ended by a re-acquisition behind codewords that wait
+     - known issue: the buffer of the codeword ended by the slip comes free only when the decoder takes the codewords ahead, so the provisional codeword and both frames behind it are dropped
    * - ``test-top-sync-loss``
      - At M = 128, an erasure burst over one marker (FLYWHEEL, then LOCK at the next marker), then bursts over LOSS_COUNT consecutive markers: FLYWHEEL after the first and second miss with no loss counted, SEARCH and one loss at the third, whose codeword is not accepted. Clean input then gives VERIFY, and LOCK no later than the last beat of the second complete frame after the burst. STATUS.SYNC is sampled throughout, and the codewords behind erased markers are decoded against the model.
      - Corner case: marker hit by an erasure burst; loss and reacquisition with hysteresis
@@ -1894,7 +1898,8 @@ simulation time in seconds, without the build.
 ``test-top-flush-provisional`` joined the suite after that run. Run alone
 (``make test-top-flush-provisional``) it passes with 637 checks in 10 s. The
 six ``test-top-relock-busy`` runs joined the suite later still, and each passes
-alone in 10 to 13 s. The
+alone in 10 to 13 s. The two ``test-top-relock-ring-full`` runs joined after
+them and are known issues. The
 random mix has also made a third soft reset on some seeds since that run, so
 the checks and times of its runs above predate it (Random mix on further
 seeds).

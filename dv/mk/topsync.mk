@@ -9,7 +9,10 @@ TOP_SYNC_KNOWN_FAIL :=
 # -23, at rate 2/3, each with a slip of 2, 16 and 30 beats
 TOP_RELOCK_RUNS := relock-busy-k2 relock-busy-k16 relock-busy-k30 relock-busy-23-k2 \
 	relock-busy-23-k16 relock-busy-23-k30
-TOP_RELOCK_KNOWN_FAIL :=
+
+# the same slip at rate 1/2 with the decoder backed up by a full ring, slips of 2 and 30 beats
+TOP_RELOCK_RUNS += relock-ring-full-k2 relock-ring-full-k30
+TOP_RELOCK_KNOWN_FAIL := relock-ring-full-k2 relock-ring-full-k30
 
 TESTS += $(addprefix test-top-,$(TOP_SYNC_TESTS) $(TOP_RELOCK_RUNS))
 KNOWN_FAIL += $(addprefix test-top-,$(TOP_SYNC_KNOWN_FAIL) $(TOP_RELOCK_KNOWN_FAIL))
@@ -17,8 +20,13 @@ $(call RESULT,$(addprefix test-top-,$(TOP_SYNC_TESTS) $(TOP_RELOCK_RUNS))): $(TO
 $(eval $(call TOP_PLAIN_RULE,$(TOP_SYNC_TESTS)))
 
 .PHONY: $(addprefix test-top-,$(TOP_RELOCK_RUNS))
-$(addprefix test-top-,$(TOP_RELOCK_RUNS)): test-top-relock-busy-%:
+$(addprefix test-top-,$(filter relock-busy-%,$(TOP_RELOCK_RUNS))): test-top-relock-busy-%:
 	$(TOP_BINARY)
 	$(TOP_DIR)/Vtb_top +test=relock-busy +rate=$(if $(filter 23-%,$*),1,0) \
 		+slip=$(patsubst k%,%,$(lastword $(subst -, ,$*))) +seed=11 +verilator+seed+11 \
 		+verilator+rand+reset+2 $(call COV_RUN,$@)
+
+$(addprefix test-top-,$(filter relock-ring-full-%,$(TOP_RELOCK_RUNS))): test-top-relock-ring-full-%:
+	$(TOP_BINARY)
+	$(TOP_DIR)/Vtb_top +test=relock-ring-full +slip=$(patsubst k%,%,$*) +seed=11 \
+		+verilator+seed+11 +verilator+rand+reset+2 $(call COV_RUN,$@)

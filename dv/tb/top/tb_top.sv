@@ -574,6 +574,7 @@ module tb_top #(
       "abort-behind": test_abort_waiting(ABORT_BEHIND);
       "abort-other": test_abort_waiting(ABORT_OTHER);
       "relock-busy": test_relock_busy();
+      "relock-ring-full": test_relock_ring_full();
       default: known = 1'b0;
     endcase
     if (known) dispatch_close();

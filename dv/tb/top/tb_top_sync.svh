@@ -1013,6 +1013,175 @@
     free_frames(frames);
   endtask
 
+  // The same slip with the decoder backed up by a full ring of two entries, so that the two
+  // codewords ahead of the one that FLYWHEEL starts wait in the channel store without a slot.
+  // Frames come one at a time, each followed by a pause longer than any decode, until one is
+  // dropped, which leaves three accepted codewords that the decoder cannot take. One more record
+  // then lets it take exactly one, and the slip follows. Four accepted codewords are then without
+  // a record in the channel store or on their way to it.
+  task automatic test_relock_ring_full();
+    localparam int LIMIT = 2;
+    localparam int PAUSE = 20_000;
+    localparam int MAX_PROBE = 16;
+    top_frame        frames  [$];
+    top_frame        expected[$];
+    int              kinds   [$];
+    top_record       list    [$];
+    sync_beat_t      stream  [$];
+    job_t            job;
+    int              slip;
+    int              period;
+    int              marker;
+    int              codeword;
+    int              dropped;
+    int              first_item;
+    int unsigned     count;
+    int unsigned     written;
+    logic     [31:0] data;
+    string           what;
+    slip = 2;
+    void'($value$plusargs("slip=%d", slip));
+    what = $sformatf("full ring, slip +%0d", slip);
+    check(slip >= 2 && slip <= 30, $sformatf("testbench: slip of %0d beats outside 2 to 30", slip));
+    period = frame_beats(MODE_M16);
+    marker = marker_beats(MODE_M16);
+    codeword = codeword_beats(MODE_M16);
+    u_watchdog.set_limit(64'(MAX_PROBE + 8) * 64'(period + PAUSE) + 300_000);
+    job = make_job(8'hE9, LIMIT, 1, sync_scale(MODE_M16), 40, 0, MODE_M16, RATE_12);
+
+    axi_random(100, 0, 0);
+    u_slot_source.gap_percent = 0;
+    setup_ring(2);
+    push_job(job);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    feed_on = 1'b1;
+
+    // frames until the first drop, with the ring left unread
+    dropped = -1;
+    for (int f = 0; f < MAX_PROBE && dropped < 0; f++) begin
+      frames.push_back(new_frame(seed * 100 + 50 + f, 0, 0, MODE_M16, RATE_12));
+      frames[f].decode(job);
+      check(frames[f].crc, $sformatf("input: clean frame %0d fails its CRC in the model", f));
+      feed_frame(frames[f].h);
+      feed_wait_empty(2 * period);
+      wait_cycles(PAUSE);
+      reg_read(REG_CNT_DROP_CW, data);
+      if (data != 0) dropped = f;
+    end
+    check(dropped >= 3, $sformatf(
+          "testbench, %s: no drop, or the first at frame %0d before three codewords were held",
+          what, dropped));
+    if (dropped < 3) return;
+    $display("%s: frame %0d dropped with the ring full, %0d records written", what, dropped,
+             records_valid());
+    reg_check(REG_NEXT_SEQ, 32'hFFFF, dropped, $sformatf("%s: NEXT_SEQ after the first drop",
+                                                         what));
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 1, $sformatf("%s: CNT_DROP_CW after the first drop",
+                                                           what));
+    reg_check(REG_STATUS, 32'h3, SYNC_STATE_LOCK, $sformatf("%s: STATUS.SYNC after the first drop",
+                                                            what));
+    check_eq(records_valid(), 1, $sformatf("%s: records written into a ring of two entries", what));
+
+    // one entry read, so one more record and one more codeword taken
+    written = records_valid();
+    ring_rd = (ring_rd + 1) % ring_entries;
+    reg_write(REG_RING_RD_IDX, ring_rd);
+    wait_cycles(PAUSE);
+    check_eq(records_valid(), written + 1, $sformatf("%s: records after one entry read", what));
+
+    // the slip as silent beats after the dropped frame, then three frames back to back
+    first_item = feed_items_done;
+    feed_silence(slip);
+    for (int f = dropped + 1; f <= dropped + 3; f++) begin
+      frames.push_back(new_frame(seed * 100 + 50 + f, 0, 0, MODE_M16, RATE_12));
+      frames[f].decode(job);
+      check(frames[f].crc, $sformatf("input: clean frame %0d fails its CRC in the model", f));
+      feed_frame(frames[f].h);
+    end
+
+    // the dropped frame ahead, as the correlator saw it, then the slip and the three frames
+    for (int f = dropped; f <= dropped + 3; f++) begin
+      sync_beat_t beat;
+      if (f == dropped + 1) begin
+        beat.h = -1;
+        beat.beat = 0;
+        for (int b = 0; b < slip; b++) stream.push_back(beat);
+      end
+      for (int b = 0; b < period; b++) begin
+        beat.h = frames[f].h;
+        beat.beat = b;
+        stream.push_back(beat);
+      end
+    end
+    check(sync_hits(stream, period, MODE_M16) < lock_threshold(MODE_M16), $sformatf(
+          "input: the expected position still hits (%0d)", sync_hits(stream, period, MODE_M16)));
+    for (int s = 0; s + marker <= stream.size(); s++) begin
+      bit at_marker;
+      at_marker = (s == 0) || (s >= period && (s - period - slip) % period == 0);
+      if (at_marker)
+        check(sync_hits(stream, s, MODE_M16) >= acq_threshold(MODE_M16), $sformatf(
+              "input: marker at beat %0d below the acquisition threshold", s));
+      else if (sync_hits(stream, s, MODE_M16) >= acq_threshold(MODE_M16))
+        fail($sformatf("input: an acquisition hit at beat %0d outside the markers", s));
+    end
+
+    // frame dropped + 1 provisional ahead of the next marker, the codeword ended by the slip
+    // accepted and nothing more dropped
+    sync_wait_item_beat(first_item + 2, 2, 3 * period, what);
+    reg_check(REG_NEXT_SEQ, 32'hFFFF, dropped + 1, $sformatf(
+              "%s: NEXT_SEQ ahead of the marker after the slip (the codeword ended by it)", what));
+    reg_check(REG_STATUS, 32'h3, SYNC_STATE_VERIFY, $sformatf(
+              "%s: STATUS.SYNC ahead of the marker after the slip", what));
+    check(slot_beats < feed_item_start[first_item+2] + marker, $sformatf(
+          "testbench, %s: NEXT_SEQ and STATUS read after the end of the marker", what));
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 1, $sformatf(
+              "%s: CNT_DROP_CW ahead of the marker after the slip (the provisional codeword dropped)",
+              what));
+    reg_check(REG_CNT_DROP_BEAT, 32'hFFFF_FFFF, codeword, $sformatf(
+              "%s: CNT_DROP_BEAT ahead of the marker after the slip", what));
+
+    // committed there, and the two codewords behind it dropped with every buffer held
+    sync_wait_item_beat(first_item + 3, 12, 2 * period, what);
+    reg_check(REG_STATUS, 32'h3, SYNC_STATE_LOCK, $sformatf("%s: STATUS.SYNC a marker later",
+                                                          what));
+    reg_check(REG_NEXT_SEQ, 32'hFFFF, dropped + 2, $sformatf("%s: NEXT_SEQ a marker later", what));
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 2, $sformatf("%s: CNT_DROP_CW a marker later", what));
+    feed_wait_empty(2 * period);
+    wait_cycles(PAUSE);
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 3, $sformatf("%s: CNT_DROP_CW after the input", what));
+    reg_check(REG_CNT_DROP_BEAT, 32'hFFFF_FFFF, 3 * codeword, $sformatf(
+              "%s: CNT_DROP_BEAT after the input", what));
+    reg_check(REG_NEXT_SEQ, 32'hFFFF, dropped + 2, $sformatf("%s: NEXT_SEQ after the input", what));
+    check_eq(records_valid(), written + 1, $sformatf("%s: records written while the ring stayed full",
+                                                     what));
+
+    // the ring read from here on: every accepted codeword reported once, in order
+    for (int f = 0; f < dropped; f++) begin
+      expected.push_back(frames[f]);
+      kinds.push_back(SYNC_RECORD_SENT);
+    end
+    expected.push_back(null);
+    kinds.push_back(SYNC_RECORD_LOST);
+    expected.push_back(frames[dropped+1]);
+    kinds.push_back(SYNC_RECORD_SENT);
+    start_consumer();
+    drain_records(400_000, count);
+    consumer_stop();
+    check_sequence(0, 0, dropped + 2, list);
+    sync_check_records(list, kinds, expected, frames, job, what);
+    if (list.size() == dropped + 2)
+      check_eq(match_frame(list[dropped+1], frames, 0), dropped + 1, $sformatf(
+               "%s: frame of the bytes of the last record (frame %0d expected)", what, dropped + 1));
+    reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, dropped + 2, $sformatf("%s: CNT_RECORDS", what));
+    reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, 2, $sformatf("%s: CNT_LOCK", what));
+    reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, 1, $sformatf("%s: CNT_LOCK_LOSS", what));
+    reg_check(REG_STATUS, 32'h3, SYNC_STATE_LOCK, $sformatf("%s: STATUS.SYNC at the end", what));
+    free_frames(frames);
+  endtask
+
   // the slot input stays ready in loopback and across the switches
   a_sync_slot_ready :
   assert property (@(posedge clk) disable iff (!rst_n) sync_watch_ready |-> slot_tready)
