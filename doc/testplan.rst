@@ -152,7 +152,7 @@ Tests
      - Slips while two codewords decode; the buffer of a codeword ended by a re-acquisition
      - passes (4,858, 4,860 and 4,864 checks at rate 1/2, 5,069, 5,071 and 5,075 at rate 2/3)
    * - ``test-top-relock-ring-full-k2``, ``-k30``
-     - The slip of ``test-top-relock-busy`` with the decoder backed up by a full ring, so that the codewords ahead of the one that FLYWHEEL starts wait in the channel store without a slot. Clean M = 16 frames at rate 1/2 with a limit of 2 and early stopping go in one at a time, each followed by 20,000 cycles without a beat, into a ring of two entries that software leaves unread, until one is dropped (``CNT_DROP_CW`` 1, one record written, sync in LOCK). Three accepted codewords then hold the buffers. One entry is read, so exactly one more record is written and the decoder takes one more codeword, and k = 2 or 30 silent beats and three frames follow back to back. The codeword started in FLYWHEEL is accepted and ended by the hit, and the first of the three frames is stored in its buffer. Ahead of the next marker ``NEXT_SEQ`` counts that codeword, sync is in VERIFY and nothing more is dropped. A marker later the provisional codeword has its sequence number and the codeword behind it is dropped, and so is the last (``CNT_DROP_CW`` 3 and ``CNT_DROP_BEAT`` 11,340 after the input), with no further record while the ring is full. Software then reads the ring: every accepted codeword has one record, in order, the frames against the model and good, the codeword ended by the slip with ``SYNC_LOST`` alone, and the provisional codeword last. Four accepted codewords are without a record and not yet decoded at once.
+     - The slip of ``test-top-relock-busy`` with the decoder backed up by a full ring, so that the codewords ahead of the one that FLYWHEEL starts wait in the channel store without a slot. Clean M = 16 frames at rate 1/2 with a limit of 2 and early stopping go in one at a time, each followed by 20,000 cycles without a beat, into a ring of two entries that software leaves unread, until one is dropped (``CNT_DROP_CW`` 1, one record written, sync in LOCK). Three accepted codewords then hold the buffers. One entry is read, so exactly one more record is written and the decoder takes one more codeword, and k = 2 or 30 silent beats and three frames follow back to back. The codeword started in FLYWHEEL is accepted and ended by the hit, and the first of the three frames is stored in its buffer. Ahead of the next marker ``NEXT_SEQ`` counts that codeword, sync is in VERIFY and nothing more is dropped. A marker later the provisional codeword has its sequence number and the codeword behind it is dropped, and so is the last (``CNT_DROP_CW`` 3 and ``CNT_DROP_BEAT`` 11,340 after the input), with no further record while the ring is full. Software then reads the ring: every accepted codeword has one record, in order, the frames against the model and good, the codeword ended by the slip with ``SYNC_LOST`` alone, and the provisional codeword last. Four accepted codewords then wait for the decoder at once: the two ahead, the one ended by the slip and the provisional one.
      - Slips while the decoder is backed up; the buffer of a codeword ended by a re-acquisition behind codewords that wait
      - known issue: the buffer of the codeword ended by the slip comes free only when the decoder takes the codewords ahead, so the provisional codeword and both frames behind it are dropped
    * - ``test-top-sync-loss``
