@@ -307,7 +307,9 @@ when a job accepts (a valid descriptor of the same order) and the channel
 store reports a free buffer, and ``o_cw_start`` then reserves the buffer.
 Without a free buffer the codeword is dropped whole and counted. A hit that
 enters VERIFY at a new position while a codeword fills at the old one ends
-that codeword with ``o_fe_lost``. In loopback the encoder's stream is held
+that codeword with ``o_fe_lost``. The pulse goes to the compressor, behind the
+codeword's last stored beat, and also straight to the channel store, which
+frees the codeword's buffer for the first beat after the hit. In loopback the encoder's stream is held
 before the first beat of a codeword while no channel buffer is free. It is held
 in SEARCH as well, because the first beats of the codeword behind a marker are
 already in the correlator pipeline when the marker's hit is seen, so the first
@@ -412,18 +414,41 @@ state      meaning
 =========  ====================================================================
 ``FREE``   may be reserved by the ingest
 ``FILL``   reserved, rows being written
-``HELD``   last row written, or ended by a loss of sync, waiting to be taken
+``HELD``   last row written, waiting to be taken
 ``BOUND``  taken by the iteration controller, read by the inner SISO until it
            is released
 =========  ====================================================================
 
-A commit flag, a sync-lost flag, the descriptor, the overflow count and the
-absent apertures are kept per buffer, and an age matrix records the reservation order. Symbols go
-to the oldest filling buffer, commits and discards to the oldest uncommitted
-one, and the offer comes from the oldest buffer that fills or is held. That
-buffer is offered only once it is held and committed, so codewords are
-offered strictly in acceptance order and never while they fill. ``o_buf_free``
-counts a reservation already in flight against the free buffers.
+Codewords wait in ``N_CHREC`` (3) records from their reservation until the
+iteration controller takes them. A record holds the codeword's buffer, a fill
+flag, a commit flag, a sync-lost flag, the descriptor, the overflow count and
+the absent apertures, and an age matrix records the reservation order. A
+reservation (``i_cw_start``) takes the lowest free buffer and the lowest free
+record. Symbols go to the oldest filling record, commits and discards to the
+oldest uncommitted one, and the offer comes from the oldest record. That
+record is offered only once it has stopped filling and is committed, so
+codewords are offered strictly in acceptance order and never while they fill.
+A take binds the record's buffer and frees the record. ``o_buf_free`` is high
+when a buffer and a record are free, and counts a reservation already in
+flight against both.
+
+A sync loss ends the codeword of the last reservation. Its record keeps its
+place in the order without a buffer, so that the provisional codeword behind
+the hit can start at once. ``i_cw_lost`` comes straight from the ingest in the
+cycle in which the ingest checks the provisional codeword's first beat, so
+``o_buf_free`` counts the lost codeword's buffer as free in that cycle, and
+the buffer is ``FREE`` from the next one. The record keeps filling until the
+lost event (``i_ev_lost``) arrives through the compressor, about nine cycles
+later, and the codeword's symbols still in the compressor are dropped on the
+way without a write. The event ends the record and brings its absent
+apertures. The record is then offered with its sync-lost flag set, and the
+iteration controller takes it without a decode and releases no buffer for it.
+The buffer named on ``o_rdy_buf`` for such an offer has no meaning, since
+another codeword may already fill it. A sync loss keeps the number of records
+in use, so the three records bound the codewords that wait in the store with
+or without a buffer. Assertions check that a buffer has at most one owning
+record, that its state matches that record, that at most one record waits for
+its lost event and that such a record never completes with a last row.
 
 A row read takes one cycle in the RAM, and the four symbols are then corrected
 and registered, which gives ``CHS_RD_LAT``. A corrected or detected error
@@ -762,7 +787,10 @@ count and the result flags.
 
 A ready codeword is taken when a context is free and either it needs no
 decode (sync-lost, or of an aborted job) or a slot and a decision buffer are
-free. Each SISO is started on the oldest context waiting for it whenever the
+free. A sync-lost codeword has already given its channel buffer back, so its
+context goes to DONE without a release, and an assertion checks that no
+release goes out for it. An aborted codeword taken without a decode releases
+its buffer as usual. Each SISO is started on the oldest context waiting for it whenever the
 SISO is idle. An outer pass also waits until the decision-buffer logic is
 idle, so the CRC of the previous outer pass is complete. A codeword alternates
 inner and outer passes, starting with inner, so with two codewords bound the
@@ -794,9 +822,9 @@ its job id. A codeword accepted in the cycle of the abort pulse is pushed
 unmarked, because its descriptor was taken after the abort write. A codeword
 whose entry is marked, or which is taken in the cycle of an abort of its id,
 is taken without a decode and reported aborted. Codewords in a context are
-stopped by the job-id match on the context. The queue has three entries,
-because an accepted codeword holds a channel buffer from the start of its fill
-until the controller releases it after the take. Aborted ids with sequence
+stopped by the job-id match on the context. The queue has ``N_CHREC`` (3)
+entries, because an accepted codeword holds a record in the channel store from
+its reservation until the take. Aborted ids with sequence
 boundaries would need an entry for every id that software aborts while a
 codeword waits, which is not bounded, so the marks are kept per codeword.
 

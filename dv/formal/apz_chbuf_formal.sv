@@ -15,6 +15,7 @@ module apz_chbuf_formal
     input desc_t                    i_ev_desc,
     input logic                     i_ev_discard,
     input logic                     i_ev_lost,
+    input logic                     i_cw_lost,
     input logic                     i_inj_arm,
     input logic                     i_inj_double,
 
@@ -101,6 +102,7 @@ module apz_chbuf_formal
       .i_ev_desc      (i_ev_desc),
       .i_ev_discard   (i_ev_discard),
       .i_ev_lost      (i_ev_lost),
+      .i_cw_lost      (i_cw_lost),
       .o_buf_free     (buf_free),
       .o_rdy_valid    (rdy_valid),
       .i_rdy_ready    (rdy_ready),
@@ -228,13 +230,24 @@ module apz_chbuf_formal
     if (!started_r) assume (!i_rst_n);
     if (i_rst_n && started_r) begin
       // front end events, as the channel store requires them
-      if (i_cw_start) assume (|u_ch.is_free);
+      if (i_cw_start) assume ((|u_ch.is_free) && u_ch.rec_free_count != '0);
       if (i_sym_valid || i_ev_lost) assume (|u_ch.is_fill);
       if (i_ev_commit || i_ev_discard) assume (|u_ch.is_open);
       assume (!(i_ev_commit && i_ev_discard));
       if (i_ev_discard) assume (!u_ch.open_committed);
       if (i_ev_commit) assume (i_ev_desc.seq == commit_seq_r);
       if (u_ch.wr_en && u_ch.row_r == row_t'(ROWS - 1)) assume (i_sym_cw_last);
+
+      // a sync loss ends the codeword of the last reservation while it fills, ahead of its last
+      // row, and its event follows the codeword's remaining symbols
+      if (i_cw_lost) assume (!i_cw_start && u_ch.cur_live && u_ch.cur_fill && !u_ch.cur_lost);
+
+      // the codeword after a sync loss is provisional or follows a marker, so the next loss of an
+      // accepted codeword comes after the lost event of the last one
+      if (i_cw_lost) assume (u_ch.draining == '0);
+      if (i_ev_lost) assume (u_ch.fill_lost);
+      if (u_ch.wr_en && i_sym_cw_last) assume (!u_ch.fill_lost);
+      if (u_ch.wr_en && u_ch.fill_lost) assume (u_ch.row_r != row_t'(ROWS - 1));
 
       // the inner siso reads rows of its own pass while busy
       if (i_rd_valid) assume (i_in_busy && i_rd_row < row_t'(ROWS));
@@ -248,43 +261,42 @@ module apz_chbuf_formal
   end
 
   // invariants for the induction step
-  logic [1:0] waiting_older[N_CHBUF];
+  logic [1:0] waiting_older[N_CHREC];
   logic [1:0] waiting_count;
   logic [1:0] offset[N_CTX];
-  logic [N_CHBUF-1:0] live_buf;
-  logic [N_CHBUF-1:0] committed_waiting;
+  logic [N_CHREC-1:0] committed_waiting;
+  logic [N_CHREC-1:0] cur_oh;
 
   always_comb begin
     for (int i = 0; i < N_CTX; i++) offset[i] = 2'(i) - u_ctl.head_r;
-    for (int b = 0; b < N_CHBUF; b++) begin
-      live_buf[b] = u_ch.state_r[b] != BUF_FREE;
-      committed_waiting[b] = u_ch.committed_r[b] &&
-          (u_ch.state_r[b] == BUF_FILL || u_ch.state_r[b] == BUF_HELD);
+    for (int r = 0; r < N_CHREC; r++) begin
+      committed_waiting[r] = u_ch.live_r[r] && u_ch.committed_r[r];
     end
+    cur_oh = N_CHREC'(1) << u_ch.cur_rec_r;
     waiting_count = '0;
-    for (int b = 0; b < N_CHBUF; b++) begin
-      waiting_count = waiting_count + 2'(committed_waiting[b]);
-      waiting_older[b] = '0;
-      for (int o = 0; o < N_CHBUF; o++) begin
-        if (o != b && committed_waiting[o] && u_ch.older_r[o][b])
-          waiting_older[b] = waiting_older[b] + 1'b1;
+    for (int r = 0; r < N_CHREC; r++) begin
+      waiting_count = waiting_count + 2'(committed_waiting[r]);
+      waiting_older[r] = '0;
+      for (int o = 0; o < N_CHREC; o++) begin
+        if (o != r && committed_waiting[o] && u_ch.older_r[o][r])
+          waiting_older[r] = waiting_older[r] + 1'b1;
       end
     end
   end
 
   // aborts as the specification gives them, an abort of the job id between the commit of a
   // codeword and its take stops it
-  logic [N_CHBUF-1:0] ref_abort_r;
+  logic [N_CHREC-1:0] ref_abort_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ref_abort_r <= '0;
     end else begin
-      for (int b = 0; b < N_CHBUF; b++) begin
-        if (i_abort && committed_waiting[b] && u_ch.desc_r[b].job == i_abort_job)
-          ref_abort_r[b] <= 1'b1;
+      for (int r = 0; r < N_CHREC; r++) begin
+        if (i_abort && committed_waiting[r] && u_ch.desc_r[r].job == i_abort_job)
+          ref_abort_r[r] <= 1'b1;
       end
-      if (i_ev_commit) ref_abort_r[u_ch.open_buf] <= 1'b0;
+      if (i_ev_commit) ref_abort_r[u_ch.open_rec] <= 1'b0;
     end
   end
 
@@ -292,7 +304,7 @@ module apz_chbuf_formal
     if (i_rst_n && started_r) begin
       if (take_rdy)
         f_abort_exact :
-        assert (u_ctl.rdy_abort == (ref_abort_r[rdy_buf] ||
+        assert (u_ctl.rdy_abort == (ref_abort_r[u_ch.head_rec] ||
             (i_abort && rdy_desc.job == i_abort_job)));
     end
   end
@@ -304,30 +316,33 @@ module apz_chbuf_formal
         assert ((u_ch.state_r[b] == BUF_BOUND) == u_ctl.chbuf_held[b]);
       end
 
-      // buffer age is a strict order among live buffers, committed ones first
-      for (int b = 0; b < N_CHBUF; b++) begin
-        for (int o = 0; o < N_CHBUF; o++) begin
-          if (b != o && live_buf[b] && live_buf[o]) begin
-            assert (u_ch.older_r[b][o] != u_ch.older_r[o][b]);
-            if (u_ch.committed_r[b] && !u_ch.committed_r[o]) assert (u_ch.older_r[b][o]);
-            for (int c = 0; c < N_CHBUF; c++) begin
-              if (c != b && c != o && live_buf[c] && u_ch.older_r[b][o] && u_ch.older_r[o][c])
-                assert (u_ch.older_r[b][c]);
+      // record age is a strict order among waiting records, committed ones first, and the last
+      // reservation is the youngest
+      for (int r = 0; r < N_CHREC; r++) begin
+        for (int o = 0; o < N_CHREC; o++) begin
+          if (r != o && u_ch.live_r[r] && u_ch.live_r[o]) begin
+            assert (u_ch.older_r[r][o] != u_ch.older_r[o][r]);
+            if (u_ch.committed_r[r] && !u_ch.committed_r[o]) assert (u_ch.older_r[r][o]);
+            if (u_ch.fill_r[o] && !u_ch.fill_r[r]) assert (u_ch.older_r[r][o]);
+            if (cur_oh[o]) assert (u_ch.older_r[r][o]);
+            for (int c = 0; c < N_CHREC; c++) begin
+              if (c != r && c != o && u_ch.live_r[c] && u_ch.older_r[r][o] && u_ch.older_r[o][c])
+                assert (u_ch.older_r[r][c]);
             end
           end
         end
-        if (committed_waiting[b])
-          assert (u_ch.desc_r[b].seq == offer_seq_r + seq_t'(waiting_older[b]));
+        if (committed_waiting[r])
+          assert (u_ch.desc_r[r].seq == offer_seq_r + seq_t'(waiting_older[r]));
       end
       f_row : assert (u_ch.row_r < row_t'(ROWS));
       f_commit_seq : assert (commit_seq_r == offer_seq_r + seq_t'(waiting_count));
 
       // the controller's accepted codewords, in the order of the channel store
       f_pend_count : assert (u_ctl.pend_count_r == waiting_count);
-      for (int b = 0; b < N_CHBUF; b++) begin
-        if (committed_waiting[b]) begin
-          assert (u_ctl.pend_job_r[waiting_older[b]] == u_ch.desc_r[b].job);
-          assert (u_ctl.pend_abort_r[waiting_older[b]] == ref_abort_r[b]);
+      for (int r = 0; r < N_CHREC; r++) begin
+        if (committed_waiting[r]) begin
+          assert (u_ctl.pend_job_r[waiting_older[r]] == u_ch.desc_r[r].job);
+          assert (u_ctl.pend_abort_r[waiting_older[r]] == ref_abort_r[r]);
         end
       end
 

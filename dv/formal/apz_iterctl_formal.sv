@@ -175,7 +175,9 @@ module apz_iterctl_formal
         assume (int'(i_dec_free_buf) < N_DECBUF && u_ctl.dec_dma_r[i_dec_free_buf]);
       if (i_dec_rd_valid) assume (int'(i_dec_rd_buf) < N_DECBUF && u_ctl.dec_dma_r[i_dec_rd_buf]);
       if (i_dec_valid) assume (u_ctl.outer_active_r && i_dec_buf == out_dec);
-      if (i_rdy_valid) assume (int'(i_rdy_buf) < N_CHBUF && !u_ctl.rdy_buf_held);
+      // a codeword that lost sync gave its buffer back, and another codeword may hold it
+      if (i_rdy_valid && !i_rdy_sync_lost)
+        assume (int'(i_rdy_buf) < N_CHBUF && !u_ctl.rdy_buf_held);
       if (i_rdy_valid && u_ctl.seq_known_r) assume (i_rdy_desc.seq == u_ctl.acc_next_r);
 
       // every accepted codeword not yet taken holds its own channel buffer
@@ -196,7 +198,7 @@ module apz_iterctl_formal
       for (int i = 0; i < N_CTX; i++) begin
         if (u_ctl.live[i]) begin
           assert (int'(u_ctl.ctx_r[i].dec) < N_DECBUF);
-          assert (int'(u_ctl.ctx_r[i].chbuf) < N_CHBUF);
+          if (!u_ctl.ctx_r[i].sync_lost) assert (int'(u_ctl.ctx_r[i].chbuf) < N_CHBUF);
           assert (u_ctl.ctx_r[i].desc.seq == u_ctl.rec_next_r + seq_t'(offset[i]));
           if (!u_ctl.ctx_r[i].bound) assert (u_ctl.ctx_r[i].state == CTX_DONE);
           if (u_ctl.ctx_r[i].state == CTX_INNER)

@@ -391,7 +391,9 @@ module apz_records_formal
     if (i_desc_take) assume (desc_valid && front_count < seq_t'(FRONT_MAX));
     if (i_desc_take) assume (outstanding < seq_t'(OUT_MAX));
     if (i_rdy_valid) assume (dp_rst_n && front_count != '0 && i_rdy_desc.seq == offer_seq_r);
-    if (i_rdy_valid) assume (int'(i_rdy_buf) < N_CHBUF && !u_ctl.rdy_buf_held);
+    // a codeword that lost sync gave its buffer back, and another codeword may hold it
+    if (i_rdy_valid && !i_rdy_sync_lost)
+      assume (int'(i_rdy_buf) < N_CHBUF && !u_ctl.rdy_buf_held);
     if (rdy_stall_r) begin
       assume (i_rdy_valid && i_rdy_desc == rdy_desc_q && i_rdy_buf == rdy_buf_q);
       assume (i_rdy_sync_lost == rdy_sync_lost_q);
@@ -518,7 +520,7 @@ module apz_records_formal
           if (u_ctl.live[i]) begin
             assert (u_ctl.ctx_r[i].desc.seq == base_r + seq_t'(offset[i]));
             assert (int'(u_ctl.ctx_r[i].dec) < N_DECBUF);
-            assert (int'(u_ctl.ctx_r[i].chbuf) < N_CHBUF);
+            if (!u_ctl.ctx_r[i].sync_lost) assert (int'(u_ctl.ctx_r[i].chbuf) < N_CHBUF);
             if (!u_ctl.ctx_r[i].bound)
               assert (u_ctl.ctx_r[i].state == CTX_DONE && !u_ctl.ctx_r[i].has_data);
             if (u_ctl.ctx_r[i].state == CTX_INNER)
