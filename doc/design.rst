@@ -419,14 +419,16 @@ state      meaning
            is released
 =========  ====================================================================
 
-Codewords wait in ``N_CHREC`` (3) records from their reservation until the
+Codewords wait in ``N_CHREC`` (4) records from their reservation until the
 iteration controller takes them. A record holds the codeword's buffer, a fill
 flag, a commit flag, a sync-lost flag, the descriptor, the overflow count and
 the absent apertures, and an age matrix records the reservation order. A
 reservation (``i_cw_start``) takes the lowest free buffer and the lowest free
-record. Symbols go to the oldest filling record, commits and discards to the
-oldest uncommitted one, and the offer comes from the oldest record. That
-record is offered only once it has stopped filling and is committed, so
+record. There is one record more than there are buffers, so that a codeword
+ended by a loss of sync can wait beside a codeword in every buffer. Symbols
+go to the oldest filling record, commits and discards to the oldest
+uncommitted one, and the offer comes from the oldest record. That record is
+offered only once it has stopped filling and is committed, so
 codewords are offered strictly in acceptance order and never while they fill.
 A take binds the record's buffer and frees the record. ``o_buf_free`` is high
 when a buffer and a record are free, and counts a reservation already in
@@ -445,8 +447,10 @@ apertures. The record is then offered with its sync-lost flag set, and the
 iteration controller takes it without a decode and releases no buffer for it.
 The buffer named on ``o_rdy_buf`` for such an offer has no meaning, since
 another codeword may already fill it. A sync loss keeps the number of records
-in use, so the three records bound the codewords that wait in the store with
-or without a buffer. Assertions check that a buffer has at most one owning
+in use, so the four records bound the codewords that wait in the store with or
+without a buffer. A codeword is therefore also refused when four codewords
+wait, which with a buffer free takes at least two sync-lost codewords that the
+controller has not taken. Assertions check that a buffer has at most one owning
 record, that its state matches that record, that at most one record waits for
 its lost event and that such a record never completes with a last row.
 
@@ -822,7 +826,7 @@ its job id. A codeword accepted in the cycle of the abort pulse is pushed
 unmarked, because its descriptor was taken after the abort write. A codeword
 whose entry is marked, or which is taken in the cycle of an abort of its id,
 is taken without a decode and reported aborted. Codewords in a context are
-stopped by the job-id match on the context. The queue has ``N_CHREC`` (3)
+stopped by the job-id match on the context. The queue has ``N_CHREC`` (4)
 entries, because an accepted codeword holds a record in the channel store from
 its reservation until the take. Aborted ids with sequence
 boundaries would need an entry for every id that software aborts while a

@@ -57,6 +57,7 @@ module apz_chstore
   localparam int unsigned INJ_BIT_B = 5;
 
   localparam int unsigned REC_W = $clog2(N_CHREC);
+  localparam int unsigned REC_CNT_W = $clog2(N_CHREC + 1);
 
   typedef logic [REC_W-1:0] rec_t;
 
@@ -99,7 +100,7 @@ module apz_chstore
   logic       [   N_CHBUF-1:0] head_buf_oh;
   logic       [   N_CHBUF-1:0] open_buf_oh;
   logic       [   N_CHBUF-1:0] lost_buf_oh;
-  logic       [           1:0] rec_free_count;
+  logic       [ REC_CNT_W-1:0] rec_free_count;
   logic                        buf_ok;
   logic                        rec_ok;
 
@@ -208,13 +209,13 @@ module apz_chstore
     free_count = '0;
     for (int b = 0; b < N_CHBUF; b++) free_count = free_count + 2'(is_free[b]);
     rec_free_count = '0;
-    for (int r = 0; r < N_CHREC; r++) rec_free_count = rec_free_count + 2'(!live_r[r]);
+    for (int r = 0; r < N_CHREC; r++) rec_free_count = rec_free_count + REC_CNT_W'(!live_r[r]);
   end
 
   // a reservation in flight already counts against the free buffers and records, and the buffer
   // of a codeword that lost sync is free for the first beat after the hit, whose record stays
   assign buf_ok = i_cw_lost || (free_count > 2'(i_cw_start));
-  assign rec_ok = rec_free_count > 2'(i_cw_start);
+  assign rec_ok = rec_free_count > REC_CNT_W'(i_cw_start);
   assign o_buf_free = buf_ok && rec_ok;
 
   assign o_rdy_valid = |(head_oh & committed_r & ~fill_r);
@@ -594,9 +595,12 @@ module apz_chstore
     !i_cw_lost || (cur_live && cur_fill && !cur_lost && ((lost_buf_oh & is_fill_buf) == lost_buf_oh)))
   else $error("apz_chstore: sync loss of a codeword that does not fill its own buffer");
 
-  a_cur_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cur_rec_r < rec_t'(N_CHREC))
-  else $error("apz_chstore: last reservation out of range");
+  // a record index can leave the range only when the records do not fill the index width
+  if (N_CHREC < (1 << REC_W)) begin : g_cur_range
+    a_cur_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(cur_rec_r) < N_CHREC)
+    else $error("apz_chstore: last reservation out of range");
+  end
 
   a_lost_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ev_lost || fill_lost)

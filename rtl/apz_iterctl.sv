@@ -962,7 +962,8 @@ module apz_iterctl
   a_pend_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_accept && !take) || (pend_count_r < PEND_W'(N_PEND)))
-  else $error("apz_iterctl: codeword accepted while every channel buffer holds a pending one");
+  else
+    $error("apz_iterctl: codeword accepted while every channel store record holds a pending one");
 
   a_pend_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rdy_valid || (pend_count_r != '0))

@@ -85,8 +85,9 @@ package apz_pkg;
 
   // buffers
   localparam int unsigned N_CHBUF = 3;
-  // codewords waiting in the channel store, one ended by a loss of sync without its buffer
-  localparam int unsigned N_CHREC = N_CHBUF;
+  // codewords waiting in the channel store, so that one ended by a loss of sync, which holds no
+  // buffer, waits beside a codeword in every buffer
+  localparam int unsigned N_CHREC = N_CHBUF + 1;
   localparam int unsigned N_SLOT = 2;
   localparam int unsigned N_DECBUF = 3;
   localparam int unsigned DEC_WORDS = 79;

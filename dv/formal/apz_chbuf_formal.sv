@@ -261,8 +261,8 @@ module apz_chbuf_formal
   end
 
   // invariants for the induction step
-  logic [1:0] waiting_older[N_CHREC];
-  logic [1:0] waiting_count;
+  logic [2:0] waiting_older[N_CHREC];
+  logic [2:0] waiting_count;
   logic [1:0] offset[N_CTX];
   logic [N_CHREC-1:0] committed_waiting;
   logic [N_CHREC-1:0] cur_oh;
@@ -275,7 +275,7 @@ module apz_chbuf_formal
     cur_oh = N_CHREC'(1) << u_ch.cur_rec_r;
     waiting_count = '0;
     for (int r = 0; r < N_CHREC; r++) begin
-      waiting_count = waiting_count + 2'(committed_waiting[r]);
+      waiting_count = waiting_count + 3'(committed_waiting[r]);
       waiting_older[r] = '0;
       for (int o = 0; o < N_CHREC; o++) begin
         if (o != r && committed_waiting[o] && u_ch.older_r[o][r])

@@ -180,9 +180,9 @@ module apz_iterctl_formal
         assume (int'(i_rdy_buf) < N_CHBUF && !u_ctl.rdy_buf_held);
       if (i_rdy_valid && u_ctl.seq_known_r) assume (i_rdy_desc.seq == u_ctl.acc_next_r);
 
-      // every accepted codeword not yet taken holds its own channel buffer
+      // every accepted codeword not yet taken holds a record of the channel store
       if (i_rdy_valid) assume (u_ctl.pend_count_r != '0);
-      if (i_accept) assume (u_ctl.pend_count_r < 2'(N_CHBUF) || (i_rdy_valid && rdy_ready));
+      if (i_accept) assume (int'(u_ctl.pend_count_r) < N_CHREC || (i_rdy_valid && rdy_ready));
     end
   end
 

@@ -30,19 +30,24 @@ endtask
 
 // a late slip of `slip` beats while two codewords hold their buffers: the codeword that FLYWHEEL
 // starts at the old position ends sync-lost at the hit, and its buffer must take the first beat
-// of the provisional codeword in the next cycle, so frame 2 is decoded and frame 3 is dropped
-task automatic run_slip_lost_buffer(input int seed, input int slip, input int gaps);
+// of the provisional codeword in the next cycle, so frame 2 is decoded and frame 3 is dropped.
+// The two codewords are read and kept as two decodes keep them, or with `waiting` never taken,
+// so that four codewords wait in the channel store.
+task automatic run_slip_lost_buffer(input int seed, input int slip, input int gaps,
+                                    input bit waiting);
   int f[5];
   int period;
   string name;
   period = 3812;
-  name   = $sformatf("late slip of %0d beats with two buffers held, %0d%% gaps", slip, gaps);
+  name = $sformatf("late slip of %0d beats with two buffers %s, %0d%% gaps", slip,
+                   waiting ? "waiting" : "held", gaps);
   for (int i = 0; i < 5; i++) f[i] = clean_frame(4, seed * 5300 + slip * 10 + i, 2);
   reset_dut(MODE_M16);
   set_thresholds();
   cfg_loss_count = LOSS_W'(3);
-  gap_pct  = gaps;
-  ctl_keep = 1'b1;
+  gap_pct   = gaps;
+  ctl_keep  = !waiting;
+  ctl_stall = waiting;
 
   append_frame(f[0], 0, period - 1);
   append_frame(f[1], 0, period - 1);
@@ -62,7 +67,8 @@ task automatic run_slip_lost_buffer(input int seed, input int slip, input int ga
   while (stream_pos < 3 * period + slip + 200) @(posedge clk);
   check(n_drop_cw == 1, $sformatf("%s: %0d codewords dropped by the codeword of frame 3, expected 1",
                                   name, n_drop_cw));
-  ctl_keep = 1'b0;
+  ctl_keep  = 1'b0;
+  ctl_stall = 1'b0;
   finish_stream(name);
 
   check(state_trace() == "SVLFVL", $sformatf("%s: sync states %s, expected SVLFVL", name,

@@ -638,10 +638,12 @@ task automatic test_slip(input int seed);
   check(worst_cw <= 2, "slip: more than two codewords of clean input before the commit");
   run_false_hit(seed, 5);
   run_false_hit(seed, 1);
-  run_slip_lost_buffer(seed, 2, 0);
-  run_slip_lost_buffer(seed, 17, 0);
-  run_slip_lost_buffer(seed, 30, 0);
-  run_slip_lost_buffer(seed, 9, 10);
+  run_slip_lost_buffer(seed, 2, 0, 1'b0);
+  run_slip_lost_buffer(seed, 17, 0, 1'b0);
+  run_slip_lost_buffer(seed, 30, 0, 1'b0);
+  run_slip_lost_buffer(seed, 9, 10, 1'b0);
+  run_slip_lost_buffer(seed, 2, 0, 1'b1);
+  run_slip_lost_buffer(seed, 30, 0, 1'b1);
 endtask
 
 // order change between jobs: frames a[] of the old job's order, then b[] of the new one; with
