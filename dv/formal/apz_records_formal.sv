@@ -21,6 +21,7 @@ module apz_records_formal
     input desc_t                  i_rdy_desc,
     input logic   [OVF_CNT_W-1:0] i_rdy_ovf_count,
     input logic                   i_rdy_sync_lost,
+    input logic                   i_take_lost,
 
     input logic     i_ch_ecc_sec,
     input logic     i_ch_ecc_ded,
@@ -56,7 +57,7 @@ module apz_records_formal
 );
 
   localparam int unsigned N_CTX = 4;
-  localparam int unsigned FRONT_MAX = N_CHBUF;
+  localparam int unsigned FRONT_MAX = N_CHREC;
   localparam int unsigned OUT_MAX = 16;
   localparam int unsigned OWED_MAX = 8;
   localparam int unsigned W_AHEAD = 4;
@@ -278,6 +279,29 @@ module apz_records_formal
   assign take_rdy = i_rdy_valid && rdy_ready;
   assign take_cmp = cmp_valid && cmp_ready;
 
+  // codewords of the front end that lost sync, by place from the oldest, which hold no buffer;
+  // whether a codeword loses sync is chosen at its descriptor take
+  seq_t                 front_count;
+  logic [FRONT_MAX-1:0] front_lost_r;
+  logic [FRONT_MAX-1:0] front_lost_nxt;
+  seq_t                 front_lost_count;
+
+  always_comb begin
+    front_lost_nxt = take_rdy ? (front_lost_r >> 1) : front_lost_r;
+    if (i_desc_take) begin
+      for (int i = 0; i < FRONT_MAX; i++) begin
+        if (seq_t'(i) == front_count - seq_t'(take_rdy)) front_lost_nxt[i] = i_take_lost;
+      end
+    end
+    front_lost_count = '0;
+    for (int i = 0; i < FRONT_MAX; i++) front_lost_count = front_lost_count + seq_t'(front_lost_r[i]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !dp_rst_n) front_lost_r <= '0;
+    else front_lost_r <= front_lost_nxt;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       offer_seq_r <= '0;
@@ -372,7 +396,6 @@ module apz_records_formal
     else if (u_dma.lost_done) lost_live_r <= 1'b0;
   end
 
-  seq_t front_count;
   seq_t outstanding;
 
   assign front_count = u_job.seq_r - offer_seq_r;
@@ -387,13 +410,15 @@ module apz_records_formal
       assume (push_ready && i_push_job.iter_limit != '0 &&
                         i_push_job.iter_limit <= ITER_W'(ITER_LIMIT_MAX));
 
-    // front end: holds at most N_CHBUF codewords and offers them in order
+    // front end: holds at most N_CHREC codewords and offers them in order, with the sync-lost
+    // flag chosen at the take
     if (i_desc_take) assume (desc_valid && front_count < seq_t'(FRONT_MAX));
     if (i_desc_take) assume (outstanding < seq_t'(OUT_MAX));
     if (i_rdy_valid) assume (dp_rst_n && front_count != '0 && i_rdy_desc.seq == offer_seq_r);
     // a codeword that lost sync gave its buffer back, and another codeword may hold it
     if (i_rdy_valid && !i_rdy_sync_lost)
       assume (int'(i_rdy_buf) < N_CHBUF && !u_ctl.rdy_buf_held);
+    if (i_rdy_valid) assume (i_rdy_sync_lost == front_lost_r[0]);
     if (rdy_stall_r) begin
       assume (i_rdy_valid && i_rdy_desc == rdy_desc_q && i_rdy_buf == rdy_buf_q);
       assume (i_rdy_sync_lost == rdy_sync_lost_q);
@@ -465,6 +490,9 @@ module apz_records_formal
         f_upto : assert (u_job.lost_upto_r == u_job.seq_r);
       if (u_job.soft_state_r != SOFT_IDLE) f_no_take : assert (!desc_valid);
       f_front : assert (front_count <= seq_t'(FRONT_MAX));
+      for (int i = 0; i < FRONT_MAX; i++) begin
+        if (seq_t'(i) >= front_count) assert (!front_lost_r[i]);
+      end
       f_outstanding : assert (outstanding <= seq_t'(OUT_MAX));
       f_base : assert (base_r - oldest <= outstanding);
       f_offer : assert (offer_seq_r - oldest <= outstanding);
@@ -564,7 +592,8 @@ module apz_records_formal
   localparam int unsigned FETCH_W = LEN_W + 1 + $bits(decbuf_t) + DEC_ADDR_W + DEC_WORD_W / 8;
   localparam int unsigned PHI_W = 12;
   localparam int unsigned AGE_W = 15;
-  localparam int unsigned POS_MAX = 8;
+  // unreported codewords: the front end, the contexts and the record at the dma
+  localparam int unsigned POS_MAX = N_CHREC + N_CTX + 1;
 
   // cost of one address, beat or response, and of a beat still to be fetched
   localparam int unsigned XFER = SLAVE_WAIT + 1;
@@ -666,9 +695,10 @@ module apz_records_formal
       if (dp_rst_n && !check_wait && !u_ctl.outer_active_r && out_end_r == 2'(CRC_WAIT))
         assume (u_ctl.dec_idle);
 
-      // the front end holds a channel buffer for every codeword it holds, and offers its oldest
-      // codeword within FRONT_WAIT cycles
-      if (i_desc_take) assume (front_count + held_count < seq_t'(N_CHBUF));
+      // the front end holds a channel buffer for every codeword it holds that did not lose sync,
+      // and offers its oldest codeword within FRONT_WAIT cycles
+      if (i_desc_take)
+        assume (i_take_lost || front_count - front_lost_count + held_count < seq_t'(N_CHBUF));
       if (front_wait_r == 3'(FRONT_WAIT) && front_count != '0) assume (i_rdy_valid);
 
       // software reads a written entry within RING_WAIT cycles
@@ -908,7 +938,7 @@ module apz_records_formal
       l_b_wait : assert (b_wait_r <= 2'(SLAVE_WAIT));
       l_ring_wait : assert (ring_wait_r <= 3'(RING_WAIT));
       l_front_wait : assert (front_wait_r <= 3'(FRONT_WAIT));
-      l_front_room : assert (front_count + held_count <= seq_t'(N_CHBUF));
+      l_front_room : assert (front_count - front_lost_count + held_count <= seq_t'(N_CHBUF));
       if (u_ctl.outer_active_r) l_out_end : assert (out_end_r == '0);
       l_out_end_range : assert (out_end_r <= 2'(CRC_WAIT));
 
