@@ -304,8 +304,9 @@ hits of a marker that ends at that beat.
 The sync machine keeps the frame position of the current order and decides at
 a codeword's first beat whether it is stored, dropped or ignored. It is stored
 when a job accepts (a valid descriptor of the same order) and the channel
-store reports a free buffer, and ``o_cw_start`` then reserves the buffer.
-Without a free buffer the codeword is dropped whole and counted. A hit that
+store reports a free buffer and a free record (``i_buf_free``), and
+``o_cw_start`` then reserves both. Otherwise the codeword is dropped whole and
+counted. A hit that
 enters VERIFY at a new position while a codeword fills at the old one ends
 that codeword with ``o_fe_lost``. The pulse goes to the compressor, behind the
 codeword's last stored beat, and also straight to the channel store, which
@@ -437,9 +438,11 @@ flight against both.
 A sync loss ends the codeword of the last reservation. Its record keeps its
 place in the order without a buffer, so that the provisional codeword behind
 the hit can start at once. ``i_cw_lost`` comes straight from the ingest in the
-cycle in which the ingest checks the provisional codeword's first beat, so
-``o_buf_free`` counts the lost codeword's buffer as free in that cycle, and
-the buffer is ``FREE`` from the next one. The record keeps filling until the
+cycle after the hit, and ``o_buf_free`` counts the lost codeword's buffer as
+free in that cycle. The buffer is ``FREE`` from the next one. When a beat
+follows the hit at once, the ingest checks the provisional codeword's first
+beat in the cycle of ``i_cw_lost``, and after a gap it finds the buffer
+``FREE``. The record keeps filling until the
 lost event (``i_ev_lost``) arrives through the compressor, about nine cycles
 later, and the codeword's symbols still in the compressor are dropped on the
 way without a write. The event ends the record and brings its absent

@@ -110,9 +110,11 @@ complete, ``o_done`` of the outer SISO in the first cycle with ``o_busy`` low
 and that of the inner SISO in its last cycle with ``o_busy`` high), that the DMA reads and returns only decision buffers it
 holds, that decisions arrive only during an outer pass and for its buffer,
 that a ready codeword is held until it is taken, and that the channel store
-offers only a buffer the controller does not hold, with consecutive sequence
-numbers. It also assumes that every offered codeword was accepted on
-``i_accept`` and that no more than three accepted codewords wait to be taken.
+offers, with consecutive sequence numbers, only a buffer the controller does
+not hold. A codeword offered with its sync-lost flag holds no buffer, and the
+buffer it names is free. It also assumes that every offered codeword was
+accepted on ``i_accept`` and that no more than ``N_CHREC`` (4) accepted
+codewords wait to be taken.
 These assumptions are proved in the channel-buffer proof below. ECC
 events, acceptances, aborts and the watchdog limit are free. The handshake of the SISOs is
 assumed in the environment module ``apz_siso_env``, which the channel-buffer
@@ -171,14 +173,21 @@ Channel buffers (``apz_chstore`` with ``apz_iterctl``)
 ******************************************************
 
 A channel buffer is free, filling (owned by the front end), held (complete,
-waiting in the channel store) or bound (owned by the controller). The proof
+waiting in the channel store) or bound (owned by the controller). A codeword
+waits in a record of the channel store from its reservation to its take, and
+owns the buffer of its record unless it lost sync. The proof
 joins the channel store and the controller as they are connected in the top
 level, so the offers, the releases and the ECC events are real. The buffer
 memories and the SECDED decoders are cut, so the read data and every ECC
 event are free. The front end is free within the rules of the channel store:
-a codeword starts only with a free buffer, symbols arrive only with a filling
-buffer, a commit or discard acts only on an open codeword, a codeword ends by
-``ROWS`` rows, and commits carry consecutive sequence numbers. The commit
+a codeword starts only with a free buffer and a free record, symbols arrive
+only with a filling record, a commit or discard acts only on an open codeword,
+a codeword ends by ``ROWS`` rows, and commits carry consecutive sequence
+numbers. A sync loss (``i_cw_lost``) ends the codeword of the last reservation
+while it fills, never with a reservation in the same cycle and never while an
+earlier lost codeword still waits for its lost event. The lost event
+(``i_ev_lost``) comes when the lost codeword is the oldest filling one, and
+such a codeword never ends with a last row. The commit
 also drives the controller's ``i_accept``, with the job id of the committed
 descriptor. The inner SISO reads rows only while it is busy, from the buffer
 of its pass. The SISO and DMA assumptions are those of the controller proof.
@@ -194,7 +203,16 @@ owner check, per buffer    a buffer is bound in the channel store exactly
 ``a_read_bound``           rows are read only from a bound buffer
 ``a_release_bound``        only a bound buffer is released
 ``a_chbuf_offer_free``     the store never offers a buffer the controller
-                           still holds
+                           still holds, except with the sync-lost flag
+``a_owned_once``,          a buffer is owned by at most one waiting record,
+``a_owned_state``          and its state is filling or held exactly when a
+                           record that did not lose sync owns it, filling
+                           while that record fills
+``a_lost_filling``         a sync loss frees a filling buffer of the record
+                           that fills it
+``a_lost_no_release``      the controller releases no buffer for a codeword
+                           that lost sync
+``a_drain_one``            at most one record waits for its lost event
 ``a_take_in_order``        the store offers codewords in commit order, so
                            with consecutive sequence numbers
 ``a_rdy_stable``           an offer is held until it is taken
@@ -203,13 +221,14 @@ owner check, per buffer    a buffer is bound in the channel store exactly
                            and including the cycle of the take
 =========================  =================================================
 
-The wrapper keeps the buffer age relation of the store a strict order among
-the live buffers and ties the sequence number of every committed, waiting
-buffer to its place in that order. For ``f_abort_exact`` it keeps a reference
-flag per buffer, set by an abort of the buffer's job id while the buffer is
-committed and waiting, and cleared by the commit. It ties the controller's
-queue entries, in order, to the job ids and reference flags of the committed,
-waiting buffers.
+The wrapper keeps the age relation of the store a strict order among the
+waiting records, with committed records ahead of open ones, complete records
+ahead of filling ones and the last reservation youngest, and ties the sequence
+number of every committed, waiting record to its place in that order. For
+``f_abort_exact`` it keeps a reference flag per record, set by an abort of the
+record's job id while the record is committed and waiting, and cleared by the
+commit. It ties the controller's queue entries, in order, to the job ids and
+reference flags of the committed, waiting records.
 
 Output DMA ring (``apz_dma``)
 *****************************
@@ -280,8 +299,9 @@ as they are connected in the top level. The job manager hands out the
 sequence numbers and runs the soft-reset sequence, whose datapath reset clears
 the controller and the DMA datapath. The front end between a descriptor take
 and the controller (ingest, compressor and channel store) is replaced by an
-in-order queue of at most ``N_CHBUF`` codewords that the datapath reset
-empties. Its order is proved in the channel-buffer proof. The SISOs follow
+in-order queue of at most ``N_CHREC`` (4) codewords that the datapath reset
+empties. Whether a codeword lost sync is chosen at its descriptor take, and
+its offer carries that flag. Its order is proved in the channel-buffer proof. The SISOs follow
 the pass-control handshake and answer in any number of cycles, the decision
 buffer unit is cut as above, and the AXI slave and the software ring reads
 follow the rules of the DMA proof, through the same environment module.
@@ -320,7 +340,7 @@ assertion                  meaning
 
 The wrapper assumes that at most 16 codewords lie between the oldest
 unreported one and the next to be accepted, so that 16-bit sequence numbers
-never wrap onto an unreported codeword. The pipeline holds at most eight, so
+never wrap onto an unreported codeword. The pipeline holds at most nine, so
 only soft resets repeated while the ring stays full can reach this. When every
 codeword gets its record depends on the decode time and on software reading
 the ring, and the record response proof bounds it under bounds on both. The
@@ -340,7 +360,7 @@ cycle in which the response to its status burst arrives and the ring write
 index moves. The proof (``records_live``) compiles the wrapper of the record
 proof with ``RECORD_RESPONSE`` defined, which excludes soft resets and adds a
 bound on every neighbour that the record path waits for. Within the bounds
-below, a record is written within ``B`` = 9,624 cycles of acceptance at the
+below, a record is written within ``B`` = 10,827 cycles of acceptance at the
 proof's sizes, for every iteration limit that the registers accept.
 
 ===========================  ===============================================
@@ -356,8 +376,8 @@ decision buffer unit         reports the CRC of an outer pass that was not
 iteration limit              1 to ``ITER_LIMIT_MAX`` (16), as the
                              registers accept it
 front end                    holds a channel buffer for every codeword it
-                             holds, and offers its oldest codeword within 4
-                             cycles
+                             holds that did not lose sync, and offers its
+                             oldest codeword within 4 cycles
 software                     moves the ring read index past a written
                              entry within 4 cycles
 AXI slave                    accepts an offered address or beat within 2
@@ -396,12 +416,12 @@ next. With the offer wait of the front end, a record follows the previous
 one, or the first acceptance into an empty pipeline, within ``G`` = 4 + 2 +
 (4 + 1 + ``R``) + 16 × 30 = 1,203 cycles (``l_gap_phi``).
 
-At most eight codewords are unreported (three in the front end, four in the
-controller and one in the DMA), so a codeword has at most seven ahead of it.
+At most nine codewords are unreported (four in the front end, four in the
+controller and one in the DMA), so a codeword has at most eight ahead of it.
 The wrapper keeps the age of each unreported codeword by its place ``i``
 after the oldest and shows that the age stays below ``B - (i + 1) G`` plus
 the cycles since the last record (``l_age_order``). For the oldest codeword
-this gives ``l_record_age``, an age below ``B`` = 8 ``G``.
+this gives ``l_record_age``, an age below ``B`` = 9 ``G``.
 
 =========================  =================================================
 assertion                  meaning
@@ -413,8 +433,9 @@ assertion                  meaning
                            place
 ``l_beats``                the write channel owes exactly the beats that
                            the read side still delivers
-``l_front_room``           the front end and the controller hold at most
-                           ``N_CHBUF`` channel buffers
+``l_front_room``           the front end's codewords that did not lose sync
+                           and the controller hold at most ``N_CHBUF``
+                           channel buffers
 =========================  =================================================
 
 The other ``l_`` assertions keep the neighbour counters in range and tie the
@@ -848,14 +869,14 @@ including the Yosys front end.
    * - ``records_order``
      - one record a codeword, in acceptance order, lost-to-reset range
      - ``apz_jobmgr``, ``apz_iterctl``, ``apz_dma``
-     - in-order front end of three codewords, at most 16 unreported, SISO
+     - in-order front end of four codewords, at most 16 unreported, SISO
        handshake, slave and ring reads as above
      - k-induction
      - 5
      - 24 s
      - pass
    * - ``records_live``
-     - record within 9,624 cycles of acceptance, iteration limit 1 to 16
+     - record within 10,827 cycles of acceptance, iteration limit 1 to 16
      - ``apz_jobmgr``, ``apz_iterctl``, ``apz_dma``
      - as ``records_order`` without soft resets, the neighbour bounds of
        Record response, and the assertions of ``records_order`` taken as
