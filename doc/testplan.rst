@@ -154,7 +154,7 @@ Tests
    * - ``test-top-relock-ring-full-k2``, ``-k30``
      - The slip of ``test-top-relock-busy`` with the decoder backed up by a full ring, so that the codewords ahead of the one that FLYWHEEL starts wait in the channel store without a slot. Clean M = 16 frames at rate 1/2 with a limit of 2 and early stopping go in one at a time, each followed by 20,000 cycles without a beat, into a ring of two entries that software leaves unread, until one is dropped (``CNT_DROP_CW`` 1, one record written, sync in LOCK). Three accepted codewords then hold the buffers. One entry is read, so exactly one more record is written and the decoder takes one more codeword, and k = 2 or 30 silent beats and three frames follow back to back. The codeword started in FLYWHEEL is accepted and ended by the hit, and the first of the three frames is stored in its buffer. Ahead of the next marker ``NEXT_SEQ`` counts that codeword, sync is in VERIFY and nothing more is dropped. A marker later the provisional codeword has its sequence number and the codeword behind it is dropped, and so is the last (``CNT_DROP_CW`` 3 and ``CNT_DROP_BEAT`` 11,340 after the input), with no further record while the ring is full. Software then reads the ring: every accepted codeword has one record, in order, the frames against the model and good, the codeword ended by the slip with ``SYNC_LOST`` alone, and the provisional codeword last. Four accepted codewords then wait for the decoder at once: the two ahead, the one ended by the slip and the provisional one.
      - Slips while the decoder is backed up; the buffer of a codeword ended by a re-acquisition behind codewords that wait
-     - known issue: the buffer of the codeword ended by the slip comes free only when the decoder takes the codewords ahead, so the provisional codeword and both frames behind it are dropped
+     - passes (393 checks in each run)
    * - ``test-top-sync-loss``
      - At M = 128, an erasure burst over one marker (FLYWHEEL, then LOCK at the next marker), then bursts over LOSS_COUNT consecutive markers: FLYWHEEL after the first and second miss with no loss counted, SEARCH and one loss at the third, whose codeword is not accepted. Clean input then gives VERIFY, and LOCK no later than the last beat of the second complete frame after the burst. STATUS.SYNC is sampled throughout, and the codewords behind erased markers are decoded against the model.
      - Corner case: marker hit by an erasure burst; loss and reacquisition with hysteresis
@@ -1899,7 +1899,7 @@ simulation time in seconds, without the build.
 (``make test-top-flush-provisional``) it passes with 637 checks in 10 s. The
 six ``test-top-relock-busy`` runs joined the suite later still, and each passes
 alone in 10 to 13 s. The two ``test-top-relock-ring-full`` runs joined after
-them and are known issues. The
+them, and each passes alone in about 30 s. The
 random mix has also made a third soft reset on some seeds since that run, so
 the checks and times of its runs above predate it (Random mix on further
 seeds).

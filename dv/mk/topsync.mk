@@ -12,7 +12,7 @@ TOP_RELOCK_RUNS := relock-busy-k2 relock-busy-k16 relock-busy-k30 relock-busy-23
 
 # the same slip at rate 1/2 with the decoder backed up by a full ring, slips of 2 and 30 beats
 TOP_RELOCK_RUNS += relock-ring-full-k2 relock-ring-full-k30
-TOP_RELOCK_KNOWN_FAIL := relock-ring-full-k2 relock-ring-full-k30
+TOP_RELOCK_KNOWN_FAIL :=
 
 TESTS += $(addprefix test-top-,$(TOP_SYNC_TESTS) $(TOP_RELOCK_RUNS))
 KNOWN_FAIL += $(addprefix test-top-,$(TOP_SYNC_KNOWN_FAIL) $(TOP_RELOCK_KNOWN_FAIL))
