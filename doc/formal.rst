@@ -847,7 +847,7 @@ including the Yosys front end.
        offers
      - k-induction
      - 6
-     - 9 s
+     - 12 s
      - pass
    * - ``chbuf``
      - channel buffer ownership, offer order
@@ -855,7 +855,7 @@ including the Yosys front end.
      - front-end rules, SISO handshake, DMA as above
      - k-induction
      - 6
-     - 13 s
+     - 21 s
      - pass
    * - ``dma``
      - ring index, response counts, record order
@@ -873,7 +873,7 @@ including the Yosys front end.
        handshake, slave and ring reads as above
      - k-induction
      - 5
-     - 24 s
+     - 29 s
      - pass
    * - ``records_live``
      - record within 10,827 cycles of acceptance, iteration limit 1 to 16
@@ -883,7 +883,7 @@ including the Yosys front end.
        proved
      - k-induction
      - 3
-     - 335 s
+     - 245 s
      - pass
    * - ``drain_unstalled``
      - drain and soft-reset bounds in unstalled cycles
@@ -912,10 +912,13 @@ including the Yosys front end.
      - 475 s
      - pass
 
-The whole target took 404 s with a load average of about 17 on the eight
-cores, 335 s of it in the record response proof, which is longer than all
-the other proofs together. No faster form of it has been found. The
-``yices`` engine, tried on an earlier form of the wrapper, had not finished
+The times of ``iterctl``, ``chbuf``, ``records_order`` and ``records_live``
+are from a run of the whole target after the channel store gained its
+records, which took about 305 s with a load average of about 7. In the run
+that measured the other times, the whole target took 404 s with a load
+average of about 17 on the eight cores, 335 s of it in the record response
+proof, which was longer than all the other proofs together. No faster form
+of it has been found. The ``yices`` engine, tried on an earlier form of the wrapper, had not finished
 after ten minutes, and a depth of 2 also proves but takes as long. Counting
 the iterations left for limits up to 16, where the earlier form allowed at
 most 2, makes the proof 13% to 18% slower. The two forms took 488 s and
