@@ -158,7 +158,11 @@ module apz_live_check
   assign gap = apz_live_bound_pkg::gap_limit(
       record, i_n_ctx, iter_max, pass_max, crc_wait, front_wait
   );
-  assign bound = apz_live_bound_pkg::age_limit(N_CHBUF + i_n_ctx + 1, gap);
+  // a record can have ahead of it the accepted codewords waiting for the decoder, sync-lost ones
+  // included, which are not bounded by the channel buffers
+  localparam int unsigned FRONT_WAIT_MAX = 4;
+
+  assign bound = apz_live_bound_pkg::age_limit(FRONT_WAIT_MAX + i_n_ctx + 1, gap);
   assign age = (taken.size() == 0) ? 0 : cycle_r - taken[0];
 
   // a record follows the previous one, or the first acceptance into an empty pipeline, within gap
