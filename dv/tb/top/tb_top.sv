@@ -575,6 +575,8 @@ module tb_top #(
       "abort-other": test_abort_waiting(ABORT_OTHER);
       "relock-busy": test_relock_busy();
       "relock-ring-full": test_relock_ring_full();
+      "relock-two-slips": test_relock_two_slips();
+      "revert-busy": test_revert_busy();
       default: known = 1'b0;
     endcase
     if (known) dispatch_close();

@@ -1182,6 +1182,300 @@
     free_frames(frames);
   endtask
 
+  // Two late slips of 16 beats with the decoder left room for exactly two codewords by a ring
+  // that software does not read. Each slip ends the codeword that FLYWHEEL started with
+  // SYNC_LOST, and that codeword keeps its place among those waiting for the decoder although it
+  // gives its buffer back. After the second hit four accepted codewords wait, so the provisional
+  // codeword behind it and the codeword after that are dropped with a buffer free.
+  task automatic test_relock_two_slips();
+    localparam int LIMIT = 2;
+    localparam int PAUSE = 20_000;
+    localparam int MAX_PROBE = 16;
+    localparam int SLIP = 16;
+    localparam int FRONT_WAIT_MAX = 4;
+    top_frame        frames  [$];
+    top_frame        expected[$];
+    int              kinds   [$];
+    top_record       list    [$];
+    int              item    [6];
+    job_t            job;
+    int              period;
+    int              marker;
+    int              codeword;
+    int              dropped;
+    int              first;
+    int              base;
+    int unsigned     count;
+    int unsigned     written;
+    logic     [31:0] data;
+    string           what;
+    what = "two slips, full ring";
+    period = frame_beats(MODE_M16);
+    marker = marker_beats(MODE_M16);
+    codeword = codeword_beats(MODE_M16);
+    u_watchdog.set_limit(64'(MAX_PROBE + 16) * 64'(period + PAUSE) + 400_000);
+    job = make_job(8'hEB, LIMIT, 1, sync_scale(MODE_M16), 40, 0, MODE_M16, RATE_12);
+
+    axi_random(100, 0, 0);
+    u_slot_source.gap_percent = 0;
+    setup_ring(2);
+    push_job(job);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    feed_on = 1'b1;
+
+    // frames one at a time until the first drop, with the ring left unread
+    dropped = -1;
+    for (int f = 0; f < MAX_PROBE && dropped < 0; f++) begin
+      frames.push_back(new_frame(seed * 100 + 60 + f, 0, 0, MODE_M16, RATE_12));
+      frames[f].decode(job);
+      check(frames[f].crc, $sformatf("input: clean frame %0d fails its CRC in the model", f));
+      feed_frame(frames[f].h);
+      feed_wait_empty(2 * period);
+      wait_cycles(PAUSE);
+      reg_read(REG_CNT_DROP_CW, data);
+      if (data != 0) dropped = f;
+    end
+    check(dropped >= 3, $sformatf(
+          "testbench, %s: no drop, or the first at frame %0d before three codewords were held",
+          what, dropped));
+    if (dropped < 3) return;
+    check_eq(records_valid(), 1, $sformatf("%s: records written into a ring of two entries", what));
+
+    // Five entries read one at a time. The first three let the decoder take the three codewords
+    // that hold the buffers, and the last two leave it room for exactly two more.
+    for (int r = 0; r < 5; r++) begin
+      written = records_valid();
+      ring_rd = (ring_rd + 1) % ring_entries;
+      reg_write(REG_RING_RD_IDX, ring_rd);
+      wait_cycles(PAUSE);
+      check_eq(records_valid(), written + 1, $sformatf("%s: records after entry %0d read", what, r));
+    end
+    reg_check(REG_NEXT_SEQ, 32'hFFFF, dropped, $sformatf("%s: NEXT_SEQ ahead of the slips", what));
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 1, $sformatf("%s: CNT_DROP_CW ahead of the slips",
+                                                           what));
+
+    // frames 0 and 1, a slip, frames 2 and 3, a slip, frames 4 and 5, back to back
+    first = dropped + 1;
+    base = feed_items_done;
+    for (int f = 0; f < 6; f++) begin
+      frames.push_back(new_frame(seed * 100 + 60 + first + f, 0, 0, MODE_M16, RATE_12));
+      frames[first+f].decode(job);
+      check(frames[first+f].crc, $sformatf("input: clean frame %0d fails its CRC in the model",
+                                           first + f));
+    end
+    for (int f = 0; f < 6; f++) begin
+      if (f == 2 || f == 4) feed_silence(SLIP);
+      item[f] = base + f + ((f >= 2) ? 1 : 0) + ((f >= 4) ? 1 : 0);
+      feed_frame(frames[first+f].h);
+    end
+    sync_poll_start();
+
+    // frame 2 provisional ahead of frame 3's marker, behind frames 0 and 1 and the codeword
+    // ended by the first slip
+    sync_wait_item_beat(item[3], 2, 4 * period, what);
+    reg_check(REG_NEXT_SEQ, 32'hFFFF, dropped + 3, $sformatf(
+              "%s: NEXT_SEQ ahead of frame 3's marker (frames 0 and 1, the first lost codeword)",
+              what));
+    reg_check(REG_STATUS, 32'h3, SYNC_STATE_VERIFY, $sformatf(
+              "%s: STATUS.SYNC ahead of frame 3's marker", what));
+    check(slot_beats < feed_item_start[item[3]] + marker, $sformatf(
+          "testbench, %s: NEXT_SEQ and STATUS read after the end of frame 3's marker", what));
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 1, $sformatf(
+              "%s: CNT_DROP_CW ahead of frame 3's marker", what));
+
+    // frame 2 committed and frame 3 stored, with two codewords waiting and a buffer free
+    sync_wait_item_beat(item[4], 2, 2 * period, what);
+    reg_check(REG_NEXT_SEQ, 32'hFFFF, dropped + 5, $sformatf(
+              "%s: NEXT_SEQ ahead of the second slip (frames 2 and 3)", what));
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 1, $sformatf(
+              "%s: CNT_DROP_CW ahead of the second slip (frame 3 dropped)", what));
+    reg_check(REG_STATUS, 32'h3, SYNC_STATE_LOCK, $sformatf(
+              "%s: STATUS.SYNC ahead of the second slip", what));
+
+    // The codeword that FLYWHEEL starts is the third waiting one and is stored. Its loss at
+    // frame 4's hit makes four, so frame 4's provisional codeword is dropped.
+    sync_wait_item_beat(item[5], 2, 2 * period, what);
+    reg_check(REG_NEXT_SEQ, 32'hFFFF, dropped + 6, $sformatf(
+              "%s: NEXT_SEQ ahead of frame 5's marker (the second lost codeword)", what));
+    reg_check(REG_STATUS, 32'h3, SYNC_STATE_VERIFY, $sformatf(
+              "%s: STATUS.SYNC ahead of frame 5's marker", what));
+    check(slot_beats < feed_item_start[item[5]] + marker, $sformatf(
+          "testbench, %s: NEXT_SEQ and STATUS read after the end of frame 5's marker", what));
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 2, $sformatf(
+              "%s: CNT_DROP_CW ahead of frame 5's marker (%0d codewords waiting, frame 4 dropped)",
+              what, FRONT_WAIT_MAX));
+
+    // frame 5 dropped as well, still with four waiting
+    feed_wait_empty(2 * period);
+    wait_cycles(PAUSE);
+    sync_poll_stop();
+    $display("%s: frame %0d dropped first, STATUS.SYNC %s", what, dropped, sync_state_trace());
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 3, $sformatf(
+              "%s: CNT_DROP_CW after the input (frames 4 and 5)", what));
+    reg_check(REG_CNT_DROP_BEAT, 32'hFFFF_FFFF, 3 * codeword, $sformatf(
+              "%s: CNT_DROP_BEAT after the input", what));
+    reg_check(REG_NEXT_SEQ, 32'hFFFF, dropped + 6, $sformatf("%s: NEXT_SEQ after the input", what));
+    reg_check(REG_STATUS, 32'h3, SYNC_STATE_LOCK, $sformatf("%s: STATUS.SYNC after the input",
+                                                            what));
+    check_eq(records_valid(), 6, $sformatf("%s: records written while the ring stayed full", what));
+
+    // the ring read from here on: every accepted codeword reported once, in order
+    for (int f = 0; f < dropped; f++) begin
+      expected.push_back(frames[f]);
+      kinds.push_back(SYNC_RECORD_SENT);
+    end
+    foreach (item[f]) begin
+      if (f == 2 || f == 4) begin
+        expected.push_back(null);
+        kinds.push_back(SYNC_RECORD_LOST);
+      end
+      if (f < 4) begin
+        expected.push_back(frames[first+f]);
+        kinds.push_back(SYNC_RECORD_SENT);
+      end
+    end
+    start_consumer();
+    drain_records(400_000, count);
+    consumer_stop();
+    check_sequence(0, 0, dropped + 6, list);
+    sync_check_records(list, kinds, expected, frames, job, what);
+    if (list.size() == dropped + 6) begin
+      check_eq(list[dropped+2].flags(), 32'(1 << SYNC_FLAG_LOST), $sformatf(
+               "%s: FLAGS of the codeword ended by the first slip", what));
+      check_eq(list[dropped+5].flags(), 32'(1 << SYNC_FLAG_LOST), $sformatf(
+               "%s: FLAGS of the codeword ended by the second slip", what));
+      check_eq(match_frame(list[dropped+4], frames, 0), first + 3, $sformatf(
+               "%s: frame of the bytes of the last decoded record (frame 3 expected)", what));
+    end
+    reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, dropped + 6, $sformatf("%s: CNT_RECORDS", what));
+    reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, 3, $sformatf("%s: CNT_LOCK", what));
+    reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, 2, $sformatf("%s: CNT_LOCK_LOSS", what));
+    reg_check(REG_STATUS, 32'h3, SYNC_STATE_LOCK, $sformatf("%s: STATUS.SYNC at the end", what));
+    free_frames(frames);
+  endtask
+
+  // A copy of the marker 5 beats ahead of frame 2's, over the last beats of frame 1's codeword,
+  // while frames 0 and 1 decode at a limit of 16 without early stopping. The early hit takes the
+  // third buffer for its provisional codeword, and frame 2's own marker then reverts sync to
+  // LOCK at the old position.
+  task automatic test_revert_busy();
+    localparam int FRAMES = 5;
+    localparam int LIMIT = 16;
+    localparam int EARLY = 5;
+    top_frame        frames  [$];
+    top_frame        expected[$];
+    int              kinds   [$];
+    top_record       list    [$];
+    int              lane_of [$];
+    int              item    [FRAMES];
+    job_t            job;
+    int              period;
+    int              marker;
+    int              codeword;
+    int              base;
+    int unsigned     count;
+    string           what;
+    string           trace;
+    what = $sformatf("false hit %0d beats early, two decodes", EARLY);
+    period = frame_beats(MODE_M16);
+    marker = marker_beats(MODE_M16);
+    codeword = codeword_beats(MODE_M16);
+    u_watchdog.set_limit(300_000);
+    job = make_job(8'hED, LIMIT, 0, sync_scale(MODE_M16), 40, 0, MODE_M16, RATE_12);
+
+    // marker pulse lanes as sent, planted from EARLY beats ahead of frame 2's marker
+    for (int f = 0; f < FRAMES; f++) frames.push_back(new_frame(seed * 100 + 80 + f, 0, 0,
+                                                                MODE_M16, RATE_12));
+    for (int beat = 0; beat < marker; beat++) begin
+      lane_of.push_back(-1);
+      for (int lane = 0; lane < LANES; lane++)
+        if (apz_m_tx_count(frames[2].h, beat, lane, PULSE) != 0) lane_of[beat] = lane;
+      check(lane_of[beat] >= 0, $sformatf("testbench: no pulse in marker beat %0d", beat));
+    end
+    for (int beat = 0; beat < EARLY; beat++)
+      apz_m_set_rx(frames[1].h, period - EARLY + beat, lane_of[beat],
+                   apz_m_tx_count(frames[2].h, beat, lane_of[beat], PULSE), 0);
+    for (int beat = EARLY; beat < marker; beat++)
+      apz_m_set_rx(frames[2].h, beat - EARLY, lane_of[beat],
+                   apz_m_tx_count(frames[2].h, beat, lane_of[beat], PULSE), 0);
+    foreach (frames[f]) begin
+      frames[f].decode(job);
+      check(frames[f].crc, $sformatf("input: frame %0d fails its CRC in the model", f));
+    end
+
+    axi_random(100, 0, 0);
+    u_slot_source.gap_percent = 0;
+    setup_ring(16);
+    push_job(job);
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    fork
+      ring_consumer();
+    join_none
+    start_consumer();
+    base = feed_items_done;
+    foreach (frames[f]) begin
+      item[f] = base + f;
+      feed_frame(frames[f].h);
+    end
+    sync_poll_start();
+    feed_on = 1'b1;
+
+    // Frame 2's codeword starts while the discarded provisional codeword still holds the third
+    // buffer, so it is dropped. Frame 3's finds that buffer free.
+    sync_wait_item_beat(item[3], 2, 4 * period, what);
+    reg_check(REG_STATUS, 32'h3, SYNC_STATE_LOCK, $sformatf(
+              "%s: STATUS.SYNC ahead of frame 3's marker (reverted to the old position)", what));
+    reg_check(REG_NEXT_SEQ, 32'hFFFF, 2, $sformatf("%s: NEXT_SEQ ahead of frame 3's marker", what));
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 1, $sformatf(
+              "%s: CNT_DROP_CW ahead of frame 3's marker (frame 2 dropped)", what));
+    reg_check(REG_CNT_DROP_BEAT, 32'hFFFF_FFFF, codeword, $sformatf(
+              "%s: CNT_DROP_BEAT ahead of frame 3's marker", what));
+    sync_wait_item_beat(item[4], 2, 2 * period, what);
+    reg_check(REG_NEXT_SEQ, 32'hFFFF, 3, $sformatf("%s: NEXT_SEQ ahead of frame 4's marker", what));
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 1, $sformatf(
+              "%s: CNT_DROP_CW ahead of frame 4's marker (frame 3 dropped)", what));
+
+    // every buffer held by the three decodes when frame 4's codeword starts
+    sync_wait_item_beat(item[4], period - 1, 2 * period, what);
+    check_eq(records_valid(), 0, $sformatf(
+             "testbench, %s: a record before the last input beat, so a buffer may have come free",
+             what));
+    feed_wait_empty(2 * period);
+    wait_cycles(100);
+    sync_poll_stop();
+    trace = sync_state_trace();
+    $display("%s: STATUS.SYNC %s", what, trace);
+    check(trace == "SEARCH VERIFY LOCK VERIFY LOCK", $sformatf("%s: STATUS.SYNC went %s", what,
+                                                              trace));
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 2, $sformatf(
+              "%s: CNT_DROP_CW after the input (frames 2 and 4)", what));
+    reg_check(REG_CNT_DROP_BEAT, 32'hFFFF_FFFF, 2 * codeword, $sformatf(
+              "%s: CNT_DROP_BEAT after the input", what));
+
+    // records of frames 0, 1 and 3, and none of the discarded provisional codeword
+    foreach (frames[f]) begin
+      if (f == 2 || f == 4) continue;
+      expected.push_back(frames[f]);
+      kinds.push_back(SYNC_RECORD_SENT);
+    end
+    drain_records(300_000, count);
+    consumer_stop();
+    check_sequence(0, 0, 3, list);
+    sync_check_records(list, kinds, expected, frames, job, what);
+    if (list.size() == 3)
+      check_eq(match_frame(list[2], frames, 0), 3, $sformatf(
+               "%s: frame of the bytes of SEQ 2 (frame 3 expected)", what));
+    reg_check(REG_NEXT_SEQ, 32'hFFFF, 3, $sformatf("%s: NEXT_SEQ at the end", what));
+    reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, 3, $sformatf("%s: CNT_RECORDS", what));
+    reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, 1, $sformatf("%s: CNT_LOCK", what));
+    reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, 0, $sformatf("%s: CNT_LOCK_LOSS", what));
+    reg_check(REG_STATUS, 32'h3, SYNC_STATE_LOCK, $sformatf("%s: STATUS.SYNC at the end", what));
+    free_frames(frames);
+  endtask
+
   // the slot input stays ready in loopback and across the switches
   a_sync_slot_ready :
   assert property (@(posedge clk) disable iff (!rst_n) sync_watch_ready |-> slot_tready)
