@@ -1287,7 +1287,7 @@
               "%s: CNT_DROP_CW ahead of frame 3's marker", what));
 
     // frame 2 committed and frame 3 stored, with two codewords waiting and a buffer free
-    sync_wait_item_beat(item[4], 2, 2 * period, what);
+    sync_wait_item_beat(item[4] - 1, 2, 2 * period, what);
     reg_check(REG_NEXT_SEQ, 32'hFFFF, dropped + 5, $sformatf(
               "%s: NEXT_SEQ ahead of the second slip (frames 2 and 3)", what));
     reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 1, $sformatf(
