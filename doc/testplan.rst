@@ -158,11 +158,11 @@ Tests
    * - ``test-top-relock-two-slips``
      - Two late slips of 16 beats while the decoder can take only two more codewords. As in ``test-top-relock-ring-full``, clean M = 16 frames at rate 1/2 with a limit of 2 and early stopping go in one at a time into a ring of two entries until one is dropped. Five entries are then read one at a time, each giving one more record, so the decoder takes the three codewords that hold the buffers and has room for two more. Six frames follow: frames 0 and 1, 16 silent beats, frames 2 and 3, 16 silent beats, frames 4 and 5. Frames 0 and 1 are taken and decoded, and the codeword that FLYWHEEL starts at each slip is accepted and ended by the hit. Ahead of frame 3's marker sync is in VERIFY and ``NEXT_SEQ`` counts frames 0 and 1 and the first lost codeword. Frames 2 and 3 then take their sequence numbers, and ahead of frame 5's marker the second lost codeword has one. Four accepted codewords then wait for the decoder (the two lost ones and frames 2 and 3), so frame 4's provisional codeword and frame 5's codeword are dropped although a buffer is free (``CNT_DROP_CW`` 3 and ``CNT_DROP_BEAT`` 11,340 after the input, with the first drop). After the ring is read every accepted codeword has one record, in order, the two lost ones with ``SYNC_LOST`` alone, and ``CNT_LOCK`` is 3 and ``CNT_LOCK_LOSS`` 2.
      - Slot input: the limit of four waiting codewords; Sync states, Slips
-     - planned
+     - known issue (9,097 checks, 7 fail). Only three codewords wait at the second hit, so frame 4's provisional codeword is stored and has a record (``CNT_DROP_CW`` 1 ahead of frame 5's marker, 2 and 7,560 beats after the input, ``NEXT_SEQ`` and ``CNT_RECORDS`` one more than expected), and only frame 5 is dropped, when no buffer is free. Either the decoder takes the first sync-lost codeword while every slot waits for the DMA, which the specification neither allows nor rules out, or it has room for one more codeword than the test derives from the first drop.
    * - ``test-top-revert-busy``
      - A false early hit while two codewords decode. One job of clean M = 16 codewords at rate 1/2 with a limit of 16 and early stopping off, on aperture 0 with a beat in every cycle, five frames back to back. The marker pulses are also placed 5 beats ahead of frame 2's marker, over the last 5 beats of frame 1 and the first 27 of frame 2's marker, which is left whole. The early hit enters VERIFY and its provisional codeword takes the third buffer, and frame 2's marker then returns sync to LOCK at the old position. The discarded provisional codeword still holds that buffer when frame 2's codeword starts, so frame 2's codeword is dropped. Frame 3's codeword is stored, and frame 4's finds every buffer held (``CNT_DROP_CW`` 2 and ``CNT_DROP_BEAT`` 7,560). Records SEQ 0 to 2 carry frames 0, 1 and 3, ``STATUS.SYNC`` goes SEARCH, VERIFY, LOCK, VERIFY, LOCK, and ``CNT_LOCK`` is 1 with no loss counted.
      - Slips: the cost of a false early hit; Slot input
-     - planned
+     - passes (4,840 checks)
    * - ``test-top-sync-loss``
      - At M = 128, an erasure burst over one marker (FLYWHEEL, then LOCK at the next marker), then bursts over LOSS_COUNT consecutive markers: FLYWHEEL after the first and second miss with no loss counted, SEARCH and one loss at the third, whose codeword is not accepted. Clean input then gives VERIFY, and LOCK no later than the last beat of the second complete frame after the burst. STATUS.SYNC is sampled throughout, and the codewords behind erased markers are decoded against the model.
      - Corner case: marker hit by an erasure burst; loss and reacquisition with hysteresis
