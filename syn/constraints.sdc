@@ -12,6 +12,16 @@ set_input_delay -max 560 -clock i_clk $inputs
 # the receiving block keeps about 30% of the period for its own logic ahead of its flops
 set_output_delay -max 560 -clock i_clk [all_outputs]
 
+# Clock uncertainty. A setup check covers 30 ps of period jitter from the 533 MHz source and
+# 20 ps of on-chip variation between the launch and capture branches, which the two library
+# corners do not model. A hold check compares one edge with itself, so it carries the variation
+# alone.
+set_clock_uncertainty -setup 50 [get_clocks i_clk]
+set_clock_uncertainty -hold 20 [get_clocks i_clk]
+
+# each output drives a few gate inputs of the neighbouring unit and a short wire
+set_load 4 [all_outputs]
+
 # reference register for the minimum delays, the first by name that is not a RAM macro
 set reference {}
 foreach pin [all_registers -edge_triggered -clock_pins] {
@@ -34,6 +44,11 @@ if {$reference ne ""} {
   # the second clock carries hold checks alone, because its setup checks would repeat those of i_clk
   set_false_path -setup -from [get_clocks i_clk_hold]
   set_false_path -setup -to [get_clocks i_clk_hold]
+
+  # the reference register stands for the whole tree of the unit, so a port's hold check also
+  # carries 40 ps for the skew between it and the register that the port meets
+  set_clock_uncertainty -hold 60 -from [get_clocks i_clk_hold] -to [get_clocks i_clk]
+  set_clock_uncertainty -hold 60 -from [get_clocks i_clk] -to [get_clocks i_clk_hold]
 } else {
   set_input_delay -min 30 -clock i_clk $inputs
   set_output_delay -min -10 -clock i_clk [all_outputs]
