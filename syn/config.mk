@@ -42,5 +42,10 @@ ifeq ($(UNIT),apz_chstore)
 export MACRO_PLACEMENT_TCL = $(APZ_ROOT)/syn/macro_quads.tcl
 endif
 
+# the repair times on estimated wires and detailed routing moves a slack by a few ps, so it
+# aims past zero
+export SETUP_SLACK_MARGIN = 10
+export HOLD_SLACK_MARGIN = 10
+
 # the hold clock of the constraints shares the clock port
 export PRE_CTS_TCL = $(APZ_ROOT)/syn/cts_clock_net.tcl
