@@ -45,6 +45,25 @@ if {$reference ne ""} {
   set_false_path -setup -from [get_clocks i_clk_hold]
   set_false_path -setup -to [get_clocks i_clk_hold]
 
+  # the second clock stops at every other register and macro, and is cut at the reference
+  # register's own data pins, so that it times the port paths alone. otherwise every path between
+  # two registers would also be checked across the clocks, with the port allowance below
+  set others {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    if {[get_full_name $pin] ne [get_full_name $reference]} { lappend others $pin }
+  }
+  if {$others ne ""} {
+    set_sense -type clock -stop_propagation -clocks [get_clocks i_clk_hold] $others
+  }
+  set reference_cell [get_cells -of_objects $reference]
+  set reference_data {}
+  foreach pin [get_pins -of_objects $reference_cell -filter "direction == input"] {
+    if {[get_full_name $pin] ne [get_full_name $reference]} { lappend reference_data $pin }
+  }
+  set_false_path -hold -from [get_clocks i_clk_hold] \
+    -through [get_pins -of_objects $reference_cell -filter "direction == output"]
+  set_false_path -hold -to [get_clocks i_clk_hold] -through $reference_data
+
   # the reference register stands for the whole tree of the unit, so a port's hold check also
   # carries 40 ps for the skew between it and the register that the port meets
   set_clock_uncertainty -hold 60 -from [get_clocks i_clk_hold] -to [get_clocks i_clk]
