@@ -176,6 +176,123 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Clock arrival of the rising edge of i_clk at a pin at one corner, early and late. A pin without
+# one fails the check.
+proc clock_arrival {pin corner} {
+  sta::redirect_string_begin
+  report_arrival -scene $corner -digits 2 $pin
+  set text [sta::redirect_string_end]
+  if {![regexp -line {^\(i_clk \^\) r (-?[0-9.]+):(-?[0-9.]+) f } $text -> early late]} {
+    fail "no clock arrival at [get_full_name $pin] at $corner"
+    return {}
+  }
+  return [list $early $late]
+}
+
+# The hold clock must time the port paths alone, so every path it launches starts at an input and
+# every path it captures ends at an output. Registers would see it with the port allowance.
+proc hold_clock_ports {corner} {
+  foreach {side end} {from startpoint to endpoint} {
+    set paths [find_timing_paths -path_delay min -scenes $corner -$side [get_clocks i_clk_hold] \
+      -group_path_count 100000 -endpoint_path_count 1]
+    set registers 0
+    foreach path $paths {
+      if {![get_property [get_property $path $end] is_port]} { incr registers }
+    }
+    if {[llength $paths] == 0} {
+      fail "no hold path $side the hold clock at $corner"
+    } elseif {$registers != 0} {
+      fail "$registers hold paths $side the hold clock have a register $end at $corner"
+    }
+  }
+}
+
+# Clock skew against the reference register of the constraints. The port hold checks carry 40 ps
+# for the skew between the reference and the register that a port meets, so no register may see
+# the clock more than that from the reference, early or late. Macros are listed but not held to it.
+set skew_allowance 40.0
+set registers {}
+set macros {}
+set reference {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match "fake*" [get_property [get_cells -of_objects $pin] ref_name]]} {
+    lappend macros $pin
+    continue
+  }
+  lappend registers $pin
+  if {$reference eq "" || [string compare [get_full_name $pin] [get_full_name $reference]] < 0} {
+    set reference $pin
+  }
+}
+
+# the reference pin of the minimum port delays, as written by the flow
+set final_sdc [read_report RESULTS_DIR 6_final.sdc]
+set named [regexp -all -inline {\-reference_pin \[get_pins \{([^\}]*)\}\]} $final_sdc]
+set named [lsort -unique [lmap {match name} $named { set name }]]
+if {$reference eq ""} {
+  figure "clock skew: no register, the port delays are on i_clk"
+  if {[llength $named] != 0} {
+    fail "6_final.sdc names a reference pin in a unit without a register"
+  }
+} else {
+  set reference_name [get_full_name $reference]
+  if {[llength $named] != 1 || [lindex $named 0] ne $reference_name} {
+    fail "6_final.sdc does not name $reference_name as its one reference pin"
+  }
+
+  foreach corner $::env(CORNERS) {
+    set reference_arrival [clock_arrival $reference $corner]
+    if {$reference_arrival eq ""} continue
+    lassign $reference_arrival reference_early reference_late
+    hold_clock_ports $corner
+
+    # registers: range of arrival and the largest difference from the reference
+    set lowest {}
+    set highest {}
+    set widest 0.0
+    set widest_pin $reference_name
+    foreach pin $registers {
+      set arrival [clock_arrival $pin $corner]
+      if {$arrival eq ""} continue
+      lassign $arrival early late
+      if {$lowest eq "" || $early < $lowest} { set lowest $early }
+      if {$highest eq "" || $late > $highest} { set highest $late }
+      set differences [list [expr {$early - $reference_early}] [expr {$late - $reference_late}]]
+      foreach difference $differences {
+        if {abs($difference) > abs($widest)} {
+          set widest $difference
+          set widest_pin [get_full_name $pin]
+        }
+      }
+    }
+    if {$lowest eq ""} continue
+    figure [format "%s clock latency: reference %.1f to %.1f ps at %s,\
+      %d registers %.1f to %.1f ps, largest difference %+.1f ps at %s" $corner $reference_early \
+      $reference_late $reference_name [llength $registers] $lowest $highest $widest $widest_pin]
+    if {abs($widest) > $skew_allowance} {
+      fail [format "register clock skew %+.1f ps at %s exceeds %.0f ps at %s" $widest $widest_pin \
+        $skew_allowance $corner]
+    }
+
+    # macros: range only, the constraints give them no allowance of their own
+    if {[llength $macros] != 0} {
+      set lowest {}
+      set highest {}
+      foreach pin $macros {
+        set arrival [clock_arrival $pin $corner]
+        if {$arrival eq ""} continue
+        lassign $arrival early late
+        if {$lowest eq "" || $early < $lowest} { set lowest $early }
+        if {$highest eq "" || $late > $highest} { set highest $late }
+      }
+      if {$lowest ne ""} {
+        figure [format "%s macro clock latency: %d macros %.1f to %.1f ps" $corner \
+          [llength $macros] $lowest $highest]
+      }
+    }
+  }
+}
+
 # the flow's worst slacks, over both corners, must be the worst of the corners timed here
 set finish [read_report REPORTS_DIR 6_finish.rpt]
 set flow_setup [dict get [parse_section $finish "finish report_worst_slack" \
