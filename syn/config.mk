@@ -47,5 +47,7 @@ endif
 export SETUP_SLACK_MARGIN = 10
 export HOLD_SLACK_MARGIN = 10
 
-# the hold clock of the constraints shares the clock port
-export PRE_CTS_TCL = $(APZ_ROOT)/syn/cts_clock_net.tcl
+# the hold clock of the constraints shares the clock port, and the hold repair after the clock
+# tree and after global routing needs more buffers than the flow allows
+export PRE_CTS_TCL = $(APZ_ROOT)/syn/pre_cts.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(APZ_ROOT)/syn/repair_limit.tcl

@@ -3,3 +3,5 @@
 if {[[ord::get_db_block] findNet i_clk] ne "NULL"} {
   set ::env(CTS_ARGS) "-sink_clustering_enable -repair_clock_nets -clk_nets i_clk"
 }
+
+source [file join [file dirname [info script]] repair_limit.tcl]
