@@ -25,6 +25,12 @@ input delay               560 ps maximum on ``i_clk``, 30 ps minimum on
                           ``i_clk_hold``, from a ``BUFx2_ASAP7_75t_R``
 output delay              560 ps maximum on ``i_clk``, -10 ps minimum on
                           ``i_clk_hold``
+output load               4 fF
+clock uncertainty         50 ps setup and 20 ps hold on ``i_clk``, 60 ps
+                          hold between ``i_clk_hold`` and ``i_clk``
+register clock skew       40 ps at most from the reference pin
+repair margin             10 ps setup and hold
+repair buffer limit       50 % of the instances
 core utilization          40 %, placement density 0.60
 macro halo                2 um
 channel store macros      in quads (``syn/macro_quads.tcl``)
@@ -42,18 +48,44 @@ differs between the corners. The minimum delays are therefore given on a
 second clock, ``i_clk_hold``, defined on the same port, with the clock pin
 of one of the unit's registers as their reference pin (the first by name
 that is not a RAM macro). The timer adds that pin's propagated latency at
-each corner, and before clock-tree synthesis the latency is zero. The second
-clock carries hold checks only. A reference pin on ``i_clk`` itself would
-not do, because a port delay takes one reference pin for its minimum and
-maximum values alike. A unit without registers (the crossbar) keeps the
-minimum delays on ``i_clk``.
+each corner, and before clock-tree synthesis the latency is zero. A
+reference pin on ``i_clk`` itself would not do, because a port delay takes
+one reference pin for its minimum and maximum values alike. A unit without
+registers (the crossbar) keeps the minimum delays on ``i_clk``.
+
+The second clock carries the hold checks of the port paths and nothing
+else. Its setup checks are false paths, it is stopped at every register and
+macro clock pin but the reference pin, and the paths that it would launch
+from the reference register or capture at its data pins are false paths.
+Without the stop, every path between two registers would also be checked
+across the two clocks, with the port allowance below.
+
+The setup uncertainty of 50 ps covers 30 ps of period jitter of the 533 MHz
+source and 20 ps of on-chip variation between the launch and capture
+branches of the tree, which the two library corners do not model. A hold
+check compares one edge with itself, so it carries the variation alone. A
+port path is checked against the reference register, which stands for the
+whole tree of the unit, so its hold check carries another 40 ps for the skew
+between the reference and the register that the port meets. The check after
+the flow measures that skew on the routed tree. Each output drives 4 fF, a
+few gate inputs of the neighbouring unit and a short wire.
+
+The timing repair after clock-tree synthesis and after global routing aims
+10 ps past zero slack (``SETUP_SLACK_MARGIN`` and ``HOLD_SLACK_MARGIN``),
+because it times on estimated wires and detailed routing moves a slack by a
+few ps. A register that drives an output directly leaves the port about 62
+ps after its clock at BC (clock-to-q and the port buffer), short of the 70
+ps that the port allowance and the minimum output delay ask, and an input
+that reaches a register through little logic is short in the same way. The
+hold repair therefore buffers nearly every such port bit, once or twice, and
+in a small unit that passes the fifth of the instances at which the repair
+stops the flow (RSZ-0060). ``syn/repair_limit.tcl`` raises the limit to half
+of the instances for both repairs.
 
 Clock-tree synthesis stops on two clocks that share a net (CTS-0114) when it
-finds the clock nets from the constraints, so ``syn/cts_clock_net.tcl``
-names the ``i_clk`` net to it through the flow's ``PRE_CTS_TCL`` hook, with
-the flow's default tree options. The reference register stands for the
-whole tree of the unit, so the skew between it and the unit's other sinks is
-not covered by the minimum delays.
+finds the clock nets from the constraints, so ``syn/pre_cts.tcl`` names the
+``i_clk`` net to it through the flow's ``PRE_CTS_TCL`` hook, with the flow's
+default tree options.
 
 The channel store's 96 macros are placed by ``syn/macro_quads.tcl`` instead
 of the macro placer, in quads of two columns that face a shared channel of
@@ -85,8 +117,18 @@ fails when any of these holds:
 - the worst setup or hold slack at WC or at BC is negative,
 - the worst slacks of the finish report differ by more than 1 ps from the
   worst of the two corners timed by the check,
-- a report, a section of the finish report or a figure is missing, or a line
-  of a section read by the check does not parse.
+- the clock of a register arrives more than 40 ps before or after that of
+  the reference pin at WC or at BC (early arrivals compared with each other,
+  and late arrivals likewise),
+- the reference pin is not the one the flow's final constraints name, or a
+  hold path of ``i_clk_hold`` starts or ends at a register,
+- a report, a section of the finish report, a figure or the clock arrival
+  at a register or macro is missing, or a line of a section read by the
+  check does not parse.
+
+At each corner the check prints the clock arrival of the reference pin, the
+range over the registers and their largest difference from the reference,
+and the range over the macros, which are not held to the 40 ps.
 
 Units past 40,000 cells
 ***********************
@@ -209,27 +251,42 @@ either corner. The run time is the wall time of the flow on the shared
 the peak memory is the largest resident size of any step, both as measured
 by GNU time (``time -v``) around ``make pnr``.
 
-These units were laid out with the present constraints and flow
-configuration. The aperture combiner (``make pnr UNIT=apz_combine``, four
-apertures, eight ``fakeregfile_64x64`` skew-buffer macros) and the
-compressor (``make pnr UNIT=apz_pstat FLIST=rtl/apz_frontend.f``, four
-apertures, with the 13-bit ranking and merge of the pair metric) and the
-ingest (``make pnr UNIT=apz_ingest FLIST=rtl/apz_frontend.f``) are layouts
-of the present RTL. Every other row is of the release 1.0 RTL. The channel
-store and the inner SISO's lane stage changed with aperture combining and
-have not been laid out again. The ingest's worst setup path is the
-loopback ready output, ``o_lb_tready``. The compressor's flow ran with
-two threads beside the whole-block synthesis, the error-rate run and
-testbench builds. Its detailed routing took 104 of its 135 minutes, in eight
-passes from 7,994 violations to none, and the hold repair buffered one
-endpoint.
+The units below were laid out with the present constraints and flow
+configuration (Flow and constraints). The skew is the largest difference
+between the clock arrival at a register and at the reference pin, and the
+hold buffers are those that the repair added after clock-tree synthesis and
+after global routing.
+
+=======================  ===========  ===============  ========  ========  =======  =======  ========  ========  =======  ===  =======  =======
+unit                     size as run  cells            setup WC  setup BC  hold WC  hold BC  skew WC   skew BC   hold     DRC  minutes  peak GB
+                                                                                                                 buffers
+=======================  ===========  ===============  ========  ========  =======  =======  ========  ========  =======  ===  =======  =======
+``apz_jobmgr``           whole        2,122 / 3,011    +512.6    +614.9    +42.5    +5.4     +2.8      +2.6      518      0    7        1.7
+=======================  ===========  ===============  ========  ========  =======  =======  ========  ========  =======  ===  =======  =======
+
+The units in the table below were laid out with the earlier constraints,
+which had no clock uncertainty, no output load and no repair margin, and
+have not been laid out again. Their hold slacks carry neither the 20 ps nor
+the 60 ps of hold uncertainty, so they cannot be compared with those above.
+
+The aperture combiner (``make pnr UNIT=apz_combine``, four apertures, eight
+``fakeregfile_64x64`` skew-buffer macros) and the compressor (``make pnr
+UNIT=apz_pstat FLIST=rtl/apz_frontend.f``, four apertures, with the 13-bit
+ranking and merge of the pair metric) and the ingest (``make pnr
+UNIT=apz_ingest FLIST=rtl/apz_frontend.f``) are layouts of the present RTL.
+Every other row is of the release 1.0 RTL. The channel store and the inner
+SISO's lane stage changed with aperture combining and have not been laid out
+again. The ingest's worst setup path is the loopback ready output,
+``o_lb_tready``. The compressor's flow ran with two threads beside the
+whole-block synthesis, the error-rate run and testbench builds. Its detailed
+routing took 104 of its 135 minutes, in eight passes from 7,994 violations
+to none, and the hold repair buffered one endpoint.
 
 
 
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes  peak GB
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
-``apz_jobmgr``           whole        1,535 / 1,773    +533.5    +71.5    +49.5    0    5        1.6
 ``apz_inner_rec``        sub-module   725 / 864        +119.7    +71.9    +49.0    0    3        1.2
 ``apz_inner_ctrl``       sub-module   796 / 1,067      +513.6    +49.1    +33.8    0    5        1.3
 ``apz_ileave_xbar``      sub-module   2,389 / 2,864    +13.0     +165.5   +85.3    0    21       2.8
@@ -254,9 +311,9 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_combine``          whole        19,737 / 21,698  +372.5    +20.5    +1.8     0    83       7.4
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 
-The hold repair after clock-tree synthesis found no violation in any of
-these units but the encoder, where it buffered 6 endpoints with 6 buffers,
-the outer SISO at four engines, where it buffered 178 endpoints with 286
+Under the earlier constraints the hold repair after clock-tree synthesis
+found no violation in any of these units but the encoder, where it buffered
+6 endpoints with 6 buffers, the outer SISO at four engines, where it buffered 178 endpoints with 286
 buffers, the join of the extrinsic tree, where it buffered 13 endpoints with
 13 buffers, and the channel store, where it buffered 1,434 endpoints with 2,038
 buffers (Macro quads and the unit's own clock). Under the earlier 60 ps minimum
