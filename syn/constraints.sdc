@@ -45,11 +45,13 @@ if {$reference ne ""} {
   set_false_path -setup -from [get_clocks i_clk_hold]
   set_false_path -setup -to [get_clocks i_clk_hold]
 
-  # the second clock stops at every other register and macro, and is cut at the reference
-  # register's own data pins, so that it times the port paths alone. otherwise every path between
-  # two registers would also be checked across the clocks, with the port allowance below
+  # the second clock stops at every other clock pin of a register or macro (a register file has
+  # a write clock besides the one all_registers returns), and is cut at the reference register's
+  # own data pins, so that it times the port paths alone. otherwise every path between two
+  # registers would also be checked across the clocks, with the port allowance below
   set others {}
-  foreach pin [all_registers -edge_triggered -clock_pins] {
+  set clock_pins [get_pins -of_objects [all_registers -edge_triggered -cells] -filter is_clock==1]
+  foreach pin $clock_pins {
     if {[get_full_name $pin] ne [get_full_name $reference]} { lappend others $pin }
   }
   if {$others ne ""} {

@@ -40,7 +40,8 @@ if {$reference ne ""} {
 
   # the second clock times the port paths alone, as in the unit constraints
   set others {}
-  foreach pin [all_registers -edge_triggered -clock_pins] {
+  set clock_pins [get_pins -of_objects [all_registers -edge_triggered -cells] -filter is_clock==1]
+  foreach pin $clock_pins {
     if {[get_full_name $pin] ne [get_full_name $reference]} { lappend others $pin }
   }
   if {$others ne ""} {

@@ -215,13 +215,17 @@ set registers {}
 set macros {}
 set reference {}
 foreach pin [all_registers -edge_triggered -clock_pins] {
-  if {[string match "fake*" [get_property [get_cells -of_objects $pin] ref_name]]} {
-    lappend macros $pin
-    continue
-  }
+  if {[string match "fake*" [get_property [get_cells -of_objects $pin] ref_name]]} continue
   lappend registers $pin
   if {$reference eq "" || [string compare [get_full_name $pin] [get_full_name $reference]] < 0} {
     set reference $pin
+  }
+}
+
+# a register file has a write clock besides the clock pin that all_registers returns
+foreach pin [get_pins -of_objects [all_registers -edge_triggered -cells] -filter is_clock==1] {
+  if {[string match "fake*" [get_property [get_cells -of_objects $pin] ref_name]]} {
+    lappend macros $pin
   }
 }
 
@@ -286,7 +290,7 @@ if {$reference eq ""} {
         if {$highest eq "" || $late > $highest} { set highest $late }
       }
       if {$lowest ne ""} {
-        figure [format "%s macro clock latency: %d macros %.1f to %.1f ps" $corner \
+        figure [format "%s macro clock latency: %d macro clock pins %.1f to %.1f ps" $corner \
           [llength $macros] $lowest $highest]
       }
     }
