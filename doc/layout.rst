@@ -262,6 +262,7 @@ unit                     size as run  cells            setup WC  setup BC  hold 
                                                                                                                  buffers
 =======================  ===========  ===============  ========  ========  =======  =======  ========  ========  =======  ===  =======  =======
 ``apz_jobmgr``           whole        2,122 / 3,011    +512.6    +614.9    +42.5    +5.4     +2.8      +2.6      518      0    7        1.7
+``apz_ileave_wbuf``      sub-module   1,495 / 1,966    +310.6    +812.0    +52.7    +1.3     +5.6      -0.7      89       0    9        1.8
 =======================  ===========  ===============  ========  ========  =======  =======  ========  ========  =======  ===  =======  =======
 
 The units in the table below were laid out with the earlier constraints,
@@ -290,7 +291,6 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_inner_rec``        sub-module   725 / 864        +119.7    +71.9    +49.0    0    3        1.2
 ``apz_inner_ctrl``       sub-module   796 / 1,067      +513.6    +49.1    +33.8    0    5        1.3
 ``apz_ileave_xbar``      sub-module   2,389 / 2,864    +13.0     +165.5   +85.3    0    21       2.8
-``apz_ileave_wbuf``      sub-module   1,495 / 1,877    +475.7    +38.9    +1.0     0    12       1.8
 ``apz_outer_recursion``  sub-module   1,905 / 2,170    +242.8    +18.5    +24.5    0    9        3.3
 ``apz_inner_sgjoin``     sub-module   7,268 / 7,902    +398.3    +32.3    +28.0    0    14       2.9
 ``apz_inner_sggroup``    sub-module   9,571 / 10,400   +375.6    +46.4    +33.9    0    14       3.2
