@@ -265,6 +265,9 @@ unit                     size as run  cells            setup WC  setup BC  hold 
 ``apz_ileave_wbuf``      sub-module   1,495 / 1,966    +310.6    +812.0    +52.7    +1.3     +5.6      -0.7      89       0    9        1.8
 =======================  ===========  ===============  ========  ========  =======  =======  ========  ========  =======  ===  =======  =======
 
+The worst hold slack at BC of the extrinsic memory bank is at a read
+address pin of a register-file macro, on a path from a register.
+
 The units in the table below were laid out with the earlier constraints,
 which had no clock uncertainty, no output load and no repair margin, and
 have not been laid out again. Their hold slacks carry neither the 20 ps nor
@@ -313,18 +316,18 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 
 Under the earlier constraints the hold repair after clock-tree synthesis
 found no violation in any of these units but the encoder, where it buffered
-6 endpoints with 6 buffers, the outer SISO at four engines, where it buffered 178 endpoints with 286
-buffers, the join of the extrinsic tree, where it buffered 13 endpoints with
-13 buffers, and the channel store, where it buffered 1,434 endpoints with 2,038
-buffers (Macro quads and the unit's own clock). Under the earlier 60 ps minimum
-delays it had buffered 1,381 endpoints with 1,297 buffers in the iteration
-controller, 667 with 270 in the channel fetch, 234 with 333 in the DMA and
-117 with 318 in the encoder. The worst hold slacks at BC of the extrinsic
-memory bank (+1.0 ps) and of the encoder (+2.4 ps) are at address pins of
-their register-file macros, and that of the outer SISO at four engines
-(+4.6 ps), which has 12 register-file macros, at a data pin of a
-window-store macro. The worst setup slack of the channel store
-(+0.4 ps at WC) is at a register of the read symbol.
+6 endpoints with 6 buffers, the outer SISO at four engines, where it
+buffered 178 endpoints with 286 buffers, the join of the extrinsic tree,
+where it buffered 13 endpoints with 13 buffers, and the channel store, where
+it buffered 1,434 endpoints with 2,038 buffers (Macro quads and the unit's
+own clock). Under the earlier 60 ps minimum delays it had buffered 1,381
+endpoints with 1,297 buffers in the iteration controller, 667 with 270 in
+the channel fetch, 234 with 333 in the DMA and 117 with 318 in the encoder.
+The worst hold slack at BC of the encoder (+2.4 ps) is at an address pin of
+its register-file macros, and that of the outer SISO at four engines (+4.6
+ps), which has 12 register-file macros, at a data pin of a window-store
+macro. The worst setup slack of the channel store (+0.4 ps at WC) is at a
+register of the read symbol.
 
 The iteration controller's first run was killed by the out-of-memory
 killer in detailed routing at 9.2 GB, while another flow and testbench
