@@ -263,28 +263,32 @@ unit                     size as run  cells            setup WC  setup BC  hold 
 =======================  ===========  ===============  ========  ========  =======  =======  ========  ========  =======  ===  =======  =======
 ``apz_jobmgr``           whole        2,122 / 3,011    +512.6    +614.9    +42.5    +5.4     +2.8      +2.6      518      0    7        1.7
 ``apz_ileave_wbuf``      sub-module   1,495 / 1,966    +310.6    +812.0    +52.7    +1.3     +5.6      -0.7      89       0    9        1.8
+``apz_combine``          whole        19,737 / 23,061  +357.2    +575.2    +41.5    +4.2     -15.2     -11.3     1,381    0    32       8.4
 =======================  ===========  ===============  ========  ========  =======  =======  ========  ========  =======  ===  =======  =======
 
 The worst hold slack at BC of the extrinsic memory bank is at a read
 address pin of a register-file macro, on a path from a register.
+
+The aperture combiner (``make pnr UNIT=apz_combine FLIST=rtl/apz_combine.f``)
+is laid out at four apertures with eight ``fakeregfile_64x64`` skew-buffer
+macros, and its worst hold slack at BC is at a write-data pin of one of
+them.
 
 The units in the table below were laid out with the earlier constraints,
 which had no clock uncertainty, no output load and no repair margin, and
 have not been laid out again. Their hold slacks carry neither the 20 ps nor
 the 60 ps of hold uncertainty, so they cannot be compared with those above.
 
-The aperture combiner (``make pnr UNIT=apz_combine``, four apertures, eight
-``fakeregfile_64x64`` skew-buffer macros) and the compressor (``make pnr
-UNIT=apz_pstat FLIST=rtl/apz_frontend.f``, four apertures, with the 13-bit
-ranking and merge of the pair metric) and the ingest (``make pnr
-UNIT=apz_ingest FLIST=rtl/apz_frontend.f``) are layouts of the present RTL.
-Every other row is of the release 1.0 RTL. The channel store and the inner
-SISO's lane stage changed with aperture combining and have not been laid out
-again. The ingest's worst setup path is the loopback ready output,
-``o_lb_tready``. The compressor's flow ran with two threads beside the
-whole-block synthesis, the error-rate run and testbench builds. Its detailed
-routing took 104 of its 135 minutes, in eight passes from 7,994 violations
-to none, and the hold repair buffered one endpoint.
+The compressor (``make pnr UNIT=apz_pstat FLIST=rtl/apz_frontend.f``, four
+apertures, with the 13-bit ranking and merge of the pair metric) and the
+ingest (``make pnr UNIT=apz_ingest FLIST=rtl/apz_frontend.f``) are layouts
+of the present RTL. Every other row is of the release 1.0 RTL. The channel
+store and the inner SISO's lane stage changed with aperture combining and
+have not been laid out again. The ingest's worst setup path is the loopback
+ready output, ``o_lb_tready``. The compressor's flow ran with two threads
+beside the whole-block synthesis, the error-rate run and testbench builds.
+Its detailed routing took 104 of its 135 minutes, in eight passes from 7,994
+violations to none, and the hold repair buffered one endpoint.
 
 
 
@@ -311,7 +315,6 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_outer_siso``       4 engines    33,895 / 36,392  +106.5    +8.2     +4.6     0    102      12.9
 ``apz_inner_extjoin``    sub-module   25,638 / 26,719  +312.6    +9.1     +13.8    0    52       10.3
 ``apz_inner_extgroup``   sub-module   22,277 / 22,969  +328.7    +25.4    +26.8    0    22       8.4
-``apz_combine``          whole        19,737 / 21,698  +372.5    +20.5    +1.8     0    83       7.4
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 
 Under the earlier constraints the hold repair after clock-tree synthesis
@@ -389,16 +392,20 @@ partitions only, and they have not been run again with the SymbiYosys
 strategy.
 
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
-of the tree, with ``SYN_CORES=8`` for the address generator and the lane group and join of
-the extrinsic tree, ``SYN_CORES=6`` for the channel store, the iteration
-controller, the channel fetch, the lane datapath and the outer SISO, and ``SYN_CORES=2`` for the rest.
-The outer SISO ran with ``DEFINES=APZ_N_OUTER=4``. The extrinsic join ran
-with ``SDC=syn/internal.sdc``, as explained above. The file list is
+of the tree. The units laid out with the present constraints ran with
+``SYN_CORES=4`` from 10,000 cells up and with the default of 2 below. The
+others ran with ``SYN_CORES=8`` for the address generator and the lane group
+and join of the extrinsic tree, ``SYN_CORES=6`` for the channel store, the
+iteration controller, the channel fetch, the lane datapath and the outer
+SISO, and ``SYN_CORES=2`` for the rest. The outer SISO ran with
+``DEFINES=APZ_N_OUTER=4``. The extrinsic join ran with
+``SDC=syn/internal.sdc``, as explained above. The file list is
 ``rtl/apz_ctrl.f`` for the job manager and the register block,
 ``rtl/apz_frontend.f`` for the partial statistics, the ingest and the
-channel store, and the unit's own list (``rtl/apz_dma.f``,
-``rtl/apz_encoder.f``, ``rtl/apz_iterctl.f``, ``rtl/apz_inner_siso.f``,
-``rtl/apz_ileave.f``, ``rtl/apz_outer_siso.f``) for the others.
+channel store, and the unit's own list (``rtl/apz_combine.f``,
+``rtl/apz_dma.f``, ``rtl/apz_encoder.f``, ``rtl/apz_iterctl.f``,
+``rtl/apz_inner_siso.f``, ``rtl/apz_ileave.f``, ``rtl/apz_outer_siso.f``)
+for the others.
 
 The two trees of the inner SISO were synthesized alone with ``make synth
 UNIT=<tree> FLIST=rtl/apz_inner_siso.f``. The super-gamma tree has +314.9 ps
