@@ -25,6 +25,12 @@ input delay               560 ps maximum on ``i_clk``, 30 ps minimum on
                           ``i_clk_hold``, from a ``BUFx2_ASAP7_75t_R``
 output delay              560 ps maximum on ``i_clk``, -10 ps minimum on
                           ``i_clk_hold``
+output load               4 fF
+clock uncertainty         50 ps setup and 20 ps hold on ``i_clk``, 60 ps
+                          hold between ``i_clk_hold`` and ``i_clk``
+register clock skew       40 ps at most from the reference pin
+repair margin             10 ps setup and hold
+repair buffer limit       50 % of the instances
 core utilization          40 %, placement density 0.60
 macro halo                2 um
 channel store macros      in quads (``syn/macro_quads.tcl``)
@@ -42,18 +48,44 @@ differs between the corners. The minimum delays are therefore given on a
 second clock, ``i_clk_hold``, defined on the same port, with the clock pin
 of one of the unit's registers as their reference pin (the first by name
 that is not a RAM macro). The timer adds that pin's propagated latency at
-each corner, and before clock-tree synthesis the latency is zero. The second
-clock carries hold checks only. A reference pin on ``i_clk`` itself would
-not do, because a port delay takes one reference pin for its minimum and
-maximum values alike. A unit without registers (the crossbar) keeps the
-minimum delays on ``i_clk``.
+each corner, and before clock-tree synthesis the latency is zero. A
+reference pin on ``i_clk`` itself would not do, because a port delay takes
+one reference pin for its minimum and maximum values alike. A unit without
+registers (the crossbar) keeps the minimum delays on ``i_clk``.
+
+The second clock carries the hold checks of the port paths and nothing
+else. Its setup checks are false paths, it is stopped at every register and
+macro clock pin but the reference pin, and the paths that it would launch
+from the reference register or capture at its data pins are false paths.
+Without the stop, every path between two registers would also be checked
+across the two clocks, with the port allowance below.
+
+The setup uncertainty of 50 ps covers 30 ps of period jitter of the 533 MHz
+source and 20 ps of on-chip variation between the launch and capture
+branches of the tree, which the two library corners do not model. A hold
+check compares one edge with itself, so it carries the variation alone. A
+port path is checked against the reference register, which stands for the
+whole tree of the unit, so its hold check carries another 40 ps for the skew
+between the reference and the register that the port meets. The check after
+the flow measures that skew on the routed tree. Each output drives 4 fF, a
+few gate inputs of the neighbouring unit and a short wire.
+
+The timing repair after clock-tree synthesis and after global routing aims
+10 ps past zero slack (``SETUP_SLACK_MARGIN`` and ``HOLD_SLACK_MARGIN``),
+because it times on estimated wires and detailed routing moves a slack by a
+few ps. A register that drives an output directly leaves the port about 62
+ps after its clock at BC (clock-to-q and the port buffer), short of the 70
+ps that the port allowance and the minimum output delay ask, and an input
+that reaches a register through little logic is short in the same way. The
+hold repair therefore buffers nearly every such port bit, once or twice, and
+in a small unit that passes the fifth of the instances at which the repair
+stops the flow (RSZ-0060). ``syn/repair_limit.tcl`` raises the limit to half
+of the instances for both repairs.
 
 Clock-tree synthesis stops on two clocks that share a net (CTS-0114) when it
-finds the clock nets from the constraints, so ``syn/cts_clock_net.tcl``
-names the ``i_clk`` net to it through the flow's ``PRE_CTS_TCL`` hook, with
-the flow's default tree options. The reference register stands for the
-whole tree of the unit, so the skew between it and the unit's other sinks is
-not covered by the minimum delays.
+finds the clock nets from the constraints, so ``syn/pre_cts.tcl`` names the
+``i_clk`` net to it through the flow's ``PRE_CTS_TCL`` hook, with the flow's
+default tree options.
 
 The channel store's 96 macros are placed by ``syn/macro_quads.tcl`` instead
 of the macro placer, in quads of two columns that face a shared channel of
@@ -85,8 +117,18 @@ fails when any of these holds:
 - the worst setup or hold slack at WC or at BC is negative,
 - the worst slacks of the finish report differ by more than 1 ps from the
   worst of the two corners timed by the check,
-- a report, a section of the finish report or a figure is missing, or a line
-  of a section read by the check does not parse.
+- the clock of a register arrives more than 40 ps before or after that of
+  the reference pin at WC or at BC (early arrivals compared with each other,
+  and late arrivals likewise),
+- the reference pin is not the one the flow's final constraints name, or a
+  hold path of ``i_clk_hold`` starts or ends at a register,
+- a report, a section of the finish report, a figure or the clock arrival
+  at a register or macro is missing, or a line of a section read by the
+  check does not parse.
+
+At each corner the check prints the clock arrival of the reference pin, the
+range over the registers and their largest difference from the reference,
+and the range over the macros, which are not held to the 40 ps.
 
 Units past 40,000 cells
 ***********************
@@ -209,31 +251,53 @@ either corner. The run time is the wall time of the flow on the shared
 the peak memory is the largest resident size of any step, both as measured
 by GNU time (``time -v``) around ``make pnr``.
 
-These units were laid out with the present constraints and flow
-configuration. The aperture combiner (``make pnr UNIT=apz_combine``, four
-apertures, eight ``fakeregfile_64x64`` skew-buffer macros) and the
-compressor (``make pnr UNIT=apz_pstat FLIST=rtl/apz_frontend.f``, four
+The units below were laid out with the present constraints and flow
+configuration (Flow and constraints). The skew is the largest difference
+between the clock arrival at a register and at the reference pin, and the
+hold buffers are those that the repair added after clock-tree synthesis and
+after global routing.
+
+=======================  ===========  ===============  ========  ========  =======  =======  ========  ========  =======  ===  =======  =======
+unit                     size as run  cells            setup WC  setup BC  hold WC  hold BC  skew WC   skew BC   hold     DRC  minutes  peak GB
+                                                                                                                 buffers
+=======================  ===========  ===============  ========  ========  =======  =======  ========  ========  =======  ===  =======  =======
+``apz_jobmgr``           whole        2,122 / 3,011    +512.6    +614.9    +42.5    +5.4     +2.8      +2.6      518      0    7        1.7
+``apz_ileave_wbuf``      sub-module   1,495 / 1,966    +310.6    +812.0    +52.7    +1.3     +5.6      -0.7      89       0    9        1.8
+``apz_combine``          whole        19,737 / 23,061  +357.2    +575.2    +41.5    +4.2     -15.2     -11.3     1,381    0    32       8.4
+=======================  ===========  ===============  ========  ========  =======  =======  ========  ========  =======  ===  =======  =======
+
+The worst hold slack at BC of the extrinsic memory bank is at a read
+address pin of a register-file macro, on a path from a register.
+
+The aperture combiner (``make pnr UNIT=apz_combine FLIST=rtl/apz_combine.f``)
+is laid out at four apertures with eight ``fakeregfile_64x64`` skew-buffer
+macros, and its worst hold slack at BC is at a write-data pin of one of
+them.
+
+The units in the table below were laid out with the earlier constraints,
+which had no clock uncertainty, no output load and no repair margin, and
+have not been laid out again. Their hold slacks carry neither the 20 ps nor
+the 60 ps of hold uncertainty, so they cannot be compared with those above.
+
+The compressor (``make pnr UNIT=apz_pstat FLIST=rtl/apz_frontend.f``, four
 apertures, with the 13-bit ranking and merge of the pair metric) and the
 ingest (``make pnr UNIT=apz_ingest FLIST=rtl/apz_frontend.f``) are layouts
 of the present RTL. Every other row is of the release 1.0 RTL. The channel
 store and the inner SISO's lane stage changed with aperture combining and
-have not been laid out again. The ingest's worst setup path is the
-loopback ready output, ``o_lb_tready``. The compressor's flow ran with
-two threads beside the whole-block synthesis, the error-rate run and
-testbench builds. Its detailed routing took 104 of its 135 minutes, in eight
-passes from 7,994 violations to none, and the hold repair buffered one
-endpoint.
+have not been laid out again. The ingest's worst setup path is the loopback
+ready output, ``o_lb_tready``. The compressor's flow ran with two threads
+beside the whole-block synthesis, the error-rate run and testbench builds.
+Its detailed routing took 104 of its 135 minutes, in eight passes from 7,994
+violations to none, and the hold repair buffered one endpoint.
 
 
 
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 unit                     size as run  cells            setup WC  hold WC  hold BC  DRC  minutes  peak GB
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
-``apz_jobmgr``           whole        1,535 / 1,773    +533.5    +71.5    +49.5    0    5        1.6
 ``apz_inner_rec``        sub-module   725 / 864        +119.7    +71.9    +49.0    0    3        1.2
 ``apz_inner_ctrl``       sub-module   796 / 1,067      +513.6    +49.1    +33.8    0    5        1.3
 ``apz_ileave_xbar``      sub-module   2,389 / 2,864    +13.0     +165.5   +85.3    0    21       2.8
-``apz_ileave_wbuf``      sub-module   1,495 / 1,877    +475.7    +38.9    +1.0     0    12       1.8
 ``apz_outer_recursion``  sub-module   1,905 / 2,170    +242.8    +18.5    +24.5    0    9        3.3
 ``apz_inner_sgjoin``     sub-module   7,268 / 7,902    +398.3    +32.3    +28.0    0    14       2.9
 ``apz_inner_sggroup``    sub-module   9,571 / 10,400   +375.6    +46.4    +33.9    0    14       3.2
@@ -251,23 +315,22 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_outer_siso``       4 engines    33,895 / 36,392  +106.5    +8.2     +4.6     0    102      12.9
 ``apz_inner_extjoin``    sub-module   25,638 / 26,719  +312.6    +9.1     +13.8    0    52       10.3
 ``apz_inner_extgroup``   sub-module   22,277 / 22,969  +328.7    +25.4    +26.8    0    22       8.4
-``apz_combine``          whole        19,737 / 21,698  +372.5    +20.5    +1.8     0    83       7.4
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 
-The hold repair after clock-tree synthesis found no violation in any of
-these units but the encoder, where it buffered 6 endpoints with 6 buffers,
-the outer SISO at four engines, where it buffered 178 endpoints with 286
-buffers, the join of the extrinsic tree, where it buffered 13 endpoints with
-13 buffers, and the channel store, where it buffered 1,434 endpoints with 2,038
-buffers (Macro quads and the unit's own clock). Under the earlier 60 ps minimum
-delays it had buffered 1,381 endpoints with 1,297 buffers in the iteration
-controller, 667 with 270 in the channel fetch, 234 with 333 in the DMA and
-117 with 318 in the encoder. The worst hold slacks at BC of the extrinsic
-memory bank (+1.0 ps) and of the encoder (+2.4 ps) are at address pins of
-their register-file macros, and that of the outer SISO at four engines
-(+4.6 ps), which has 12 register-file macros, at a data pin of a
-window-store macro. The worst setup slack of the channel store
-(+0.4 ps at WC) is at a register of the read symbol.
+Under the earlier constraints the hold repair after clock-tree synthesis
+found no violation in any of these units but the encoder, where it buffered
+6 endpoints with 6 buffers, the outer SISO at four engines, where it
+buffered 178 endpoints with 286 buffers, the join of the extrinsic tree,
+where it buffered 13 endpoints with 13 buffers, and the channel store, where
+it buffered 1,434 endpoints with 2,038 buffers (Macro quads and the unit's
+own clock). Under the earlier 60 ps minimum delays it had buffered 1,381
+endpoints with 1,297 buffers in the iteration controller, 667 with 270 in
+the channel fetch, 234 with 333 in the DMA and 117 with 318 in the encoder.
+The worst hold slack at BC of the encoder (+2.4 ps) is at an address pin of
+its register-file macros, and that of the outer SISO at four engines (+4.6
+ps), which has 12 register-file macros, at a data pin of a window-store
+macro. The worst setup slack of the channel store (+0.4 ps at WC) is at a
+register of the read symbol.
 
 The iteration controller's first run was killed by the out-of-memory
 killer in detailed routing at 9.2 GB, while another flow and testbench
@@ -329,16 +392,20 @@ partitions only, and they have not been run again with the SymbiYosys
 strategy.
 
 Each row was measured by ``make pnr UNIT=<unit> FLIST=<list>`` from the top
-of the tree, with ``SYN_CORES=8`` for the address generator and the lane group and join of
-the extrinsic tree, ``SYN_CORES=6`` for the channel store, the iteration
-controller, the channel fetch, the lane datapath and the outer SISO, and ``SYN_CORES=2`` for the rest.
-The outer SISO ran with ``DEFINES=APZ_N_OUTER=4``. The extrinsic join ran
-with ``SDC=syn/internal.sdc``, as explained above. The file list is
+of the tree. The units laid out with the present constraints ran with
+``SYN_CORES=4`` from 10,000 cells up and with the default of 2 below. The
+others ran with ``SYN_CORES=8`` for the address generator and the lane group
+and join of the extrinsic tree, ``SYN_CORES=6`` for the channel store, the
+iteration controller, the channel fetch, the lane datapath and the outer
+SISO, and ``SYN_CORES=2`` for the rest. The outer SISO ran with
+``DEFINES=APZ_N_OUTER=4``. The extrinsic join ran with
+``SDC=syn/internal.sdc``, as explained above. The file list is
 ``rtl/apz_ctrl.f`` for the job manager and the register block,
 ``rtl/apz_frontend.f`` for the partial statistics, the ingest and the
-channel store, and the unit's own list (``rtl/apz_dma.f``,
-``rtl/apz_encoder.f``, ``rtl/apz_iterctl.f``, ``rtl/apz_inner_siso.f``,
-``rtl/apz_ileave.f``, ``rtl/apz_outer_siso.f``) for the others.
+channel store, and the unit's own list (``rtl/apz_combine.f``,
+``rtl/apz_dma.f``, ``rtl/apz_encoder.f``, ``rtl/apz_iterctl.f``,
+``rtl/apz_inner_siso.f``, ``rtl/apz_ileave.f``, ``rtl/apz_outer_siso.f``)
+for the others.
 
 The two trees of the inner SISO were synthesized alone with ``make synth
 UNIT=<tree> FLIST=rtl/apz_inner_siso.f``. The super-gamma tree has +314.9 ps
