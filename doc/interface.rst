@@ -788,7 +788,10 @@ The ring is full when ``(RING_WR_IDX + 1) mod RING_ENTRIES`` equals
 ``RING_RD_IDX``, so at most ``RING_ENTRIES - 1`` entries are unread. A full
 ring stalls the DMA before it writes anything into entry ``RING_WR_IDX``.
 The stall backs up the decoder. The decision buffers fill, the decoder takes
-no new codeword and the ingest drops codewords at their markers. No accepted
+no new codeword to decode and the ingest drops codewords at their markers.
+The decoder still takes a codeword that needs no decode (one ended by a loss
+of sync, or one of an aborted job) while fewer than four codewords are taken
+and not yet reported, and its record then waits for the DMA with the others. No accepted
 codeword is lost. Software advances ``RING_RD_IDX`` after reading entries and
 never moves it past ``RING_WR_IDX``. ``RING_ENTRIES`` is 2 to 65,535. A
 ``RING_ENTRIES`` below 2, or a ``RING_RD_IDX`` at or above ``RING_ENTRIES``,
