@@ -50,6 +50,17 @@ on this RTL, each with the make target that measured it, are below. The
 Measured results section gives those of release 1.0, which were not measured
 again except where this table says so.
 
+A codeword ended by a loss of sync now gives its channel buffer back at the
+hit, so the provisional codeword behind a late slip is stored while two
+codewords decode. The channel store keeps four codeword records for its
+three buffers, and a codeword is also dropped while four accepted codewords
+wait to be taken (interface specification, Slot input). The layout
+constraints now carry clock uncertainty (50 ps for setup, 20 ps for hold and
+60 ps for the hold of port paths) and output loads, and `make pnr` checks the
+clock skew of every unit against the reference register of its port delays
+(Layout, Flow and constraints). The layouts of release 1.0 had none of these,
+and only some units have been laid out again (known issues).
+
 | figure | target | result | make target |
 | --- | --- | --- | --- |
 | cycles a codeword, M = 16, rate 1/2, 8 iterations, four apertures | 12,000 or fewer | 8,849 (one seed) | `test-top-ap-throughput` |
@@ -60,7 +71,9 @@ again except where this table says so.
 | combining gain of four apertures over aperture 0 alone, M = 16 | reported | +4.35 dB in the floating-point decoder, +4.34 dB for the fixed-point decoder with four apertures | as above |
 | whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | 650,814 cells with 160 macros (36 `fakeram7_256x256`, 67 `fakeregfile_128x64`, 57 `fakeregfile_64x64`), 217,558 um2, worst setup +163.0 ps (`i_apb_paddr` to `o_apb_pslverr`), +214.8 ps register to register (inner forward recursion), +499.7 ps between units (73% of the period), 52 minutes at 4.8 GB and 19 minutes of timing | `make synth` |
 | gate level from reset on that netlist | every control output known | pass, 547 cycles after a 16-cycle reset (compile 85 s at 7.0 GB, run 130 s) | `make gate` |
-| layout of the combiner, the compressor and the ingest at 1,876 ps | closed at WC and BC | combiner 21,698 cells, +372.5 ps setup, +1.8 ps hold; compressor 30,803 cells, +444.1 ps setup, +14.5 ps hold; ingest 13,442 cells, +153.2 ps setup, +39.9 ps hold (Layout, Results) | `make pnr UNIT=apz_combine`, `make pnr UNIT=apz_pstat FLIST=rtl/apz_frontend.f`, `make pnr UNIT=apz_ingest FLIST=rtl/apz_frontend.f` |
+| layout at 1,876 ps with clock uncertainty | closed at WC and BC | combiner 23,061 cells, +357.2 ps setup, +4.2 ps hold; job manager 3,011 cells, +512.6 ps, +5.4 ps; extrinsic-memory bank 1,966 cells, +310.6 ps, +1.3 ps; others not laid out again (known issues, Layout, Results) | `make pnr UNIT=apz_combine`, `make pnr UNIT=apz_jobmgr FLIST=rtl/apz_ctrl.f`, `make pnr UNIT=apz_ileave_wbuf FLIST=rtl/apz_ileave.f` |
+| layout of the compressor and the ingest at 1,876 ps, without clock uncertainty | closed at WC and BC | compressor 30,803 cells, +444.1 ps setup, +14.5 ps hold; ingest 13,442 cells, +153.2 ps setup, +39.9 ps hold (Layout, Results) | `make pnr UNIT=apz_pstat FLIST=rtl/apz_frontend.f`, `make pnr UNIT=apz_ingest FLIST=rtl/apz_frontend.f` |
+| late slip of 2 to 30 beats while two codewords decode, at both rates, and with the decoder held by a full ring | the provisional codeword stored, decoded in order with its frame's bytes | pass, 8 runs | `test-top-relock-busy-*`, `test-top-relock-ring-full-*` |
 | mutants on the lines changed for aperture combining | each survivor tested or proved | 12 new rows (36 to 47), drawn by `scripts/mutants.py draw --seed 1101 --since 8d9375d`: 10 killed, row 40 proved equivalent by a miter, row 44 failed 12 checks of `test-frontend-restart` and others but was counted a time-out (known issues); all 40 rows: 35 killed, 2 proved equivalent, 2 waived, 1 time-out | `make mutants` |
 | coverage | 90% of lines and branches, every cover point | 98.1% of lines (1,908 of 1,944), 95.9% of branch arms (1,509 of 1,574), all 75 cover points, 30 of them new for the aperture cases | `make coverage` |
 | CI | about 30 minutes | failed at its mutant step after 3,364 s from a fresh clone with an empty HOME: lint 83 s, elab 245 s, formal 10 of 10 tasks PASS (the longest 511 s), test 1,443 s (210 passed, 0 failed), coverage 7 s, mutants 1,919 s, of which 1,800 s were row 44's time-out | `.ci/run` |
@@ -75,7 +88,7 @@ top level `apz_scppm`, and passes its own tests and the top-level tests
 | --- | --- | --- |
 | Ingest and sync: marker correlator over every enabled aperture, SEARCH/VERIFY/LOCK/FLYWHEEL, provisional codeword, slips, drops, loopback hold, restarts on an input switch, an order change or a combiner restart, the beat number of the last marker, the absent apertures of a codeword | `apz_ingest` | `test-frontend-acq`, `-sync`, `-slip`, `-drop`, `-input`, `-order`, `-order-gap`, `-thr`, `-provisional`, `-restart` |
 | Partial statistics: pair metric summed over the apertures with each one's scale, NZ_MAX largest, one erasure span for each aperture, overflow | `apz_pstat` | `test-frontend-pstat`, `test-frontend-aperture` |
-| Channel store: three buffers of four-span symbols with SECDED, ownership, ready in acceptance order | `apz_chstore` | `test-frontend-drop`, `test-frontend-ecc` |
+| Channel store: three buffers of four-span symbols with SECDED, ownership, four codeword records in acceptance order, the buffer of a sync-lost codeword free at the hit | `apz_chstore` | `test-frontend-drop`, `test-frontend-ecc`, `test-frontend-slip`, `test-top-relock-*` |
 | Inner SISO: 64 slot lanes, channel metric from the pair metric and the erasure metrics of the spans, super gammas, windowed one-cycle recursion, M = 16 to 128 | `apz_inner_siso` | `test-inner`, `test-inner-cancel`, bit-exact against the C model |
 | Outer SISO: 4, 8 or 16 window engines, depuncturing, decisions | `apz_outer_siso` | `test-outer`, bit-exact against the C model |
 | Extrinsic memory: two slots of banked SECDED memory, QPP address generators, crossbars, write buffers that keep a read and a write out of one register-file word | `apz_ileave` | `test-ileave`, `test-ilv-check` |
@@ -132,12 +145,12 @@ decodes (Top-level test plan, Extrinsic comparison).
 | M or rate change between jobs with codewords in flight | no codeword in flight corrupted | every record as the model under its own job, on the slot input and through the loopback, on the 25 seeds of the random mix in CI and on the 40 seeds from 100 to 139 of `make mix-seeds` (Top-level test plan, Random mix on further seeds) | `test-top-jobs`, `-jobs-64`, `-jobs-abort`, `-jobs-flush`, `-jobs-gap`, `test-top-drop-order`, `test-top-mix-*`, `make mix-seeds` |
 | Each reset alone, in mid-traffic, and an access in the first cycle after it | as the interface specification gives | pass for the hard reset and the soft reset | `test-top-reset`, `test-top-resets`, `test-top-soft-reset` |
 | Build ranges | NZ_MAX 2 to 8, LLR_W 5 to 8, 4, 8 and 16 engines | every value passes | `make test`, `make sweep` |
-| One status record for every accepted codeword, in acceptance order | always | order and numbering proved by k-induction at small size and asserted in every simulation; a record within 9,624 cycles of acceptance proved at small size for every iteration limit up to 16, without soft resets and under stated bounds on the neighbours of the record path (Formal proofs, Record response), and asserted in every top-level test with the bound computed by the same rules | `make formal`, `test-top-*` |
+| One status record for every accepted codeword, in acceptance order | always | order and numbering proved by k-induction at small size and asserted in every simulation; a record within 10,827 cycles of acceptance proved at small size for every iteration limit up to 16, without soft resets and under stated bounds on the neighbours of the record path (Formal proofs, Record response), and asserted in every top-level test with the bound computed by the same rules | `make formal`, `test-top-*` |
 | Line and branch coverage of the RTL | 90% each | 98.1% of lines (1,830 of 1,865) and 95.8% of branch arms (1,445 of 1,508), 10 exclusions; all 43 cover points of the test plan hit | `make coverage` |
 | Formal proofs | proved at small sizes, a bounded proof with its depth | all ten proof tasks pass by k-induction at depths 3 to 12, none left as a bounded check (Formal proofs, Results) | `make formal` |
 | Mutants | 30 one-line faults, each survivor tested or proved, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 | Whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | +202.5 ps worst setup after the design repair, -298.3 ps before it (see below) | `make synth` |
-| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by every unit, whole (job manager, register block, partial statistics, ingest, channel store, iteration controller, DMA, encoder, outer SISO at four engines) or by its sub-modules (thirteen of the inner SISO, the outer SISO and the extrinsic memory), worst setup +0.4 ps and worst hold +1.0 ps (Layout, Results). All 22 were laid out under the present constraints | `make pnr` |
+| Layout of the units at 1,876 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack | met by every unit, whole (job manager, register block, partial statistics, ingest, channel store, iteration controller, DMA, encoder, outer SISO at four engines) or by its sub-modules (thirteen of the inner SISO, the outer SISO and the extrinsic memory), worst setup +0.4 ps and worst hold +1.0 ps (Layout, Results). All 22 were laid out under the constraints of release 1.0, which carry no clock uncertainty | `make pnr` |
 | Gate level | the netlist passes one top-level test and leaves reset from X with every control output known | both pass on the whole-block netlist of the release 1.0 RTL, the decode in four cases: clean frames through the loopback at M = 16, rate 1/2 and M = 32, rate 2/3, and noisy frames on the slot input at M = 16, rate 1/2 (up to 8 iterations, a failure at the limit, an overflow) and at M = 64, rate 2/3 | `make gate-decode`, `make gate` |
 | CI time | about 30 minutes | 2,173 s (36 minutes) from a fresh clone with an empty HOME, beside one layout flow, over the target | `.ci/run` |
 
@@ -304,38 +317,46 @@ only `LOSS_COUNT`.
   two seeds require the case to be reached. The interleaver checker does not
   count the evaluations of its write-position rule, and its outer side has no
   such rule. The `+invert` run of the meeting tests has no target.
-- Aperture combining is not yet released. Of its layouts the combiner, the
-  compressor and the ingest have closed (Layout, Results). The channel store
-  (36 `fakeram7_256x256`; the store of release 1.0 took 16.5 GB) and the
-  inner SISO's lane stage have not been laid out on this RTL, because one
-  flow of more than 10,000 cells runs at a time and the compressor's took
-  135 minutes. `make gate` passes on the whole-block netlist of this RTL, and
-  `make gate-decode` has not been run on it.
-- `.ci/run` failed at its mutant step on the tree before the aperture test's
-  waits were bounded. Mutant row 44 (a correlator hit held low) failed 12
-  checks of `test-frontend-restart` and the checks of `test-frontend-sync`,
-  but `test-frontend-aperture`, run beside them, went on to the 30-minute
-  wall-clock limit, and the script took the time-out before the failed
-  checks. Under this fault the front end never takes a job, and the
-  aperture test waited for one with no bound in cycles, so only the
-  testbench watchdog of 60,000,000 cycles could end it. That takes about
-  9 minutes for each of the test's three builds at the speed measured under
-  the fault. Every wait of the aperture test on the front end is now bounded
-  in cycles, and under the fault the test fails its three builds in 22 s.
-  The script now
-  counts failed checks of a row's tests as a kill ahead of a time-out, but
-  it still decides only when every test of the row has ended. Row 44 alone
-  is killed in 80 s (`make JOBS=2 mutants MUTANT_IDS=44`), in which the
-  aperture test does not start beside the two tests that fail first.
-  `.ci/run` has not been run again. The other front-end tests still wait
-  for stream positions with no bound in cycles in places, under the same
-  watchdog. Without the time-out the run would take about 27 minutes (estimated
-  from the steps above, not run). Two earlier
-  runs on this tree stopped on a build of `test-regs-n1` that lost its
-  precompiled header beside the four-aperture build (now built after it,
-  without the compiler cache) and on two proof tasks of one file that
-  corrupted sby's shared status database (now a folder prefix for each
-  task).
+- The layouts of release 1.0 were signed off without clock uncertainty,
+  output loads or a skew check. Under the present constraints (Layout, Flow
+  and constraints) only the combiner, the job manager and the
+  extrinsic-memory bank have been laid out again, and they closed (Layout,
+  Results). The other units and sub-modules have not, so the README does not
+  call them closed under the present constraints. Among them the channel
+  store (16.5 GB at release 1.0) changed with the codeword records, and its
+  setup slack at WC under the earlier constraints (+0.4 ps) does not cover
+  the new 50 ps. The iteration controller's pending queue widened with the
+  records. The encoder (+2.4 ps), the outer SISO at four engines (+4.6 ps)
+  and the extrinsic join (+9.1 ps) had less hold slack at BC than the new
+  20 ps. The inner SISO's lane datapath, `apz_inner_lanes`, synthesizes to
+  77,290 cells with four apertures, past the 40,000 cells up to which a unit
+  is laid out whole, and its flow was stopped before detailed routing,
+  which would need more memory than the machine has. It needs a reduced
+  build or a split (Layout, Units past 40,000 cells).
+- `test-top-relock-two-slips` fails and is listed as a known issue (two late
+  slips with the decoder held by a ring that software does not read). The
+  test expects four codewords to wait at the second hit, so that the
+  provisional codeword behind it is dropped. The decoder had taken the first
+  sync-lost codeword, which needs no decode, while its slots waited for the
+  DMA, so three waited and that codeword was stored. The interface
+  specification (Ring) now says that a backed-up decoder still takes such a
+  codeword, and the test's expectations have not been revised to it. No
+  top-level test reaches the limit of four waiting codewords with a buffer
+  free.
+- The interface specification gives the cycles from which a soft reset
+  (`A + 3`) and an error response (`b + 3`) stop new bursts and clear the
+  strobes, that a response after its burst timed out commits nothing, and
+  how a marker hit completed by a codeword's last beat counts. These were
+  read from the RTL. No test checks those cycles or cases, and the latency
+  of the halt after a burst time-out is not given.
+- Mutant row 44 (a correlator hit held low) once ran `test-frontend-aperture`
+  into the 30-minute wall-clock limit, because the test waited for a job
+  take with no bound in cycles. Every wait of that test on the front end is
+  now bounded in cycles, and under the fault it fails in 22 s. The mutant
+  script counts failed checks of a row's tests as a kill ahead of a time-out,
+  but decides only when every test of the row has ended. Other front-end
+  tests still wait for stream positions with no bound in cycles in places,
+  under the testbench watchdog of 60,000,000 cycles.
 - The fixed-point comparison with four apertures has no figure at M = 64
   after two attempts. One level has 100 errors (FER 0.020 fixed and 0.018
   float at -4.65 dB, 6,500 frames), and the pilot that crossed FER 1e-2 at
@@ -402,7 +423,7 @@ only `LOSS_COUNT`.
   (Formal proofs, Method). The iteration controller assumes the pass-control
   handshake as each SISO drives it and an answer to a cancel within 7
   cycles. The record proof replaces the front end by an in-order queue of at
-  most three codewords, assumes at most 16 unreported codewords and takes
+  most four codewords, assumes at most 16 unreported codewords and takes
   the DMA's read of held decision buffers from simulation. The soft-reset
   bound is proved for a slave that answers within two cycles, and the ring
   proof assumes a constant `RING_ENTRIES` and a read index that software
