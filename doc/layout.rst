@@ -193,13 +193,14 @@ with one thread under ``nice -n 19``, beside layout flows on the shared
 8-core machine.
 
 Every row was measured on an earlier tree than the present one. The layout
-runs (Results) synthesized the same cell counts for the job manager, the DMA
-and the channel store of release 1.0. With aperture combining the compressor
-synthesized to 30,275 cells in its layout run and the ingest to 11,960. The register
-block, the encoder and the iteration controller were laid out from later
-RTL, which synthesized to 5,937, 8,114 and 17,307 cells, and the DMA has
-changed since its row (Design review, R20). Its layout run synthesized 9,359
-cells from the present RTL.
+runs (Results) synthesized the same cell counts for the DMA and the channel
+store of release 1.0, and the job manager synthesized to 2,122 cells in its
+layout run. With aperture combining the compressor synthesized to 30,275
+cells in its layout run and the ingest to 11,960. The register block, the
+encoder and the iteration controller were laid out from later RTL, which
+synthesized to 5,937, 8,114 and 17,307 cells, and the DMA has changed since
+its row (Design review, R20). Its layout run synthesized 9,359 cells from
+the present RTL.
 
 ==================  =======  ======  =================  =======  =======
 unit                cells    macros  worst slack (ps)   minutes  peak GB
@@ -264,6 +265,7 @@ unit                     size as run  cells            setup WC  setup BC  hold 
 ``apz_jobmgr``           whole        2,122 / 3,011    +512.6    +614.9    +42.5    +5.4     +2.8      +2.6      518      0    7        1.7
 ``apz_ileave_wbuf``      sub-module   1,495 / 1,966    +310.6    +812.0    +52.7    +1.3     +5.6      -0.7      89       0    9        1.8
 ``apz_combine``          whole        19,737 / 23,061  +357.2    +575.2    +41.5    +4.2     -15.2     -11.3     1,381    0    32       8.4
+``apz_encoder``          whole        8,114 / 9,463    +118.6    +599.5    +67.5    +10.3    +13.3     +12.3     460      0    24       4.1
 =======================  ===========  ===============  ========  ========  =======  =======  ========  ========  =======  ===  =======  =======
 
 The worst hold slack at BC of the extrinsic memory bank is at a read
@@ -273,6 +275,10 @@ The aperture combiner (``make pnr UNIT=apz_combine FLIST=rtl/apz_combine.f``)
 is laid out at four apertures with eight ``fakeregfile_64x64`` skew-buffer
 macros, and its worst hold slack at BC is at a write-data pin of one of
 them.
+
+The worst setup slack of the encoder is at a write-data pin of one of its
+register-file macros, at the end of a chain of 14 buffers that placement
+built for the 128 pins that one write-data register drives.
 
 The units in the table below were laid out with the earlier constraints,
 which had no clock uncertainty, no output load and no repair margin, and
@@ -305,7 +311,6 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 ``apz_pstat``            whole        30,275 / 30,803  +444.1    +14.5    +17.4    0    135      9.5
 ``apz_ingest``           whole        11,960 / 13,442  +153.2    +55.8    +39.9    0    42       5.9
 ``apz_regs``             whole        5,937 / 6,595    +252.3    +66.5    +45.9    0    21       2.7
-``apz_encoder``          whole        8,114 / 9,009    +263.2    +48.5    +2.4     0    34       4.1
 ``apz_inner_fetch``      sub-module   14,718 / 15,139  +296.2    +20.4    +24.2    0    28       6.7
 ``apz_iterctl``          whole        17,307 / 19,047  +247.5    +46.9    +33.8    0    46       9.2
 ``apz_chstore``          whole        14,965 / 42,298  +0.4      +92.1    +30.9    0    65       16.5
@@ -318,19 +323,16 @@ unit                     size as run  cells            setup WC  hold WC  hold B
 =======================  ===========  ===============  ========  =======  =======  ===  =======  =======
 
 Under the earlier constraints the hold repair after clock-tree synthesis
-found no violation in any of these units but the encoder, where it buffered
-6 endpoints with 6 buffers, the outer SISO at four engines, where it
-buffered 178 endpoints with 286 buffers, the join of the extrinsic tree,
-where it buffered 13 endpoints with 13 buffers, and the channel store, where
-it buffered 1,434 endpoints with 2,038 buffers (Macro quads and the unit's
-own clock). Under the earlier 60 ps minimum delays it had buffered 1,381
-endpoints with 1,297 buffers in the iteration controller, 667 with 270 in
-the channel fetch, 234 with 333 in the DMA and 117 with 318 in the encoder.
-The worst hold slack at BC of the encoder (+2.4 ps) is at an address pin of
-its register-file macros, and that of the outer SISO at four engines (+4.6
-ps), which has 12 register-file macros, at a data pin of a window-store
-macro. The worst setup slack of the channel store (+0.4 ps at WC) is at a
-register of the read symbol.
+found no violation in any of these units but the outer SISO at four engines,
+where it buffered 178 endpoints with 286 buffers, the join of the extrinsic
+tree, where it buffered 13 endpoints with 13 buffers, and the channel store,
+where it buffered 1,434 endpoints with 2,038 buffers (Macro quads and the
+unit's own clock). Under the earlier 60 ps minimum delays it had buffered
+1,381 endpoints with 1,297 buffers in the iteration controller, 667 with 270
+in the channel fetch and 234 with 333 in the DMA. The worst hold slack at BC
+of the outer SISO at four engines (+4.6 ps), which has 12 register-file
+macros, is at a data pin of a window-store macro. The worst setup slack of
+the channel store (+0.4 ps at WC) is at a register of the read symbol.
 
 The iteration controller's first run was killed by the out-of-memory
 killer in detailed routing at 9.2 GB, while another flow and testbench
