@@ -71,7 +71,7 @@ and only some units have been laid out again (known issues).
 | combining gain of four apertures over aperture 0 alone, M = 16 | reported | +4.35 dB in the floating-point decoder, +4.34 dB for the fixed-point decoder with four apertures | as above |
 | whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | 650,814 cells with 160 macros (36 `fakeram7_256x256`, 67 `fakeregfile_128x64`, 57 `fakeregfile_64x64`), 217,558 um2, worst setup +163.0 ps (`i_apb_paddr` to `o_apb_pslverr`), +214.8 ps register to register (inner forward recursion), +499.7 ps between units (73% of the period), 52 minutes at 4.8 GB and 19 minutes of timing | `make synth` |
 | gate level from reset on that netlist | every control output known | pass, 547 cycles after a 16-cycle reset (compile 85 s at 7.0 GB, run 130 s) | `make gate` |
-| layout at 1,876 ps with clock uncertainty | closed at WC and BC | combiner 23,061 cells, +357.2 ps setup, +4.2 ps hold; job manager 3,011 cells, +512.6 ps, +5.4 ps; extrinsic-memory bank 1,966 cells, +310.6 ps, +1.3 ps; others not laid out again (known issues, Layout, Results) | `make pnr UNIT=apz_combine`, `make pnr UNIT=apz_jobmgr FLIST=rtl/apz_ctrl.f`, `make pnr UNIT=apz_ileave_wbuf FLIST=rtl/apz_ileave.f` |
+| layout at 1,876 ps with clock uncertainty | closed at WC and BC | combiner 23,061 cells, +357.2 ps setup, +4.2 ps hold; job manager 3,011 cells, +512.6 ps, +5.4 ps; extrinsic-memory bank 1,966 cells, +310.6 ps, +1.3 ps; encoder 9,463 cells, +118.6 ps, +10.3 ps; others not laid out again (known issues, Layout, Results) | `make pnr UNIT=apz_combine`, `make pnr UNIT=apz_jobmgr FLIST=rtl/apz_ctrl.f`, `make pnr UNIT=apz_ileave_wbuf FLIST=rtl/apz_ileave.f`, `make pnr UNIT=apz_encoder FLIST=rtl/apz_encoder.f` |
 | layout of the compressor and the ingest at 1,876 ps, without clock uncertainty | closed at WC and BC | compressor 30,803 cells, +444.1 ps setup, +14.5 ps hold; ingest 13,442 cells, +153.2 ps setup, +39.9 ps hold (Layout, Results) | `make pnr UNIT=apz_pstat FLIST=rtl/apz_frontend.f`, `make pnr UNIT=apz_ingest FLIST=rtl/apz_frontend.f` |
 | late slip of 2 to 30 beats while two codewords decode, at both rates, and with the decoder held by a full ring | the provisional codeword stored, decoded in order with its frame's bytes | pass, 8 runs | `test-top-relock-busy-*`, `test-top-relock-ring-full-*` |
 | mutants on the lines changed for aperture combining | each survivor tested or proved | 12 new rows (36 to 47), drawn by `scripts/mutants.py draw --seed 1101 --since 8d9375d`: 10 killed, row 40 proved equivalent by a miter, row 44 failed 12 checks of `test-frontend-restart` and others but was counted a time-out (known issues); all 40 rows: 35 killed, 2 proved equivalent, 2 waived, 1 time-out | `make mutants` |
@@ -319,16 +319,17 @@ only `LOSS_COUNT`.
   such rule. The `+invert` run of the meeting tests has no target.
 - The layouts of release 1.0 were signed off without clock uncertainty,
   output loads or a skew check. Under the present constraints (Layout, Flow
-  and constraints) only the combiner, the job manager and the
-  extrinsic-memory bank have been laid out again, and they closed (Layout,
-  Results). The other units and sub-modules have not, so the README does not
+  and constraints) only the combiner, the job manager, the
+  extrinsic-memory bank and the encoder have been laid out again, and they
+  closed (Layout, Results). The other units and sub-modules have not, so the README does not
   call them closed under the present constraints. Among them the channel
   store (16.5 GB at release 1.0) changed with the codeword records, and its
   setup slack at WC under the earlier constraints (+0.4 ps) does not cover
   the new 50 ps. The iteration controller's pending queue widened with the
-  records. The encoder (+2.4 ps), the outer SISO at four engines (+4.6 ps)
-  and the extrinsic join (+9.1 ps) had less hold slack at BC than the new
-  20 ps. The inner SISO's lane datapath, `apz_inner_lanes`, synthesizes to
+  records. The outer SISO at four engines (+4.6 ps) and the extrinsic join
+  (+9.1 ps) had less hold slack at BC than the new 20 ps. The channel fetch
+  now synthesizes to 32,327 cells (14,718 at release 1.0), and its flow was
+  stopped in detailed routing at 10.8 GB for lack of time. The inner SISO's lane datapath, `apz_inner_lanes`, synthesizes to
   77,290 cells with four apertures, past the 40,000 cells up to which a unit
   is laid out whole, and its flow was stopped before detailed routing,
   which would need more memory than the machine has. It needs a reduced
