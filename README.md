@@ -74,9 +74,9 @@ and only some units have been laid out again (known issues).
 | layout at 1,876 ps with clock uncertainty | closed at WC and BC | combiner 23,061 cells, +357.2 ps setup, +4.2 ps hold; job manager 3,011 cells, +512.6 ps, +5.4 ps; extrinsic-memory bank 1,966 cells, +310.6 ps, +1.3 ps; encoder 9,463 cells, +118.6 ps, +10.3 ps; others not laid out again (known issues, Layout, Results) | `make pnr UNIT=apz_combine`, `make pnr UNIT=apz_jobmgr FLIST=rtl/apz_ctrl.f`, `make pnr UNIT=apz_ileave_wbuf FLIST=rtl/apz_ileave.f`, `make pnr UNIT=apz_encoder FLIST=rtl/apz_encoder.f` |
 | layout of the compressor and the ingest at 1,876 ps, without clock uncertainty | closed at WC and BC | compressor 30,803 cells, +444.1 ps setup, +14.5 ps hold; ingest 13,442 cells, +153.2 ps setup, +39.9 ps hold (Layout, Results) | `make pnr UNIT=apz_pstat FLIST=rtl/apz_frontend.f`, `make pnr UNIT=apz_ingest FLIST=rtl/apz_frontend.f` |
 | late slip of 2 to 30 beats while two codewords decode, at both rates, and with the decoder held by a full ring | the provisional codeword stored, decoded in order with its frame's bytes | pass, 8 runs | `test-top-relock-busy-*`, `test-top-relock-ring-full-*` |
-| mutants on the lines changed for aperture combining | each survivor tested or proved | 12 new rows (36 to 47), drawn by `scripts/mutants.py draw --seed 1101 --since 8d9375d`: 10 killed, row 40 proved equivalent by a miter, row 44 failed 12 checks of `test-frontend-restart` and others but was counted a time-out (known issues); all 40 rows: 35 killed, 2 proved equivalent, 2 waived, 1 time-out | `make mutants` |
-| coverage | 90% of lines and branches, every cover point | 98.1% of lines (1,908 of 1,944), 95.9% of branch arms (1,509 of 1,574), all 75 cover points, 30 of them new for the aperture cases | `make coverage` |
-| CI | about 30 minutes | failed at its mutant step after 3,364 s from a fresh clone with an empty HOME: lint 83 s, elab 245 s, formal 10 of 10 tasks PASS (the longest 511 s), test 1,443 s (210 passed, 0 failed), coverage 7 s, mutants 1,919 s, of which 1,800 s were row 44's time-out | `.ci/run` |
+| mutants on the lines changed for aperture combining | each survivor tested or proved | 12 new rows (36 to 47), drawn by `scripts/mutants.py draw --seed 1101 --since 8d9375d`: 11 killed, row 40 proved equivalent by a miter; all 40 rows: 36 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| coverage | 90% of lines and branches, every cover point | 98.2% of lines (1,948 of 1,984), 95.9% of branch arms (1,529 of 1,594), all 76 cover points | `make coverage` |
+| CI | about 30 minutes | failed at its coverage step after 1,643 s from a fresh clone with an empty HOME, because two excluded lines of the package had moved: lint 77 s, elab 173 s, formal 10 of 10 tasks PASS (the longest 311 s), test 1,224 s (219 passed, 0 failed, 1 known issue failing), mutants 417 s. With the exclusions moved to their lines, `make coverage` passed on that run's data (row above). `.ci/run` was not run again after that change | `.ci/run` |
 
 ## Features
 
