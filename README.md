@@ -32,7 +32,7 @@ level. The figures of the release, each with the make target that measured it:
 | coverage | 98.1% of lines, 95.8% of branch arms, 43 of 43 cover points | `make coverage` |
 | random mix on further seeds | 40 of 40 seeds on each path | `make JOBS=3 mix-seeds` |
 | whole-block synthesis at 1,876 ps, slow corner | 451,717 cells, 124,106 um2, +202.5 ps worst setup after repair | `make synth` |
-| layout of every unit or its sub-modules | all 22 closed at WC and BC, worst setup +0.4 ps, worst hold +1.0 ps | `make pnr` |
+| layout of every unit or its sub-modules | all 22 closed at WC and BC under constraints without clock uncertainty, worst setup +0.4 ps, worst hold +1.0 ps | `make pnr` |
 | gate level on that netlist | reset from X and four decode cases pass | `make gate`, `make gate-decode` |
 | CI | passed, 2,173 s from a fresh clone, over the target of about 30 minutes, beside a layout flow | `.ci/run` |
 
