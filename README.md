@@ -192,15 +192,18 @@ ran the four cases (101,377 cycles) in 395 s (Gate-level checks, Results).
 
 `make pnr` takes one unit through the OpenROAD flow from `syn/config.mk` and
 `syn/constraints.sdc` (separate minimum and maximum delays on every port, the
-minimum delays taken from the unit's own propagated clock), and
-`syn/pnr_check.tcl` fails it on an unrouted net, a router violation, a negative
-slack at WC or BC, or a missing or unparsed report line. Units under 40,000
+minimum delays taken from the unit's own propagated clock, clock uncertainty
+and output loads), and `syn/pnr_check.tcl` fails it on an unrouted net, a
+router violation, a negative slack at WC or BC, a register whose clock
+latency is more than 40 ps from the reference register of the port delays,
+or a missing or unparsed report line. Units under 40,000
 cells go through whole. The inner SISO, the extrinsic memory and the outer
 SISO go through by their sub-modules, and the outer SISO also whole at four
 engines (Layout, Units past 40,000 cells). The channel store's macros are
-placed in quads around shared channels. Every unit and sub-module has closed,
-with every net routed, no router violation and no negative slack at WC or BC
-(worst setup +0.4 ps, worst hold +1.0 ps, Layout, Results).
+placed in quads around shared channels. Every unit and sub-module closed under
+the constraints of release 1.0, which carried no clock uncertainty (worst
+setup +0.4 ps, worst hold +1.0 ps). Under the present constraints four units
+have been laid out and closed (Layout, Results, and the known issues).
 
 ## Using it
 
