@@ -35,7 +35,7 @@ widths of the macro's Liberty file.
 
    * - macro
      - behavior
-   * - ``fakeram7_256x34``
+   * - ``fakeram7_256x256``, ``fakeram7_256x34``
      - one port. A read (``ce_in`` high, ``we_in`` low) returns the word in
        the next cycle. After any other cycle ``rd_out`` is unknown.
    * - ``fakeregfile_64x64``, ``fakeregfile_128x64``
@@ -63,7 +63,7 @@ cycle.
 
    * - output
      - level checked
-   * - ``o_slot_tready``
+   * - ``o_ap_tready`` (each of the four bits)
      - known, and 1 after 400 cycles
    * - ``o_data_tready``
      - known
@@ -84,10 +84,13 @@ cycle.
    * - ``o_irq``
      - known, and 0 after 400 cycles
 
-The testbench then reads every register with a fixed reset value over APB
-(``PARAMS``, ``JOB_CMD`` and ``INJ_CMD`` excepted) and compares each with
-its reset value in the register map of the interface specification, with
-``PSLVERR`` low. It also checks the access rules of the register block:
+The testbench then reads the registers from ``ID`` to ``ENC_CTRL`` and the
+error counters over APB and compares each with its reset value in the
+register map of the interface specification, with ``PSLVERR`` low.
+``PARAMS``, the write-only ``JOB_CMD`` and ``INJ_CMD``, ``JOB_ACCEPTED`` and
+the aperture registers (``AP_CTRL`` to ``JOB_LLR_AP3``, ``AP_ABSENT_CNT0``
+to ``AP_LATE_CNT3``) are not read. It also checks the access rules of the
+register block:
 
 * reads of the unmapped addresses 0x0FC and 0x800 return 0 with ``PSLVERR``;
 * a write to ``ID`` gives ``PSLVERR`` and leaves the value unchanged;
@@ -97,7 +100,7 @@ its reset value in the register map of the interface specification, with
 * ``WDOG_CYCLES`` written with 0x1234_5678 and ``PSTRB`` = 0x5 reads back
   0x0034_0078.
 
-Each Icarus process is limited to 6 GB of address space (``GATE_MEMORY``) and
+Each Icarus process is limited to 12 GiB of address space (``GATE_MEMORY``) and
 the simulation to one hour (``GATE_TIMEOUT``). Exceeding either fails the
 target.
 
@@ -117,7 +120,7 @@ run time, so one build runs every case (``+vectors=`` names the folder of a
 case). It fails when a file is missing or holds another number of words than
 its case gives, and when ``PARAMS`` differs from the build parameters the
 generator was given (the default build: ``NZ_MAX`` 4, ``LLR_W`` 7, ``SM_W``
-8, ``N_OUTER`` 8, ``WIN_LEN`` 32).
+8, ``N_APERTURE`` 4, ``N_OUTER`` 8, ``WIN_LEN`` 32).
 
 .. list-table:: Decode cases
    :header-rows: 1
@@ -181,10 +184,13 @@ interface specification gives:
 In loopback the testbench then offers the user frames back to back (940
 bytes at rate 1/2, 1,255 at rate 2/3), the encoder's stream feeds the
 decoder, and the ingest locks on its markers. On the slot input it sends the
-received beats of every frame, marker first, and drives ``i_slot_tvalid`` low
-between frames while more than two earlier codewords are without a record.
-The slot input is never back-pressured, so this keeps a channel buffer free at
-every marker and no codeword is dropped. The DMA writes each frame and its
+received beats of every frame on aperture 0, marker first, with the beat
+number counting the beats sent, and drives ``i_ap_tvalid[0]`` low between
+frames while more than two earlier codewords are without a record. The other
+three apertures stay idle and ``AP_CTRL`` keeps its reset value, which
+enables aperture 0 alone, so the combiner passes every beat in order. The
+input is never back-pressured, so this keeps a channel buffer free at every
+marker and no codeword is dropped. The DMA writes each frame and its
 status record into an AXI4 memory model in the testbench, which takes a W
 beat only for an accepted address and answers every burst with OKAY.
 
@@ -198,12 +204,13 @@ The testbench fails on any of these:
   ``MODE``, ``ITER_LIMIT``, ``ERASE`` and ``SCALE`` of the job, ``ITERS`` and
   ``OVF_COUNT`` as the model gives, ``FLAGS`` with ``HAS_DATA``, ``CRC_OK``
   for a passing CRC, ``OVERFLOW`` for an overflowed symbol and ``GOOD`` for
-  both conditions met, ``LENGTH`` 940 or 1,255, and the reserved bytes 0;
+  both conditions met, ``LENGTH`` 940 or 1,255, and ``ABSENT`` and the
+  reserved bytes 0;
 * a record missing, or more records than frames;
 * a burst outside the ring or its entry, an AW field other than the constants
   of the interface specification, or a misplaced ``WLAST``;
-* ``o_tx_tvalid`` high, ``o_slot_tready`` low after the setup, ``o_m_bready``
-  low or a valid output unknown out of reset;
+* ``o_tx_tvalid`` high, a bit of ``o_ap_tready`` low after the setup,
+  ``o_m_bready`` low or a valid output unknown out of reset;
 * ``STATUS.SYNC`` not in LOCK within four frame periods of the first frame;
 * after the last record, ``RING_WR_IDX``, ``NEXT_SEQ``, ``OLDEST_SEQ`` and
   ``CNT_RECORDS`` other than the frame count, ``JOB_STATUS`` other than the
@@ -228,17 +235,33 @@ seed 7). Each netlist run is limited to ``GATE_MEMORY`` and to
 Results
 *******
 
-Both checks ran on the whole-block synthesis (``make synth``) of the present
-RTL. The decode was run with ``make gate-decode``, first on the RTL and then
-on that netlist.
-Times are wall-clock times on a shared machine with the runs at low priority,
-beside other builds and layout flows.
+Both checks ran on the whole-block netlist that ``make synth`` wrote for the
+RTL with aperture combining at four apertures: 648,931 cells, of them 36
+``fakeram7_256x256``, 67 ``fakeregfile_128x64`` and 57
+``fakeregfile_64x64``, in a 113 MB file. Times are wall-clock times on a
+shared machine, beside other builds and layout flows, and memory is the peak
+resident size that GNU time gives.
 
-The netlist of 451,717 cells (96 ``fakeram7_256x34``, 67
-``fakeregfile_128x64`` and 44 ``fakeregfile_64x64``) became 1,150,640 Yosys
-gates, 55,056 of them flip-flops, in an 83 MB file (352 s, 5.7 GB). The
-Verilator build of the netlist took 927 s at 6.2 GB. One build of the RTL
-and one of the netlist ran every case.
+.. list-table:: ``make gate`` on the full-size netlist
+   :header-rows: 1
+   :widths: 40 60
+
+   * - item
+     - result
+   * - compile (Icarus 13)
+     - 64 s, 6.9 GB
+   * - simulation
+     - 563 cycles in 116 s, 2.4 GB
+   * - control outputs, port levels, register accesses
+     - pass. Every control output known in all 547 cycles out of reset,
+       levels, values and errors as specified.
+
+For ``make gate-decode`` the netlist became 1,608,696 Yosys gates, 82,088 of
+them flip-flops, beside the 160 macros, in a 119 MB file (208 s, 8.1 GB). The
+Verilator build of the netlist took 675 s at 8.7 GB. The RTL build, the
+rewrite and the netlist build were made as goals of their own, each started
+with at least 10 GB of memory free, and ``make gate-decode`` then ran every
+case on the RTL and on the netlist, one build of each.
 
 .. list-table:: Decode runs (``make gate-decode``)
    :header-rows: 1
@@ -252,52 +275,51 @@ and one of the netlist ran every case.
    * - ``clean``
      - 1, 1 and 1 iterations, ``FLAGS`` 0x203 each
      - 7,700, 17,418, 17,691
-     - pass, 7.1 s
-     - pass, 64.3 s
+     - pass, 2.5 s
+     - pass, 73.3 s
    * - ``noisy``
      - 5 iterations 0x203, 8 iterations 0x200, 4 iterations with
        ``OVF_COUNT`` 1 and 0x206, 4 iterations 0x203
-     - 3,945, 31,150, 31,423
-     - pass, 6.3 s
-     - pass, 136.2 s
+     - 3,945, 31,217, 31,490
+     - pass, 5.3 s
+     - pass, 101.6 s
    * - ``m64``
      - 3 and 3 iterations, 0x203 each
-     - 10,444, 32,624, 32,897
-     - pass, 17.1 s
-     - pass, 128.4 s
+     - 10,444, 32,691, 32,964
+     - pass, 5.0 s
+     - pass, 101.1 s
    * - ``m32``
      - 1 and 1 iterations, 0x203 each
      - 10,045, 19,093, 19,366
-     - pass, 12.2 s
-     - pass, 66.1 s
+     - pass, 3.8 s
+     - pass, 56.0 s
 
 The netlist ran every case in the same cycles as the RTL, with the same
-records, frame bytes and counters. Each netlist run used 39 MB. The four
-netlist runs took 395 s for 101,377 cycles, about 260 cycles a second,
-beside layout flows and testbench builds. The speed depends on the load of the machine.
+records, frame bytes and counters. Each netlist run used 49 MB. The four
+netlist runs took 332 s for 101,511 cycles, about 300 cycles a second. The
+speed depends on the load of the machine.
+
+Release 1.0
+===========
+
+Both checks also passed on the netlist of the release 1.0 RTL, with one slot
+input: 451,717 cells, of them 96 ``fakeram7_256x34``, 67
+``fakeregfile_128x64`` and 44 ``fakeregfile_64x64``, in a 78 MB file.
+``make gate`` compiled it in 115 s at 4.9 GB and simulated 563 cycles in 140
+s at 1.7 GB, with every control output known in all 547 cycles out of reset.
+For ``make gate-decode`` it became 1,150,640 Yosys gates, 55,056 of them
+flip-flops, in an 83 MB file (352 s, 5.7 GB), and its Verilator build took
+927 s at 6.2 GB. The four cases passed on the RTL and on the netlist in the
+same cycles, 17,691 (``clean``), 31,423 (``noisy``), 32,897 (``m64``) and
+19,366 (``m32``) to the pass line, and the four netlist runs took 395 s for
+101,377 cycles.
 
 An earlier version of the testbench, with the clean case alone, also ran on
-the RTL with the interleaver (``apz_ileave``) replaced by its own synthesized
-netlist (``make gate-decode-unit GATE_UNIT=apz_ileave``) and passed in the
-same cycles and records as the RTL. That netlist of 93,003 cells (64
-``fakeregfile_128x64``) became 252,524 Yosys gates, 7,350 of them flip-flops.
-This run was not repeated with the present cases.
-
-.. list-table:: ``make gate`` on the full-size netlist
-   :header-rows: 1
-   :widths: 40 60
-
-   * - item
-     - result
-   * - netlist
-     - ``apz_scppm`` at full size, 451,717 cells, 78 MB
-   * - compile (Icarus 13)
-     - 115 s, 4.9 GB peak
-   * - simulation
-     - 563 cycles in 140 s, 1.7 GB peak
-   * - control outputs, port levels, register accesses
-     - pass. Every control output known in all 547 cycles out of reset,
-       levels, values and errors as specified.
+the release 1.0 RTL with the interleaver (``apz_ileave``) replaced by its own
+synthesized netlist (``make gate-decode-unit GATE_UNIT=apz_ileave``) and
+passed in the same cycles and records as the RTL. That netlist of 93,003
+cells (64 ``fakeregfile_128x64``) became 252,524 Yosys gates, 7,350 of them
+flip-flops. This run was not repeated with the present cases.
 
 Limits
 ******
@@ -309,4 +331,7 @@ timing is left to static timing analysis. The netlist decodes at M = 16, 32
 and 64, and of the error paths it runs only the iteration limit and the
 overflow. M = 128, rate 1/2 at M = 32 and 64, rate 2/3 at M = 16, erasures at
 M = 16, double-bit errors, the watchdog, aborts, resets in traffic, loss of
-sync and AXI errors are simulated on the RTL only.
+sync and AXI errors are simulated on the RTL only. The decode drives aperture
+0 alone, so the combining of two or more apertures, their delays, skew,
+absent and late beats, and the erasure spans of the other apertures are also
+simulated on the RTL only.

@@ -58,8 +58,9 @@ again except where this table says so.
 | fixed against floating point at FER 1e-2, M = 16, four apertures of relative signal 1.0, 0.8, 0.6 and 0.4 at 4e-4 photons a slot each | within 0.2 dB | +0.011 dB (range -0.004 to +0.027), and +0.014 dB (-0.002 to +0.029) with a dead time of 16 slots, at least 100 errors a point (Performance analysis, Apertures) | `make -j4 fer-ap FER_AP_POINTS="..."` as that section gives |
 | the same at M = 64 | within 0.2 dB | no figure (known issues) | `make fer-ap` |
 | combining gain of four apertures over aperture 0 alone, M = 16 | reported | +4.35 dB in the floating-point decoder, +4.34 dB for the fixed-point decoder with four apertures | as above |
-| whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | 650,814 cells with 160 macros (36 `fakeram7_256x256`, 67 `fakeregfile_128x64`, 57 `fakeregfile_64x64`), 217,558 um2, worst setup +163.0 ps (`i_apb_paddr` to `o_apb_pslverr`), +214.8 ps register to register (inner forward recursion), +499.7 ps between units (73% of the period), 52 minutes at 4.8 GB and 19 minutes of timing | `make synth` |
-| gate level from reset on that netlist | every control output known | pass, 547 cycles after a 16-cycle reset (compile 85 s at 7.0 GB, run 130 s) | `make gate` |
+| whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | 648,931 cells with 160 macros (36 `fakeram7_256x256`, 67 `fakeregfile_128x64`, 57 `fakeregfile_64x64`), 217,430 um2, worst setup +180.4 ps with 50 ps of setup uncertainty (`i_apb_paddr` to `o_apb_pslverr`), +185.1 ps register to register (inner forward recursion), +423.8 ps between units (77% of the period, outer SISO read step into the address generator of the extrinsic memory), 33 minutes at 4.7 GB and 11 minutes of timing | `make synth` |
+| gate level from reset on that netlist | every control output known | pass, 547 cycles after a 16-cycle reset (compile 64 s at 6.9 GB, run 116 s at 2.4 GB) | `make gate` |
+| decode on that netlist | the netlist passes one top-level test | the four cases pass on the RTL and on the netlist in the same cycles, on aperture 0 alone (clean frames through the loopback at M = 16 and 32, noisy frames at M = 16 and 64): 1,608,696 Yosys gates (rewrite 208 s at 8.1 GB, build 675 s at 8.7 GB), 101,511 cycles in 332 s (Gate-level checks, Results) | `make gate-decode` |
 | layout of the combiner, the compressor and the ingest at 1,876 ps | closed at WC and BC | combiner 21,698 cells, +372.5 ps setup, +1.8 ps hold; compressor 30,803 cells, +444.1 ps setup, +14.5 ps hold; ingest 13,442 cells, +153.2 ps setup, +39.9 ps hold (Layout, Results) | `make pnr UNIT=apz_combine`, `make pnr UNIT=apz_pstat FLIST=rtl/apz_frontend.f`, `make pnr UNIT=apz_ingest FLIST=rtl/apz_frontend.f` |
 | mutants on the lines changed for aperture combining | each survivor tested or proved | 12 new rows (36 to 47), drawn by `scripts/mutants.py draw --seed 1101 --since 8d9375d`: 10 killed, row 40 proved equivalent by a miter, row 44 failed 12 checks of `test-frontend-restart` and others but was counted a time-out (known issues); all 40 rows: 35 killed, 2 proved equivalent, 2 waived, 1 time-out | `make mutants` |
 | coverage | 90% of lines and branches, every cover point | 98.1% of lines (1,908 of 1,944), 95.9% of branch arms (1,509 of 1,574), all 75 cover points, 30 of them new for the aperture cases | `make coverage` |
