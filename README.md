@@ -408,8 +408,10 @@ only `LOSS_COUNT`.
   2.008 frame periods at M = 16 over every start offset
   (`test-frontend-acq-every`) and 2.015 at M = 128 (`test-frontend-acq`), as
   the analysis gives.
-- The gate-level decode runs in a two-state simulator at M = 16, 32 and 64,
-  and of the error paths only the iteration limit and the overflow. M = 128,
+- The gate-level decode runs in a two-state simulator on aperture 0 alone,
+  so the combining of two or more apertures is simulated on the RTL only. It
+  runs at M = 16, 32 and 64, and of the error paths only the iteration limit
+  and the overflow. M = 128,
   double-bit errors, the watchdog, aborts, resets in traffic, loss of sync
   and AXI errors are simulated on the RTL only, and unknown values are
   checked from reset only.
