@@ -413,6 +413,48 @@ documents it names.
      - ``test-dma-soft-status``, ``test-dma-soft-resp`` and
        ``test-dma-soft-resp-9`` (two of them failed before the fix, all
        pass with it), ``test-dma``, ``test-top-soft-reset``
+   * - R21
+     - A late slip while two codewords decode. The hit that enters VERIFY
+       ends the codeword filling at the old position with its sync-lost
+       flag, but its channel buffer came free only when the iteration
+       controller took it off the ready queue, about 12 cycles after the
+       hit or later behind unbound codewords. The provisional codeword,
+       whose first beat is checked in the cycle after the hit, found no
+       buffer and was dropped, and the codeword of the next frame was
+       decoded in its place.
+     - lost codeword
+     - The channel store keeps codeword records apart from its buffers. A
+       loss of sync frees the buffer in the cycle after the hit, straight
+       from the ingest, and the record keeps its place in the acceptance
+       order without a buffer. The iteration controller takes such a record
+       without a decode and releases no buffer for it.
+     - ``test-top-relock-busy-*`` (six runs, all failed before the fix),
+       ``test-top-relock-ring-full-*`` (failed on a first fix that kept
+       three records), ``test-frontend-slip``, ``make formal`` (channel
+       buffer and record proofs)
+   * - R22
+     - Records run out while a buffer is free. A codeword ended by a loss of
+       sync holds a record but no buffer until it is taken, so with the
+       decoder held and two losses of sync in a row four records can be in
+       use while a buffer is free, and the next codeword is dropped. No
+       fixed number of records covers every sequence of losses and
+       restarts while the decoder is held.
+     - lost codeword, specification gap
+     - Four records for three buffers. The interface specification (Slot
+       input) drops a codeword also while four accepted codewords wait to
+       be taken, and says that a backed-up decoder still takes a codeword
+       that needs no decode.
+     - ``test-top-relock-two-slips`` (listed as a known issue: its
+       expectation predates the rule on the backed-up decoder)
+   * - R23
+     - The revert of a false early hit while two codewords decode. The
+       discarded provisional codeword's buffer comes free about nine
+       cycles after the revert, and the codeword at the old position,
+       checked in the cycle after it, is dropped.
+     - lost codeword
+     - None. The code and decoder specification (Slips) gives this cost of
+       the revert and the drop is counted.
+     - ``test-top-revert-busy``
    * - A1
      - Beats were paired by arrival. At a restart with every delay 0, aperture
        1 runs 4 beats behind aperture 0, both first beats become one combined
