@@ -77,7 +77,7 @@ and only some units have been laid out again (known issues).
 | late slip of 2 to 30 beats while two codewords decode, at both rates, and with the decoder held by a full ring | the provisional codeword stored, decoded in order with its frame's bytes | pass, 8 runs | `test-top-relock-busy-*`, `test-top-relock-ring-full-*` |
 | mutants on the lines changed for aperture combining | each survivor tested or proved | 12 new rows (36 to 47), drawn by `scripts/mutants.py draw --seed 1101 --since 8d9375d`: 11 killed, row 40 proved equivalent by a miter; all 40 rows: 36 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | coverage | 90% of lines and branches, every cover point | 98.2% of lines (1,948 of 1,984), 95.9% of branch arms (1,529 of 1,594), all 76 cover points | `make coverage` |
-| CI | about 30 minutes | failed at its coverage step after 1,643 s from a fresh clone with an empty HOME, because two excluded lines of the package had moved: lint 77 s, elab 173 s, formal 10 of 10 tasks PASS (the longest 311 s), test 1,224 s (219 passed, 0 failed, 1 known issue failing), mutants 417 s. With the exclusions moved to their lines, `make coverage` passed on that run's data (row above). `.ci/run` was not run again after that change | `.ci/run` |
+| CI | about 30 minutes | passed in 1,376 s from a fresh clone with an empty HOME: lint 57 s, elab 188 s, formal 10 of 10 tasks PASS (the longest 268 s), test 1,104 s (219 passed, 0 failed, 1 known issue failing), coverage 6 s, mutants 271 s | `.ci/run` |
 
 ## Features
 
