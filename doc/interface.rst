@@ -599,11 +599,12 @@ codeword ended by a loss of sync gives its buffer back for the first beat after
 the hit, so the provisional codeword behind the hit can be stored in it. It
 still counts among the codewords that wait to be taken until the decoder
 takes it. A
-provisional codeword holds its buffer while it waits for VERIFY. A provisional
-codeword that is discarded because its job ended keeps its buffer up to the
-eleventh cycle after the access phase of the write that ended the job, so a
-codeword whose first beat is checked before then is dropped when no other
-buffer is free. The input
+provisional codeword holds its buffer while it waits for VERIFY. A discarded
+one gives its buffer back at once, to the first beat directly behind the beat
+at which it is discarded. That holds for a miss in VERIFY, a move of VERIFY to
+a new marker, the return to LOCK after a false early hit, and a discard because
+the job ended, where a first beat checked from the second cycle after the
+access phase of the write that ended the job finds the buffer free. The input
 keeps pace with the decoder when every marker arrives with at most two buffers
 held. Software that may not lose codewords paces the source with it, and
 ``NEXT_SEQ`` less the records written bounds the accepted codewords still

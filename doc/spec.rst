@@ -275,7 +275,8 @@ Sync states
      - One frame period after the first hit, ``H >= LOCK_THR`` at exactly
        that beat commits the provisional codeword and enters LOCK. A miss
        discards the provisional codeword without a record and returns to
-       SEARCH.
+       SEARCH. A hit at ``ACQ_THR`` at any other beat moves VERIFY to that
+       position (see below).
    * - LOCK
      - A marker check at every expected position. A hit keeps LOCK, a miss
        enters FLYWHEEL with one miss counted. Every codeword is accepted.
@@ -296,13 +297,18 @@ Sync states
        as one while it fills, so in LOCK it is ignored and in FLYWHEEL it
        ends the codeword as above.
 
-VERIFY entered from FLYWHEEL checks the new position alone. The old position
-has already missed and is not checked again, so a marker that returns there is
-not acted on, and sync finds it only after VERIFY has missed and returned to
-SEARCH. The hit that enters VERIFY from FLYWHEEL counts one loss of lock. A
-miss in that VERIFY returns to SEARCH without a further loss, so a
-re-acquisition in FLYWHEEL counts exactly one loss whether VERIFY then hits or
-misses.
+The correlator keeps running in VERIFY. A hit at ``ACQ_THR`` at any beat but
+the check beat moves VERIFY to its position: the provisional codeword is
+discarded without a record, the codeword after the new marker is taken
+provisionally, and the check comes one frame period after the new hit. A
+marker that moves again while sync verifies is therefore followed at the next
+marker, whatever entered VERIFY. An early one, or one that returns to the old
+position, moves VERIFY, and a late one is found in SEARCH after the miss at the
+check beat. The one exception is VERIFY entered from LOCK, which does not move
+before it has checked the old expected position (Slips). The hit that enters
+VERIFY from FLYWHEEL counts one loss of lock. A move or a miss in VERIFY
+counts no further loss, so a re-acquisition in FLYWHEEL counts exactly one
+loss however VERIFY ends.
 
 A codeword at the old position starts with the beat after the expected
 position. When that beat itself completes a hit that enters VERIFY, no
@@ -354,9 +360,17 @@ expected position.
 
 An early hit keeps the new position only when the expected marker is missed
 as well, and no codeword is filling when it comes. A false hit at ``ACQ_THR``
-in LOCK therefore never ends an accepted codeword. Its one cost is the channel buffer that the discarded
-provisional codeword still holds when the codeword at the old position
-starts. That codeword is dropped and counted when no other buffer is free.
+in LOCK therefore never ends an accepted codeword. The discarded provisional
+codeword gives its channel buffer back at once, so the codeword at the old
+position is stored as usual.
+
+A false hit at ``ACQ_THR`` in VERIFY moves VERIFY away from the true position
+and discards the provisional codeword, which is not decoded. The next true
+marker then moves VERIFY back when it reaches ``ACQ_THR``, and lock comes one
+frame period later than without the false hit. A true marker that reaches
+``LOCK_THR`` alone is missed, because it no longer falls on the check beat,
+and sync finds the marker after it from SEARCH, two frame periods late. A
+false hit in VERIFY counts no loss and never ends an accepted codeword.
 
 Channel metric
 **************

@@ -16,8 +16,9 @@ module apz_chstore
     input logic                     i_ev_discard,
     input logic                     i_ev_lost,
 
-    // sync loss straight from the ingest, ahead of the compressor
+    // sync loss and discard straight from the ingest, ahead of the compressor
     input logic i_cw_lost,
+    input logic i_cw_discard,
 
     // filling status for the ingest
     output logic o_buf_free,
@@ -68,7 +69,7 @@ module apz_chstore
   logic       [   N_CHBUF-1:0] is_free;
   logic       [   N_CHBUF-1:0] alloc_oh;
 
-  // codeword records in acceptance order, each with its buffer unless sync was lost
+  // codeword records in acceptance order, each with its buffer until it lost sync or was discarded
   logic       [   N_CHREC-1:0] live_r;
   logic       [   N_CHREC-1:0] live_nxt;
   logic       [   N_CHREC-1:0] fill_r;
@@ -187,7 +188,7 @@ module apz_chstore
     return pick;
   endfunction
 
-  // buffer of a record set, none for a record that lost sync
+  // buffer of a record set, none for a record that lost sync or was discarded
   function automatic logic [N_CHBUF-1:0] buf_of(input logic [N_CHREC-1:0] onehot,
                                                 input logic [N_CHREC-1:0] lost,
                                                 input logic [N_CHBUF-1:0] rec_buf[N_CHREC]);
@@ -230,8 +231,9 @@ module apz_chstore
   end
 
   // a reservation in flight already counts against the free buffers and records, and the buffer
-  // of a codeword that lost sync is free for the first beat after the hit, whose record stays
-  assign buf_ok = i_cw_lost || (i_cw_start ? buf_spare_r : buf_free_r);
+  // of a codeword that lost sync or was discarded is free for the next first beat, while its record
+  // stays until its event has passed the compressor
+  assign buf_ok = i_cw_lost || i_cw_discard || (i_cw_start ? buf_spare_r : buf_free_r);
   assign rec_ok = i_cw_start ? rec_spare_r : rec_free_r;
   assign o_buf_free = buf_ok && rec_ok;
 
@@ -317,7 +319,7 @@ module apz_chstore
     end
 
     // the buffer goes back at once, and the record waits for its last symbols to drain
-    if (i_cw_lost) begin
+    if (i_cw_lost || i_cw_discard) begin
       for (int b = 0; b < N_CHBUF; b++) begin
         if (lost_buf_oh[b]) state_nxt[b] = BUF_FREE;
       end

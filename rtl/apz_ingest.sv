@@ -420,6 +420,12 @@ module apz_ingest
                 reacquire   = hit_acq;
               end
               provisional_nxt = 1'b0;
+            end else if (hit_acq && !recheck_r) begin
+              // a marker away from the check beat moves VERIFY, and the provisional codeword goes
+              reacquire = 1'b1;
+              discard_nxt = discard_nxt || provisional_nxt;
+              provisional_nxt = 1'b0;
+              cw_store_nxt = 1'b0;
             end
           end
           SYNC_LOCK: begin

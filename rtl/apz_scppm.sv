@@ -548,6 +548,7 @@ module apz_scppm
       .i_ev_discard   (ps_discard),
       .i_ev_lost      (ps_lost),
       .i_cw_lost      (fe_lost),
+      .i_cw_discard   (fe_discard),
       .o_buf_free     (buf_free),
       .o_rdy_valid    (rdy_valid),
       .i_rdy_ready    (rdy_ready),

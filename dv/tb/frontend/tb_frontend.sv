@@ -194,6 +194,7 @@ module tb_frontend;
       .i_ev_discard   (ev_discard),
       .i_ev_lost      (ev_lost),
       .i_cw_lost      (fe_lost),
+      .i_cw_discard   (fe_discard),
       .o_buf_free     (buf_free),
       .o_rdy_valid    (rdy_valid),
       .i_rdy_ready    (rdy_ready),
