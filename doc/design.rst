@@ -322,6 +322,13 @@ the new one, and the VERIFY state checks ``LOCK_THR`` there once. A hit sends
 the machine back to LOCK with the frame position of the old marker and
 discards the provisional codeword, whose remaining beats are not forwarded.
 
+In VERIFY a hit at ``ACQ_THR`` on any beat but the check beat is acted on as a
+re-acquisition, unless the check of the old position is still pending. The
+provisional codeword is discarded, whether it still fills or waits for the
+check, and the frame position starts again at the new marker. Every discard
+concerns the codeword of the last reservation, and ``o_fe_discard`` goes both
+to the compressor and straight to the channel store, like ``o_fe_lost``.
+
 A restart clears the correlator's fill count and puts the machine in SEARCH.
 The combiner's restart pulse runs through a delay line of ``COMBINE_LAT + 1``
 stages and then acts as a change of input does, but only while the combined
@@ -441,7 +448,7 @@ every ``o_rdy_*`` output leaves from a register with the value that a decode
 of the present records would give. The free buffers and records are also
 counted from the next state and kept as four flags (at least one and at
 least two of each), and ``o_buf_free`` is a gate from these flags,
-``i_cw_start`` and ``i_cw_lost``. Both are done because the clock reaches the
+``i_cw_start``, ``i_cw_lost`` and ``i_cw_discard``. Both are done because the clock reaches the
 unit's registers late once the tree is balanced with the macros, while the
 port delays refer to the ideal edge (Alpheratz-SCPPM layout, section
 "Results"). Assertions compare the registered offer and flags with a decode
@@ -471,6 +478,15 @@ wait, which with a buffer free takes at least two sync-lost codewords that the
 controller has not taken. Assertions check that a buffer has at most one owning
 record, that its state matches that record, that at most one record waits for
 its lost event and that such a record never completes with a last row.
+
+A discard is handled the same way. ``i_cw_discard`` comes straight from the
+ingest in the cycle after the discard, frees the buffer of the last
+reservation and leaves its record without a buffer, and ``o_buf_free`` counts
+that buffer as free in the same cycle. The record stays until the discard
+event (``i_ev_discard``) arrives through the compressor and retires it, so it
+is never offered. Unlike a sync-lost codeword, a discarded one can still
+complete with its last row, when it was discarded within the compressor's
+latency after its last beat, and it can drain beside a sync-lost one.
 
 Each symbol is registered ahead of the check-bit encoder, and a row is written
 into its RAM in the cycle after its last symbol, from the three coded symbols
