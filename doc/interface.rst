@@ -517,8 +517,8 @@ Alignment
 
 ``MARKER_BEAT.BEAT`` holds the number of the combined beat on which a marker
 starts (its first beat). It is written at every hit that sync acts on, that
-is a hit at ``ACQ_THR`` that enters VERIFY and a hit at ``LOCK_THR`` at the
-expected position, in the cycle in which ``STATUS.SYNC`` shows the state that
+is a hit at ``ACQ_THR`` that enters VERIFY or moves it and a hit at
+``LOCK_THR`` at the expected position, in the cycle in which ``STATUS.SYNC`` shows the state that
 follows the hit, and ``MARKER_BEAT.VALID`` is set with it. Hits on the
 encoder's stream in loopback leave it as it is.
 
