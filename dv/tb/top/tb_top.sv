@@ -380,6 +380,7 @@ module tb_top #(
   `include "dv/tb/top/tb_top_gaps.svh"
   `include "dv/tb/top/tb_top_timeout.svh"
   `include "dv/tb/top/tb_top_flywheel.svh"
+  `include "dv/tb/top/tb_top_verify.svh"
 
   // extrinsics of every pass against the model, from the codeword the ingest forwarded
   bind apz_scppm apz_ext_check #(
@@ -512,6 +513,7 @@ module tb_top #(
       "jobs": test_job_change(MODE_M16, RATE_12, MODE_M128, RATE_23, 950, 16, CHANGE_COUNT);
       "jobs-64": test_job_change(MODE_M64, RATE_12, MODE_M32, RATE_23, 700, 10, CHANGE_COUNT);
       "timeout-halt-cycle": test_gap_timeout_halt();
+      "verify-slip": test_verify_slip();
       default: known = 1'b0;
     endcase
     if (known) dispatch_close();
@@ -587,6 +589,7 @@ module tb_top #(
       "revert-busy": test_revert_busy();
       "soft-halt-cycle": test_gap_soft_halt();
       "bresp-halt-cycle": test_gap_bresp_halt();
+      "verify-miss-busy": test_verify_miss_busy();
       default: known = 1'b0;
     endcase
     if (known) dispatch_close();
