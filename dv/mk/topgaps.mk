@@ -9,13 +9,11 @@ TOP_GAPS_TESTS := soft-halt-cycle bresp-halt-cycle late-okay hit-last-beat timeo
 	flywheel-verify
 TOP_GAPS_KNOWN_FAIL :=
 
-# the second slip 5 beats late again, or 5 beats early back to the old position. VERIFY entered
-# from FLYWHEEL does not act on a marker back at the old position, so the second run locks one
-# marker after the bound of the lock-regain target.
+# the second slip 5 beats late again, or 5 beats early back to the old position
 TOP_GAPS_SLIPS := second-slip-late second-slip-back
 TOP_GAPS_SLIP_late := 5
 TOP_GAPS_SLIP_back := -5
-TOP_GAPS_SLIPS_KNOWN_FAIL := second-slip-back
+TOP_GAPS_SLIPS_KNOWN_FAIL :=
 
 TESTS += $(addprefix test-top-,$(TOP_GAPS_TESTS) $(TOP_GAPS_SLIPS))
 KNOWN_FAIL += $(addprefix test-top-,$(TOP_GAPS_KNOWN_FAIL) $(TOP_GAPS_SLIPS_KNOWN_FAIL))
