@@ -323,9 +323,12 @@ the machine back to LOCK with the frame position of the old marker and
 discards the provisional codeword, whose remaining beats are not forwarded.
 
 In VERIFY a hit at ``ACQ_THR`` on any beat but the check beat is acted on as a
-re-acquisition, unless the check of the old position is still pending. The
+re-acquisition, unless a check of an old position is still pending. The
 provisional codeword is discarded, whether it still fills or waits for the
-check, and the frame position starts again at the new marker. Every discard
+check, and the frame position starts again at the new marker. The old check
+beat becomes a pending check as for an early hit in LOCK, with a flag
+(``recheck_moved_r``) that makes a hit there count a lock and a miss count no
+loss. Every discard
 concerns the codeword of the last reservation, and ``o_fe_discard`` goes both
 to the compressor and straight to the channel store, like ``o_fe_lost``.
 

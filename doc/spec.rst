@@ -298,17 +298,23 @@ Sync states
        ends the codeword as above.
 
 The correlator keeps running in VERIFY. A hit at ``ACQ_THR`` at any beat but
-the check beat moves VERIFY to its position: the provisional codeword is
+the check beat moves VERIFY to its position. The provisional codeword is
 discarded without a record, the codeword after the new marker is taken
-provisionally, and the check comes one frame period after the new hit. A
-marker that moves again while sync verifies is therefore followed at the next
-marker, whatever entered VERIFY. An early one, or one that returns to the old
-position, moves VERIFY, and a late one is found in SEARCH after the miss at the
-check beat. The one exception is VERIFY entered from LOCK, which does not move
-before it has checked the old expected position (Slips). The hit that enters
-VERIFY from FLYWHEEL counts one loss of lock. A move or a miss in VERIFY
-counts no further loss, so a re-acquisition in FLYWHEEL counts exactly one
-loss however VERIFY ends.
+provisionally, and the new position is checked one frame period after the new
+hit. The old check beat is still checked with ``LOCK_THR``, as after an early
+hit in LOCK. A hit there confirms the old position, so sync enters LOCK there
+with a lock counted, and the provisional codeword of the new position is
+discarded. A miss there leaves VERIFY at the new position. While a check of an
+old position is pending, after a move or after an early hit in LOCK (Slips), a
+hit at ``ACQ_THR`` does not move VERIFY.
+
+A marker that moves again while sync verifies is therefore followed at the
+next marker, whatever entered VERIFY. An early one, or one that returns to the
+position before an earlier slip, moves VERIFY, and a late one is found in
+SEARCH after the miss at the check beat. The hit that enters VERIFY from
+FLYWHEEL counts one loss of lock. A move, the check of the old position after
+it and a miss at the check beat count no loss, so a re-acquisition in FLYWHEEL
+counts exactly one loss however VERIFY ends.
 
 A codeword at the old position starts with the beat after the expected
 position. When that beat itself completes a hit that enters VERIFY, no
@@ -364,13 +370,13 @@ in LOCK therefore never ends an accepted codeword. The discarded provisional
 codeword gives its channel buffer back at once, so the codeword at the old
 position is stored as usual.
 
-A false hit at ``ACQ_THR`` in VERIFY moves VERIFY away from the true position
-and discards the provisional codeword, which is not decoded. The next true
-marker then moves VERIFY back when it reaches ``ACQ_THR``, and lock comes one
-frame period later than without the false hit. A true marker that reaches
-``LOCK_THR`` alone is missed, because it no longer falls on the check beat,
-and sync finds the marker after it from SEARCH, two frame periods late. A
-false hit in VERIFY counts no loss and never ends an accepted codeword.
+A false hit at ``ACQ_THR`` in VERIFY moves VERIFY and discards the provisional
+codeword, which is not decoded. When the position that VERIFY checked is true,
+its marker is still checked at the old check beat, so lock is declared there as
+without the false hit and the codeword after that marker is accepted. When that
+position was false as well, VERIFY stays at the new position until its own
+check, up to one frame period longer than without the hit. A false hit in
+VERIFY counts no loss and never ends an accepted codeword.
 
 Channel metric
 **************

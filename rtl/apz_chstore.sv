@@ -105,6 +105,7 @@ module apz_chstore
   logic       [   N_CHBUF-1:0] open_buf_oh;
   logic       [   N_CHBUF-1:0] lost_buf_oh;
   logic                        buf_ok;
+  logic                        discard_free;
   logic                        rec_ok;
 
   // offer and free counts of the next cycle, registered for the ports
@@ -232,8 +233,10 @@ module apz_chstore
 
   // a reservation in flight already counts against the free buffers and records, and the buffer
   // of a codeword that lost sync or was discarded is free for the next first beat, while its record
-  // stays until its event has passed the compressor
-  assign buf_ok = i_cw_lost || i_cw_discard || (i_cw_start ? buf_spare_r : buf_free_r);
+  // stays until its event has passed the compressor; a codeword that lost sync ahead of its
+  // pending take has no buffer left when the take discards it
+  assign discard_free = i_cw_discard && !lost_r[cur_rec_r];
+  assign buf_ok = i_cw_lost || discard_free || (i_cw_start ? buf_spare_r : buf_free_r);
   assign rec_ok = i_cw_start ? rec_spare_r : rec_free_r;
   assign o_buf_free = buf_ok && rec_ok;
 
@@ -319,7 +322,7 @@ module apz_chstore
     end
 
     // the buffer goes back at once, and the record waits for its last symbols to drain
-    if (i_cw_lost || i_cw_discard) begin
+    if (i_cw_lost || discard_free) begin
       for (int b = 0; b < N_CHBUF; b++) begin
         if (lost_buf_oh[b]) state_nxt[b] = BUF_FREE;
       end

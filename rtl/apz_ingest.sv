@@ -128,6 +128,8 @@ module apz_ingest
   logic                                         restart;
   logic                                         recheck_r;
   logic                                         recheck_nxt;
+  logic                                         recheck_moved_r;
+  logic                                         recheck_moved_nxt;
   logic        [       FRAME_W-1:0]             recheck_pos_r;
   logic        [       FRAME_W-1:0]             recheck_pos_nxt;
 
@@ -320,6 +322,7 @@ module apz_ingest
     take_locked_nxt = take_locked_r;
     take_wait_nxt = (take_wait_r != '0) ? take_wait_r - 1'b1 : take_wait_r;
     recheck_nxt = recheck_r;
+    recheck_moved_nxt = recheck_moved_r;
     recheck_pos_nxt = recheck_pos_r;
     change_pending_nxt = change_pending_r;
     chain_armed_nxt = chain_armed_r && !valid0_r;
@@ -398,14 +401,16 @@ module apz_ingest
             if (hit_acq && !settle_r) reacquire = 1'b1;
           end
           SYNC_VERIFY: begin
+            // the old position is checked once more, and a hit there locks it
             if (recheck_r && pos_r == recheck_pos_r) begin
               recheck_nxt = 1'b0;
               if (hit_lock) begin
                 state_nxt  = SYNC_LOCK;
                 revert     = 1'b1;
                 marker_hit = 1'b1;
+                lock_nxt   = recheck_moved_r;
               end else begin
-                loss_nxt = 1'b1;
+                loss_nxt = !recheck_moved_r;
               end
             end
             if (pos_r == '0) begin
@@ -426,6 +431,9 @@ module apz_ingest
               discard_nxt = discard_nxt || provisional_nxt;
               provisional_nxt = 1'b0;
               cw_store_nxt = 1'b0;
+              recheck_nxt = 1'b1;
+              recheck_moved_nxt = 1'b1;
+              recheck_pos_nxt = frame_beats - pos_r;
             end
           end
           SYNC_LOCK: begin
@@ -445,6 +453,7 @@ module apz_ingest
               // early marker between codewords, checked again at the expected position
               reacquire = 1'b1;
               recheck_nxt = 1'b1;
+              recheck_moved_nxt = 1'b0;
               recheck_pos_nxt = frame_beats - pos_r;
             end
           end
@@ -577,6 +586,7 @@ module apz_ingest
       take_locked_r <= 1'b0;
       take_wait_r <= '0;
       recheck_r <= 1'b0;
+      recheck_moved_r <= 1'b0;
       recheck_pos_r <= '0;
       change_pending_r <= 1'b0;
       chain_armed_r <= 1'b0;
@@ -605,6 +615,7 @@ module apz_ingest
       take_locked_r <= take_locked_nxt;
       take_wait_r <= take_wait_nxt;
       recheck_r <= recheck_nxt;
+      recheck_moved_r <= recheck_moved_nxt;
       recheck_pos_r <= recheck_pos_nxt;
       change_pending_r <= change_pending_nxt;
       chain_armed_r <= chain_armed_nxt;
