@@ -585,10 +585,14 @@ module apz_chstore
   logic       [  N_CHBUF-1:0] owned_filling;
   logic       [  N_CHREC-1:0] rec_buf_one;
   logic       [  N_CHREC-1:0] draining;
+  logic       [  N_CHREC-1:0] discarded_r;
   logic                       cur_live;
   logic                       cur_fill;
   logic                       cur_lost;
+  logic                       cur_committed;
   logic                       fill_lost;
+  logic                       fill_discarded;
+  logic                       open_discarded;
   logic       [          1:0] free_count;
   logic       [REC_CNT_W-1:0] rec_free_count;
   logic                       head_valid;
@@ -632,7 +636,7 @@ module apz_chstore
     owned_filling = '0;
     for (int r = 0; r < N_CHREC; r++) begin
       rec_buf_one[r] = (rec_buf_r[r] != '0) && ((rec_buf_r[r] & (rec_buf_r[r] - 1'b1)) == '0);
-      draining[r] = live_r[r] && fill_r[r] && lost_r[r];
+      draining[r] = live_r[r] && fill_r[r] && lost_r[r] && !discarded_r[r];
       if (live_r[r] && !lost_r[r]) begin
         owned_twice = owned_twice | (owned & rec_buf_r[r]);
         owned = owned | rec_buf_r[r];
@@ -648,7 +652,23 @@ module apz_chstore
   assign cur_live       = live_r[cur_rec_r];
   assign cur_fill       = fill_r[cur_rec_r];
   assign cur_lost       = lost_r[cur_rec_r];
+  assign cur_committed  = committed_r[cur_rec_r];
   assign fill_lost      = lost_r[fill_rec];
+  assign fill_discarded = discarded_r[fill_rec];
+  assign open_discarded = discarded_r[open_rec];
+
+  // records discarded while they held a buffer, told apart from those that lost sync, because
+  // their last row may still come and they drain beside a codeword that lost sync
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discarded_r <= '0;
+    end else begin
+      for (int r = 0; r < N_CHREC; r++) begin
+        if (!live_nxt[r]) discarded_r[r] <= 1'b0;
+        else if (i_cw_discard && !lost_r[r] && cur_rec_r == rec_t'(r)) discarded_r[r] <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) rdy_stall_r <= 1'b0;
@@ -759,16 +779,34 @@ module apz_chstore
   end
 
   a_lost_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ev_lost || fill_lost)
-  else $error("apz_chstore: sync-loss event for a codeword that kept its buffer");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_ev_lost || (fill_lost && !fill_discarded))
+  else $error("apz_chstore: sync-loss event for a codeword that kept its buffer or was discarded");
 
+  // a discarded codeword may still get its last row, one that lost sync never does
   a_drain_no_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !wr_last || !fill_lost)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !wr_last || !fill_lost || fill_discarded)
   else $error("apz_chstore: last row of a codeword that lost sync");
 
   a_drain_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (draining & (draining - 1'b1)) == '0)
   else $error("apz_chstore: two codewords draining after a sync loss");
+
+  // discard, the early indication straight from the ingest
+  a_discard_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_cw_discard && (i_cw_start || i_cw_lost)))
+  else $error("apz_chstore: discard together with a reservation or a sync loss");
+
+  a_discard_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_cw_discard || (cur_live && !cur_lost && !cur_committed &&
+      ((lost_buf_oh & (is_fill_buf | is_held_buf)) == lost_buf_oh)))
+  else $error("apz_chstore: discard of a codeword that does not hold its own buffer");
+
+  a_commit_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ev_commit || !open_discarded)
+  else $error("apz_chstore: commit of a discarded codeword");
 
   for (genvar r = 0; r < N_CHREC; r++) begin : g_rec
     a_rec_buf :

@@ -16,6 +16,7 @@ module apz_chbuf_formal
     input logic                     i_ev_discard,
     input logic                     i_ev_lost,
     input logic                     i_cw_lost,
+    input logic                     i_cw_discard,
     input logic                     i_inj_arm,
     input logic                     i_inj_double,
 
@@ -103,6 +104,7 @@ module apz_chbuf_formal
       .i_ev_discard   (i_ev_discard),
       .i_ev_lost      (i_ev_lost),
       .i_cw_lost      (i_cw_lost),
+      .i_cw_discard   (i_cw_discard),
       .o_buf_free     (buf_free),
       .o_rdy_valid    (rdy_valid),
       .i_rdy_ready    (rdy_ready),
@@ -235,7 +237,7 @@ module apz_chbuf_formal
       if (i_ev_commit || i_ev_discard) assume (|u_ch.is_open);
       assume (!(i_ev_commit && i_ev_discard));
       if (i_ev_discard) assume (!u_ch.open_committed);
-      if (i_ev_commit) assume (i_ev_desc.seq == commit_seq_r);
+      if (i_ev_commit) assume (i_ev_desc.seq == commit_seq_r && !u_ch.open_discarded);
       if (u_ch.wr_en && u_ch.row_r == row_t'(ROWS - 1)) assume (i_sym_cw_last);
 
       // a sync loss ends the codeword of the last reservation while it fills, ahead of its last
@@ -245,9 +247,16 @@ module apz_chbuf_formal
       // the codeword after a sync loss is provisional or follows a marker, so the next loss of an
       // accepted codeword comes after the lost event of the last one
       if (i_cw_lost) assume (u_ch.draining == '0);
-      if (i_ev_lost) assume (u_ch.fill_lost);
-      if (u_ch.wr_en && i_sym_cw_last) assume (!u_ch.fill_lost);
-      if (u_ch.wr_en && u_ch.fill_lost) assume (u_ch.row_r != row_t'(ROWS - 1));
+      if (i_ev_lost) assume (u_ch.fill_lost && !u_ch.fill_discarded);
+      if (u_ch.wr_en && i_sym_cw_last) assume (!u_ch.fill_lost || u_ch.fill_discarded);
+      if (u_ch.wr_en && u_ch.fill_lost && !u_ch.fill_discarded)
+        assume (u_ch.row_r != row_t'(ROWS - 1));
+
+      // a discard concerns the last reservation, before its commit and while it holds its buffer,
+      // and its symbols may still run to the last row
+      if (i_cw_discard)
+        assume (!i_cw_start && !i_cw_lost && u_ch.cur_live && !u_ch.cur_lost &&
+          !u_ch.cur_committed && !(i_ev_commit && u_ch.open_rec == u_ch.cur_rec_r));
 
       // the inner siso reads rows of its own pass while busy
       if (i_rd_valid) assume (i_in_busy && i_rd_row < row_t'(ROWS));
@@ -335,6 +344,8 @@ module apz_chbuf_formal
           assert (u_ch.desc_r[r].seq == offer_seq_r + seq_t'(waiting_older[r]));
       end
       f_row : assert (u_ch.row_r < row_t'(ROWS));
+      f_discarded :
+      assert ((u_ch.discarded_r & ~(u_ch.live_r & u_ch.lost_r & ~u_ch.committed_r)) == '0);
       f_commit_seq : assert (commit_seq_r == offer_seq_r + seq_t'(waiting_count));
 
       // the controller's accepted codewords, in the order of the channel store
