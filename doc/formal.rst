@@ -175,7 +175,7 @@ Channel buffers (``apz_chstore`` with ``apz_iterctl``)
 A channel buffer is free, filling (owned by the front end), held (complete,
 waiting in the channel store) or bound (owned by the controller). A codeword
 waits in a record of the channel store from its reservation to its take, and
-owns the buffer of its record unless it lost sync. The proof
+owns the buffer of its record until it loses sync or is discarded. The proof
 joins the channel store and the controller as they are connected in the top
 level, so the offers, the releases and the ECC events are real. The buffer
 memories and the SECDED decoders are cut, so the read data and every ECC
@@ -187,7 +187,13 @@ numbers. A sync loss (``i_cw_lost``) ends the codeword of the last reservation
 while it fills, never with a reservation in the same cycle and never while an
 earlier lost codeword still waits for its lost event. The lost event
 (``i_ev_lost``) comes when the lost codeword is the oldest filling one, and
-such a codeword never ends with a last row. The commit
+such a codeword never ends with a last row. A discard straight from the ingest
+(``i_cw_discard``) concerns the last reservation while it is open and owns its
+buffer, filling or held. It never comes with a reservation or a sync loss, or
+in the cycle of a commit event for that codeword, and no later commit event
+reaches a discarded codeword. A discarded codeword may still end with a last
+row, and it may drain beside a lost one, so the simulation-only flag
+``discarded_r`` of the channel store tells the two apart. The commit
 also drives the controller's ``i_accept``, with the job id of the committed
 descriptor. The inner SISO reads rows only while it is busy, from the buffer
 of its pass. The SISO and DMA assumptions are those of the controller proof.
@@ -206,13 +212,16 @@ owner check, per buffer    a buffer is bound in the channel store exactly
                            still holds, except with the sync-lost flag
 ``a_owned_once``,          a buffer is owned by at most one waiting record,
 ``a_owned_state``          and its state is filling or held exactly when a
-                           record that did not lose sync owns it, filling
-                           while that record fills
+                           record that was neither lost nor discarded owns
+                           it, filling while that record fills
 ``a_lost_filling``         a sync loss frees a filling buffer of the record
                            that fills it
+``a_discard_held``         a discard frees the filling or held buffer of the
+                           last reservation, which is open
 ``a_lost_no_release``      the controller releases no buffer for a codeword
                            that lost sync
-``a_drain_one``            at most one record waits for its lost event
+``a_drain_one``            at most one lost record waits for its lost event
+``a_drain_no_last``        a lost record never gets a last row
 ``a_take_in_order``        the store offers codewords in commit order, so
                            with consecutive sequence numbers
 ``a_rdy_stable``           an offer is held until it is taken
@@ -228,7 +237,8 @@ number of every committed, waiting record to its place in that order. For
 ``f_abort_exact`` it keeps a reference flag per record, set by an abort of the
 record's job id while the record is committed and waiting, and cleared by the
 commit. It ties the controller's queue entries, in order, to the job ids and
-reference flags of the committed, waiting records.
+reference flags of the committed, waiting records. A discarded record is
+kept live, open and without a buffer until its discard event retires it.
 
 Output DMA ring (``apz_dma``)
 *****************************
@@ -855,7 +865,7 @@ including the Yosys front end.
      - front-end rules, SISO handshake, DMA as above
      - k-induction
      - 6
-     - 21 s
+     - 37 s
      - pass
    * - ``dma``
      - ring index, response counts, record order
@@ -912,9 +922,11 @@ including the Yosys front end.
      - 475 s
      - pass
 
-The times of ``iterctl``, ``chbuf``, ``records_order`` and ``records_live``
-are from a run of the whole target after the channel store gained its
-records, which took about 305 s with a load average of about 7. In the run
+The time of ``chbuf`` is from a run of the whole target with two jobs at a
+time, after the channel store gained the discard from the ingest. The times of
+``iterctl``, ``records_order`` and ``records_live`` are from a run of the
+whole target after the channel store gained its records, which took about
+305 s with a load average of about 7. In the run
 that measured the other times, the whole target took 404 s with a load
 average of about 17 on the eight cores, 335 s of it in the record response
 proof, which was longer than all the other proofs together. No faster form
