@@ -803,9 +803,9 @@ module apz_chstore
 
   a_discard_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_cw_discard || (cur_live && !cur_lost && !cur_committed &&
-      ((lost_buf_oh & (is_fill_buf | is_held_buf)) == lost_buf_oh)))
-  else $error("apz_chstore: discard of a codeword that does not hold its own buffer");
+    !i_cw_discard || (cur_live && !cur_committed &&
+      (cur_lost || ((lost_buf_oh & (is_fill_buf | is_held_buf)) == lost_buf_oh))))
+  else $error("apz_chstore: discard of a codeword that holds another buffer");
 
   a_commit_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ev_commit || !open_discarded)

@@ -252,10 +252,10 @@ module apz_chbuf_formal
       if (u_ch.wr_en && u_ch.fill_lost && !u_ch.fill_discarded)
         assume (u_ch.row_r != row_t'(ROWS - 1));
 
-      // a discard concerns the last reservation, before its commit and while it holds its buffer,
-      // and its symbols may still run to the last row
+      // a discard concerns the last reservation before its commit, which holds its buffer unless
+      // an input restart ended it ahead of its take, and its symbols may still run to the last row
       if (i_cw_discard)
-        assume (!i_cw_start && !i_cw_lost && u_ch.cur_live && !u_ch.cur_lost &&
+        assume (!i_cw_start && !i_cw_lost && u_ch.cur_live &&
           !u_ch.cur_committed && !(i_ev_commit && u_ch.open_rec == u_ch.cur_rec_r));
 
       // the inner siso reads rows of its own pass while busy
