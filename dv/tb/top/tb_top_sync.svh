@@ -1973,7 +1973,8 @@
   // A copy of the marker 5 beats ahead of frame 2's, over the last beats of frame 1's codeword,
   // while frames 0 and 1 decode at a limit of 16 without early stopping. The early hit takes the
   // third buffer for its provisional codeword, and frame 2's own marker then reverts sync to
-  // LOCK at the old position.
+  // LOCK at the old position. The discarded codeword gives the buffer back at once, so frame 2's
+  // codeword is stored there and frames 3 and 4 find every buffer held.
   task automatic test_revert_busy();
     localparam int FRAMES = 5;
     localparam int LIMIT = 16;
@@ -2036,22 +2037,26 @@
     sync_poll_start();
     feed_on = 1'b1;
 
-    // Frame 2's codeword starts while the discarded provisional codeword still holds the third
-    // buffer, so it is dropped. Frame 3's finds that buffer free.
+    // frame 2's codeword stored in the buffer of the discarded provisional codeword
     sync_wait_item_beat(item[3], 2, 4 * period, what);
     reg_check(REG_STATUS, 32'h3, SYNC_STATE_LOCK, $sformatf(
               "%s: STATUS.SYNC ahead of frame 3's marker (reverted to the old position)", what));
-    reg_check(REG_NEXT_SEQ, 32'hFFFF, 2, $sformatf("%s: NEXT_SEQ ahead of frame 3's marker", what));
-    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 1, $sformatf(
-              "%s: CNT_DROP_CW ahead of frame 3's marker (frame 2 dropped)", what));
-    reg_check(REG_CNT_DROP_BEAT, 32'hFFFF_FFFF, codeword, $sformatf(
+    reg_check(REG_NEXT_SEQ, 32'hFFFF, 3, $sformatf(
+              "%s: NEXT_SEQ ahead of frame 3's marker (frame 2 accepted)", what));
+    reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, $sformatf(
+              "%s: CNT_DROP_CW ahead of frame 3's marker", what));
+    reg_check(REG_CNT_DROP_BEAT, 32'hFFFF_FFFF, 0, $sformatf(
               "%s: CNT_DROP_BEAT ahead of frame 3's marker", what));
+
+    // frame 3's codeword finds frames 0 and 1 decoding and frame 2 waiting
     sync_wait_item_beat(item[4], 2, 2 * period, what);
     reg_check(REG_NEXT_SEQ, 32'hFFFF, 3, $sformatf("%s: NEXT_SEQ ahead of frame 4's marker", what));
     reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 1, $sformatf(
               "%s: CNT_DROP_CW ahead of frame 4's marker (frame 3 dropped)", what));
+    reg_check(REG_CNT_DROP_BEAT, 32'hFFFF_FFFF, codeword, $sformatf(
+              "%s: CNT_DROP_BEAT ahead of frame 4's marker", what));
 
-    // every buffer held by the three decodes when frame 4's codeword starts
+    // every buffer still held when frame 4's codeword starts
     sync_wait_item_beat(item[4], period - 1, 2 * period, what);
     check_eq(records_valid(), 0, $sformatf(
              "testbench, %s: a record before the last input beat, so a buffer may have come free",
@@ -2064,13 +2069,13 @@
     check(trace == "SEARCH VERIFY LOCK VERIFY LOCK", $sformatf("%s: STATUS.SYNC went %s", what,
                                                               trace));
     reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 2, $sformatf(
-              "%s: CNT_DROP_CW after the input (frames 2 and 4)", what));
+              "%s: CNT_DROP_CW after the input (frames 3 and 4)", what));
     reg_check(REG_CNT_DROP_BEAT, 32'hFFFF_FFFF, 2 * codeword, $sformatf(
               "%s: CNT_DROP_BEAT after the input", what));
 
-    // records of frames 0, 1 and 3, and none of the discarded provisional codeword
+    // records of frames 0, 1 and 2, and none of the discarded provisional codeword
     foreach (frames[f]) begin
-      if (f == 2 || f == 4) continue;
+      if (f >= 3) continue;
       expected.push_back(frames[f]);
       kinds.push_back(SYNC_RECORD_SENT);
     end
@@ -2079,8 +2084,8 @@
     check_sequence(0, 0, 3, list);
     sync_check_records(list, kinds, expected, frames, job, what);
     if (list.size() == 3)
-      check_eq(match_frame(list[2], frames, 0), 3, $sformatf(
-               "%s: frame of the bytes of SEQ 2 (frame 3 expected)", what));
+      check_eq(match_frame(list[2], frames, 0), 2, $sformatf(
+               "%s: frame of the bytes of SEQ 2 (frame 2 expected)", what));
     reg_check(REG_NEXT_SEQ, 32'hFFFF, 3, $sformatf("%s: NEXT_SEQ at the end", what));
     reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, 3, $sformatf("%s: CNT_RECORDS", what));
     reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, 1, $sformatf("%s: CNT_LOCK", what));
