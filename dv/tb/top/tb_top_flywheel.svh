@@ -107,10 +107,10 @@
   // Three re-acquisitions in FLYWHEEL at M = 16, each a late slip of 5 beats after an erased
   // marker. In the first the next marker is at the new position, so VERIFY hits. In the second
   // the next marker is erased, so VERIFY misses and sync searches again. In the third the slip is
-  // undone within the provisional codeword, so the next marker sits at the old position, where
-  // it must not be acted on, and VERIFY misses 5 beats later. Each counts exactly one loss of
-  // lock, at the hit that enters VERIFY. STATUS.SYNC, MARKER_BEAT and both lock counters are
-  // read in turn throughout.
+  // undone within the provisional codeword, so the next marker sits at the old position, 5 beats
+  // ahead of the check. VERIFY moves there, drops the provisional codeword without a record and
+  // locks at the marker after it. Each counts exactly one loss of lock, at the hit that enters
+  // VERIFY. STATUS.SYNC, MARKER_BEAT and both lock counters are read in turn throughout.
   task automatic test_gap_flywheel_verify();
     localparam int FRAMES = 15;
     localparam int SLIP = 5;
@@ -147,7 +147,7 @@
     marker = marker_beats(MODE_M16);
     job = make_job(8'h93, 3, 1, 16, 40, 0);
     names = '{"VERIFY at the new position hits", "VERIFY misses an erased marker",
-              "marker back at the old position"};
+              "VERIFY moves to the marker back at the old position"};
     erased = '{2, 5, 7, 10};
     slipped = '{3, 6, 11};
     for (int f = 0; f < FRAMES; f++) begin
@@ -165,15 +165,15 @@
     end
     for (int f = 0; f < FRAMES; f++) if (!flywheel_listed(erased, f)) acquired.push_back(first[f]);
     missed = '{first[2], first[3] - SLIP, first[5], first[6] - SLIP, first[7], first[10],
-               first[11] - SLIP, first[12] + SLIP};
+               first[11] - SLIP};
     check_eq(first[12], first[10] + 2 * period, "input: frame 12's marker at the old position");
     flywheel_check_input(acquired, missed);
 
     // hits that sync acts on, and the frames that end each episode in LOCK
-    acted = '{0, 1, 3, 4, 6, 8, 9, 11, 13, 14};
+    acted = '{0, 1, 3, 4, 6, 8, 9, 11, 12, 13, 14};
     foreach (acted[i]) marker_expected.push_back(gap_marker_beat(first[acted[i]]));
     reacquired = '{first[3], first[6], first[11]};
-    relock = '{first[4], first[9], first[14]};
+    relock = '{first[4], first[9], first[13]};
 
     axi_random(100, 0, 0);
     u_slot_source.gap_percent = 0;
@@ -193,13 +193,20 @@
       reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_LOSS), 32'(1 << IRQ_LOSS), $sformatf(
                 "%s: IRQ_STATUS.LOSS after the hit", names[e]));
       reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_LOSS));
+      if (e == EPISODES - 1) begin
+        gap_wait_beats(first[12] + marker + INSIDE, at, names[e]);
+        reg_check(REG_STATUS, 32'h3, GAP_VERIFY, $sformatf(
+                  "%s: STATUS.SYNC after the marker at the old position", names[e]));
+        reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_LOSS), 0, $sformatf(
+                  "%s: IRQ_STATUS.LOSS after the move", names[e]));
+      end
       gap_wait_beats(relock[e] + marker + INSIDE, at, names[e]);
       reg_check(REG_STATUS, 32'h3, GAP_LOCK, $sformatf("%s: STATUS.SYNC at the end", names[e]));
       reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_LOSS), 0, $sformatf(
                 "%s: IRQ_STATUS.LOSS once VERIFY has ended", names[e]));
     end
     gap_wait_beats(flywheel_stream.size(), at, "input");
-    wait_records(14, 100_000, "records");
+    wait_records(15, 100_000, "records");
     wait_cycles(200);
     flywheel_poll_stop();
 
@@ -214,31 +221,26 @@
     trace = "";
     foreach (states[i]) trace = {trace, $sformatf("%0d", states[i])};
     $display("STATUS.SYNC went %s (0 SEARCH, 1 VERIFY, 2 LOCK, 3 FLYWHEEL)", trace);
-    check(trace == "0123123101231012", $sformatf(
-          "STATUS.SYNC went %s, expected 0123123101231012", trace));
+    check(trace == "01231231012312", $sformatf(
+          "STATUS.SYNC went %s, expected 01231231012312", trace));
 
-    // a loss at each hit that enters VERIFY from FLYWHEEL and none at a miss in that VERIFY
-    if (trace == "0123123101231012") begin
-      loss_expected = '{0, 0, 0, 0, 1, 1, 1, 2, 2, 2, 2, 2, 3, 3, 3, 3};
-      lock_expected = '{0, 0, 1, 1, 1, 2, 2, 2, 2, 2, 3, 3, 3, 3, 3, 4};
-      if (invert) begin
-        for (int s = 8; s < 16; s++) loss_expected[s]++;
-        for (int s = 13; s < 16; s++) loss_expected[s]++;
-      end
+    // a loss at each hit that enters VERIFY from FLYWHEEL and none at a miss or a move in that
+    // VERIFY
+    if (trace == "01231231012312") begin
+      loss_expected = '{0, 0, 0, 0, 1, 1, 1, 2, 2, 2, 2, 2, 3, 3};
+      lock_expected = '{0, 0, 1, 1, 1, 2, 2, 2, 2, 2, 3, 3, 3, 4};
+      if (invert) for (int s = 8; s < 14; s++) loss_expected[s]++;
       flywheel_check_counter(REG_CNT_LOCK_LOSS, segment, status_at, loss_expected,
                              "CNT_LOCK_LOSS");
       flywheel_check_counter(REG_CNT_LOCK, segment, status_at, lock_expected, "CNT_LOCK");
     end
 
-    // MARKER_BEAT takes each hit acted on, and never the marker back at the old position
+    // MARKER_BEAT takes each hit acted on, the move of VERIFY included
     foreach (apb_log[i]) begin
       if (apb_log[i].write || apb_log[i].addr != GAP_REG_MARKER_BEAT) continue;
       if (apb_log[i].data == 0 && marker_reads.size() == 0) continue;
       if (marker_reads.size() == 0 || marker_reads[$] != apb_log[i].data)
         marker_reads.push_back(apb_log[i].data);
-      if (apb_log[i].data == gap_marker_beat(first[12]))
-        fail($sformatf("MARKER_BEAT 0x%05h, the marker at the old position, read %0d cycles in",
-                       apb_log[i].data, apb_log[i].cycle));
     end
     check_eq(marker_reads.size(), marker_expected.size(), "MARKER_BEAT values read");
     foreach (marker_expected[i]) begin
@@ -249,13 +251,14 @@
     end
 
     // records: the codewords accepted at the old position are decoded, those it started before
-    // each hit are lost, and the provisional codewords of the VERIFY that missed are not reported
+    // each hit are lost, and the provisional codewords of the VERIFY that missed and of the one
+    // that moved are not reported
     for (int f = 0; f < FRAMES; f++) begin
       if (f == 3 || f == 6 || f == 11) begin
         expected.push_back(null);
         kinds.push_back(SYNC_RECORD_LOST);
       end
-      if (f == 6 || f == 7 || f == 11 || f == 12) continue;
+      if (f == 6 || f == 7 || f == 11) continue;
       expected.push_back(frames[f]);
       kinds.push_back(SYNC_RECORD_SENT);
     end
@@ -265,15 +268,17 @@
     reg_check(REG_CNT_RECORDS, 32'hFFFF_FFFF, kinds.size(), "CNT_RECORDS");
     reg_check(REG_CNT_DROP_CW, 32'hFFFF_FFFF, 0, "CNT_DROP_CW");
     reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, 4, "CNT_LOCK at the end");
-    reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, 3 + 2 * int'(invert), "CNT_LOCK_LOSS at the end");
+    reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, 3 + int'(invert), "CNT_LOCK_LOSS at the end");
     reg_check(REG_STATUS, 32'h3, GAP_LOCK, "STATUS.SYNC at the end");
     free_frames(frames);
   endtask
 
   // Two slips one frame apart at M = 16: a late slip of 5 beats in LOCK, which sync follows from
   // FLYWHEEL into VERIFY, and a second slip of +second beats (negative early) at the same
-  // codeword beat of the provisional codeword. Lock must be declared within two frame periods of
-  // the first beat of the first whole marker after the second slip.
+  // codeword beat of the provisional codeword. A late marker is found in SEARCH after the miss at
+  // the check, and an early one moves VERIFY. Either way frame 4's codeword is committed at the
+  // marker after it, and lock must be declared within two frame periods of the first beat of the
+  // first whole marker after the second slip.
   task automatic test_gap_second_slip();
     localparam int FRAMES = 8;
     localparam int FIRST = 5;
@@ -292,7 +297,6 @@
     int                     marker;
     int                     cut;
     int                     slip_at;
-    int                     resumed;
     int unsigned            rises;
     int unsigned            count;
     longint unsigned        at;
@@ -334,21 +338,21 @@
       end
     end
     for (int f = 0; f < FRAMES; f++) acquired.push_back(first[f]);
-    missed = '{first[3] - FIRST, first[3] + period};
+    missed = '{first[3] - FIRST};
+    if (second > 0) missed.push_back(first[3] + period);
     check(first[4] != first[3] + period, "testbench: no second slip");
     flywheel_check_input(acquired, missed);
     for (int b = first[2]; b < first[2] + period; b++) seen.push_back(flywheel_stream[b]);
 
     // records: the codeword across the first slip as the ingest took it, the codeword at the old
-    // position lost, then the provisional codeword of the marker that sync next finds
-    resumed = (second > 0) ? 4 : 5;
+    // position lost, then frame 4's provisional codeword, whose marker sync next acts on
     for (int f = 0; f < FRAMES; f++) begin
       if (f == 2) begin
         expected.push_back(sync_seen_frame(seed * 100 + 70 + f, MODE_M16, seen));
         kinds.push_back(SYNC_RECORD_SEEN);
         expected.push_back(null);
         kinds.push_back(SYNC_RECORD_LOST);
-      end else if (f < 2 || f >= resumed) begin
+      end else if (f < 2 || f >= 4) begin
         expected.push_back(frames[f]);
         kinds.push_back(SYNC_RECORD_SENT);
       end
@@ -400,9 +404,10 @@
                         worst_clean, worst_marker);
     end
     // after a late second slip SEARCH lasts as many beats as the slip and may fall between two
-    // reads, and a VERIFY that hit instead would leave a record of frame 3
-    check(trace == "LOCK FLYWHEEL VERIFY SEARCH VERIFY LOCK" ||
-            (second > 0 && trace == "LOCK FLYWHEEL VERIFY LOCK"), $sformatf(
+    // reads, and a VERIFY that hit instead would leave a record of frame 3. An early one moves
+    // VERIFY without a SEARCH.
+    check((second > 0 && trace == "LOCK FLYWHEEL VERIFY SEARCH VERIFY LOCK") ||
+            trace == "LOCK FLYWHEEL VERIFY LOCK", $sformatf(
           "%s: STATUS.SYNC went %s", what, trace));
     reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, 2, $sformatf("%s: CNT_LOCK", what));
     reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, 1 + int'(invert), $sformatf(
