@@ -332,6 +332,51 @@ module tb_frontend;
     for (int b = 0; b < count; b++) stream_q.push_back(value);
   endfunction
 
+  // marker metric of the stream at a candidate start, the slots fired in any aperture
+  function automatic int stream_hits(input int start, input mode_e mode);
+    int hits;
+    int per;
+    hits = 0;
+    per  = 1 << int'(mode);
+    for (int j = 0; j < MARKER_SYMS; j++) begin
+      int slot;
+      int beat;
+      bit fired;
+      slot  = int'(marker_slot(mode, j));
+      beat  = start + j * per + slot / LANES;
+      fired = 1'b0;
+      if (beat < stream_q.size()) begin
+        for (int a = 0; a < N_APERTURE_MAX; a++) begin
+          if (!stream_q[beat].erased[a][slot%LANES] &&
+              stream_q[beat].data[a][(slot%LANES)*COUNT_W+:COUNT_W] != 0)
+            fired = 1'b1;
+        end
+      end
+      if (fired) hits++;
+    end
+    return hits;
+  endfunction
+
+  // candidate starts from `first` on whose metric reaches the acquisition threshold
+  function automatic void stream_acq_hits(input int first, input mode_e mode, ref int starts[$]);
+    starts.delete();
+    for (int t = first; t + (MARKER_SYMS << int'(mode)) <= stream_q.size(); t++) begin
+      if (stream_hits(t, mode) >= int'(cfg_acq_thr[mode])) starts.push_back(t);
+    end
+  endfunction
+
+  // Acquisition-level hits acted on while the first codeword waits for VERIFY, from the end of
+  // the marker at `first` to the check one period later. Any of them would move VERIFY.
+  function automatic int verify_hits(input int first, input int period, input mode_e mode);
+    int count;
+    count = 0;
+    for (int t = first + 1; t < first + period && t + (MARKER_SYMS << int'(mode)) <= stream_q.size();
+         t++) begin
+      if (stream_hits(t, mode) >= int'(cfg_acq_thr[mode])) count++;
+    end
+    return count;
+  endfunction
+
   // the test empties the stream through this flag, the driver acknowledges by clearing it
   bit stream_clear = 1'b0;
 

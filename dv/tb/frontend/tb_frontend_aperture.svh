@@ -23,6 +23,14 @@ function automatic void observe_marker(input int h, input int m_log2);
   end
 endfunction
 
+function automatic int clean_frame_ap(input int m_log2, input int seed);
+  int h;
+  h = new_handle(m_log2, seed);
+  apz_m_ap_enable(h, 4'hf);
+  apz_m_channel_clean(h, 3);
+  return add_frame(h, m_log2);
+endfunction
+
 // four apertures of their own rates, bursts and dead time
 function automatic int noisy_frame_ap(input int m_log2, input int seed);
   int h;
@@ -182,13 +190,15 @@ task automatic test_aperture(input int seed);
   int waited;
   set_job(24, 16, 255, 0, 40, 24, 100, 8);
 
-  // pair metrics and spans of four apertures at every order
+  // Pair metrics and spans of four apertures at every order. The first codeword is clean,
+  // because a hit at ACQ_THR in the others would move VERIFY.
   for (int m_log2 = 4; m_log2 <= 7; m_log2++) begin
     f.delete();
+    f.push_back(clean_frame_ap(m_log2, seed * 100 + m_log2 * 10 + 3));
     f.push_back(special_frame_ap(m_log2, seed * 100 + m_log2 * 10));
     f.push_back(noisy_frame_ap(m_log2, seed * 100 + m_log2 * 10 + 1));
     f.push_back(special_frame_ap(m_log2, seed * 100 + m_log2 * 10 + 2));
-    if (m_log2 == 4) check_example(f[0]);
+    if (m_log2 == 4) check_example(f[1]);
     nsyms = 15120 / m_log2;
     reset_dut(mode_e'(m_log2 - 4));
     set_thresholds();
@@ -197,6 +207,9 @@ task automatic test_aperture(input int seed);
       append_frame(f[i], 0, frame_period(f[i]) - 1);
       expect_frame(f[i]);
     end
+    check(verify_hits(0, frame_period(f[0]), mode_e'(m_log2 - 4)) == 0, $sformatf(
+          "input, aperture M=%0d: acquisition hits while the first codeword waits for VERIFY",
+          1 << m_log2));
     finish_stream($sformatf("aperture M=%0d", 1 << m_log2));
     check(rows_checked == f.size() * nsyms / ROW_SYMS, $sformatf(
           "aperture M=%0d: %0d rows read back, expected %0d",
@@ -246,6 +259,8 @@ task automatic test_aperture(input int seed);
     append_frame(f[i], 0, period - 1);
     expect_frame(f[i]);
   end
+  check(verify_hits(0, period, MODE_M16) == 0,
+        "input, scales of a new job: acquisition hits while the first codeword waits for VERIFY");
   for (waited = 0; stream_pos < 2 * period + 8 && waited < 4 * period; waited++) @(posedge clk);
   check(stream_pos >= 2 * period + 8, "scales of a new job: stream stalled before the job change");
   desc_valid = 1'b0;
@@ -272,6 +287,8 @@ task automatic test_aperture(input int seed);
     append_frame(f[i], 0, period - 1);
     expect_frame(f[i]);
   end
+  check(verify_hits(0, period, MODE_M16) == 0, {"input, new job before a commit: acquisition ",
+                                                "hits while the first codeword waits for VERIFY"});
 
   // the waits are bounded so that a design that never takes a job fails here, well before the
   // watchdog

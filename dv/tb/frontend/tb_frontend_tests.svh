@@ -86,9 +86,11 @@ task automatic test_pstat(input int seed);
   int ovf_syms;
   int span_syms;
   int many_syms;
+  // the first codeword is clean, because a hit at ACQ_THR in the others would move VERIFY
   for (int m_log2 = 4; m_log2 <= 7; m_log2++) begin
     int nsyms;
     f.delete();
+    f.push_back(clean_frame(m_log2, seed * 100 + m_log2 * 10 + 4, 3));
     f.push_back(noisy_frame(m_log2, seed * 100 + m_log2 * 10 + 0, 4000, 100, 3000, 24));
     f.push_back(special_frame(m_log2, seed * 100 + m_log2 * 10 + 1));
     f.push_back(noisy_frame(m_log2, seed * 100 + m_log2 * 10 + 2, 4000, 400, 1000, 40));
@@ -114,6 +116,9 @@ task automatic test_pstat(input int seed);
       append_frame(f[i], 0, frame_period(f[i]) - 1);
       expect_frame(f[i]);
     end
+    check(verify_hits(0, frame_period(f[0]), mode_e'(m_log2 - 4)) == 0, $sformatf(
+          "input, pstat M=%0d: acquisition hits while the first codeword waits for VERIFY",
+          1 << m_log2));
     finish_stream($sformatf("pstat M=%0d", 1 << m_log2));
     check(rows_checked == f.size() * nsyms / ROW_SYMS, $sformatf(
           "pstat M=%0d: %0d rows read back, expected %0d",
