@@ -3,7 +3,7 @@
 FRONTEND_TESTS := test-frontend-pstat test-frontend-acq test-frontend-sync test-frontend-drop \
 	test-frontend-ecc test-frontend-slip test-frontend-order test-frontend-order-gap \
 	test-frontend-input test-frontend-thr test-frontend-provisional test-frontend-aperture \
-	test-frontend-restart
+	test-frontend-restart test-frontend-verify-move
 TESTS += $(FRONTEND_TESTS)
 LINT_TOPS += apz_ingest:rtl/apz_frontend.f apz_pstat:rtl/apz_frontend.f apz_chstore:rtl/apz_frontend.f
 LINT_TOPS += apz_combine:rtl/apz_combine.f
@@ -111,3 +111,8 @@ test-frontend-acq-every:
 test-frontend-provisional:
 	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
 	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=provisional +seed=13 $(FRONTEND_RUN) $(call COV_RUN,$@)
+
+# acquisition-level copies of the marker while the first codeword waits for VERIFY
+test-frontend-verify-move:
+	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
+	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=verify-move +seed=47 $(FRONTEND_RUN) $(call COV_RUN,$@)

@@ -813,6 +813,7 @@ module tb_frontend;
       "provisional": test_provisional_fill(seed);
       "aperture": test_aperture(seed);
       "restart": test_restart(seed);
+      "verify-move": test_verify_move(seed);
       default: check(1'b0, {"unknown test ", test});
     endcase
 

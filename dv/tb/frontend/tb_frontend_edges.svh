@@ -79,3 +79,102 @@ task automatic run_slip_lost_buffer(input int seed, input int slip, input int ga
   check(n_lock == 2 && n_loss == 1, $sformatf("%s: %0d locks and %0d losses, expected 2 and 1",
                                               name, n_lock, n_loss));
 endtask
+
+// Acquisition-level copies of the marker while the first codeword waits for VERIFY, each of
+// which moves VERIFY, on five clean M = 16 frames. Variant 0 places one copy 1,000 beats into
+// frame 0's codeword, variant 1 two copies 3 beats apart there, and variant 2 one copy 5 beats
+// ahead of frame 1's marker, over the end of frame 0's codeword. Frame 1's marker then moves
+// VERIFY back, so frame 1's codeword is the provisional one, committed at frame 2's marker, and
+// lock comes one frame period later than without the copies. With `stall` the controller takes
+// no codeword, so the buffers of the discarded codewords must come back at once for frames 1 to
+// 3 to be stored, and frame 4 is dropped.
+task automatic run_verify_move(input int seed, input int variant, input bit stall);
+  int h;
+  int f[5];
+  int period;
+  int marker;
+  int lane_of[32];
+  int copies[$];
+  int want[$];
+  int starts[$];
+  string name;
+  period = 3812;
+  marker = 32;
+  case (variant)
+    0: begin
+      name   = "VERIFY moved by a copy in the codeword";
+      copies = '{marker + 1000};
+    end
+    1: begin
+      name   = "VERIFY moved by two copies 3 beats apart";
+      copies = '{marker + 1000, marker + 1003};
+    end
+    default: begin
+      name   = "VERIFY moved by a copy 5 beats ahead of the next marker";
+      copies = '{period - 5};
+    end
+  endcase
+  if (stall) name = {name, ", no codeword taken"};
+
+  for (int i = 0; i < 5; i++) begin
+    h = new_handle(4, seed * 4700 + variant * 10 + i);
+    apz_m_channel_clean(h, 2);
+    for (int j = 0; j < marker; j++) begin
+      lane_of[j] = -1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (apz_m_rx_count(h, j, lane) != 0) lane_of[j] = lane;
+      end
+    end
+
+    // a copy past the end of frame 0 goes on in frame 1's marker
+    foreach (copies[c]) begin
+      for (int j = 0; j < marker; j++) begin
+        int at;
+        at = copies[c] + j - i * period;
+        if (at >= 0 && at < period) apz_m_set_rx(h, at, lane_of[j], 2, 0);
+      end
+    end
+    f[i] = add_frame(h, 4);
+  end
+
+  reset_dut(MODE_M16);
+  set_thresholds();
+  cfg_loss_count = LOSS_W'(3);
+  gap_pct   = 10;
+  ctl_stall = stall;
+  foreach (f[i]) append_frame(f[i], 0, period - 1);
+
+  // the input: the five markers and the copies reach ACQ_THR, nothing else does
+  for (int i = 0; i < 5; i++) want.push_back(i * period);
+  foreach (copies[c]) want.push_back(copies[c]);
+  want.sort();
+  stream_acq_hits(0, MODE_M16, starts);
+  check(starts == want, $sformatf("input, %s: %0d acquisition hits, expected %0d", name,
+                                  starts.size(), want.size()));
+
+  for (int i = 1; i < (stall ? 4 : 5); i++) expect_frame(f[i]);
+  if (stall) begin
+    while (stream_pos < stream_q.size()) @(posedge clk);
+    repeat (64) @(posedge clk);
+    ctl_stall = 1'b0;
+  end
+  finish_stream(name);
+
+  check(state_trace() == "SVL", $sformatf("%s: sync states %s, expected SVL", name,
+                                          state_trace()));
+  check(n_lock == 1 && n_loss == 0, $sformatf("%s: %0d locks and %0d losses, expected 1 and 0",
+                                              name, n_lock, n_loss));
+  check(first_lock_beat == 2 * period + marker - 1, $sformatf(
+        "%s: lock at beat %0d, expected %0d", name, first_lock_beat, 2 * period + marker - 1));
+  check(n_drop_cw == (stall ? 1 : 0) && n_drop_beat == (stall ? 3780 : 0), $sformatf(
+        "%s: %0d codewords and %0d beats dropped", name, n_drop_cw, n_drop_beat));
+  $display("%s: sync states %s, lock at beat %0d, %0d codewords dropped", name, state_trace(),
+           first_lock_beat, n_drop_cw);
+endtask
+
+task automatic test_verify_move(input int seed);
+  for (int variant = 0; variant < 3; variant++) begin
+    run_verify_move(seed, variant, 1'b0);
+    run_verify_move(seed, variant, 1'b1);
+  end
+endtask
