@@ -376,8 +376,8 @@ its marker is still checked at the old check beat, so lock is declared there as
 without the false hit and the codeword after that marker is accepted. When that
 position was false as well, VERIFY stays at the new position until its own
 check, up to one frame period longer than without the hit. A false hit in
-VERIFY counts no loss and never ends an accepted codeword. At the thresholds
-above, a false hit at ``ACQ_THR`` comes in fewer than one frame in a million
+VERIFY counts no loss and never ends an accepted codeword. At the reset
+thresholds a false hit at ``ACQ_THR`` comes in fewer than one frame in a million
 at ``Kb = 0.01`` (performance analysis, Thresholds).
 
 Channel metric
