@@ -392,13 +392,25 @@ Tests
      - AXI4 write master: the halt after a response timeout, the timeout raised once and error responses after it; Soft-reset sequence, step 3 under a halt
      - passes (782 checks)
    * - ``test-top-flywheel-verify``
-     - At M = 16, fifteen clean frames with a limit of 3 and early stopping, and three re-acquisitions in FLYWHEEL, each a marker erased in LOCK followed by 5 silent beats ahead of the next frame, whose marker then enters VERIFY at the new position after a miss at the old one. In the first the next marker is at the new position, so VERIFY hits. In the second it is erased, so VERIFY misses, and sync searches and locks on the two markers after it. In the third the last 5 beats of the provisional codeword are dropped, so that the next marker sits at the old position, and VERIFY misses 5 beats after it. The input is checked first: only the eleven whole markers reach ``ACQ_THR``, and the erased markers, the old positions and the check 5 beats after the marker at the old position stay below ``LOCK_THR``. ``STATUS.SYNC``, ``MARKER_BEAT``, ``CNT_LOCK_LOSS`` and ``CNT_LOCK`` are read in turn throughout. ``STATUS.SYNC`` goes SEARCH, VERIFY, LOCK, FLYWHEEL, VERIFY, LOCK, FLYWHEEL, VERIFY, SEARCH, VERIFY, LOCK, FLYWHEEL, VERIFY, SEARCH, VERIFY, LOCK. Every counter read agrees with the state read before or after it, with ``CNT_LOCK`` rising at each entry into LOCK and ``CNT_LOCK_LOSS`` at each hit that enters VERIFY from FLYWHEEL and nowhere else. ``MARKER_BEAT`` takes exactly the hits that sync acts on, in order, and never the marker at the old position. ``IRQ_STATUS.LOSS`` is set after each of the three hits, cleared in VERIFY and still clear once LOCK is regained. The fourteen records are in order: the codewords accepted in FLYWHEEL behind the erased markers decoded and good, the codeword started at the old position before each hit failed with ``SYNC_LOST`` alone and without data, none for the provisional codewords of the two VERIFY states that missed, and the others good as the model. At the end ``CNT_LOCK`` is 4, ``CNT_LOCK_LOSS`` 3 and nothing is dropped.
-     - Sync states: VERIFY entered from FLYWHEEL
-     - passes (30,172 checks)
+     - At M = 16, fifteen clean frames with a limit of 3 and early stopping, and three re-acquisitions in FLYWHEEL, each a marker erased in LOCK followed by 5 silent beats ahead of the next frame, whose marker then enters VERIFY at the new position after a miss at the old one. In the first the next marker is at the new position, so VERIFY hits. In the second it is erased, so VERIFY misses, and sync searches and locks on the two markers after it. In the third the last 5 beats of the provisional codeword are dropped, so the next marker sits back at the old position, 5 beats ahead of the check beat, and VERIFY moves to it. The input is checked first: only the eleven whole markers reach ``ACQ_THR``, and the erased markers and the old positions stay below ``LOCK_THR``. ``STATUS.SYNC``, ``MARKER_BEAT``, ``CNT_LOCK_LOSS`` and ``CNT_LOCK`` are read in turn throughout. ``STATUS.SYNC`` goes SEARCH, VERIFY, LOCK, FLYWHEEL, VERIFY, LOCK, FLYWHEEL, VERIFY, SEARCH, VERIFY, LOCK, FLYWHEEL, VERIFY, LOCK. Every counter read agrees with the state read before or after it, with ``CNT_LOCK`` rising at each entry into LOCK and ``CNT_LOCK_LOSS`` at each hit that enters VERIFY from FLYWHEEL and nowhere else. ``MARKER_BEAT`` takes exactly the hits that sync acts on, in order, the marker back at the old position included. ``IRQ_STATUS.LOSS`` is set after each of the three hits, cleared in VERIFY and still clear once LOCK is regained. The fifteen records are in order: the codewords accepted in FLYWHEEL behind the erased markers decoded and good, the codeword started at the old position before each hit failed with ``SYNC_LOST`` alone and without data, none for the provisional codewords of the VERIFY that missed and of the VERIFY that moved, and the others good as the model, frame 12's codeword included. At the end ``CNT_LOCK`` is 4, ``CNT_LOCK_LOSS`` 3 and nothing is dropped.
+     - Sync states: VERIFY entered from FLYWHEEL, a miss and a move in it
+     - passes (30,198 checks). With ``+invert`` it fails on ``CNT_LOCK_LOSS``, as it must.
    * - ``test-top-second-slip-late``, ``-back``
-     - At M = 16, eight clean frames with a limit of 3 and early stopping and ``IRQ_ENABLE.LOCK`` set. In LOCK 5 silent beats are inserted at codeword beat 1,900 of frame 2, a late slip that sync follows through FLYWHEEL into VERIFY, and one frame later, at the same codeword beat of frame 3, the timing slips again, 5 beats late (``-late``) or 5 beats early, back to the old position (``-back``). The input is checked first as in ``test-top-flywheel-verify``. The lock interrupt must rise no later than the last beat of the second complete frame after the second slip, two frame periods from the first beat of frame 4's marker (performance analysis, Lock time). ``STATUS.SYNC`` goes LOCK, FLYWHEEL, VERIFY, SEARCH, VERIFY, LOCK, ``CNT_LOCK`` is 2 and ``CNT_LOCK_LOSS`` 1, ``IRQ_STATUS.LOCK`` and ``LOSS`` are set without ``DROP``, and the records are in order: frame 2 decoded as the ingest took it, the codeword started at the old position with ``SYNC_LOST``, and frames 4 to 7 (``-late``) or 5 to 7 (``-back``) good as the model.
+     - At M = 16, eight clean frames with a limit of 3 and early stopping and ``IRQ_ENABLE.LOCK`` set. In LOCK 5 silent beats are inserted at codeword beat 1,900 of frame 2, a late slip that sync follows through FLYWHEEL into VERIFY, and one frame later, at the same codeword beat of frame 3, the timing slips again, 5 beats late (``-late``) or 5 beats early, back to the old position (``-back``). The input is checked first as in ``test-top-flywheel-verify``. The lock interrupt must rise no later than the last beat of the second complete frame after the second slip, two frame periods from the first beat of frame 4's marker (performance analysis, Lock time). ``STATUS.SYNC`` goes LOCK, FLYWHEEL, VERIFY, SEARCH, VERIFY, LOCK for ``-late`` (SEARCH may fall between reads) and LOCK, FLYWHEEL, VERIFY, LOCK for ``-back``, where frame 4's marker moves VERIFY. ``CNT_LOCK`` is 2 and ``CNT_LOCK_LOSS`` 1, ``IRQ_STATUS.LOCK`` and ``LOSS`` are set without ``DROP``, and the records are in order: frame 2 decoded as the ingest took it, the codeword started at the old position with ``SYNC_LOST``, and frames 4 to 7 good as the model.
      - Lock-regain target after two slips one frame apart
-     - ``-late`` passes (2,721 checks), with lock 1.010 frame periods after the first whole marker that follows the second slip. ``-back`` is a known issue (3,452 checks, 1 fails): lock comes 7,662 beats (2.010 frame periods) after frame 4's first marker beat, against the 7,624 of the target, because frame 4's marker at the old position is not acted on and sync locks at frame 6's marker. The specification (Sync states) prescribes that, so its rule and the target disagree for this input.
+     - pass (2,721 and 2,719 checks), with lock 1.010 frame periods after the first whole marker that follows the second slip in both runs.
+   * - ``test-top-verify-slip-m16-k40-j32``, ``-m16-k40-j40``, ``-m16-k20-j7``, ``-m32-k24-j24``, ``-m32-k33-j10``, ``-m64-k16-j5``, ``-m64-k12-j12``, ``-m128-k40-j40``, ``-m128-k30-j1``
+     - At the M of the name, six clean frames back to back on aperture 0 with one beat in every cycle, one job with a limit of 8 and early stopping, ``LOSS_COUNT`` 2, 3 or 4 (in the order of the names: 2, 3, 4, 4, 2, 3, 2, 4, 3) and ``IRQ_ENABLE.LOCK`` set. Frames 0 and 1 give LOCK and ``IRQ_STATUS`` is then cleared. k silent beats ahead of frame 2's marker make a late slip, which sync follows through FLYWHEEL into VERIFY at the new position. j beats are then taken out at the middle of frame 2's codeword, so frame 3's marker comes j beats ahead of VERIFY's check beat, back at the old position when j = k. With j = 32 at M = 16 the marker ends on the provisional codeword's last beat and with j = 40 while it fills. The frame period of the model is checked against the specification's table (3,812, 6,112, 10,208 and 17,536 beats). The input is checked first: only the six markers reach ``ACQ_THR``, and frame 2's expected position and VERIFY's first check beat stay below ``LOCK_THR``. After frame 2's marker ``STATUS.SYNC`` is VERIFY, ``CNT_LOCK_LOSS`` 1, ``NEXT_SEQ`` 3 and ``IRQ_STATUS.LOSS`` set, which is cleared. The lock interrupt must rise no earlier than the end of frame 4's marker and no later than two frame periods, counted in beats taken, after the first beat of frame 3's marker (performance analysis, Lock time). ``STATUS.SYNC``, ``MARKER_BEAT``, ``CNT_LOCK_LOSS`` and ``CNT_LOCK`` are read in turn throughout. ``STATUS.SYNC`` goes SEARCH, VERIFY, LOCK, FLYWHEEL, VERIFY, LOCK (FLYWHEEL may fall between reads for k below 16), every counter read agrees with the state read next to it, and ``MARKER_BEAT`` takes the six markers in order, the moved one included. Six records in order: frames 0 and 1, the codeword started at the old position with ``SYNC_LOST`` alone, then frames 3, 4 and 5 decoded as the model and good, SEQ 3 carrying frame 3's bytes. At the end ``CNT_LOCK`` is 2, ``CNT_LOCK_LOSS`` 1, nothing is dropped and ``IRQ_STATUS`` holds ``LOCK`` without ``LOSS`` or ``DROP``.
+     - Sync states: a move in VERIFY entered from FLYWHEEL, back to the old position included; the loss counted once; lock-regain target after a second slip
+     - pass (12,976 to 55,973 checks a run). Lock 3,850 beats (1.010 frame periods) after the first beat of frame 3's marker at M = 16, 6,182 (1.011) at M = 32, 10,342 (1.013) at M = 64 and 17,798 (1.015) at M = 128, against 7,624, 12,224, 20,416 and 35,072.
+   * - ``test-top-acquire-slip-m16-j3``, ``-m16-j36``, ``-m32-j20``, ``-m64-j40``, ``-m128-j9``
+     - As ``test-top-verify-slip``, with four frames and the second slip at the first acquisition: j beats are taken out of frame 0's codeword, so frame 1's marker comes j beats ahead of the check beat of the VERIFY that frame 0's marker entered from SEARCH. The lock interrupt must rise after the end of frame 2's marker and no later than two frame periods after the first beat of frame 1's marker. ``STATUS.SYNC`` goes SEARCH, VERIFY, LOCK, ``MARKER_BEAT`` takes the four markers, no loss is counted, ``CNT_LOCK`` is 1, and the three records are frames 1, 2 and 3 decoded and good, SEQ 0 carrying frame 1's bytes. Frame 0's provisional codeword leaves no record.
+     - Sync states: a move in VERIFY entered from SEARCH; lock-regain target at acquisition
+     - pass (9,054 to 38,282 checks a run). Lock 1.010, 1.011, 1.013 and 1.015 frame periods after frame 1's marker at M = 16, 32, 64 and 128.
+   * - ``test-top-verify-miss-k2-j1``, ``-k6-j2``, ``-k10-j3``, ``-k14-j4``, ``-k18-j5``, ``-k22-j6``, ``-k26-j7``, ``-k30-j8``, ``-23-k16-j5``
+     - At M = 16 and rate 1/2 (rate 2/3 with ``-23``), six clean frames back to back on aperture 0 with one beat in every cycle, one job with a limit of 16, early stopping off and a count of 0, and ``SYNC_ACQ``, ``SYNC_LOCK`` and ``SYNC_CFG`` read at their reset values. Codewords 0 and 1 are accepted and hold two buffers while they decode. k silent beats ahead of frame 2's marker make a late slip, and j silent beats 16 beats before the end of frame 2 put frame 3's marker j beats past VERIFY's check beat. The input is checked first as above. After frame 2's marker sync is in VERIFY, ``NEXT_SEQ`` is 3, ``CNT_LOCK_LOSS`` 1 and nothing is dropped, so frame 2's provisional codeword is stored. After frame 3's marker sync is in VERIFY again, ``NEXT_SEQ`` is still 3, nothing is dropped and neither ``IRQ_STATUS.LOSS`` nor ``DROP`` is set, so the buffer of the discarded codeword was given back at once. After frame 4's marker sync is in LOCK, ``NEXT_SEQ`` is 4, ``CNT_LOCK`` 2, ``CNT_DROP_CW`` 1 and ``IRQ_STATUS.DROP`` set, and ahead of frame 5's codeword ``CNT_DROP_BEAT`` is 3,780. An inner pass takes 945 steps of its segments in lockstep, so the 16 passes of codeword 0 outlast the input and frame 5's codeword is dropped as well: ``CNT_DROP_CW`` 2 and ``CNT_DROP_BEAT`` 7,560, with no record written before the last input beat. ``STATUS.SYNC`` goes SEARCH, VERIFY, LOCK, FLYWHEEL, VERIFY, SEARCH, VERIFY, LOCK (FLYWHEEL for k below 16 and SEARCH may fall between reads), with the counters read between. Four records in order: frames 0 and 1, the codeword ended by the slip with ``SYNC_LOST`` alone, and SEQ 3 decoded from frame 3 as the model with frame 3's bytes. ``CNT_GOOD``, ``CNT_FAILED``, ``CNT_LOCK_LOSS`` 1 and ``IRQ_STATUS`` (``LOCK`` and ``DROP`` without ``LOSS``) at the end.
+     - Slot input: a discarded provisional codeword gives its buffer back at once; Sync states: a miss in VERIFY counts no loss
+     - pass (35,548 to 35,572 checks a run, 42,488 at rate 2/3). ``STATUS.SYNC`` showed SEARCH between the two VERIFY states at k = 10, 18 and 22.
 
 Run with ``+invert``, each of the tests from ``test-top-abort-soft`` to
 ``test-top-second-slip-late`` above turns one of its expectations around (the
