@@ -119,8 +119,8 @@ Tests
      - One job with a limit of 4, at M = 16 (``test-top-ecc``) and M = 128 (``test-top-ecc-128``). A single flip and then a double flip are armed into the channel store while a noisy codeword fills, and a single and a double flip into the extrinsic memory in the second inner pass of an all-erased codeword that decodes alone, armed 0.55 frame periods after its last beat, with the next codeword arriving at once behind each. A single flip leaves the record as the model with ECC_SEC added (GOOD is unaffected), and CNT_CH_SEC counts at least once per inner pass. The double flip in the channel store stops the codeword in its first inner pass (ITERS 0, ECC_DED, no data). The double flip in the extrinsic memory stops the codeword with ITERS 1, because the entry written in the second inner pass is read before the second outer pass completes, with the decisions of the first outer pass when it has data. ``CNT_EXT_SEC`` and ``CNT_EXT_DED`` read 0 before their arms and are then read back to back until they read nonzero. Each must first read nonzero after its arm and before the first address of its codeword's record, and the single flip must be counted after the first iteration of its codeword and before the last, where an iteration is taken as a quarter of the cycles from the codeword's last beat to its record's first address. ``CNT_EXT_SEC`` must not change after that record. Every other record matches the model, IRQ_STATUS.ECC_SEC and ECC_DED are set, the SEC and DED counters of both memories are nonzero and nothing is dropped.
      - Corner case: double-bit error mid-iteration; design review 8
      - passes at M = 16 and 128
-   * - ``test-top-overflow``, ``-m32``, ``-nz2``, ``-nz8``
-     - One job of four codewords at M = 16 (``-m32`` at M = 32). A clean codeword with four single symbols over NZ_MAX (a tie with the pulse slot, larger counts than the pulse, every slot nonzero, and two bursts with observed slots between them) and two symbols at exactly NZ_MAX observed slots, one of them beside erased slots: OVF_COUNT 4, CRC_OK and OVERFLOW without GOOD. A codeword with every second symbol over NZ_MAX in six patterns (ties above and below the pulse slot, larger counts, every slot, ties at 15 and at 1), which the model decodes differently when ties go to the higher slot, so its decisions show the pairs kept. A codeword through the Poisson channel at a background of 0.2 photons a slot, with the signal raised until the model passes it: failed with CRC_OK, OVERFLOW and the model's OVF_COUNT. A clean codeword after them is good. Every record byte for byte and the decisions against the model, CNT_OVF_CW, CNT_GOOD, CNT_FAILED and no drop. ``-nz2`` and ``-nz8`` run the M = 16 case in the builds with NZ_MAX 2 and 8. The test is not run at M = 128, where the background codeword gives an acquisition hit ahead of the next marker (the thresholds are set for a background of 0.01), and the next codeword is then dropped for want of a buffer, as the sync states prescribe.
+   * - ``test-top-overflow``, ``-m32``, ``-m128``, ``-nz2``, ``-nz8``
+     - One job of four codewords at M = 16 (``-m32`` at M = 32, ``-m128`` at M = 128). A clean codeword with four single symbols over NZ_MAX (a tie with the pulse slot, larger counts than the pulse, every slot nonzero, and two bursts with observed slots between them) and two symbols at exactly NZ_MAX observed slots, one of them beside erased slots: OVF_COUNT 4, CRC_OK and OVERFLOW without GOOD. A codeword with every second symbol over NZ_MAX in six patterns (ties above and below the pulse slot, larger counts, every slot, ties at 15 and at 1), which the model decodes differently when ties go to the higher slot, so its decisions show the pairs kept. A codeword through the Poisson channel at a background of 0.2 photons a slot, with the signal raised until the model passes it: failed with CRC_OK, OVERFLOW and the model's OVF_COUNT. A clean codeword after them is good. Every record byte for byte and the decisions against the model, CNT_OVF_CW, CNT_GOOD, CNT_FAILED and no drop. ``-nz2`` and ``-nz8`` run the M = 16 case in the builds with NZ_MAX 2 and 8.
      - Corner case: symbol over NZ_MAX; design review 12
      - passes
    * - ``test-top-erasure``
@@ -168,9 +168,9 @@ Tests
      - Slot input: the limit of four waiting codewords with every buffer free; Jobs: acceptance paused around a provisional codeword
      - passes (15,333 checks)
    * - ``test-top-revert-busy``
-     - A false early hit while two codewords decode. One job of clean M = 16 codewords at rate 1/2 with a limit of 16 and early stopping off, on aperture 0 with a beat in every cycle, five frames back to back. The marker pulses are also placed 5 beats ahead of frame 2's marker, over the last 5 beats of frame 1 and the first 27 of frame 2's marker, which is left whole. The early hit enters VERIFY and its provisional codeword takes the third buffer, and frame 2's marker then returns sync to LOCK at the old position. The discarded provisional codeword still holds that buffer when frame 2's codeword starts, so frame 2's codeword is dropped. Frame 3's codeword is stored, and frame 4's finds every buffer held (``CNT_DROP_CW`` 2 and ``CNT_DROP_BEAT`` 7,560). Records SEQ 0 to 2 carry frames 0, 1 and 3, ``STATUS.SYNC`` goes SEARCH, VERIFY, LOCK, VERIFY, LOCK, and ``CNT_LOCK`` is 1 with no loss counted.
-     - Slips: the cost of a false early hit; Slot input
-     - passes (4,840 checks)
+     - A false early hit while two codewords decode. One job of clean M = 16 codewords at rate 1/2 with a limit of 16 and early stopping off, on aperture 0 with a beat in every cycle, five frames back to back. The marker pulses are also placed 5 beats ahead of frame 2's marker, over the last 5 beats of frame 1 and the first 27 of frame 2's marker, which is left whole. The early hit enters VERIFY and its provisional codeword takes the third buffer, and frame 2's marker then returns sync to LOCK at the old position. The discarded provisional codeword gives that buffer back at once, so frame 2's codeword, which starts directly behind the check, is stored in it. Ahead of frame 3's marker sync is in LOCK, ``NEXT_SEQ`` is 3 and nothing is dropped. Frame 3's codeword then finds every buffer held (``CNT_DROP_CW`` 1 and ``CNT_DROP_BEAT`` 3,780 ahead of frame 4's marker, ``NEXT_SEQ`` still 3), and so does frame 4's (2 and 7,560 after the input). Records SEQ 0 to 2 carry frames 0, 1 and 2, ``STATUS.SYNC`` goes SEARCH, VERIFY, LOCK, VERIFY, LOCK, and ``CNT_LOCK`` is 1 with no loss counted.
+     - Slips: a false early hit costs nothing; Slot input: the buffer of a discarded codeword
+     - passes (4,841 checks)
    * - ``test-top-sync-loss``
      - At M = 128, an erasure burst over one marker (FLYWHEEL, then LOCK at the next marker), then bursts over LOSS_COUNT consecutive markers: FLYWHEEL after the first and second miss with no loss counted, SEARCH and one loss at the third, whose codeword is not accepted. Clean input then gives VERIFY, and LOCK no later than the last beat of the second complete frame after the burst. STATUS.SYNC is sampled throughout, and the codewords behind erased markers are decoded against the model.
      - Corner case: marker hit by an erasure burst; loss and reacquisition with hysteresis
@@ -464,7 +464,7 @@ the sync rows name the order only.
      - 1/2: ``overflow``, ``errors``, ``overflow-nz2``, ``-nz8``, ``fault-mix``; 2/3: ``faults``
      - 1/2: ``overflow-m32``, ``faults``; 2/3: ``faults``
      - both: ``faults``
-     - 1/2: ``faults``; 2/3: ``errors-128``, ``faults``, ``fault-mix-16-128``
+     - 1/2: ``overflow-m128``, ``faults``; 2/3: ``errors-128``, ``faults``, ``fault-mix-16-128``
    * - all-erased codeword, run to the limit
      - 1/2: ``errors``, ``erasure``, ``ecc``; 2/3: ``faults``
      - 1/2: ``ecc-32``, ``faults``; 2/3: ``faults``
@@ -2442,6 +2442,10 @@ another unit test already builds, with a run argument that selects the case.
        offered as the model gives them, with one lock and no loss.
      - Job end while a provisional codeword fills
      - passes
+   * - ``test-frontend-verify-move``
+     - Copies of the marker that reach ``ACQ_THR`` while the first codeword waits for VERIFY, on five clean M = 16 frames with 10% input gaps: one copy 1,000 beats into frame 0's codeword, two copies 3 beats apart there, and one copy 5 beats ahead of frame 1's marker, over the end of frame 0's codeword. The input is checked first: only the five markers and the copies reach ``ACQ_THR``. The first copy moves VERIFY and discards frame 0's codeword without a record, a second copy comes while the old check beat is pending and does not move VERIFY, and frame 1's marker at the old check beat locks the old position. The sync states are SEARCH, VERIFY, LOCK, with one lock at the last beat of frame 1's marker and no loss, and frames 1 to 4 are offered as the model gives them. Each case runs again with the controller taking no codeword until the input has ended, so frames 1 to 3 are stored only if every discarded codeword gave its buffer back at once, and frame 4 is dropped (one codeword of 3,780 beats).
+     - Sync states: a hit at ``ACQ_THR`` in VERIFY; Slot input: the buffer of a discarded codeword
+     - passes (79,554 checks)
    * - ``test-inner-cancel``
      - At every M, a one-cycle cancel in the cycle after the start of a first
        pass. No request follows the cancel, done comes within 8 cycles, and a

@@ -80,12 +80,13 @@ task automatic run_slip_lost_buffer(input int seed, input int slip, input int ga
                                               name, n_lock, n_loss));
 endtask
 
-// Acquisition-level copies of the marker while the first codeword waits for VERIFY, each of
-// which moves VERIFY, on five clean M = 16 frames. Variant 0 places one copy 1,000 beats into
-// frame 0's codeword, variant 1 two copies 3 beats apart there, and variant 2 one copy 5 beats
-// ahead of frame 1's marker, over the end of frame 0's codeword. Frame 1's marker then moves
-// VERIFY back, so frame 1's codeword is the provisional one, committed at frame 2's marker, and
-// lock comes one frame period later than without the copies. With `stall` the controller takes
+// Acquisition-level copies of the marker while the first codeword waits for VERIFY, on five
+// clean M = 16 frames. Variant 0 places one copy 1,000 beats into frame 0's codeword, variant 1
+// two copies 3 beats apart there, and variant 2 one copy 5 beats ahead of frame 1's marker, over
+// the end of frame 0's codeword. The first copy moves VERIFY and discards frame 0's codeword, a
+// second copy comes while the old check beat is pending and does not move it, and frame 1's
+// marker at the old check beat then locks the old position, so lock comes when it would without
+// the copies and frame 1's codeword is the first one accepted. With `stall` the controller takes
 // no codeword, so the buffers of the discarded codewords must come back at once for frames 1 to
 // 3 to be stored, and frame 4 is dropped.
 task automatic run_verify_move(input int seed, input int variant, input bit stall);
@@ -164,8 +165,8 @@ task automatic run_verify_move(input int seed, input int variant, input bit stal
                                           state_trace()));
   check(n_lock == 1 && n_loss == 0, $sformatf("%s: %0d locks and %0d losses, expected 1 and 0",
                                               name, n_lock, n_loss));
-  check(first_lock_beat == 2 * period + marker - 1, $sformatf(
-        "%s: lock at beat %0d, expected %0d", name, first_lock_beat, 2 * period + marker - 1));
+  check(first_lock_beat == period + marker - 1, $sformatf(
+        "%s: lock at beat %0d, expected %0d", name, first_lock_beat, period + marker - 1));
   check(n_drop_cw == (stall ? 1 : 0) && n_drop_beat == (stall ? 3780 : 0), $sformatf(
         "%s: %0d codewords and %0d beats dropped", name, n_drop_cw, n_drop_beat));
   $display("%s: sync states %s, lock at beat %0d, %0d codewords dropped", name, state_trace(),
