@@ -450,13 +450,42 @@ documents it names.
        free)
    * - R23
      - The revert of a false early hit while two codewords decode. The
-       discarded provisional codeword's buffer comes free about nine
+       discarded provisional codeword's buffer came free about nine
        cycles after the revert, and the codeword at the old position,
-       checked in the cycle after it, is dropped.
+       checked in the cycle after it, was dropped.
      - lost codeword
-     - None. The code and decoder specification (Slips) gives this cost of
-       the revert and the drop is counted.
-     - ``test-top-revert-busy``
+     - A discard goes straight from the ingest to the channel store, like a
+       loss of sync, and frees the buffer for the next first beat. The
+       record stays until the discard event has passed the compressor.
+     - ``test-top-revert-busy`` (frame 2's codeword stored and decoded),
+       ``test-frontend-verify-move``, ``make formal`` (channel buffer proof)
+   * - R24
+     - A second slip while sync verifies. After a late slip that FLYWHEEL
+       follows into VERIFY, or at acquisition, the next marker comes early
+       or back at the old position. VERIFY acted only at its check beat,
+       missed there and returned to SEARCH, so lock came at the third marker
+       after the slip, 2.010 frame periods from its first whole marker at
+       M = 16, and the codeword after that marker was not decoded.
+     - missed target, lost codeword
+     - A hit at ``ACQ_THR`` away from the check beat moves VERIFY to it and
+       discards the provisional codeword. The old check beat is still
+       checked with ``LOCK_THR``, so a false hit on a true position costs
+       the provisional codeword and no lock time (code and decoder
+       specification, Sync states and Slips).
+     - ``test-top-verify-slip-*`` (nine runs at every M), ``test-top-acquire-slip-*``
+       (five), ``test-top-second-slip-back``, ``test-top-flywheel-verify``,
+       ``test-frontend-verify-move`` (false hits while verifying); the new
+       runs failed before the fix
+   * - R25
+     - A miss in VERIFY while two codewords decode. The provisional codeword
+       that the miss discards kept its buffer until the discard event had
+       passed the compressor, about nine cycles, and the next marker's
+       provisional codeword, one to eight beats later, was dropped.
+     - lost codeword
+     - As R23: the buffer of a discarded codeword is free for the next first
+       beat.
+     - ``test-top-verify-miss-*`` (every gap of one to eight beats, both
+       rates), which failed before the fix
    * - A1
      - Beats were paired by arrival. At a restart with every delay 0, aperture
        1 runs 4 beats behind aperture 0, both first beats become one combined
