@@ -3,12 +3,12 @@ Design review
 
 The architecture plan was reviewed independently before design work. They worked concrete cases through the plan and reported the
 faults they could show. A second reading of the plan against the requirements
-added the cases R1 to R6, and R7 to R20 were found later, by the tests, by a
+added the cases R1 to R6, and R7 to R25 were found later, by the tests, by a
 code review and by reading the units against the specification. The cases A1
 to A5 come from an independent review of aperture combining. Every fix below is part of the code and decoder specification
 or the interface specification. The last column names the make targets or
 runs that cover it and what they showed. Every test of ``make test`` named in
-the rows 1 to R20 passes on the present RTL, and so do ``make elab``, ``make
+the rows 1 to R25 passes on the present RTL, and so do ``make elab``, ``make
 formal``, ``make analysis`` and ``test-frontend-acq-every``. The rows A1 to A5
 name the tests and runs that cover them. ``test-combine``, the combiner proof
 of ``make formal``, ``test-frontend-aperture``, ``test-frontend-restart`` and
