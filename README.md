@@ -52,7 +52,11 @@ again except where this table says so.
 
 A codeword ended by a loss of sync now gives its channel buffer back at the
 hit, so the provisional codeword behind a late slip is stored while two
-codewords decode. The channel store keeps four codeword records for its
+codewords decode. A provisional codeword that is discarded gives its buffer
+back in the same way. A hit at the acquisition threshold away from VERIFY's
+check beat moves VERIFY to it, while the old check beat is still checked, so a
+second slip while sync verifies is followed at the next marker (code and
+decoder specification, Sync states). The channel store keeps four codeword records for its
 three buffers, and a codeword is also dropped while four accepted codewords
 wait to be taken (interface specification, Slot input). The layout
 constraints now carry clock uncertainty (50 ps for setup, 20 ps for hold and
@@ -81,7 +85,9 @@ laid out again (known issues).
 | layout at 1,876 ps with clock uncertainty | closed at WC and BC | closed: combiner, job manager, register block, iteration controller, DMA, extrinsic-memory bank, crossbar and address generator, encoder, inner recursion, LLR front, control (before its M = 128 flag register) and lane group, super-gamma group and join, extrinsic lane group, outer recursion (seventeen, worst setup +13.3 ps at WC at the crossbar, worst hold +1.3 ps at BC at the extrinsic-memory bank); the channel store misses after two attempts (known issues); the others not laid out again (Layout, Results) | `make pnr UNIT=<module> FLIST=<list>` as Layout, Results gives |
 | late slip of 2 to 30 beats while two codewords decode, at both rates, and with the decoder held by a full ring | the provisional codeword stored, decoded in order with its frame's bytes | pass, 8 runs | `test-top-relock-busy-*`, `test-top-relock-ring-full-*` |
 | two and four late slips behind a ring that software does not read | as the interface specification (Ring, Slot input) gives | pass, the record limit of four waiting codewords reached with a channel buffer free | `test-top-relock-two-slips`, `test-top-record-limit`, `test-top-record-limit-lost` |
-| halt cycles of the AXI4 write master, late responses, marker hits on a last beat, VERIFY entered from FLYWHEEL, two slips one frame apart | as the specifications state | pass, but `test-top-second-slip-back` misses the lock-regain target by 38 beats (known issues) | `test-top-soft-halt-cycle`, `-bresp-halt-cycle`, `-timeout-halt-cycle`, `-late-okay`, `-hit-last-beat`, `-flywheel-verify`, `-second-slip-late`, `-second-slip-back` |
+| halt cycles of the AXI4 write master, late responses, marker hits on a last beat, VERIFY entered from FLYWHEEL, two slips one frame apart | as the specifications state | pass | `test-top-soft-halt-cycle`, `-bresp-halt-cycle`, `-timeout-halt-cycle`, `-late-okay`, `-hit-last-beat`, `-flywheel-verify`, `-second-slip-late`, `-second-slip-back` |
+| a second slip while sync verifies, entered from FLYWHEEL and from SEARCH, at every M, early by 1 to 40 beats | lock within 2 codewords, the codeword after the moved marker decoded | pass, lock 1.010 (M = 16), 1.011 (32), 1.013 (64) and 1.015 (128) frame periods from the first beat of the moved marker, 14 runs | `test-top-verify-slip-*`, `test-top-acquire-slip-*` |
+| a miss in VERIFY while two codewords decode, the next marker 1 to 8 beats later, and false hits while sync verifies | the next provisional codeword stored and decoded, the old position locked on time | pass, 9 runs at both rates, and 6 cases of copies of the marker | `test-top-verify-miss-*`, `test-frontend-verify-move`, `test-top-revert-busy` |
 | mutants on the lines changed for aperture combining and since | each survivor tested or proved | rows 36 to 46 and 48 drawn by `scripts/mutants.py draw --seed 1101 --since 8d9375d` and `--seed 4801 --since 8fa89be`, row 49 by `--seed 4901 --since 8fa89be`, rows 30 and 47 left the table with their lines; all 40 rows: 37 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | coverage | 90% of lines and branches, every cover point | 98.2% of lines (1,971 of 2,007), 95.9% of branch arms (1,539 of 1,604), all 76 cover points | `make coverage` |
 | CI | about 30 minutes | passed in 1,484 s from a fresh clone with an empty HOME: lint 73 s, elab 188 s, formal 10 of 10 tasks PASS, test 1,319 s (229 passed, 0 failed, 1 known issue failing), coverage 7 s, mutants 163 s | `.ci/run` |
@@ -96,7 +102,7 @@ top level `apz_scppm`, and passes its own tests and the top-level tests
 | --- | --- | --- |
 | Ingest and sync: marker correlator over every enabled aperture, SEARCH/VERIFY/LOCK/FLYWHEEL, provisional codeword, slips, drops, loopback hold, restarts on an input switch, an order change or a combiner restart, the beat number of the last marker, the absent apertures of a codeword | `apz_ingest` | `test-frontend-acq`, `-sync`, `-slip`, `-drop`, `-input`, `-order`, `-order-gap`, `-thr`, `-provisional`, `-restart` |
 | Partial statistics: pair metric summed over the apertures with each one's scale, NZ_MAX largest, one erasure span for each aperture, overflow | `apz_pstat` | `test-frontend-pstat`, `test-frontend-aperture` |
-| Channel store: three buffers of four-span symbols with SECDED, ownership, four codeword records in acceptance order, the buffer of a sync-lost codeword free at the hit | `apz_chstore` | `test-frontend-drop`, `test-frontend-ecc`, `test-frontend-slip`, `test-top-relock-*` |
+| Channel store: three buffers of four-span symbols with SECDED, ownership, four codeword records in acceptance order, the buffer of a sync-lost or discarded codeword free at once | `apz_chstore` | `test-frontend-drop`, `test-frontend-ecc`, `test-frontend-slip`, `test-top-relock-*` |
 | Inner SISO: 64 slot lanes, channel metric from the pair metric and the erasure metrics of the spans, super gammas, windowed one-cycle recursion, M = 16 to 128 | `apz_inner_siso` | `test-inner`, `test-inner-cancel`, bit-exact against the C model |
 | Outer SISO: 4, 8 or 16 window engines, depuncturing, decisions | `apz_outer_siso` | `test-outer`, bit-exact against the C model |
 | Extrinsic memory: two slots of banked SECDED memory, QPP address generators, crossbars, write buffers that keep a read and a write out of one register-file word | `apz_ileave` | `test-ileave`, `test-ilv-check` |
@@ -135,7 +141,7 @@ decodes (Top-level test plan, Extrinsic comparison).
 | figure | target | result | make target |
 | --- | --- | --- | --- |
 | Cycles per codeword, M = 16, rate 1/2, 8 iterations, continuous input | 12,000 or fewer | 8,833 at the top level, 8,136 in the decoder core | `test-top-throughput`, `measure-core-throughput` |
-| Lock regained from clean input | within 2 codewords | at worst 1.010 (M = 16), 1.011 (32), 1.013 (64) and 1.015 (128) frame periods from the first whole marker of clean input, which is how the Performance analysis (Lock time) counts the target, and 2.002, 2.001, 2.001 and 2.000 from the first clean beat at the start offsets of the top-level tests. From the first clean beat, which may fall inside a marker, at worst 2.008 frame periods at M = 16 over every start offset and 2.015 at M = 128 over sampled ones (known issues). The first clean codeword is decoded. After two slips one frame apart at M = 16, 1.010 with the second slip late and 2.010 with it back to the old position, which misses the target (known issues). | `test-top-lock-time`, `test-top-lock-time-m32`, `-m64`, `-m128`, `test-frontend-acq`, `test-frontend-acq-every` (M = 16), `test-top-second-slip-late`, `-back` |
+| Lock regained from clean input | within 2 codewords | at worst 1.010 (M = 16), 1.011 (32), 1.013 (64) and 1.015 (128) frame periods from the first whole marker of clean input, which is how the Performance analysis (Lock time) counts the target, and 2.002, 2.001, 2.001 and 2.000 from the first clean beat at the start offsets of the top-level tests. From the first clean beat, which may fall inside a marker, at worst 2.008 frame periods at M = 16 over every start offset and 2.015 at M = 128 over sampled ones (known issues). The first clean codeword is decoded. After two slips one frame apart at M = 16, 1.010 with the second slip late or back to the old position, and after a second slip while sync verifies at most 1.015 at every M. | `test-top-lock-time`, `test-top-lock-time-m32`, `-m64`, `-m128`, `test-frontend-acq`, `test-frontend-acq-every` (M = 16), `test-top-second-slip-late`, `-back`, `test-top-verify-slip-*`, `test-top-acquire-slip-*` |
 | Lock regained after a slip of 1 or 3 beats either way in LOCK, no erasure, M = 16 and 128 | within 2 codewords | lock at most 1.015 frame periods from the first whole marker after the slip (1.948 at M = 16 and 1.943 at M = 128 from the slip), and the first complete codeword of clean input after it decoded | `test-top-slip-m16`, `test-top-slip-m128-early`, `-late`, `test-frontend-slip` |
 | Lock regained after erasure bursts over LOSS_COUNT markers, M = 32, 64 and 128 | within 2 codewords | 1.011 (M = 32), 1.013 (64) and 1.015 (128) frame periods from the first whole marker after the last burst, 1.994, 1.997 and 1.998 from its end | `test-top-sync-loss-m32`, `-m64`, `test-top-sync-loss` |
 | Fixed against floating point at FER 1e-2, M = 16 | within 0.2 dB | +0.015 dB (range -0.001 to +0.032); errors fixed/float 145/100 in 27,750 frames at -0.30 dB, 155/119 in 3,750 at -0.40 dB | `make -j3 fer FER_POINTS="16:-0.30:111 16:-0.40:15"` |
@@ -354,18 +360,17 @@ only `LOSS_COUNT`.
   buffer tree of the mode register, and meet timing today. The registered
   ready offer of the channel store was checked against the earlier decode by
   the record proof and a lockstep simulation, not by an equivalence proof.
-- `test-top-second-slip-back` fails and is listed as a known issue. After a
-  late slip that sync follows from FLYWHEEL into VERIFY, the timing slips back
-  one frame later, so that the next marker returns to the old position. VERIFY
-  entered from FLYWHEEL checks the new position alone, as the code and decoder
-  specification (Sync states) prescribes, so that marker is not acted on, and
-  lock is declared at the end of the third marker after the second slip,
-  7,662 beats (2.010 frame periods) from the first whole marker of clean input
-  against the 7,624 of the target (Performance analysis, Lock time). Second
-  slips of 1, 2 and 4 beats early give the same time, while a late second slip
-  (`test-top-second-slip-late`) locks in 1.010 frame periods. The rule of the
-  specification and the lock-regain target cannot both be met for this input,
-  so one of them has to change before the RTL does.
+- An early slip of a marker length or more in LOCK (32 beats at M = 16) is
+  not followed within the lock-regain target. Its marker arrives while a
+  codeword fills and is ignored, so sync enters FLYWHEEL at the expected
+  position, VERIFY at the next marker and LOCK at the one after, one marker
+  length past the two frame periods of the target (Performance analysis, Lock
+  time). This follows from the code and decoder specification (Slips) and was
+  found by reading it. The slip tests run slips of 1 and 3 beats only.
+- No test places the first beat of a codeword in the second cycle after a
+  register write that ends a job while the other buffers are held, which the
+  interface specification (Slot input) gives as the first that finds the
+  discarded provisional codeword's buffer free.
 - The halt cycles of the AXI4 write master and the sync outcomes that the
   specifications state are checked at the ports, and pass:
   `test-top-soft-halt-cycle` (the drain from `A + 3`, with the beats first
