@@ -389,13 +389,15 @@ unit                          size as run  cells            setup WC  setup BC  
 ``apz_encoder``               whole        8,114 / 9,463    +118.6    +599.5    +67.5    +10.3    +13.3     +12.3     460      0    24       4.1
 ``apz_iterctl``               whole        20,056 / 23,963  +165.4    +467.4    +70.0    +11.2    +29.3     +26.9     1,731    0    35       10.6
 ``apz_dma``                   whole        9,403 / 10,911   +261.7    +496.0    +51.4    +4.8     +16.2     +11.9     714      0    30       6.3
+``apz_ingest``                whole        12,031 / 15,216  +273.4    +561.2    +40.7    +4.5     -15.5     -12.4     1,707    0    36       6.4
 ``apz_inner_rec``             sub-module   725 / 889        +91.7     +547.1    +69.8    +8.7     -0.2      -0.1      16       0    5        1.2
 ``apz_inner_prep``            sub-module   5,662 / 7,290    +552.8    +948.2    +41.4    +3.7     -6.2      -5.5      707      0    17       3.0
-``apz_inner_ctrl``            sub-module   1,994 / 3,184    +465.2    +598.6    +44.0    +5.0     -4.1      -3.6      656      0    8        1.6
+``apz_inner_ctrl``            sub-module   2,080 / 3,269    +437.4    +584.6    +44.5    +3.8     -5.0      -4.5      661      0    16       1.7
 ``apz_inner_lanegroup``       group 3      20,133 / 21,579  +294.1    +803.4    +40.4    +8.2     +11.5     +9.8      956      0    36       6.8
 ``apz_inner_sggroup``         sub-module   9,571 / 10,853   +288.7    +832.5    +53.2    +7.6     -5.1      +4.5      458      0    9        3.9
 ``apz_inner_sgjoin``          sub-module   7,268 / 8,853    +313.6    +593.3    +42.7    +5.1     +8.0      +6.8      954      0    18       2.8
 ``apz_inner_extgroup``        sub-module   22,277 / 23,744  +319.0    +852.2    +49.5    +8.7     -19.5     -13.5     771      0    22       7.3
+``apz_inner_extjoin``         sub-module   25,404 / 29,396  +326.8    +1,024.0  +38.4    +2.5     +23.3     +15.6     2,894    0    105      8.9
 ``apz_outer_recursion``       sub-module   1,905 / 2,599    +198.8    +961.0    +61.0    +9.6     +5.8      +5.1      428      0    16       3.5
 ``apz_ileave_wbuf``           sub-module   1,495 / 1,966    +310.6    +812.0    +52.7    +1.3     +5.6      -0.7      89       0    9        1.8
 ``apz_ileave_xbar``           sub-module   2,389 / 2,930    +13.3     +392.4    +156.3   +70.6    none      none      0        0    37       2.7
@@ -408,21 +410,20 @@ for the lane groups and the other units from 10,000 cells up and the default
 of 2 below, and with the unit constraints. The iteration controller's hold
 repair aims 20 ps past zero (``syn/config.mk``), because its detailed routing
 took 10.3 ps from a hold slack repaired to 10 ps. The file list is ``rtl/apz_ctrl.f``
-for the job manager and the register block, ``rtl/apz_inner_siso.f`` for
+for the job manager and the register block, ``rtl/apz_frontend.f`` for
+the ingest, ``rtl/apz_inner_siso.f`` for
 the sub-modules of the inner SISO, ``rtl/apz_outer_siso.f`` for the outer
 recursion, ``rtl/apz_ileave.f`` for those of the extrinsic memory, and the
 unit's own list (``rtl/apz_combine.f``, ``rtl/apz_encoder.f``,
 ``rtl/apz_iterctl.f``, ``rtl/apz_dma.f``) for the others. The DMA's flow was
 stopped after its global route to free memory and resumed from there. The
-control of the inner SISO (``apz_inner_ctrl``) was laid out before it took
-its register of the M = 128 flag and has not been laid out since. The lane group ran with ``PARAMS="GROUP
+join of the extrinsic tree ran with ``SDC=syn/internal.sdc`` and ``SYN_CORES=4``
+(Units past 40,000 cells). The lane group ran with ``PARAMS="GROUP
 3"`` (Lane groups of the lane datapath).
 
 These units and sub-modules have not been laid out under the present
-constraints: the partial-statistics compressor ``apz_pstat``, the ingest
-``apz_ingest``, the outer SISO at four engines, the channel fetch
-``apz_inner_fetch``, and the join of the extrinsic tree
-``apz_inner_extjoin``.
+constraints: the partial-statistics compressor ``apz_pstat``, the outer SISO
+at four engines and the channel fetch ``apz_inner_fetch``.
 
 The channel store does not close in two attempts (``make pnr
 UNIT=apz_chstore FLIST=rtl/apz_frontend.f SYN_CORES=6``). The first ran on
