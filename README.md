@@ -79,9 +79,9 @@ laid out again (known issues).
 | fixed against floating point at FER 1e-2, M = 16, four apertures of relative signal 1.0, 0.8, 0.6 and 0.4 at 4e-4 photons a slot each | within 0.2 dB | +0.011 dB (range -0.004 to +0.027), and +0.014 dB (-0.002 to +0.029) with a dead time of 16 slots, at least 100 errors a point (Performance analysis, Apertures) | `make -j4 fer-ap FER_AP_POINTS="..."` as that section gives |
 | the same at M = 64 | within 0.2 dB | no figure (known issues) | `make fer-ap` |
 | combining gain of four apertures over aperture 0 alone, M = 16 | reported | +4.35 dB in the floating-point decoder, +4.34 dB for the fixed-point decoder with four apertures | as above |
-| whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | 646,075 cells with 160 macros (36 `fakeram7_256x256`, 67 `fakeregfile_128x64`, 57 `fakeregfile_64x64`), 217,165 um2, worst setup +89.8 ps with 50 ps of setup uncertainty (`i_apb_paddr` to `o_apb_pslverr`), +157.6 ps register to register (inner forward recursion), +350.8 ps between units (81% of the period, outer SISO read step into the address generator of the extrinsic memory), 47 minutes at 4.7 GB | `make synth` |
-| gate level from reset on that netlist | every control output known | pass, 547 cycles after a 16-cycle reset (compile 63 s at 6.9 GB, run 126 s at 2.4 GB) | `make gate` |
-| decode on that netlist | the netlist passes one top-level test | the four cases pass on the RTL and on the netlist in the same cycles, on aperture 0 alone (clean frames through the loopback at M = 16 and 32, noisy frames at M = 16 and 64): 1,593,715 Yosys gates (rewrite 214 s at 8.1 GB, build 609 s at 8.6 GB), 101,511 cycles in 453 s (Gate-level checks, Results) | `make gate-decode` |
+| whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | 655,651 cells with 160 macros (36 `fakeram7_256x256`, 67 `fakeregfile_128x64`, 57 `fakeregfile_64x64`), 218,285 um2, worst setup +163.6 ps with 50 ps of setup uncertainty, register to register (inner forward recursion), +491.4 ps between units (74% of the period, outer SISO read step into the address generator of the extrinsic memory), 82 minutes at 4.7 GB beside other work | `make synth` |
+| gate level from reset on that netlist | every control output known | pass, 547 cycles after a 16-cycle reset (compile 98 s at 7.0 GB, run 178 s at 2.4 GB) | `make gate` |
+| decode on that netlist | the netlist passes one top-level test | the four cases pass on the RTL and on the netlist in the same cycles, on aperture 0 alone (clean frames through the loopback at M = 16 and 32, noisy frames at M = 16 and 64): 1,627,245 Yosys gates (rewrite 249 s at 8.2 GB, build 800 s at 8.8 GB), 101,511 cycles in 511 s (Gate-level checks, Results) | `make gate-decode` |
 | layout at 1,876 ps with clock uncertainty | closed at WC and BC | closed: combiner, job manager, register block, iteration controller, DMA, extrinsic-memory bank, crossbar and address generator, encoder, inner recursion, LLR front, control (before its M = 128 flag register) and lane group, super-gamma group and join, extrinsic lane group, outer recursion (seventeen, worst setup +13.3 ps at WC at the crossbar, worst hold +1.3 ps at BC at the extrinsic-memory bank); the channel store misses after two attempts (known issues); the others not laid out again (Layout, Results) | `make pnr UNIT=<module> FLIST=<list>` as Layout, Results gives |
 | late slip of 2 to 30 beats while two codewords decode, at both rates, and with the decoder held by a full ring | the provisional codeword stored, decoded in order with its frame's bytes | pass, 8 runs | `test-top-relock-busy-*`, `test-top-relock-ring-full-*` |
 | two and four late slips behind a ring that software does not read | as the interface specification (Ring, Slot input) gives | pass, the record limit of four waiting codewords reached with a channel buffer free | `test-top-relock-two-slips`, `test-top-record-limit`, `test-top-record-limit-lost` |
