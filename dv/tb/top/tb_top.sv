@@ -381,6 +381,7 @@ module tb_top #(
   `include "dv/tb/top/tb_top_timeout.svh"
   `include "dv/tb/top/tb_top_flywheel.svh"
   `include "dv/tb/top/tb_top_verify.svh"
+  `include "dv/tb/top/tb_top_falsehit.svh"
 
   // extrinsics of every pass against the model, from the codeword the ingest forwarded
   bind apz_scppm apz_ext_check #(
@@ -514,6 +515,7 @@ module tb_top #(
       "jobs-64": test_job_change(MODE_M64, RATE_12, MODE_M32, RATE_23, 700, 10, CHANGE_COUNT);
       "timeout-halt-cycle": test_gap_timeout_halt();
       "verify-slip": test_verify_slip();
+      "falsehit-verify": test_falsehit_verify();
       default: known = 1'b0;
     endcase
     if (known) dispatch_close();
@@ -549,6 +551,7 @@ module tb_top #(
       "drop-order": test_drop_order();
       "flywheel-verify": test_gap_flywheel_verify();
       "second-slip": test_gap_second_slip();
+      "falsehit-false": test_falsehit_false();
       default: known = 1'b0;
     endcase
     if (known) dispatch_close();
@@ -590,6 +593,7 @@ module tb_top #(
       "soft-halt-cycle": test_gap_soft_halt();
       "bresp-halt-cycle": test_gap_bresp_halt();
       "verify-miss-busy": test_verify_miss_busy();
+      "falsehit-flywheel": test_falsehit_flywheel();
       default: known = 1'b0;
     endcase
     if (known) dispatch_close();
