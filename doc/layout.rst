@@ -319,8 +319,8 @@ unit                cells    macros  worst slack (ps)   register to        minut
 ``apz_jobmgr``      2,122    0       +579.6             +1,215.6           0.2      0.3
 ``apz_regs``        8,363    0       +287.3             +1,268.8           0.5      0.3
 ``apz_pstat``       30,275   0       +387.6             +711.1             1.3      0.4
-``apz_ingest``      11,960   0       +439.5             +795.3             0.4      0.3
-``apz_chstore``     32,977   36      +533.6             +533.6             1.4      0.4
+``apz_ingest``      12,031   0       +510.1             +934.6             3.0      0.3
+``apz_chstore``     32,570   36      +508.8             +546.9             1.4      0.4
 ``apz_combine``     19,737   8       +461.4             +792.7             0.7      0.4
 ``apz_dma``         9,403    0       +423.7             +1,076.4           0.4      0.3
 ``apz_encoder``     8,114    8       +337.9             +337.9             0.4      0.3
@@ -352,9 +352,10 @@ The worst path of the encoder starts and ends at one write-data register
 (``u_coder.o_wr_data[3]``). Its output reaches 128 write-data pins of the
 register-file macros, because the RAM wrapper repeats the write data in
 every lane of a packed macro word, and it takes 1,131 ps from the clock
-before placement. The channel store's worst path runs from the registered
-symbol (``in_sym_r``) through the check-bit encoder to the gathered code word
-``code_r[2][0]``.
+before placement. The channel store's worst path runs from ``i_cw_start``
+through the free flags to ``o_buf_free``, and its worst path between registers
+from the registered symbol (``in_sym_r``) through the check-bit encoder to the
+gathered code word ``code_r[2][0]``.
 
 The recursions were timed alone, ``apz_inner_rec`` with the constraints of
 an internal block (``make synth UNIT=apz_inner_rec
@@ -433,7 +434,8 @@ balanced the registers with the 36 macros, so that the clock reached a
 record register about 1,090 ps after the edge at WC, and the repair after it
 left 534 endpoints short of setup at WC, the worst by 531.6 ps at the output
 ``o_rdy_desc``, and hold short by up to 44.2 ps at ``o_rd_sym``. The second
-ran on the present RTL with the clock pin and clock tree that Flow and
+ran on the RTL before the channel store took the ingest's discard straight
+(one more input to ``o_buf_free``), with the clock pin and clock tree that Flow and
 constraints gives. After clock-tree synthesis and its repair no endpoint
 missed setup (worst slack +91.5 ps at WC on the placement estimate), and the
 hold repair met its margin with 1,259 buffers at 947 endpoints. The

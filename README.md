@@ -345,7 +345,8 @@ only `LOSS_COUNT`.
   copy of the M = 128 flag, and has not been laid out since.
 - The channel store misses its layout under the present constraints in two
   attempts (`make pnr UNIT=apz_chstore FLIST=rtl/apz_frontend.f`). In the
-  second, on the present RTL with the clock pin and clock tree of Layout,
+  second, on the RTL before the channel store took the ingest's discard
+  straight, with the clock pin and clock tree of Layout,
   Flow and constraints, setup and hold were met after clock-tree synthesis,
   but the registers lay up to 55.8 ps from the reference register at WC,
   past the 40 ps that `make pnr` allows, and global routing did not remove
