@@ -474,8 +474,9 @@ documents it names.
        specification, Sync states and Slips).
      - ``test-top-verify-slip-*`` (nine runs at every M), ``test-top-acquire-slip-*``
        (five), ``test-top-second-slip-back``, ``test-top-flywheel-verify``,
-       ``test-frontend-verify-move`` (false hits while verifying); the new
-       runs failed before the fix
+       ``test-frontend-verify-move`` and ``test-top-falsehit-*`` (false
+       hits while verifying); the runs of the second slip failed before the
+       fix
    * - R25
      - A miss in VERIFY while two codewords decode. The provisional codeword
        that the miss discards kept its buffer until the discard event had

@@ -411,6 +411,26 @@ Tests
      - At M = 16 and rate 1/2 (rate 2/3 with ``-23``), six clean frames back to back on aperture 0 with one beat in every cycle, one job with a limit of 16, early stopping off and a count of 0, and ``SYNC_ACQ``, ``SYNC_LOCK`` and ``SYNC_CFG`` read at their reset values. Codewords 0 and 1 are accepted and hold two buffers while they decode. k silent beats ahead of frame 2's marker make a late slip, and j silent beats 16 beats before the end of frame 2 put frame 3's marker j beats past VERIFY's check beat. The input is checked first as above. After frame 2's marker sync is in VERIFY, ``NEXT_SEQ`` is 3, ``CNT_LOCK_LOSS`` 1 and nothing is dropped, so frame 2's provisional codeword is stored. After frame 3's marker sync is in VERIFY again, ``NEXT_SEQ`` is still 3, nothing is dropped and neither ``IRQ_STATUS.LOSS`` nor ``DROP`` is set, so the buffer of the discarded codeword was given back at once. After frame 4's marker sync is in LOCK, ``NEXT_SEQ`` is 4, ``CNT_LOCK`` 2, ``CNT_DROP_CW`` 1 and ``IRQ_STATUS.DROP`` set, and ahead of frame 5's codeword ``CNT_DROP_BEAT`` is 3,780. An inner pass takes 945 steps of its segments in lockstep, so the 16 passes of codeword 0 outlast the input and frame 5's codeword is dropped as well: ``CNT_DROP_CW`` 2 and ``CNT_DROP_BEAT`` 7,560, with no record written before the last input beat. ``STATUS.SYNC`` goes SEARCH, VERIFY, LOCK, FLYWHEEL, VERIFY, SEARCH, VERIFY, LOCK (FLYWHEEL for k below 16 and SEARCH may fall between reads), with the counters read between. Four records in order: frames 0 and 1, the codeword ended by the slip with ``SYNC_LOST`` alone, and SEQ 3 decoded from frame 3 as the model with frame 3's bytes. ``CNT_GOOD``, ``CNT_FAILED``, ``CNT_LOCK_LOSS`` 1 and ``IRQ_STATUS`` (``LOCK`` and ``DROP`` without ``LOSS``) at the end.
      - Slot input: a discarded provisional codeword gives its buffer back at once; Sync states: a miss in VERIFY counts no loss
      - pass (35,548 to 35,572 checks a run, 42,488 at rate 2/3). ``STATUS.SYNC`` showed SEARCH between the two VERIFY states at k = 10, 18 and 22.
+   * - ``test-top-falsehit-true-m16``, ``-true-m64``, ``-true-m16-weak``
+     - At the M of the name, four clean frames back to back on aperture 0 with one beat in every cycle, one job with a limit of 8 and early stopping, and ``IRQ_ENABLE.LOCK`` set. A copy of the marker is placed a third into frame 0's codeword, over beats that are otherwise silent. With ``-weak`` the first 32 - ``LOCK_THR`` pulses of frame 1's marker are erased, so that it reaches exactly ``LOCK_THR`` and stays below ``ACQ_THR``. The input is checked first: the markers and the copy reach ``ACQ_THR``, no other position does, and frame 1's marker reaches ``LOCK_THR``. Frame 0's marker enters VERIFY from SEARCH and the copy moves it: ``STATUS.SYNC`` reads VERIFY, ``MARKER_BEAT`` the copy's first beat, and ``NEXT_SEQ`` and ``CNT_LOCK`` 0. Frame 1's marker at the old check beat locks there as without the copy: the lock interrupt rises within ``LOCK_LATENCY`` beats of the end of frame 1's marker, ``MARKER_BEAT`` shows frame 1's marker, ``NEXT_SEQ`` is 1, ``CNT_LOCK`` 1, ``CNT_LOCK_LOSS`` 0 and ``IRQ_STATUS`` holds ``LOCK`` without ``LOSS`` or ``DROP``. ``STATUS.SYNC``, ``MARKER_BEAT``, ``CNT_LOCK_LOSS`` and ``CNT_LOCK`` are read in turn throughout. ``STATUS.SYNC`` goes SEARCH, VERIFY, LOCK, every counter read agrees with the state read next to it, and ``MARKER_BEAT`` takes frame 0's marker, the copy and frames 1 to 3's markers in order. Three records in order, frames 1, 2 and 3 decoded as the model and good, SEQ 0 carrying frame 1's bytes. Frame 0's codeword and the copy's leave no record, and nothing is dropped.
+     - Sync states: a false hit at ``ACQ_THR`` moves VERIFY, and the old check beat, checked with ``LOCK_THR``, confirms the old position with a lock counted; Alignment: ``MARKER_BEAT`` takes the move
+     - pass (9,077, 22,648 and 9,076 checks)
+   * - ``test-top-falsehit-pending-m16``, ``-pending-m32``
+     - As ``test-top-falsehit-true``, with a second copy whose last beat comes 48 beats ahead of frame 1's marker, while the check of the old position is pending. After each copy ``STATUS.SYNC`` reads VERIFY and ``MARKER_BEAT`` the first copy. ``MARKER_BEAT`` never shows the second copy, and the outcome is that of ``test-top-falsehit-true``.
+     - Sync states: a hit at ``ACQ_THR`` does not move VERIFY while a check of an old position is pending
+     - pass (9,091 and 13,911 checks)
+   * - ``test-top-falsehit-false-m16``, ``-false-m128``
+     - At the M of the name, with the job and interrupt enable of ``test-top-falsehit-true``. The input starts with the codeword beats of two spare frames, which carry no marker. A copy of the marker an eighth of a codeword into them enters VERIFY from SEARCH, and a second copy half a codeword later moves VERIFY. Four clean frames follow from one frame period, one marker and an eighth of a frame period after the second copy. The input is checked first: the copies and the markers reach ``ACQ_THR``, no other position does, frame 1's marker reaches ``LOCK_THR``, and the old check beat and the second copy's check beat stay below ``LOCK_THR``. After the first copy ``STATUS.SYNC`` reads VERIFY with ``MARKER_BEAT`` at the copy, and after the second copy and again after the old check beat VERIFY with ``MARKER_BEAT`` at the second copy and no loss counted. After the second copy's check ``STATUS.SYNC`` reads SEARCH, with ``NEXT_SEQ`` 0, no loss counted and ``IRQ_STATUS`` holding neither ``LOCK``, ``LOSS`` nor ``DROP``. The lock interrupt rises within ``LOCK_LATENCY`` beats of the end of frame 1's marker and no later than two frame periods after the first beat of frame 0's marker, and ``NEXT_SEQ`` is then 2. ``STATUS.SYNC`` goes SEARCH, VERIFY, SEARCH, VERIFY, LOCK, every counter read agrees with the state read next to it, and ``MARKER_BEAT`` takes both copies and then the four markers. Four records in order, frames 0 to 3 decoded as the model and good. At the end ``CNT_LOCK`` is 1, ``CNT_LOCK_LOSS`` 0 and nothing is dropped.
+     - Sync states: a false hit in VERIFY on a false position, VERIFY held to the new position until its own check; no loss counted for a move or a miss; lock time after the false hits
+     - pass (12,471 and 53,777 checks). Lock 3,850 beats (1.010 frame periods) after the first beat of frame 0's marker at M = 16 and 17,798 (1.015) at M = 128.
+   * - ``test-top-falsehit-flywheel-m16``, ``-flywheel-m64-weak``
+     - At the M of the name, five clean frames with the job and interrupt enable of ``test-top-falsehit-true``. Frames 0 and 1 give LOCK and ``IRQ_STATUS`` is then cleared. 24 silent beats ahead of frame 2's marker make a late slip, which sync follows through FLYWHEEL into VERIFY at frame 2's marker. A copy of the marker a third into frame 2's codeword moves VERIFY, and frame 3's marker sits at the old check beat (with ``-weak`` at exactly ``LOCK_THR``, as above). The input is checked first: the markers and the copy reach ``ACQ_THR``, no other position does, frame 3's marker reaches ``LOCK_THR`` and frame 2's expected position stays below it. After frame 2's marker ``STATUS.SYNC`` is VERIFY, ``CNT_LOCK_LOSS`` 1, ``NEXT_SEQ`` 3 and ``IRQ_STATUS.LOSS`` set, which is cleared. After the copy ``STATUS.SYNC`` is VERIFY, ``MARKER_BEAT`` at the copy, ``NEXT_SEQ`` 3, ``CNT_LOCK_LOSS`` still 1 and ``IRQ_STATUS.LOSS`` clear. Frame 3's marker locks: the second lock interrupt rises within ``LOCK_LATENCY`` beats of the end of frame 3's marker, ``NEXT_SEQ`` is 4, ``CNT_LOCK`` 2, ``CNT_LOCK_LOSS`` 1 and ``IRQ_STATUS`` holds ``LOCK`` alone. ``STATUS.SYNC`` goes SEARCH, VERIFY, LOCK, FLYWHEEL, VERIFY, LOCK, every counter read agrees with the state read next to it, and ``MARKER_BEAT`` takes frames 0 to 2's markers, the copy, then frames 3 and 4's markers. Five records in order: frames 0 and 1, the codeword started at the old position with ``SYNC_LOST`` alone, then frames 3 and 4 decoded as the model and good. Frame 2's codeword leaves no record and nothing is dropped.
+     - Sync states: a move in a VERIFY entered from FLYWHEEL, the old check beat confirming it with a lock counted and the loss counted once
+     - pass (11,070 and 27,837 checks)
+   * - ``test-top-falsehit-busy-m16``, ``-busy-m32``
+     - As ``test-top-falsehit-flywheel`` with six frames, one job with a limit of 16 and early stopping off, and ``SYNC_ACQ``, ``SYNC_LOCK`` and ``SYNC_CFG`` read at their reset values. Codewords 0 and 1 hold two buffers for the whole input, which no record written before the last input beat confirms. Frame 2's provisional codeword takes the third buffer, the copy's provisional codeword takes it at the move, and frame 3's codeword at the old check beat, so that ``CNT_DROP_CW`` is still 0 after the copy and after frame 3's marker, with ``NEXT_SEQ`` at 4. Frames 4 and 5 find every buffer held: ``CNT_DROP_CW`` is 1 after frame 4's marker with ``IRQ_STATUS.DROP`` set, ``CNT_DROP_BEAT`` is one codeword ahead of frame 5's codeword, and both are doubled at the end. Four records in order: frames 0 and 1, the codeword ended by the slip, then frame 3 decoded as the model. ``CNT_GOOD`` 3, ``CNT_FAILED`` 1, ``CNT_LOCK`` 2, ``CNT_LOCK_LOSS`` 1 and ``IRQ_STATUS`` holding ``LOCK`` and ``DROP`` at the end.
+     - Slot input: the provisional codeword discarded by a move of VERIFY, and the one discarded at the old check beat, give their buffers back at once
+     - pass (35,530 and 49,905 checks)
 
 Run with ``+invert``, each of the tests from ``test-top-abort-soft`` to
 ``test-top-second-slip-late`` above turns one of its expectations around (the
@@ -418,6 +438,8 @@ outcome on one side of the meeting) and must then fail. From
 ``test-top-soft-halt-cycle`` on they take the halt from A + 2, b + 2 or t,
 the response in c + 401 as committed, the codeword ended in FLYWHEEL as
 decoded, and a loss counted at every miss of a VERIFY entered from FLYWHEEL.
+
+Run with ``+invert``, ``test-top-falsehit-true`` and ``-pending`` expect no ``MARKER_BEAT`` value at the first copy, ``-false`` a loss counted at the miss of the old check beat, ``-flywheel`` no lock counted at the old check beat and ``-busy`` frame 3's codeword dropped. Each then fails, as it must (checked at M = 16).
 
 Corner cases by order and rate
 ==============================
