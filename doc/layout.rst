@@ -393,6 +393,7 @@ unit                          size as run  cells            setup WC  setup BC  
 ``apz_ingest``                whole        12,031 / 15,216  +273.4    +561.2    +40.7    +4.5     -15.5     -12.4     1,707    0    36       6.4
 ``apz_inner_rec``             sub-module   725 / 889        +91.7     +547.1    +69.8    +8.7     -0.2      -0.1      16       0    5        1.2
 ``apz_inner_prep``            sub-module   5,662 / 7,290    +552.8    +948.2    +41.4    +3.7     -6.2      -5.5      707      0    17       3.0
+``apz_inner_fetch``           sub-module   32,415 / 33,340  +95.1     +578.3    +44.8    +3.3     -12.5     -8.8      72       0    67       12.3
 ``apz_inner_ctrl``            sub-module   2,080 / 3,269    +437.4    +584.6    +44.5    +3.8     -5.0      -4.5      661      0    16       1.7
 ``apz_inner_lanegroup``       group 3      20,133 / 21,579  +294.1    +803.4    +40.4    +8.2     +11.5     +9.8      956      0    36       6.8
 ``apz_inner_sggroup``         sub-module   9,571 / 10,853   +288.7    +832.5    +53.2    +7.6     -5.1      +4.5      458      0    9        3.9
@@ -419,12 +420,13 @@ unit's own list (``rtl/apz_combine.f``, ``rtl/apz_encoder.f``,
 ``rtl/apz_iterctl.f``, ``rtl/apz_dma.f``) for the others. The DMA's flow was
 stopped after its global route to free memory and resumed from there. The
 join of the extrinsic tree ran with ``SDC=syn/internal.sdc`` and ``SYN_CORES=4``
-(Units past 40,000 cells). The lane group ran with ``PARAMS="GROUP
+(Units past 40,000 cells), and the channel fetch with ``SYN_CORES=8`` and no
+other flow beside it, because its detailed routing takes 12 GB. The lane group ran with ``PARAMS="GROUP
 3"`` (Lane groups of the lane datapath).
 
 These units and sub-modules have not been laid out under the present
-constraints: the partial-statistics compressor ``apz_pstat``, the outer SISO
-at four engines and the channel fetch ``apz_inner_fetch``.
+constraints: the partial-statistics compressor ``apz_pstat`` and the outer SISO
+at four engines.
 
 The channel store does not close in two attempts (``make pnr
 UNIT=apz_chstore FLIST=rtl/apz_frontend.f SYN_CORES=6``). The first ran on
@@ -462,6 +464,9 @@ at a write-data pin of one of them.
 The worst setup slack of the encoder is at a write-data pin of one of its
 register-file macros, at the end of a chain of 14 buffers that placement
 built for the 128 pins that one write-data register drives.
+
+The worst setup slack of the channel fetch is at WC at a symbol output
+(``o_sym[460]``).
 
 The worst setup path of the lane group runs from ``i_mode`` through the
 segment and prior select into a register of the prior sums (``psum3_r``),
