@@ -400,6 +400,7 @@ unit                          size as run  cells            setup WC  setup BC  
 ``apz_inner_sgjoin``          sub-module   7,268 / 8,853    +313.6    +593.3    +42.7    +5.1     +8.0      +6.8      954      0    18       2.8
 ``apz_inner_extgroup``        sub-module   22,277 / 23,744  +319.0    +852.2    +49.5    +8.7     -19.5     -13.5     771      0    22       7.3
 ``apz_inner_extjoin``         sub-module   25,404 / 29,396  +326.8    +1,024.0  +38.4    +2.5     +23.3     +15.6     2,894    0    105      8.9
+``apz_outer_siso``            4 engines    33,895 / 38,130  +64.8     +969.0    +37.0    +4.2     +28.9     +18.5     2,077    0    73       12.8
 ``apz_outer_recursion``       sub-module   1,905 / 2,599    +198.8    +961.0    +61.0    +9.6     +5.8      +5.1      428      0    16       3.5
 ``apz_ileave_wbuf``           sub-module   1,495 / 1,966    +310.6    +812.0    +52.7    +1.3     +5.6      -0.7      89       0    9        1.8
 ``apz_ileave_xbar``           sub-module   2,389 / 2,930    +13.3     +392.4    +156.3   +70.6    none      none      0        0    37       2.7
@@ -421,12 +422,12 @@ unit's own list (``rtl/apz_combine.f``, ``rtl/apz_encoder.f``,
 stopped after its global route to free memory and resumed from there. The
 join of the extrinsic tree ran with ``SDC=syn/internal.sdc`` and ``SYN_CORES=4``
 (Units past 40,000 cells), and the channel fetch with ``SYN_CORES=8`` and no
-other flow beside it, because its detailed routing takes 12 GB. The lane group ran with ``PARAMS="GROUP
+other flow beside it, because its detailed routing takes 12 GB. The outer SISO
+ran with ``DEFINES=APZ_N_OUTER=4`` and ``SYN_CORES=6``. The lane group ran with ``PARAMS="GROUP
 3"`` (Lane groups of the lane datapath).
 
 These units and sub-modules have not been laid out under the present
-constraints: the partial-statistics compressor ``apz_pstat`` and the outer SISO
-at four engines.
+constraints: the partial-statistics compressor ``apz_pstat``.
 
 The channel store does not close in two attempts (``make pnr
 UNIT=apz_chstore FLIST=rtl/apz_frontend.f SYN_CORES=6``). The first ran on
@@ -466,7 +467,8 @@ register-file macros, at the end of a chain of 14 buffers that placement
 built for the 128 pins that one write-data register drives.
 
 The worst setup slack of the channel fetch is at WC at a symbol output
-(``o_sym[460]``).
+(``o_sym[460]``), and that of the outer SISO at a forward state metric of one
+engine (``g_engine[1].u_engine.u_alpha.o_metric[5]``).
 
 The worst setup path of the lane group runs from ``i_mode`` through the
 segment and prior select into a register of the prior sums (``psum3_r``),
