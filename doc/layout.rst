@@ -390,6 +390,7 @@ unit                          size as run  cells            setup WC  setup BC  
 ``apz_encoder``               whole        8,114 / 9,463    +118.6    +599.5    +67.5    +10.3    +13.3     +12.3     460      0    24       4.1
 ``apz_iterctl``               whole        20,056 / 23,963  +165.4    +467.4    +70.0    +11.2    +29.3     +26.9     1,731    0    35       10.6
 ``apz_dma``                   whole        9,403 / 10,911   +261.7    +496.0    +51.4    +4.8     +16.2     +11.9     714      0    30       6.3
+``apz_pstat``                 whole        30,275 / 32,904  +387.2    +869.2    +48.3    +3.9     -20.6     +14.4     2,090    0    78       10.1
 ``apz_ingest``                whole        12,031 / 15,216  +273.4    +561.2    +40.7    +4.5     -15.5     -12.4     1,707    0    36       6.4
 ``apz_inner_rec``             sub-module   725 / 889        +91.7     +547.1    +69.8    +8.7     -0.2      -0.1      16       0    5        1.2
 ``apz_inner_prep``            sub-module   5,662 / 7,290    +552.8    +948.2    +41.4    +3.7     -6.2      -5.5      707      0    17       3.0
@@ -414,7 +415,7 @@ of 2 below, and with the unit constraints. The iteration controller's hold
 repair aims 20 ps past zero (``syn/config.mk``), because its detailed routing
 took 10.3 ps from a hold slack repaired to 10 ps. The file list is ``rtl/apz_ctrl.f``
 for the job manager and the register block, ``rtl/apz_frontend.f`` for
-the ingest, ``rtl/apz_inner_siso.f`` for
+the compressor and the ingest, ``rtl/apz_inner_siso.f`` for
 the sub-modules of the inner SISO, ``rtl/apz_outer_siso.f`` for the outer
 recursion, ``rtl/apz_ileave.f`` for those of the extrinsic memory, and the
 unit's own list (``rtl/apz_combine.f``, ``rtl/apz_encoder.f``,
@@ -425,9 +426,6 @@ join of the extrinsic tree ran with ``SDC=syn/internal.sdc`` and ``SYN_CORES=4``
 other flow beside it, because its detailed routing takes 12 GB. The outer SISO
 ran with ``DEFINES=APZ_N_OUTER=4`` and ``SYN_CORES=6``. The lane group ran with ``PARAMS="GROUP
 3"`` (Lane groups of the lane datapath).
-
-These units and sub-modules have not been laid out under the present
-constraints: the partial-statistics compressor ``apz_pstat``.
 
 The channel store does not close in two attempts (``make pnr
 UNIT=apz_chstore FLIST=rtl/apz_frontend.f SYN_CORES=6``). The first ran on

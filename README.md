@@ -68,8 +68,9 @@ symbol, and it registers the row it reads ahead of the SECDED decoders, so a
 row read takes three cycles. Its ready offer leaves from registers loaded
 from the next state of its records. The inner SISO's lane datapath is built from four
 lane groups, proved equivalent to the single module by eqy (Layout, Results).
-The layouts of release 1.0 had none of these, and only some units have been
-laid out again (known issues).
+The layouts of release 1.0 had none of these. Every unit and sub-module has
+been laid out again under the present constraints and closed but the channel
+store (known issues).
 
 | figure | target | result | make target |
 | --- | --- | --- | --- |
@@ -82,7 +83,7 @@ laid out again (known issues).
 | whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | 655,651 cells with 160 macros (36 `fakeram7_256x256`, 67 `fakeregfile_128x64`, 57 `fakeregfile_64x64`), 218,285 um2, worst setup +163.6 ps with 50 ps of setup uncertainty, register to register (inner forward recursion), +491.4 ps between units (74% of the period, outer SISO read step into the address generator of the extrinsic memory), 82 minutes at 4.7 GB beside other work | `make synth` |
 | gate level from reset on that netlist | every control output known | pass, 547 cycles after a 16-cycle reset (compile 98 s at 7.0 GB, run 178 s at 2.4 GB) | `make gate` |
 | decode on that netlist | the netlist passes one top-level test | the four cases pass on the RTL and on the netlist in the same cycles, on aperture 0 alone (clean frames through the loopback at M = 16 and 32, noisy frames at M = 16 and 64): 1,627,245 Yosys gates (rewrite 249 s at 8.2 GB, build 800 s at 8.8 GB), 101,511 cycles in 511 s (Gate-level checks, Results) | `make gate-decode` |
-| layout at 1,876 ps with clock uncertainty | closed at WC and BC | closed: combiner, job manager, register block, iteration controller, DMA, ingest, extrinsic-memory bank, crossbar and address generator, encoder, inner recursion, LLR front, channel fetch, control and lane group, super-gamma group and join, extrinsic lane group and join, outer SISO at four engines and outer recursion (twenty-one, worst setup +13.3 ps at WC at the crossbar, worst hold +1.3 ps at BC at the extrinsic-memory bank); the channel store misses after two attempts (known issues); the others not laid out again (Layout, Results) | `make pnr UNIT=<module> FLIST=<list>` as Layout, Results gives |
+| layout at 1,876 ps with clock uncertainty | closed at WC and BC | closed: combiner, job manager, register block, iteration controller, DMA, compressor, ingest, extrinsic-memory bank, crossbar and address generator, encoder, inner recursion, LLR front, channel fetch, control and lane group, super-gamma group and join, extrinsic lane group and join, outer SISO at four engines and outer recursion (twenty-two, worst setup +13.3 ps at WC at the crossbar, worst hold +1.3 ps at BC at the extrinsic-memory bank); the channel store misses after two attempts (known issues) (Layout, Results) | `make pnr UNIT=<module> FLIST=<list>` as Layout, Results gives |
 | late slip of 2 to 30 beats while two codewords decode, at both rates, and with the decoder held by a full ring | the provisional codeword stored, decoded in order with its frame's bytes | pass, 8 runs | `test-top-relock-busy-*`, `test-top-relock-ring-full-*` |
 | two and four late slips behind a ring that software does not read | as the interface specification (Ring, Slot input) gives | pass, the record limit of four waiting codewords reached with a channel buffer free | `test-top-relock-two-slips`, `test-top-record-limit`, `test-top-record-limit-lost` |
 | halt cycles of the AXI4 write master, late responses, marker hits on a last beat, VERIFY entered from FLYWHEEL, two slips one frame apart | as the specifications state | pass | `test-top-soft-halt-cycle`, `-bresp-halt-cycle`, `-timeout-halt-cycle`, `-late-okay`, `-hit-last-beat`, `-flywheel-verify`, `-second-slip-late`, `-second-slip-back` |
@@ -216,10 +217,10 @@ SISO go through by their sub-modules, and the outer SISO also whole at four
 engines (Layout, Units past 40,000 cells). The channel store's macros are
 placed in quads around shared channels. Every unit and sub-module closed under
 the constraints of release 1.0, which carried no clock uncertainty (worst
-setup +0.4 ps, worst hold +1.0 ps). Under the present constraints twenty-one units
-and sub-modules have been laid out and closed, the channel store has not
-closed, and the others have not been laid out again (Layout, Results, and the
-known issues).
+setup +0.4 ps, worst hold +1.0 ps). Under the present constraints every unit and
+sub-module but the channel store has been laid out and closed, twenty-two in
+all (Layout, Results), and the channel store missed in two attempts (known
+issues).
 
 ## Using it
 
@@ -336,10 +337,6 @@ only `LOSS_COUNT`.
   two seeds require the case to be reached. The interleaver checker does not
   count the evaluations of its write-position rule, and its outer side has no
   such rule. The `+invert` run of the meeting tests has no target.
-- Under the present constraints (Layout, Flow and constraints) twenty-one
-  units and sub-modules have been laid out and closed (Layout, Results). The
-  compressor has not been laid out again, so the README does not call it
-  closed.
 - The channel store misses its layout under the present constraints in two
   attempts (`make pnr UNIT=apz_chstore FLIST=rtl/apz_frontend.f`). In the
   second, on the RTL before the channel store took the ingest's discard
