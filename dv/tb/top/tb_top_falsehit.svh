@@ -1,17 +1,3 @@
-  // a copy of the marker over a frame's beats from first on, the rest of those beats silent
-  function automatic void falsehit_plant(input int h, input int first);
-    int period;
-    int marker;
-    period = apz_m_frame_beats(h);
-    marker = apz_m_marker_beats(h);
-    check(first >= marker && first + marker <= period, $sformatf(
-          "testbench: copy at frame beat %0d outside the codeword", first));
-    for (int b = 0; b < marker; b++) begin
-      for (int lane = 0; lane < LANES; lane++)
-        apz_m_set_rx(h, first + b, lane, apz_m_tx_count(h, b, lane, PULSE), 0);
-    end
-  endfunction
-
   // erases the first pulses of a frame's marker, so that exactly LOCK_THR are left
   function automatic void falsehit_weaken(input int h, input int mode);
     int symbol_beats;
@@ -43,23 +29,6 @@
     end
   endfunction
 
-  // MARKER_BEAT values of the APB log in order, each change kept once
-  function automatic void falsehit_check_markers(ref logic [31:0] expected[$], input string what);
-    logic [31:0] reads[$];
-    foreach (apb_log[i]) begin
-      if (apb_log[i].write || apb_log[i].addr != GAP_REG_MARKER_BEAT) continue;
-      if (apb_log[i].data == 0 && reads.size() == 0) continue;
-      if (reads.size() == 0 || reads[$] != apb_log[i].data) reads.push_back(apb_log[i].data);
-    end
-    check_eq(reads.size(), expected.size(), $sformatf("%s: MARKER_BEAT values read", what));
-    foreach (expected[i]) begin
-      if (i >= reads.size()) break;
-      check(reads[i] == expected[i], $sformatf(
-            "%s: MARKER_BEAT value %0d read 0x%05h, expected 0x%05h", what, i, reads[i],
-            expected[i]));
-    end
-  endfunction
-
   // the lock interrupts so far, the last one from the end of a marker within LOCK_LATENCY
   function automatic void falsehit_check_lock(input int rises, input int first, input int marker,
                                               input string what);
@@ -67,18 +36,6 @@
     check(irq_rise_beats >= first + marker && irq_rise_beats <= first + marker + LOCK_LATENCY,
           $sformatf("%s: lock at beat %0d, expected %0d to %0d (the marker at beat %0d)", what,
                     irq_rise_beats, first + marker, first + marker + LOCK_LATENCY, first));
-  endfunction
-
-  function automatic int falsehit_order_mode(input int order);
-    int mode;
-    mode = $clog2(order) - 4;
-    check(order == 16 << mode && mode >= MODE_M16 && mode <= MODE_M128, $sformatf(
-          "testbench: M = %0d", order));
-    check_eq(frame_beats(mode), verify_spec_period(mode), $sformatf(
-             "M = %0d: frame period of the model", order));
-    check_eq(marker_beats(mode), 32 * order / LANES, $sformatf("M = %0d: marker beats of the model",
-                                                               order));
-    return mode;
   endfunction
 
   // A false hit in VERIFY while the position it checks is true, at M = +order. Frame 0's marker
@@ -126,7 +83,7 @@
     void'($value$plusargs("order=%d", order));
     void'($value$plusargs("copies=%d", copies));
     weakened = $test$plusargs("weak");
-    mode = falsehit_order_mode(order);
+    mode = verify_order_mode(order);
     check(copies == 1 || copies == 2, $sformatf("testbench: %0d copies", copies));
     what = $sformatf("M = %0d, copies in frame 0's codeword: %0d", order, copies);
     if (weakened) what = {what, ", frame 1's marker weakened"};
@@ -140,7 +97,7 @@
     copy.push_back(marker + codeword / 3);
     if (copies == 2) copy.push_back(period - marker - 48);
     for (int f = 0; f < FRAMES; f++) frames.push_back(new_frame(seed * 100 + 80 + f, 0, 0, mode));
-    foreach (copy[i]) falsehit_plant(frames[0].h, copy[i]);
+    foreach (copy[i]) gap_marker_copy(frames[0].h, copy[i]);
     if (weakened) falsehit_weaken(frames[1].h, mode);
     flywheel_stream.delete();
     for (int f = 0; f < FRAMES; f++) begin
@@ -234,7 +191,7 @@
       flywheel_check_counter(REG_CNT_LOCK_LOSS, segment, status_at, loss_at, "CNT_LOCK_LOSS");
       flywheel_check_counter(REG_CNT_LOCK, segment, status_at, lock_at, "CNT_LOCK");
     end
-    falsehit_check_markers(marker_expected, what);
+    flywheel_check_markers(marker_expected, what);
 
     check_sequence(0, 0, kinds.size(), list);
     sync_check_records(list, kinds, expected, frames, job, what);
@@ -297,7 +254,7 @@
 
     order = 16;
     void'($value$plusargs("order=%d", order));
-    mode = falsehit_order_mode(order);
+    mode = verify_order_mode(order);
     what = $sformatf("M = %0d, VERIFY entered and moved by copies", order);
     period = frame_beats(mode);
     marker = marker_beats(mode);
@@ -313,8 +270,8 @@
           "testbench, %s: copies or filler outside the spare codewords", what));
 
     for (int i = 0; i < 2; i++) spare.push_back(new_frame(seed * 100 + 90 + i, 0, 0, mode));
-    falsehit_plant(spare[0].h, marker + entered);
-    falsehit_plant(spare[0].h, marker + moved);
+    gap_marker_copy(spare[0].h, marker + entered);
+    gap_marker_copy(spare[0].h, marker + moved);
     for (int f = 0; f < FRAMES; f++) frames.push_back(new_frame(seed * 100 + 92 + f, 0, 0, mode));
     flywheel_stream.delete();
     flywheel_feed(spare[0].h, marker, period - 1);
@@ -422,7 +379,7 @@
       flywheel_check_counter(REG_CNT_LOCK_LOSS, segment, status_at, loss_at, "CNT_LOCK_LOSS");
       flywheel_check_counter(REG_CNT_LOCK, segment, status_at, lock_at, "CNT_LOCK");
     end
-    falsehit_check_markers(marker_expected, what);
+    flywheel_check_markers(marker_expected, what);
 
     check_sequence(0, 0, kinds.size(), list);
     sync_check_records(list, kinds, expected, frames, job, what);
@@ -491,7 +448,7 @@
     void'($value$plusargs("order=%d", order));
     busy = $test$plusargs("busy");
     weakened = $test$plusargs("weak");
-    mode = falsehit_order_mode(order);
+    mode = verify_order_mode(order);
     what = $sformatf("M = %0d, copy in the provisional codeword after a slip", order);
     if (busy) what = {what, ", two codewords decoding"};
     if (weakened) what = {what, ", frame 3's marker weakened"};
@@ -512,7 +469,7 @@
         check(frames[f].crc, $sformatf("input: clean frame %0d fails its CRC in the model", f));
       end
     end
-    falsehit_plant(frames[2].h, marker + codeword / 3);
+    gap_marker_copy(frames[2].h, marker + codeword / 3);
     if (weakened) falsehit_weaken(frames[3].h, mode);
     flywheel_stream.delete();
     for (int f = 0; f < count_frames; f++) begin
@@ -667,7 +624,7 @@
       flywheel_check_counter(REG_CNT_LOCK_LOSS, segment, status_at, loss_at, "CNT_LOCK_LOSS");
       flywheel_check_counter(REG_CNT_LOCK, segment, status_at, lock_at, "CNT_LOCK");
     end
-    falsehit_check_markers(marker_expected, what);
+    flywheel_check_markers(marker_expected, what);
 
     check_sequence(0, 0, kinds.size(), list);
     sync_check_records(list, kinds, expected, frames, job, what);

@@ -48,6 +48,23 @@
   bit flywheel_poll_on = 1'b0;
   bit flywheel_poll_busy = 1'b0;
 
+  // MARKER_BEAT values of the APB log in order, each change kept once
+  function automatic void flywheel_check_markers(ref logic [31:0] expected[$], input string what);
+    logic [31:0] reads[$];
+    foreach (apb_log[i]) begin
+      if (apb_log[i].write || apb_log[i].addr != GAP_REG_MARKER_BEAT) continue;
+      if (apb_log[i].data == 0 && reads.size() == 0) continue;
+      if (reads.size() == 0 || reads[$] != apb_log[i].data) reads.push_back(apb_log[i].data);
+    end
+    check_eq(reads.size(), expected.size(), $sformatf("%s: MARKER_BEAT values read", what));
+    foreach (expected[i]) begin
+      if (i >= reads.size()) break;
+      check(reads[i] == expected[i], $sformatf(
+            "%s: MARKER_BEAT value %0d read 0x%05h, expected 0x%05h", what, i, reads[i],
+            expected[i]));
+    end
+  endfunction
+
   task automatic flywheel_poll();
     logic [31:0] data;
     while (flywheel_poll_on) begin
@@ -133,7 +150,6 @@
     int                     states        [$];
     int                     loss_expected [$];
     int                     lock_expected [$];
-    logic            [31:0] marker_reads  [$];
     logic            [31:0] marker_expected[$];
     job_t                   job;
     int                     period;
@@ -228,19 +244,7 @@
     end
 
     // MARKER_BEAT takes each hit acted on, the marker back at the old position included
-    foreach (apb_log[i]) begin
-      if (apb_log[i].write || apb_log[i].addr != GAP_REG_MARKER_BEAT) continue;
-      if (apb_log[i].data == 0 && marker_reads.size() == 0) continue;
-      if (marker_reads.size() == 0 || marker_reads[$] != apb_log[i].data)
-        marker_reads.push_back(apb_log[i].data);
-    end
-    check_eq(marker_reads.size(), marker_expected.size(), "MARKER_BEAT values read");
-    foreach (marker_expected[i]) begin
-      if (i >= marker_reads.size()) break;
-      check(marker_reads[i] == marker_expected[i], $sformatf(
-            "MARKER_BEAT value %0d read 0x%05h, expected 0x%05h (frame %0d)", i, marker_reads[i],
-            marker_expected[i], acted[i]));
-    end
+    flywheel_check_markers(marker_expected, "flywheel-verify");
 
     // records: the codewords accepted at the old position are decoded, those it started before
     // each hit are lost, and the provisional codewords of the VERIFY that missed and of the one

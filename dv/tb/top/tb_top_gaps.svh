@@ -770,17 +770,23 @@
     free_frames(frames);
   endtask
 
-  // the last marker beats of a frame replaced by its marker
-  function automatic void gap_marker_at_end(input int h);
+  // a copy of the marker over a frame's beats from first on, the rest of those beats silent
+  function automatic void gap_marker_copy(input int h, input int first);
     int period;
     int marker;
     period = apz_m_frame_beats(h);
     marker = apz_m_marker_beats(h);
+    check(first >= marker && first + marker <= period, $sformatf(
+          "testbench: copy at frame beat %0d outside the codeword", first));
     for (int b = 0; b < marker; b++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        apz_m_set_rx(h, period - marker + b, lane, apz_m_tx_count(h, b, lane, PULSE), 0);
-      end
+      for (int lane = 0; lane < LANES; lane++)
+        apz_m_set_rx(h, first + b, lane, apz_m_tx_count(h, b, lane, PULSE), 0);
     end
+  endfunction
+
+  // the last marker beats of a frame replaced by its marker
+  function automatic void gap_marker_at_end(input int h);
+    gap_marker_copy(h, apz_m_frame_beats(h) - apz_m_marker_beats(h));
   endfunction
 
   // marker correlation of frames sent back to back, for a marker starting at a beat

@@ -27,6 +27,18 @@
     end
   endfunction
 
+  function automatic int verify_order_mode(input int order);
+    int mode;
+    mode = $clog2(order) - 4;
+    check(order == 16 << mode && mode >= MODE_M16 && mode <= MODE_M128, $sformatf(
+          "testbench: M = %0d", order));
+    check_eq(frame_beats(mode), verify_spec_period(mode), $sformatf(
+             "M = %0d: frame period of the model", order));
+    check_eq(marker_beats(mode), 32 * order / LANES, $sformatf("M = %0d: marker beats of the model",
+                                                               order));
+    return mode;
+  endfunction
+
   // cycles without a beat between the first and the last beat of the input
   int verify_gaps = 0;
 
@@ -107,7 +119,6 @@
     int                     status_at      [$];
     int                     loss_at        [$];
     int                     lock_at        [$];
-    logic            [31:0] marker_reads   [$];
     logic            [31:0] marker_expected[$];
     job_t                   job;
     int                     order;
@@ -143,9 +154,7 @@
     void'($value$plusargs("slip=%d", slip));
     void'($value$plusargs("back=%d", back));
     void'($value$plusargs("loss=%d", loss));
-    mode = $clog2(order) - 4;
-    check(order == 16 << mode && mode >= MODE_M16 && mode <= MODE_M128, $sformatf(
-          "testbench: M = %0d", order));
+    mode = verify_order_mode(order);
     check(slip == 0 || (slip >= 2 && slip <= 40), $sformatf(
           "testbench: first slip of %0d beats outside 2 to 40", slip));
     check(back >= 1 && (slip == 0 || back <= slip), $sformatf(
@@ -156,9 +165,6 @@
     period = frame_beats(mode);
     marker = marker_beats(mode);
     codeword = codeword_beats(mode);
-    check_eq(period, verify_spec_period(mode), $sformatf("M = %0d: frame period of the model",
-                                                         order));
-    check_eq(marker, 32 * order / LANES, $sformatf("M = %0d: marker beats of the model", order));
     u_watchdog.set_limit(64'(12 * period) + 300_000);
 
     // frame 2 slipped after two frames in LOCK, or frame 0 at acquisition
@@ -315,20 +321,7 @@
     end
 
     // MARKER_BEAT takes every marker, the moved one included
-    foreach (apb_log[i]) begin
-      if (apb_log[i].write || apb_log[i].addr != GAP_REG_MARKER_BEAT) continue;
-      if (apb_log[i].data == 0 && marker_reads.size() == 0) continue;
-      if (marker_reads.size() == 0 || marker_reads[$] != apb_log[i].data)
-        marker_reads.push_back(apb_log[i].data);
-    end
-    check_eq(marker_reads.size(), marker_expected.size(), $sformatf("%s: MARKER_BEAT values read",
-                                                                    what));
-    foreach (marker_expected[i]) begin
-      if (i >= marker_reads.size()) break;
-      check(marker_reads[i] == marker_expected[i], $sformatf(
-            "%s: MARKER_BEAT value %0d read 0x%05h, expected 0x%05h (frame %0d)", what, i,
-            marker_reads[i], marker_expected[i], i));
-    end
+    flywheel_check_markers(marker_expected, what);
 
     // one record for each accepted codeword, in order, the moved codeword decoded
     check_sequence(0, 0, kinds.size(), list);
