@@ -518,8 +518,11 @@ Alignment
 ``MARKER_BEAT.BEAT`` holds the number of the combined beat on which a marker
 starts (its first beat). It is written at every hit that sync acts on, that
 is a hit at ``ACQ_THR`` that enters VERIFY or moves it and a hit at
-``LOCK_THR`` at the expected position, in the cycle in which ``STATUS.SYNC`` shows the state that
-follows the hit, and ``MARKER_BEAT.VALID`` is set with it. Hits on the
+``LOCK_THR`` at the expected position, in the cycle in which ``STATUS.SYNC``
+shows the state that follows the hit, and ``MARKER_BEAT.VALID`` is set with
+it. A hit that LOCK keeps while a codeword fills is written when the miss at
+the expected position enters VERIFY at its position, in the cycle in which
+``STATUS.SYNC`` shows VERIFY. Hits on the
 encoder's stream in loopback leave it as it is.
 
 Software aligns the apertures when their front ends start and whenever a path
@@ -600,10 +603,11 @@ the hit, so the provisional codeword behind the hit can be stored in it. It
 still counts among the codewords that wait to be taken until the decoder
 takes it. A
 provisional codeword holds its buffer while it waits for VERIFY. A discarded
-one gives its buffer back at once, to the first beat directly behind the beat
-at which it is discarded. That holds for a miss in VERIFY, a move of VERIFY to
-a new marker, the return to LOCK after a false early hit, and a discard because
-the job ended, where a first beat checked from the second cycle after the
+one is not accepted. It gives its buffer back at once, to the first beat
+directly behind the beat at which it is discarded, and from that beat it no
+longer counts among the codewords that wait to be taken. That holds for a
+miss in VERIFY, a move of VERIFY to a new marker, the return to LOCK after a
+false early hit, and a discard because the job ended, where a first beat checked from the second cycle after the
 access phase of the write that ended the job finds the buffer free. The input
 keeps pace with the decoder when every marker arrives with at most two buffers
 held. Software that may not lose codewords paces the source with it, and

@@ -280,9 +280,9 @@ Sync states
    * - LOCK
      - A marker check at every expected position. A hit keeps LOCK, a miss
        enters FLYWHEEL with one miss counted. Every codeword is accepted.
-       A hit at ``ACQ_THR`` after the last beat of a codeword and before the
-       next expected position enters VERIFY there (see below). A hit at
-       ``ACQ_THR`` while a codeword fills is ignored.
+       A hit at ``ACQ_THR`` between two codewords enters VERIFY there, and
+       one while a codeword fills is kept for the check at the expected
+       position (see Slips).
    * - FLYWHEEL
      - Codewords are still accepted at the old position. A hit at the
        expected position returns to LOCK. ``LOSS_COUNT`` consecutive misses
@@ -294,8 +294,8 @@ Sync states
        its sync-lost flag, in its normal order and without a decode, and its
        channel buffer is freed. The provisional codeword then starts. A hit
        completed by the last beat of a codeword at the old position counts
-       as one while it fills, so in LOCK it is ignored and in FLYWHEEL it
-       ends the codeword as above.
+       as one while it fills, so in LOCK it is kept and in FLYWHEEL it ends
+       the codeword as above.
 
 The correlator keeps running in VERIFY. A hit at ``ACQ_THR`` at any beat but
 the check beat moves VERIFY to its position. The provisional codeword is
@@ -306,7 +306,8 @@ hit in LOCK. A hit there confirms the old position, so sync enters LOCK there
 with a lock counted, and the provisional codeword of the new position is
 discarded. A miss there leaves VERIFY at the new position. While a check of an
 old position is pending, after a move or after an early hit in LOCK (Slips), a
-hit at ``ACQ_THR`` does not move VERIFY.
+hit at ``ACQ_THR`` does not move VERIFY. The old check beat itself never moves
+VERIFY, even where it reaches ``ACQ_THR`` and misses ``LOCK_THR``.
 
 A marker that moves again while sync verifies is therefore followed at the
 next marker, whatever entered VERIFY. An early one, or one that returns to the
@@ -345,8 +346,8 @@ FLYWHEEL started at the old position in between ends with its sync-lost flag,
 unless the slip is a single beat and the hit came at that codeword's first
 beat.
 
-An early marker arrives in LOCK after the last codeword has ended and before
-the expected position. A hit at ``ACQ_THR`` there enters VERIFY at the new
+An early marker arrives in LOCK before the expected position. A hit at
+``ACQ_THR`` after the last beat of a codeword enters VERIFY at the new
 position at once and takes the codeword after it provisionally, and the
 expected position is still checked with ``LOCK_THR``:
 
@@ -357,18 +358,32 @@ expected position is still checked with ``LOCK_THR``:
   without a loss or a lock counted, and the codeword at the old position
   starts as usual.
 
-For a late and an early marker alike, the codeword after the first marker at
-the new position is committed at the marker after it, so the first complete
-codeword of clean input after the slip is decoded, as in acquisition. A marker
-that comes as many beats early as the marker is long, or more, arrives while a
-codeword fills and is ignored, and FLYWHEEL follows it after the miss at the
-expected position.
+A marker that comes as many beats early as the marker is long, or more,
+completes its hit while a codeword fills. That codeword fills on, and sync
+keeps the position of the hit, the last one when several come before the
+expected position. A hit between that codeword and the expected position is
+acted on at once, as above, and drops the kept position. A hit at the expected
+position keeps LOCK there and drops the kept position. A miss there enters VERIFY at the kept position with one
+loss of lock counted, and the miss is not counted toward ``LOSS_COUNT``.
+VERIFY then checks the next marker one frame period after the kept hit, and
+``MARKER_BEAT`` takes the kept marker when VERIFY is entered. The codeword that
+filled at the old position is accepted and decoded as usual. The codeword
+behind the kept marker is not taken, because its first beats went into that
+codeword, so the first codeword taken at the new position is the one behind
+the marker that VERIFY checks, which is committed in LOCK.
+
+For a late and a short early slip, the codeword after the first marker at the
+new position is committed at the marker after it, so the first complete
+codeword of clean input after the slip is decoded, as in acquisition. After
+every slip, lock is declared one frame period after the first hit at the new
+position that sync acts on or keeps.
 
 An early hit keeps the new position only when the expected marker is missed
-as well, and no codeword is filling when it comes. A false hit at ``ACQ_THR``
-in LOCK therefore never ends an accepted codeword. The discarded provisional
-codeword gives its channel buffer back at once, so the codeword at the old
-position is stored as usual.
+as well, so a false hit at ``ACQ_THR`` in LOCK never ends an accepted codeword
+and costs nothing when the expected marker is there. The discarded
+provisional codeword gives its channel buffer and its place among the waiting
+codewords back at once, so the codeword at the old position is stored as
+usual.
 
 A false hit at ``ACQ_THR`` in VERIFY moves VERIFY and discards the provisional
 codeword, which is not decoded. When the position that VERIFY checked is true,
@@ -377,8 +392,9 @@ without the false hit and the codeword after that marker is accepted. When that
 position was false as well, VERIFY stays at the new position until its own
 check, up to one frame period longer than without the hit. A false hit in
 VERIFY counts no loss and never ends an accepted codeword. At the reset
-thresholds a false hit at ``ACQ_THR`` comes in fewer than one frame in a million
-at ``Kb = 0.01`` (performance analysis, Thresholds).
+thresholds a false hit at ``ACQ_THR``, in LOCK or in VERIFY, comes in fewer
+than one frame in a million at ``Kb = 0.01`` (performance analysis,
+Thresholds).
 
 Channel metric
 **************
