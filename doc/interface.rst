@@ -578,11 +578,15 @@ specification. Every marker check uses the acquisition and lock thresholds of
 the PPM order that sync searches or tracks at that beat (``SYNC_ACQ`` and
 ``SYNC_LOCK``) and the loss count in ``SYNC_CFG``. A codeword is accepted only
 while a job is active and accepting (see `Jobs`_). A codeword whose marker
-arrives while no channel buffer is free, or while four accepted codewords
-wait to be taken by the decoder, is dropped whole. It takes no sequence
+arrives while no channel buffer is free, or while four codewords wait to be
+taken by the decoder, is dropped whole. An accepted codeword waits until the
+decoder takes it, and a provisional one from the check of its first beat
+until it is committed or discarded. A dropped codeword takes no sequence
 number and counts once in ``CNT_DROP_CW``, and each of its beats counts in
-``CNT_DROP_BEAT``. Codewords that arrive while no job accepts are neither
-accepted nor counted.
+``CNT_DROP_BEAT``. A dropped codeword that sync stops following before its last
+beat, because VERIFY moves or returns to LOCK, because a hit ends it or
+because sync restarts, counts the beats up to that point. Codewords that
+arrive while no job accepts are neither accepted nor counted.
 
 A codeword is committed, and takes its sequence number, in LOCK and FLYWHEEL
 in cycle ``c + 4`` when its first beat (the beat after the last marker beat) is
@@ -591,7 +595,9 @@ acceptance in ``c + 3``. The first codeword after a new marker position is
 taken provisionally in VERIFY and committed only by the marker after it, in
 cycle ``m + 4`` when the last beat of that marker is taken in cycle ``m``. The
 codeword behind it is committed no earlier than ``m + 7``, so one whose first
-beat directly follows the marker is committed three cycles after its check. A
+beat directly follows the marker is committed three cycles after its check.
+After a hit that LOCK keeps (code and decoder specification, Slips) there is
+no provisional codeword, and the first codeword taken is committed in LOCK. A
 stream that ends behind such a codeword leaves it without a record, with
 ``STATUS.SYNC`` at VERIFY, until software sends the next marker of the same M
 (normally with the next frame).
@@ -607,8 +613,10 @@ one is not accepted. It gives its buffer back at once, to the first beat
 directly behind the beat at which it is discarded, and from that beat it no
 longer counts among the codewords that wait to be taken. That holds for a
 miss in VERIFY, a move of VERIFY to a new marker, the return to LOCK after a
-false early hit, and a discard because the job ended, where a first beat checked from the second cycle after the
-access phase of the write that ended the job finds the buffer free. The input
+false early hit, and a discard because the job ended, where a first beat
+checked from the second cycle after the access phase of the write that ended
+the job finds the buffer free and the discarded codeword no longer counted. The
+input
 keeps pace with the decoder when every marker arrives with at most two buffers
 held. Software that may not lose codewords paces the source with it, and
 ``NEXT_SEQ`` less the records written bounds the accepted codewords still
@@ -1787,8 +1795,9 @@ Simultaneous requests
        late or not, without late events (see `Restart`_). Beats offered in the
        datapath reset are not taken, and the first beat taken after it starts
        the combiner anew.
-   * - a marker hit and the restart of sync in one cycle ``I``
-     - the restart wins, the hit is not acted on and ``MARKER_BEAT`` reads 0
+   * - a marker check, hit or miss, and the restart of sync in one cycle ``I``
+     - the restart wins, the check is not acted on, no loss or lock of sync
+       is counted and ``MARKER_BEAT`` reads 0
 
 Rules for the units
 *******************

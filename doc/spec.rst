@@ -280,9 +280,9 @@ Sync states
    * - LOCK
      - A marker check at every expected position. A hit keeps LOCK, a miss
        enters FLYWHEEL with one miss counted. Every codeword is accepted.
-       A hit at ``ACQ_THR`` between two codewords enters VERIFY there, and
-       one while a codeword fills is kept for the check at the expected
-       position (see Slips).
+       A hit at ``ACQ_THR`` after the last beat of a codeword and before the
+       expected position enters VERIFY there, and one while a codeword
+       fills is kept for the check at the expected position (see Slips).
    * - FLYWHEEL
      - Codewords are still accepted at the old position. A hit at the
        expected position returns to LOCK. ``LOSS_COUNT`` consecutive misses
@@ -321,8 +321,9 @@ A codeword at the old position starts with the beat after the expected
 position. When that beat itself completes a hit that enters VERIFY, no
 codeword starts at the old position.
 
-With clean input the first complete codeword after the first complete marker
-is decoded, and lock is declared at the second complete marker.
+With clean input at acquisition, the first complete codeword after the first
+complete marker is decoded, and lock is declared at the second complete
+marker.
 
 The lock-regain time is counted in slot beats from the first beat of the first
 complete marker of clean input, and clean input is counted in frames from
@@ -359,28 +360,34 @@ expected position is still checked with ``LOCK_THR``:
   starts as usual.
 
 A marker that comes as many beats early as the marker is long, or more,
-completes its hit while a codeword fills. That codeword fills on, and sync
-keeps the position of the hit, the last one when several come before the
-expected position. A hit between that codeword and the expected position is
+completes its hit while a codeword fills, that is on a beat at a codeword
+position of the old frame, whether or not that codeword is taken. The codeword
+fills on, and sync keeps the position of the hit, the last one when several
+come before the expected position. A hit between that codeword and the expected position is
 acted on at once, as above, and drops the kept position. A hit at the expected
 position keeps LOCK there and drops the kept position. A miss there enters VERIFY at the kept position with one
 loss of lock counted, and the miss is not counted toward ``LOSS_COUNT``.
 VERIFY then checks the next marker one frame period after the kept hit, and
-``MARKER_BEAT`` takes the kept marker when VERIFY is entered. The codeword that
-filled at the old position is accepted and decoded as usual. The codeword
-behind the kept marker is not taken, because its first beats went into that
-codeword, so the first codeword taken at the new position is the one behind
-the marker that VERIFY checks, which is committed in LOCK.
+``MARKER_BEAT`` takes the kept marker when VERIFY is entered. No codeword starts
+at the old position after that miss. The codeword that filled at the old
+position is accepted and decoded as usual. The codeword behind the kept marker
+is not taken, because it started before sync entered VERIFY there, so the
+first codeword taken at the new position is the one behind the marker that
+VERIFY checks, which is committed in LOCK as any codeword there.
 
 For a late and a short early slip, the codeword after the first marker at the
 new position is committed at the marker after it, so the first complete
-codeword of clean input after the slip is decoded, as in acquisition. After
-every slip, lock is declared one frame period after the first hit at the new
-position that sync acts on or keeps.
+codeword of clean input after the slip is decoded, as in acquisition. Without
+a false hit, lock is declared after every slip one frame period after the
+first hit at the new position that sync acts on or keeps.
 
 An early hit keeps the new position only when the expected marker is missed
 as well, so a false hit at ``ACQ_THR`` in LOCK never ends an accepted codeword
-and costs nothing when the expected marker is there. The discarded
+and costs nothing when the expected marker is there. A false kept hit followed
+by a miss at the expected position, such as an erasure burst over the marker,
+enters VERIFY at the false position without the hysteresis of
+``LOSS_COUNT``. The codeword behind the missed marker is then not taken, and
+sync returns to SEARCH at VERIFY's check and acquires again. The discarded
 provisional codeword gives its channel buffer and its place among the waiting
 codewords back at once, so the codeword at the old position is stored as
 usual.
