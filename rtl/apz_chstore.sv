@@ -57,45 +57,49 @@ module apz_chstore
   localparam int unsigned INJ_BIT_A = 3;
   localparam int unsigned INJ_BIT_B = 5;
 
-  localparam int unsigned REC_W = $clog2(N_CHREC);
-  localparam int unsigned REC_CNT_W = $clog2(N_CHREC + 1);
-  localparam int unsigned INDEX_MAX = (N_CHREC > N_CHBUF) ? N_CHREC : N_CHBUF;
+  // record slots, the accepted codewords and the discarded ones still draining
+  localparam int unsigned REC_SLOTS = N_CHREC + N_CHDISCARD;
+  localparam int unsigned REC_W = $clog2(REC_SLOTS);
+  localparam int unsigned REC_CNT_W = $clog2(REC_SLOTS + 1);
+  localparam int unsigned INDEX_MAX = (REC_SLOTS > N_CHBUF) ? REC_SLOTS : N_CHBUF;
 
   typedef logic [REC_W-1:0] rec_t;
 
   // buffer ownership
-  buf_state_e                  state_r        [   N_CHBUF];
-  buf_state_e                  state_nxt      [   N_CHBUF];
+  buf_state_e                  state_r         [   N_CHBUF];
+  buf_state_e                  state_nxt       [   N_CHBUF];
   logic       [   N_CHBUF-1:0] is_free;
   logic       [   N_CHBUF-1:0] alloc_oh;
 
   // codeword records in acceptance order, each with its buffer until it lost sync or was discarded
-  logic       [   N_CHREC-1:0] live_r;
-  logic       [   N_CHREC-1:0] live_nxt;
-  logic       [   N_CHREC-1:0] fill_r;
-  logic       [   N_CHREC-1:0] fill_nxt;
-  logic       [   N_CHREC-1:0] committed_r;
-  logic       [   N_CHREC-1:0] committed_nxt;
-  logic       [   N_CHREC-1:0] lost_r;
-  logic       [   N_CHREC-1:0] lost_nxt;
-  logic       [   N_CHBUF-1:0] rec_buf_r      [   N_CHREC];
-  logic       [   N_CHBUF-1:0] rec_buf_nxt    [   N_CHREC];
-  logic       [   N_CHREC-1:0] older_r        [   N_CHREC];
-  logic       [   N_CHREC-1:0] older_nxt      [   N_CHREC];
+  logic       [ REC_SLOTS-1:0] live_r;
+  logic       [ REC_SLOTS-1:0] live_nxt;
+  logic       [ REC_SLOTS-1:0] fill_r;
+  logic       [ REC_SLOTS-1:0] fill_nxt;
+  logic       [ REC_SLOTS-1:0] committed_r;
+  logic       [ REC_SLOTS-1:0] committed_nxt;
+  logic       [ REC_SLOTS-1:0] lost_r;
+  logic       [ REC_SLOTS-1:0] lost_nxt;
+  logic       [ REC_SLOTS-1:0] discarded_r;
+  logic       [ REC_SLOTS-1:0] discarded_nxt;
+  logic       [   N_CHBUF-1:0] rec_buf_r       [ REC_SLOTS];
+  logic       [   N_CHBUF-1:0] rec_buf_nxt     [ REC_SLOTS];
+  logic       [ REC_SLOTS-1:0] older_r         [ REC_SLOTS];
+  logic       [ REC_SLOTS-1:0] older_nxt       [ REC_SLOTS];
   rec_t                        cur_rec_r;
   rec_t                        cur_rec_nxt;
-  desc_t                       desc_r         [   N_CHREC];
-  desc_t                       desc_nxt       [   N_CHREC];
-  logic       [ OVF_CNT_W-1:0] ovf_r          [   N_CHREC];
-  logic       [ OVF_CNT_W-1:0] ovf_nxt        [   N_CHREC];
-  ap_mask_t                    absent_r       [   N_CHREC];
-  ap_mask_t                    absent_nxt     [   N_CHREC];
-  logic       [   N_CHREC-1:0] is_fill;
-  logic       [   N_CHREC-1:0] is_open;
-  logic       [   N_CHREC-1:0] fill_oh;
-  logic       [   N_CHREC-1:0] head_oh;
-  logic       [   N_CHREC-1:0] open_oh;
-  logic       [   N_CHREC-1:0] rec_alloc_oh;
+  desc_t                       desc_r          [ REC_SLOTS];
+  desc_t                       desc_nxt        [ REC_SLOTS];
+  logic       [ OVF_CNT_W-1:0] ovf_r           [ REC_SLOTS];
+  logic       [ OVF_CNT_W-1:0] ovf_nxt         [ REC_SLOTS];
+  ap_mask_t                    absent_r        [ REC_SLOTS];
+  ap_mask_t                    absent_nxt      [ REC_SLOTS];
+  logic       [ REC_SLOTS-1:0] is_fill;
+  logic       [ REC_SLOTS-1:0] is_open;
+  logic       [ REC_SLOTS-1:0] fill_oh;
+  logic       [ REC_SLOTS-1:0] head_oh;
+  logic       [ REC_SLOTS-1:0] open_oh;
+  logic       [ REC_SLOTS-1:0] rec_alloc_oh;
   rec_t                        fill_rec;
   rec_t                        head_rec;
   rec_t                        open_rec;
@@ -106,13 +110,17 @@ module apz_chstore
   logic       [   N_CHBUF-1:0] lost_buf_oh;
   logic                        buf_ok;
   logic                        discard_free;
+  logic                        discard_counted;
+  logic                        accept_ok;
+  logic                        slot_ok;
   logic                        rec_ok;
 
   // offer and free counts of the next cycle, registered for the ports
-  logic       [   N_CHREC-1:0] next_head_oh;
+  logic       [ REC_SLOTS-1:0] next_head_oh;
   rec_t                        next_head_rec;
   logic       [           1:0] next_free_bufs;
-  logic       [ REC_CNT_W-1:0] next_free_recs;
+  logic       [ REC_CNT_W-1:0] next_accepted;
+  logic       [ REC_CNT_W-1:0] next_free_slots;
   logic                        rdy_valid_r;
   chbuf_t                      rdy_buf_r;
   desc_t                       rdy_desc_r;
@@ -120,15 +128,17 @@ module apz_chstore
   logic                        rdy_lost_r;
   logic                        buf_free_r;
   logic                        buf_spare_r;
-  logic                        rec_free_r;
-  logic                        rec_spare_r;
+  logic                        accept_free_r;
+  logic                        accept_spare_r;
+  logic                        slot_free_r;
+  logic                        slot_spare_r;
 
   // row gathering
   logic       [  GATHER_W-1:0] gather_r;
   logic       [  GATHER_W-1:0] gather_nxt;
   row_t                        row_r;
   row_t                        row_nxt;
-  logic       [    CODE_W-1:0] code_r         [ROW_SYMS-1];
+  logic       [    CODE_W-1:0] code_r          [ROW_SYMS-1];
   logic       [    CODE_W-1:0] sym_code;
   logic       [ROW_W_BITS-1:0] wr_data;
   logic                        wr_en;
@@ -150,8 +160,8 @@ module apz_chstore
   // memories and read pipeline
   logic       [   N_CHBUF-1:0] ram_en;
   logic       [   N_CHBUF-1:0] ram_we;
-  row_t                        ram_addr       [   N_CHBUF];
-  logic       [ROW_W_BITS-1:0] ram_rdata      [   N_CHBUF];
+  row_t                        ram_addr        [   N_CHBUF];
+  logic       [ROW_W_BITS-1:0] ram_rdata       [   N_CHBUF];
   logic                        rd_valid1_r;
   chbuf_t                      rd_buf1_r;
   logic       [ROW_W_BITS-1:0] rd_row_code;
@@ -177,12 +187,12 @@ module apz_chstore
   endfunction
 
   // oldest member of a set, by start order
-  function automatic logic [N_CHREC-1:0] oldest(input logic [N_CHREC-1:0] members,
-                                                input logic [N_CHREC-1:0] older[N_CHREC]);
-    logic [N_CHREC-1:0] pick;
-    for (int r = 0; r < N_CHREC; r++) begin
+  function automatic logic [REC_SLOTS-1:0] oldest(input logic [REC_SLOTS-1:0] members,
+                                                  input logic [REC_SLOTS-1:0] older[REC_SLOTS]);
+    logic [REC_SLOTS-1:0] pick;
+    for (int r = 0; r < REC_SLOTS; r++) begin
       pick[r] = members[r];
-      for (int other = 0; other < N_CHREC; other++) begin
+      for (int other = 0; other < REC_SLOTS; other++) begin
         if (other != r && members[other] && older[other][r]) pick[r] = 1'b0;
       end
     end
@@ -190,12 +200,12 @@ module apz_chstore
   endfunction
 
   // buffer of a record set, none for a record that lost sync or was discarded
-  function automatic logic [N_CHBUF-1:0] buf_of(input logic [N_CHREC-1:0] onehot,
-                                                input logic [N_CHREC-1:0] lost,
-                                                input logic [N_CHBUF-1:0] rec_buf[N_CHREC]);
+  function automatic logic [N_CHBUF-1:0] buf_of(input logic [REC_SLOTS-1:0] onehot,
+                                                input logic [REC_SLOTS-1:0] lost,
+                                                input logic [N_CHBUF-1:0] rec_buf[REC_SLOTS]);
     logic [N_CHBUF-1:0] owned;
     owned = '0;
-    for (int r = 0; r < N_CHREC; r++) begin
+    for (int r = 0; r < REC_SLOTS; r++) begin
       if (onehot[r] && !lost[r]) owned = owned | rec_buf[r];
     end
     return owned;
@@ -225,19 +235,23 @@ module apz_chstore
       if (is_free[b]) alloc_oh = N_CHBUF'(1) << b;
     end
     rec_alloc_oh = '0;
-    for (int r = N_CHREC - 1; r >= 0; r--) begin
-      if (!live_r[r]) rec_alloc_oh = N_CHREC'(1) << r;
+    for (int r = REC_SLOTS - 1; r >= 0; r--) begin
+      if (!live_r[r]) rec_alloc_oh = REC_SLOTS'(1) << r;
     end
     alloc_rec = rec_t'(onehot_index(INDEX_MAX'(rec_alloc_oh)));
   end
 
-  // a reservation in flight already counts against the free buffers and records, and the buffer
-  // of a codeword that lost sync or was discarded is free for the next first beat, while its record
-  // stays until its event has passed the compressor; a codeword that lost sync ahead of its
-  // pending take has no buffer left when the take discards it
+  // A reservation in flight already counts against the free buffers, slots and accepted
+  // codewords. The buffer of a codeword that lost sync or was discarded is free for the next first
+  // beat, and a discarded codeword leaves the accepted count in the same cycle, while its record
+  // keeps a slot of its own until its event has passed the compressor. A codeword that lost sync
+  // ahead of its pending take has no buffer left when the take discards it.
   assign discard_free = i_cw_discard && !lost_r[cur_rec_r];
+  assign discard_counted = i_cw_discard && live_r[cur_rec_r] && !discarded_r[cur_rec_r];
   assign buf_ok = i_cw_lost || discard_free || (i_cw_start ? buf_spare_r : buf_free_r);
-  assign rec_ok = i_cw_start ? rec_spare_r : rec_free_r;
+  assign accept_ok = i_cw_start ? accept_spare_r : (accept_free_r || discard_counted);
+  assign slot_ok = i_cw_start ? slot_spare_r : slot_free_r;
+  assign rec_ok = accept_ok && slot_ok;
   assign o_buf_free = buf_ok && rec_ok;
 
   assign o_rdy_valid = rdy_valid_r;
@@ -296,7 +310,7 @@ module apz_chstore
   // buffer and record states
   always_comb begin
     for (int b = 0; b < N_CHBUF; b++) state_nxt[b] = state_r[b];
-    for (int r = 0; r < N_CHREC; r++) begin
+    for (int r = 0; r < REC_SLOTS; r++) begin
       rec_buf_nxt[r] = rec_buf_r[r];
       older_nxt[r]   = older_r[r];
     end
@@ -304,6 +318,7 @@ module apz_chstore
     fill_nxt = fill_r;
     committed_nxt = committed_r;
     lost_nxt = lost_r;
+    discarded_nxt = discarded_r;
     cur_rec_nxt = cur_rec_r;
     gather_nxt = gather_r;
     row_nxt = row_r;
@@ -328,6 +343,7 @@ module apz_chstore
       end
       lost_nxt[cur_rec_r] = 1'b1;
     end
+    if (discard_counted) discarded_nxt[cur_rec_r] = 1'b1;
 
     if (i_ev_lost) begin
       fill_nxt[fill_rec] = 1'b0;
@@ -342,6 +358,7 @@ module apz_chstore
         if (open_buf_oh[b]) state_nxt[b] = BUF_FREE;
       end
       live_nxt[open_rec] = 1'b0;
+      discarded_nxt[open_rec] = 1'b0;
       if (fill_r[open_rec] && open_oh == fill_oh) begin
         gather_nxt = '0;
         row_nxt = '0;
@@ -361,7 +378,7 @@ module apz_chstore
       for (int b = 0; b < N_CHBUF; b++) begin
         if (alloc_oh[b]) state_nxt[b] = BUF_FILL;
       end
-      for (int r = 0; r < N_CHREC; r++) begin
+      for (int r = 0; r < REC_SLOTS; r++) begin
         if (rec_alloc_oh[r]) begin
           live_nxt[r] = 1'b1;
           fill_nxt[r] = 1'b1;
@@ -370,7 +387,7 @@ module apz_chstore
           rec_buf_nxt[r] = alloc_oh;
           older_nxt[r] = '0;
         end else begin
-          older_nxt[r] = older_r[r] | (rec_alloc_oh & {N_CHREC{live_r[r]}});
+          older_nxt[r] = older_r[r] | (rec_alloc_oh & {REC_SLOTS{live_r[r]}});
         end
       end
       cur_rec_nxt = alloc_rec;
@@ -380,7 +397,7 @@ module apz_chstore
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int b = 0; b < N_CHBUF; b++) state_r[b] <= BUF_FREE;
-      for (int r = 0; r < N_CHREC; r++) begin
+      for (int r = 0; r < REC_SLOTS; r++) begin
         rec_buf_r[r] <= '0;
         older_r[r]   <= '0;
       end
@@ -388,6 +405,7 @@ module apz_chstore
       fill_r <= '0;
       committed_r <= '0;
       lost_r <= '0;
+      discarded_r <= '0;
       cur_rec_r <= '0;
       gather_r <= '0;
       row_r <= '0;
@@ -395,7 +413,7 @@ module apz_chstore
       inj_double_r <= 1'b0;
     end else begin
       for (int b = 0; b < N_CHBUF; b++) state_r[b] <= state_nxt[b];
-      for (int r = 0; r < N_CHREC; r++) begin
+      for (int r = 0; r < REC_SLOTS; r++) begin
         rec_buf_r[r] <= rec_buf_nxt[r];
         older_r[r]   <= older_nxt[r];
       end
@@ -403,6 +421,7 @@ module apz_chstore
       fill_r <= fill_nxt;
       committed_r <= committed_nxt;
       lost_r <= lost_nxt;
+      discarded_r <= discarded_nxt;
       cur_rec_r <= cur_rec_nxt;
       gather_r <= gather_nxt;
       row_r <= row_nxt;
@@ -418,7 +437,7 @@ module apz_chstore
 
   // record contents
   always_comb begin
-    for (int r = 0; r < N_CHREC; r++) begin
+    for (int r = 0; r < REC_SLOTS; r++) begin
       desc_nxt[r]   = desc_r[r];
       ovf_nxt[r]    = ovf_r[r];
       absent_nxt[r] = absent_r[r];
@@ -435,7 +454,7 @@ module apz_chstore
 
   always_ff @(posedge i_clk) begin
     if (in_valid_r && (in_slot_r != GATHER_W'(ROW_SYMS - 1))) code_r[in_slot_r] <= sym_code;
-    for (int r = 0; r < N_CHREC; r++) begin
+    for (int r = 0; r < REC_SLOTS; r++) begin
       desc_r[r]   <= desc_nxt[r];
       ovf_r[r]    <= ovf_nxt[r];
       absent_r[r] <= absent_nxt[r];
@@ -451,9 +470,11 @@ module apz_chstore
     for (int b = 0; b < N_CHBUF; b++) begin
       next_free_bufs = next_free_bufs + 2'(state_nxt[b] == BUF_FREE);
     end
-    next_free_recs = '0;
-    for (int r = 0; r < N_CHREC; r++) begin
-      next_free_recs = next_free_recs + REC_CNT_W'(!live_nxt[r]);
+    next_accepted   = '0;
+    next_free_slots = '0;
+    for (int r = 0; r < REC_SLOTS; r++) begin
+      next_accepted   = next_accepted + REC_CNT_W'(live_nxt[r] && !discarded_nxt[r]);
+      next_free_slots = next_free_slots + REC_CNT_W'(!live_nxt[r]);
     end
   end
 
@@ -462,21 +483,25 @@ module apz_chstore
   // the ideal edge
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rdy_valid_r <= 1'b0;
-      rdy_buf_r   <= '0;
-      rdy_lost_r  <= 1'b0;
-      buf_free_r  <= 1'b1;
-      buf_spare_r <= 1'b1;
-      rec_free_r  <= 1'b1;
-      rec_spare_r <= 1'b1;
+      rdy_valid_r    <= 1'b0;
+      rdy_buf_r      <= '0;
+      rdy_lost_r     <= 1'b0;
+      buf_free_r     <= 1'b1;
+      buf_spare_r    <= 1'b1;
+      accept_free_r  <= 1'b1;
+      accept_spare_r <= 1'b1;
+      slot_free_r    <= 1'b1;
+      slot_spare_r   <= 1'b1;
     end else begin
-      rdy_valid_r <= |(next_head_oh & committed_nxt & ~fill_nxt);
-      rdy_buf_r   <= chbuf_t'(onehot_index(INDEX_MAX'(rec_buf_nxt[next_head_rec])));
-      rdy_lost_r  <= lost_nxt[next_head_rec];
-      buf_free_r  <= next_free_bufs >= 2'd1;
-      buf_spare_r <= next_free_bufs >= 2'd2;
-      rec_free_r  <= next_free_recs >= REC_CNT_W'(1);
-      rec_spare_r <= next_free_recs >= REC_CNT_W'(2);
+      rdy_valid_r    <= |(next_head_oh & committed_nxt & ~fill_nxt);
+      rdy_buf_r      <= chbuf_t'(onehot_index(INDEX_MAX'(rec_buf_nxt[next_head_rec])));
+      rdy_lost_r     <= lost_nxt[next_head_rec];
+      buf_free_r     <= next_free_bufs >= 2'd1;
+      buf_spare_r    <= next_free_bufs >= 2'd2;
+      accept_free_r  <= next_accepted < REC_CNT_W'(N_CHREC);
+      accept_spare_r <= next_accepted < REC_CNT_W'(N_CHREC - 1);
+      slot_free_r    <= next_free_slots >= REC_CNT_W'(1);
+      slot_spare_r   <= next_free_slots >= REC_CNT_W'(2);
     end
   end
 
@@ -586,18 +611,21 @@ module apz_chstore
   logic       [  N_CHBUF-1:0] owned;
   logic       [  N_CHBUF-1:0] owned_twice;
   logic       [  N_CHBUF-1:0] owned_filling;
-  logic       [  N_CHREC-1:0] rec_buf_one;
-  logic       [  N_CHREC-1:0] draining;
-  logic       [  N_CHREC-1:0] discarded_r;
+  logic       [REC_SLOTS-1:0] rec_buf_one;
+  logic       [REC_SLOTS-1:0] draining;
+  logic       [REC_SLOTS-1:0] discard_held_r;
   logic                       cur_live;
   logic                       cur_fill;
   logic                       cur_lost;
   logic                       cur_committed;
+  logic                       cur_discarded;
   logic                       fill_lost;
-  logic                       fill_discarded;
+  logic                       fill_discard_held;
   logic                       open_discarded;
   logic       [          1:0] free_count;
-  logic       [REC_CNT_W-1:0] rec_free_count;
+  logic       [REC_CNT_W-1:0] accepted_count;
+  logic       [REC_CNT_W-1:0] discarded_count;
+  logic       [REC_CNT_W-1:0] free_slot_count;
   logic                       head_valid;
   chbuf_t                     head_buf;
   desc_t                      head_desc;
@@ -615,8 +643,14 @@ module apz_chstore
   always_comb begin
     free_count = '0;
     for (int b = 0; b < N_CHBUF; b++) free_count = free_count + 2'(is_free[b]);
-    rec_free_count = '0;
-    for (int r = 0; r < N_CHREC; r++) rec_free_count = rec_free_count + REC_CNT_W'(!live_r[r]);
+    accepted_count  = '0;
+    discarded_count = '0;
+    free_slot_count = '0;
+    for (int r = 0; r < REC_SLOTS; r++) begin
+      accepted_count  = accepted_count + REC_CNT_W'(live_r[r] && !discarded_r[r]);
+      discarded_count = discarded_count + REC_CNT_W'(live_r[r] && discarded_r[r]);
+      free_slot_count = free_slot_count + REC_CNT_W'(!live_r[r]);
+    end
   end
 
   // offer decoded from the present records
@@ -637,9 +671,9 @@ module apz_chstore
     owned = '0;
     owned_twice = '0;
     owned_filling = '0;
-    for (int r = 0; r < N_CHREC; r++) begin
+    for (int r = 0; r < REC_SLOTS; r++) begin
       rec_buf_one[r] = (rec_buf_r[r] != '0) && ((rec_buf_r[r] & (rec_buf_r[r] - 1'b1)) == '0);
-      draining[r] = live_r[r] && fill_r[r] && lost_r[r] && !discarded_r[r];
+      draining[r] = live_r[r] && fill_r[r] && lost_r[r] && !discard_held_r[r];
       if (live_r[r] && !lost_r[r]) begin
         owned_twice = owned_twice | (owned & rec_buf_r[r]);
         owned = owned | rec_buf_r[r];
@@ -649,26 +683,27 @@ module apz_chstore
   end
 
   // array elements are read here, because yosys cannot read them inside an assertion
-  assign rd_buf_state   = state_r[i_rd_buf];
-  assign rel_buf_state  = state_r[i_rel_buf];
-  assign open_committed = committed_r[open_rec];
-  assign cur_live       = live_r[cur_rec_r];
-  assign cur_fill       = fill_r[cur_rec_r];
-  assign cur_lost       = lost_r[cur_rec_r];
-  assign cur_committed  = committed_r[cur_rec_r];
-  assign fill_lost      = lost_r[fill_rec];
-  assign fill_discarded = discarded_r[fill_rec];
-  assign open_discarded = discarded_r[open_rec];
+  assign rd_buf_state      = state_r[i_rd_buf];
+  assign rel_buf_state     = state_r[i_rel_buf];
+  assign open_committed    = committed_r[open_rec];
+  assign cur_live          = live_r[cur_rec_r];
+  assign cur_fill          = fill_r[cur_rec_r];
+  assign cur_lost          = lost_r[cur_rec_r];
+  assign cur_committed     = committed_r[cur_rec_r];
+  assign cur_discarded     = discarded_r[cur_rec_r];
+  assign fill_lost         = lost_r[fill_rec];
+  assign fill_discard_held = discard_held_r[fill_rec];
+  assign open_discarded    = discarded_r[open_rec];
 
-  // records discarded while they held a buffer, told apart from those that lost sync, because
-  // their last row may still come and they drain beside a codeword that lost sync
+  // records discarded while they held a buffer, told apart from those that lost sync before their
+  // discard, because their last row may still come and they drain beside a codeword that lost sync
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      discarded_r <= '0;
+      discard_held_r <= '0;
     end else begin
-      for (int r = 0; r < N_CHREC; r++) begin
-        if (!live_nxt[r]) discarded_r[r] <= 1'b0;
-        else if (i_cw_discard && !lost_r[r] && cur_rec_r == rec_t'(r)) discarded_r[r] <= 1'b1;
+      for (int r = 0; r < REC_SLOTS; r++) begin
+        if (!live_nxt[r]) discard_held_r[r] <= 1'b0;
+        else if (i_cw_discard && !lost_r[r] && cur_rec_r == rec_t'(r)) discard_held_r[r] <= 1'b1;
       end
     end
   end
@@ -691,8 +726,10 @@ module apz_chstore
   a_free_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (buf_free_r == (free_count >= 2'd1)) && (buf_spare_r == (free_count >= 2'd2)) &&
-      (rec_free_r == (rec_free_count >= REC_CNT_W'(1))) &&
-      (rec_spare_r == (rec_free_count >= REC_CNT_W'(2))))
+      (accept_free_r == (accepted_count < REC_CNT_W'(N_CHREC))) &&
+      (accept_spare_r == (accepted_count < REC_CNT_W'(N_CHREC - 1))) &&
+      (slot_free_r == (free_slot_count >= REC_CNT_W'(1))) &&
+      (slot_spare_r == (free_slot_count >= REC_CNT_W'(2))))
   else $error("apz_chstore: registered free counts differ from the buffers and records");
 
   // reads only from bound buffers
@@ -718,7 +755,8 @@ module apz_chstore
 
   a_start_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_cw_start || ((|is_free) && (rec_free_count != '0)))
+    !i_cw_start || ((|is_free) && (free_slot_count != '0) &&
+      (accepted_count < REC_CNT_W'(N_CHREC))))
   else $error("apz_chstore: reservation without a free buffer and record");
 
   a_sym_fill :
@@ -775,20 +813,21 @@ module apz_chstore
   else $error("apz_chstore: sync loss of a codeword that does not fill its own buffer");
 
   // a record index can leave the range only when the records do not fill the index width
-  if (N_CHREC < (1 << REC_W)) begin : g_cur_range
+  if (REC_SLOTS < (1 << REC_W)) begin : g_cur_range
     a_cur_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(cur_rec_r) < N_CHREC)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(cur_rec_r) < REC_SLOTS)
     else $error("apz_chstore: last reservation out of range");
   end
 
   a_lost_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_ev_lost || (fill_lost && !fill_discarded))
+    !i_ev_lost || (fill_lost && !fill_discard_held))
   else $error("apz_chstore: sync-loss event for a codeword that kept its buffer or was discarded");
 
   // a discarded codeword may still get its last row, one that lost sync never does
   a_drain_no_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !wr_last || !fill_lost || fill_discarded)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !wr_last || !fill_lost || fill_discard_held)
   else $error("apz_chstore: last row of a codeword that lost sync");
 
   a_drain_one :
@@ -811,7 +850,29 @@ module apz_chstore
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ev_commit || !open_discarded)
   else $error("apz_chstore: commit of a discarded codeword");
 
-  for (genvar r = 0; r < N_CHREC; r++) begin : g_rec
+  a_discard_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ev_discard || open_discarded)
+  else $error("apz_chstore: discard event for a codeword that was not discarded");
+
+  a_discard_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cw_discard || !cur_discarded)
+  else $error("apz_chstore: second discard of a codeword");
+
+  // discarded records in slots of their own, and the slots never what drops a codeword
+  a_accept_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accepted_count <= REC_CNT_W'(N_CHREC))
+  else $error("apz_chstore: more accepted codewords than records");
+
+  a_discard_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    discarded_count <= REC_CNT_W'(N_CHDISCARD))
+  else $error("apz_chstore: more discarded codewords draining than slots for them");
+
+  a_slot_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !accept_ok || slot_ok)
+  else $error("apz_chstore: room among the accepted codewords without a free record slot");
+
+  for (genvar r = 0; r < REC_SLOTS; r++) begin : g_rec
     a_rec_buf :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !live_r[r] || rec_buf_one[r])
     else $error("apz_chstore: waiting codeword without one buffer");

@@ -88,6 +88,8 @@ package apz_pkg;
   // codewords waiting in the channel store, so that one ended by a loss of sync, which holds no
   // buffer, waits beside a codeword in every buffer
   localparam int unsigned N_CHREC = N_CHBUF + 1;
+  // records of discarded codewords whose event has not passed the compressor
+  localparam int unsigned N_CHDISCARD = 3;
   localparam int unsigned N_SLOT = 2;
   localparam int unsigned N_DECBUF = 3;
   localparam int unsigned DEC_WORDS = 79;
