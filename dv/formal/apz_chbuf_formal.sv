@@ -52,9 +52,10 @@ module apz_chbuf_formal
 );
 
   localparam int unsigned N_CTX = 4;
+  localparam int unsigned REC_SLOTS = N_CHREC + N_CHDISCARD;
 
-  // sizes copied from the controller
-  always_comb f_sizes : assert (N_CTX == u_ctl.N_CTX);
+  // sizes copied from the controller and the channel store
+  always_comb f_sizes : assert (N_CTX == u_ctl.N_CTX && REC_SLOTS == u_ch.REC_SLOTS);
 
   // channel store
   logic                        buf_free;
@@ -231,12 +232,13 @@ module apz_chbuf_formal
   always_comb begin
     if (!started_r) assume (!i_rst_n);
     if (i_rst_n && started_r) begin
-      // front end events, as the channel store requires them
-      if (i_cw_start) assume ((|u_ch.is_free) && u_ch.rec_free_count != '0);
+      // front end events, as the channel store requires them; a reservation needs a free buffer
+      // and fewer than N_CHREC accepted codewords, and finding a free record slot is proved
+      if (i_cw_start) assume ((|u_ch.is_free) && int'(u_ch.accepted_count) < N_CHREC);
       if (i_sym_valid || i_ev_lost) assume (|u_ch.is_fill);
       if (i_ev_commit || i_ev_discard) assume (|u_ch.is_open);
       assume (!(i_ev_commit && i_ev_discard));
-      if (i_ev_discard) assume (!u_ch.open_committed);
+      if (i_ev_discard) assume (!u_ch.open_committed && u_ch.open_discarded);
       if (i_ev_commit) assume (i_ev_desc.seq == commit_seq_r && !u_ch.open_discarded);
       if (u_ch.wr_en && u_ch.row_r == row_t'(ROWS - 1)) assume (i_sym_cw_last);
 
@@ -247,16 +249,20 @@ module apz_chbuf_formal
       // the codeword after a sync loss is provisional or follows a marker, so the next loss of an
       // accepted codeword comes after the lost event of the last one
       if (i_cw_lost) assume (u_ch.draining == '0);
-      if (i_ev_lost) assume (u_ch.fill_lost && !u_ch.fill_discarded);
-      if (u_ch.wr_en && i_sym_cw_last) assume (!u_ch.fill_lost || u_ch.fill_discarded);
-      if (u_ch.wr_en && u_ch.fill_lost && !u_ch.fill_discarded)
+      if (i_ev_lost) assume (u_ch.fill_lost && !u_ch.fill_discard_held);
+      if (u_ch.wr_en && i_sym_cw_last) assume (!u_ch.fill_lost || u_ch.fill_discard_held);
+      if (u_ch.wr_en && u_ch.fill_lost && !u_ch.fill_discard_held)
         assume (u_ch.row_r != row_t'(ROWS - 1));
 
       // a discard concerns the last reservation before its commit, which holds its buffer unless
       // an input restart ended it ahead of its take, and its symbols may still run to the last row
       if (i_cw_discard)
-        assume (!i_cw_start && !i_cw_lost && u_ch.cur_live &&
+        assume (!i_cw_start && !i_cw_lost && u_ch.cur_live && !u_ch.cur_discarded &&
           !u_ch.cur_committed && !(i_ev_commit && u_ch.open_rec == u_ch.cur_rec_r));
+
+      // The ingest's pacing: it discards at most N_CHDISCARD codewords within the compressor's
+      // latency, so a discard finds fewer than N_CHDISCARD discarded records still draining.
+      if (i_cw_discard) assume (int'(u_ch.discarded_count) < N_CHDISCARD);
 
       // the inner siso reads rows of its own pass while busy
       if (i_rd_valid) assume (i_in_busy && i_rd_row < row_t'(ROWS));
@@ -270,23 +276,23 @@ module apz_chbuf_formal
   end
 
   // invariants for the induction step
-  logic [2:0] waiting_older[N_CHREC];
+  logic [2:0] waiting_older[REC_SLOTS];
   logic [2:0] waiting_count;
   logic [1:0] offset[N_CTX];
-  logic [N_CHREC-1:0] committed_waiting;
-  logic [N_CHREC-1:0] cur_oh;
+  logic [REC_SLOTS-1:0] committed_waiting;
+  logic [REC_SLOTS-1:0] cur_oh;
 
   always_comb begin
     for (int i = 0; i < N_CTX; i++) offset[i] = 2'(i) - u_ctl.head_r;
-    for (int r = 0; r < N_CHREC; r++) begin
+    for (int r = 0; r < REC_SLOTS; r++) begin
       committed_waiting[r] = u_ch.live_r[r] && u_ch.committed_r[r];
     end
-    cur_oh = N_CHREC'(1) << u_ch.cur_rec_r;
+    cur_oh = REC_SLOTS'(1) << u_ch.cur_rec_r;
     waiting_count = '0;
-    for (int r = 0; r < N_CHREC; r++) begin
+    for (int r = 0; r < REC_SLOTS; r++) begin
       waiting_count = waiting_count + 3'(committed_waiting[r]);
       waiting_older[r] = '0;
-      for (int o = 0; o < N_CHREC; o++) begin
+      for (int o = 0; o < REC_SLOTS; o++) begin
         if (o != r && committed_waiting[o] && u_ch.older_r[o][r])
           waiting_older[r] = waiting_older[r] + 1'b1;
       end
@@ -295,13 +301,13 @@ module apz_chbuf_formal
 
   // aborts as the specification gives them, an abort of the job id between the commit of a
   // codeword and its take stops it
-  logic [N_CHREC-1:0] ref_abort_r;
+  logic [REC_SLOTS-1:0] ref_abort_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ref_abort_r <= '0;
     end else begin
-      for (int r = 0; r < N_CHREC; r++) begin
+      for (int r = 0; r < REC_SLOTS; r++) begin
         if (i_abort && committed_waiting[r] && u_ch.desc_r[r].job == i_abort_job)
           ref_abort_r[r] <= 1'b1;
       end
@@ -327,14 +333,14 @@ module apz_chbuf_formal
 
       // record age is a strict order among waiting records, committed ones first, and the last
       // reservation is the youngest
-      for (int r = 0; r < N_CHREC; r++) begin
-        for (int o = 0; o < N_CHREC; o++) begin
+      for (int r = 0; r < REC_SLOTS; r++) begin
+        for (int o = 0; o < REC_SLOTS; o++) begin
           if (r != o && u_ch.live_r[r] && u_ch.live_r[o]) begin
             assert (u_ch.older_r[r][o] != u_ch.older_r[o][r]);
             if (u_ch.committed_r[r] && !u_ch.committed_r[o]) assert (u_ch.older_r[r][o]);
             if (u_ch.fill_r[o] && !u_ch.fill_r[r]) assert (u_ch.older_r[r][o]);
             if (cur_oh[o]) assert (u_ch.older_r[r][o]);
-            for (int c = 0; c < N_CHREC; c++) begin
+            for (int c = 0; c < REC_SLOTS; c++) begin
               if (c != r && c != o && u_ch.live_r[c] && u_ch.older_r[r][o] && u_ch.older_r[o][c])
                 assert (u_ch.older_r[r][c]);
             end
@@ -346,11 +352,12 @@ module apz_chbuf_formal
       f_row : assert (u_ch.row_r < row_t'(ROWS));
       f_discarded :
       assert ((u_ch.discarded_r & ~(u_ch.live_r & u_ch.lost_r & ~u_ch.committed_r)) == '0);
+      f_discard_held : assert ((u_ch.discard_held_r & ~u_ch.discarded_r) == '0);
       f_commit_seq : assert (commit_seq_r == offer_seq_r + seq_t'(waiting_count));
 
       // the controller's accepted codewords, in the order of the channel store
       f_pend_count : assert (u_ctl.pend_count_r == waiting_count);
-      for (int r = 0; r < N_CHREC; r++) begin
+      for (int r = 0; r < REC_SLOTS; r++) begin
         if (committed_waiting[r]) begin
           assert (u_ctl.pend_job_r[waiting_older[r]] == u_ch.desc_r[r].job);
           assert (u_ctl.pend_abort_r[waiting_older[r]] == ref_abort_r[r]);
