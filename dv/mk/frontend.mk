@@ -3,7 +3,7 @@
 FRONTEND_TESTS := test-frontend-pstat test-frontend-acq test-frontend-sync test-frontend-drop \
 	test-frontend-ecc test-frontend-slip test-frontend-order test-frontend-order-gap \
 	test-frontend-input test-frontend-thr test-frontend-provisional test-frontend-aperture \
-	test-frontend-restart test-frontend-verify-move
+	test-frontend-restart test-frontend-verify-move test-frontend-discard-room
 TESTS += $(FRONTEND_TESTS)
 LINT_TOPS += apz_ingest:rtl/apz_frontend.f apz_pstat:rtl/apz_frontend.f apz_chstore:rtl/apz_frontend.f
 LINT_TOPS += apz_combine:rtl/apz_combine.f
@@ -116,3 +116,9 @@ test-frontend-provisional:
 test-frontend-verify-move:
 	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
 	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=verify-move +seed=47 $(FRONTEND_RUN) $(call COV_RUN,$@)
+
+# a discard while three accepted codewords wait, with the next first beat inside the compressor's
+# latency
+test-frontend-discard-room:
+	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
+	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=discard-room +seed=53 $(FRONTEND_RUN) $(call COV_RUN,$@)

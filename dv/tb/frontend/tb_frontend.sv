@@ -814,6 +814,7 @@ module tb_frontend;
       "aperture": test_aperture(seed);
       "restart": test_restart(seed);
       "verify-move": test_verify_move(seed);
+      "discard-room": test_discard_room(seed);
       default: check(1'b0, {"unknown test ", test});
     endcase
 

@@ -179,3 +179,99 @@ task automatic test_verify_move(input int seed);
     run_verify_move(seed, variant, 1'b1);
   end
 endtask
+
+// A discard while three accepted codewords wait and the next first beat follows within the
+// compressor's latency. Frames 0 and 1 are stored, a late slip ends the FLYWHEEL codeword at the
+// old position sync-lost, and frame 2's provisional codeword takes the third buffer, while the
+// controller takes no codeword. Frame 3's marker then comes `shift` beats early (variant 0, VERIFY
+// moves), `shift` beats late (variant 1, VERIFY misses and SEARCH finds it), or on time with the
+// job's descriptor withdrawn for two cycles just before it (variant 2). The discard of frame 2's
+// codeword leaves three accepted codewords and a free buffer, so frame 3 is stored, and frame 4 is
+// dropped because four accepted codewords wait.
+task automatic run_discard_room(input int seed, input int variant, input int shift,
+                                input int gaps);
+  int f[6];
+  int period;
+  int slip;
+  int frame3;
+  int frame4;
+  string name;
+  string want_trace;
+  period = 3812;
+  slip   = 9;
+  case (variant)
+    0: name = $sformatf("frame 3's marker %0d beats early", shift);
+    1: name = $sformatf("frame 3's marker %0d beats late", shift);
+    default: name = "job end ahead of frame 3's marker";
+  endcase
+  name = $sformatf("discard beside three waiting codewords, %s, %0d%% gaps", name, gaps);
+  for (int i = 0; i < 6; i++) begin
+    f[i] = clean_frame(4, seed * 5900 + variant * 100 + shift * 10 + i, 2);
+  end
+  reset_dut(MODE_M16);
+  set_thresholds();
+  cfg_loss_count = LOSS_W'(3);
+  gap_pct   = gaps;
+  ctl_stall = 1'b1;
+
+  append_frame(f[0], 0, period - 1);
+  append_frame(f[1], 0, period - 1);
+  append_beats(slip, '0);
+  frame3 = 3 * period + slip;
+  case (variant)
+    0: begin
+      append_frame(f[2], 0, period - 1 - shift);
+      frame3 = frame3 - shift;
+    end
+    1: begin
+      append_frame(f[2], 0, period - 1);
+      append_beats(shift, '0);
+      frame3 = frame3 + shift;
+    end
+    default: append_frame(f[2], 0, period - 1);
+  endcase
+  for (int i = 3; i < 6; i++) append_frame(f[i], 0, period - 1);
+  frame4 = frame3 + period;
+  expect_frame(f[0]);
+  expect_frame(f[1]);
+  expect_lost();
+  expect_frame(f[3]);
+  expect_frame(f[5]);
+
+  // the descriptor is withdrawn for two cycles while the ingest takes the last marker beats but
+  // one, and is back before the check beat
+  if (variant == 2) begin
+    while (stream_pos < frame3 + 29) @(posedge clk);
+    desc_valid = 1'b0;
+    repeat (2) @(posedge clk);
+    desc_valid = 1'b1;
+  end
+
+  while (stream_pos < frame3 + 32 + 100) @(posedge clk);
+  check(n_drop_cw == 0, $sformatf("%s: frame 3 dropped", name));
+  while (stream_pos < frame4 + 32 + 100) @(posedge clk);
+  check(n_drop_cw == 1, $sformatf("%s: %0d codewords dropped by frame 4, expected 1", name,
+                                  n_drop_cw));
+  ctl_stall = 1'b0;
+  finish_stream(name);
+
+  want_trace = (variant == 1) ? "SVLFVSVL" : "SVLFVL";
+  check(state_trace() == want_trace, $sformatf("%s: sync states %s, expected %s", name,
+                                               state_trace(), want_trace));
+  check(n_drop_cw == 1 && n_drop_beat == 3780, $sformatf(
+        "%s: %0d codewords and %0d beats dropped, expected 1 and 3780", name, n_drop_cw,
+        n_drop_beat));
+  check(n_lock == 2 && n_loss == 1, $sformatf("%s: %0d locks and %0d losses, expected 2 and 1",
+                                              name, n_lock, n_loss));
+  $display("%s: sync states %s, %0d codewords dropped", name, state_trace(), n_drop_cw);
+endtask
+
+task automatic test_discard_room(input int seed);
+  for (int shift = 1; shift <= 3; shift++) begin
+    run_discard_room(seed, 0, shift, 0);
+    run_discard_room(seed, 1, shift, 0);
+  end
+  run_discard_room(seed, 0, 2, 10);
+  run_discard_room(seed, 1, 2, 10);
+  run_discard_room(seed, 2, 0, 0);
+endtask
