@@ -305,8 +305,8 @@ hits of a marker that ends at that beat.
 The sync machine keeps the frame position of the current order and decides at
 a codeword's first beat whether it is stored, dropped or ignored. It is stored
 when a job accepts (a valid descriptor of the same order) and the channel
-store reports a free buffer and a free record (``i_buf_free``), and
-``o_cw_start`` then reserves both. Otherwise the codeword is dropped whole and
+store reports a free buffer and room for another accepted codeword
+(``i_buf_free``), and ``o_cw_start`` then reserves a buffer and a record. Otherwise the codeword is dropped whole and
 counted. A hit that
 enters VERIFY at a new position while a codeword fills at the old one ends
 that codeword with ``o_fe_lost``. The pulse goes to the compressor, behind the
@@ -431,29 +431,32 @@ state      meaning
            is released
 =========  ====================================================================
 
-Codewords wait in ``N_CHREC`` (4) records from their reservation until the
-iteration controller takes them. A record holds the codeword's buffer, a fill
-flag, a commit flag, a sync-lost flag, the descriptor, the overflow count and
-the absent apertures, and an age matrix records the reservation order. A
-reservation (``i_cw_start``) takes the lowest free buffer and the lowest free
-record. There is one record more than there are buffers, so that a codeword
-ended by a loss of sync can wait beside a codeword in every buffer. Symbols
-go to the oldest filling record, commits and discards to the oldest
+Codewords wait in records from their reservation until the iteration
+controller takes them. A record holds the codeword's buffer, a fill flag, a
+commit flag, a sync-lost flag, a discard flag, the descriptor, the overflow
+count and the absent apertures, and an age matrix records the reservation
+order. There are ``N_CHREC`` + ``N_CHDISCARD`` (4 + 3) record slots. At most
+``N_CHREC`` records, one more than there are buffers, are accepted (live and
+not discarded), so that a codeword ended by a loss of sync can wait beside a
+codeword in every buffer. The other slots hold discarded codewords until
+their discard event has passed the compressor. A reservation
+(``i_cw_start``) takes the lowest free buffer and the lowest free slot.
+Symbols go to the oldest filling record, commits and discards to the oldest
 uncommitted one, and the offer comes from the oldest record. That record is
-offered only once it has stopped filling and is committed, so
-codewords are offered strictly in acceptance order and never while they fill.
-A take binds the record's buffer and frees the record. ``o_buf_free`` is high
-when a buffer and a record are free, and counts a reservation already in
-flight against both.
+offered only once it has stopped filling and is committed, so codewords are
+offered strictly in acceptance order and never while they fill. A take binds
+the record's buffer and frees the record. ``o_buf_free`` is high when a
+buffer is free, fewer than ``N_CHREC`` records are accepted and a slot is
+free, and counts a reservation already in flight against all three.
 
 The offer is decoded from the next state of the records and registered, so
 every ``o_rdy_*`` output leaves from a register with the value that a decode
-of the present records would give. The free buffers and records are also
-counted from the next state and kept as four flags (at least one and at
-least two of each), and ``o_buf_free`` is a gate from these flags,
-``i_cw_start``, ``i_cw_lost`` and ``i_cw_discard``. Both are done because the clock reaches the
-unit's registers late once the tree is balanced with the macros, while the
-port delays refer to the ideal edge (Alpheratz-SCPPM layout, section
+of the present records would give. The free buffers, the accepted records
+and the free slots are also counted from the next state and kept as six
+flags (room for one and for two of each), and ``o_buf_free`` is a gate from
+these flags, ``i_cw_start``, ``i_cw_lost`` and ``i_cw_discard``. Both are done
+because the clock reaches the unit's registers late once the tree is balanced
+with the macros, while the port delays refer to the ideal edge (Alpheratz-SCPPM layout, section
 "Results"). Assertions compare the registered offer and flags with a decode
 of the present records in every cycle. The buffer, descriptor, overflow count
 and sync-lost flag carry no meaning while ``o_rdy_valid`` is low, and in the
@@ -474,22 +477,39 @@ way without a write. The event ends the record and brings its absent
 apertures. The record is then offered with its sync-lost flag set, and the
 iteration controller takes it without a decode and releases no buffer for it.
 The buffer named on ``o_rdy_buf`` for such an offer has no meaning, since
-another codeword may already fill it. A sync loss keeps the number of records
-in use, so the four records bound the codewords that wait in the store with or
-without a buffer. A codeword is therefore also refused when four codewords
-wait, which with a buffer free takes at least two sync-lost codewords that the
-controller has not taken. Assertions check that a buffer has at most one owning
+another codeword may already fill it. A sync-lost record stays accepted, so
+the limit of four accepted records bounds the codewords that wait in the store
+with or without a buffer. A codeword is therefore also refused when four
+codewords wait, which with a buffer free takes at least two sync-lost codewords
+that the controller has not taken. Assertions check that a buffer has at most one owning
 record, that its state matches that record, that at most one record waits for
 its lost event and that such a record never completes with a last row.
 
 A discard is handled the same way. ``i_cw_discard`` comes straight from the
 ingest in the cycle after the discard, frees the buffer of the last
-reservation and leaves its record without a buffer, and ``o_buf_free`` counts
-that buffer as free in the same cycle. The record stays until the discard
+reservation, leaves its record without a buffer and sets its discard flag,
+which takes it out of the accepted count. ``o_buf_free`` counts the buffer
+and the accepted record as free in the same cycle. A codeword that lost sync
+ahead of its pending take has no buffer left when the take discards it, and
+only leaves the accepted count. The record keeps its slot until the discard
 event (``i_ev_discard``) arrives through the compressor and retires it, so it
 is never offered. Unlike a sync-lost codeword, a discarded one can still
 complete with its last row, when it was discarded within the compressor's
 latency after its last beat, and it can drain beside a sync-lost one.
+
+The ingest discards at most three codewords within the compressor's latency.
+Every discard concerns a reservation made after the previous discard, and a
+reservation can follow a discard within a few beats only when the frame
+position starts again, at a new marker or at a revert. A move of VERIFY
+leaves a check of the old position pending, which blocks further moves until
+the old check beat. After a restart of the frame position that beat is nearly
+a frame ahead, and a revert returns to LOCK, so the position starts again at
+most twice in a row. At most two codewords are therefore reserved and
+discarded behind the first discarded one (for example a miss at VERIFY's
+check beat with a hit there, a move two beats later and a job end).
+Assertions check that no more than ``N_CHDISCARD`` discarded records wait for
+their events and that a slot is free whenever the accepted count allows a
+reservation, so the slots never drop a codeword.
 
 Each symbol is registered ahead of the check-bit encoder, and a row is written
 into its RAM in the cycle after its last symbol, from the three coded symbols

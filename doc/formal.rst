@@ -180,7 +180,8 @@ joins the channel store and the controller as they are connected in the top
 level, so the offers, the releases and the ECC events are real. The buffer
 memories and the SECDED decoders are cut, so the read data and every ECC
 event are free. The front end is free within the rules of the channel store:
-a codeword starts only with a free buffer and a free record, symbols arrive
+a codeword starts only with a free buffer and fewer than ``N_CHREC`` accepted
+codewords (that it also finds a free record slot is proved), symbols arrive
 only with a filling record, a commit or discard acts only on an open codeword,
 a codeword ends by ``ROWS`` rows, and commits carry consecutive sequence
 numbers. A sync loss (``i_cw_lost``) ends the codeword of the last reservation
@@ -188,12 +189,17 @@ while it fills, never with a reservation in the same cycle and never while an
 earlier lost codeword still waits for its lost event. The lost event
 (``i_ev_lost``) comes when the lost codeword is the oldest filling one, and
 such a codeword never ends with a last row. A discard straight from the ingest
-(``i_cw_discard``) concerns the last reservation while it is open and owns its
-buffer, filling or held. It never comes with a reservation or a sync loss, or
-in the cycle of a commit event for that codeword, and no later commit event
-reaches a discarded codeword. A discarded codeword may still end with a last
-row, and it may drain beside a lost one, so the simulation-only flag
-``discarded_r`` of the channel store tells the two apart. The commit
+(``i_cw_discard``) concerns the last reservation while it is open, not yet
+discarded and owns its buffer, filling or held, unless it lost sync ahead of
+its take. It never comes with a reservation or a sync loss, or in the cycle of
+a commit event for that codeword, and no later commit event reaches a
+discarded codeword. A discard event retires only a discarded codeword. The
+environment also states the ingest's pacing (Alpheratz-SCPPM design
+description, Channel store): a discard finds fewer than ``N_CHDISCARD``
+discarded records waiting for their events. A discarded codeword may still end
+with a last row, and it may drain beside a lost one, so the simulation-only
+flag ``discard_held_r`` of the channel store marks a record discarded while it
+held a buffer, apart from one that lost sync before its discard. The commit
 also drives the controller's ``i_accept``, with the job id of the committed
 descriptor. The inner SISO reads rows only while it is busy, from the buffer
 of its pass. The SISO and DMA assumptions are those of the controller proof.
@@ -222,6 +228,13 @@ owner check, per buffer    a buffer is bound in the channel store exactly
                            that lost sync
 ``a_drain_one``            at most one lost record waits for its lost event
 ``a_drain_no_last``        a lost record never gets a last row
+``a_start_free``           a reservation finds a free buffer and a free
+                           record slot
+``a_slot_room``            a record slot is free whenever the accepted
+                           count allows a reservation
+``a_accept_limit``,        at most ``N_CHREC`` accepted and ``N_CHDISCARD``
+``a_discard_limit``        discarded records are live
+``a_discard_event``        a discard event retires a discarded record
 ``a_take_in_order``        the store offers codewords in commit order, so
                            with consecutive sequence numbers
 ``a_rdy_stable``           an offer is held until it is taken
@@ -238,7 +251,8 @@ number of every committed, waiting record to its place in that order. For
 record's job id while the record is committed and waiting, and cleared by the
 commit. It ties the controller's queue entries, in order, to the job ids and
 reference flags of the committed, waiting records. A discarded record is
-kept live, open and without a buffer until its discard event retires it.
+kept live, open and without a buffer in a slot beside the accepted records
+until its discard event retires it.
 
 Output DMA ring (``apz_dma``)
 *****************************
@@ -860,12 +874,12 @@ including the Yosys front end.
      - 12 s
      - pass
    * - ``chbuf``
-     - channel buffer ownership, offer order
+     - channel buffer ownership, offer order, record slots
      - ``apz_chstore``, ``apz_iterctl``
      - front-end rules, SISO handshake, DMA as above
      - k-induction
      - 6
-     - 37 s
+     - 59 s
      - pass
    * - ``dma``
      - ring index, response counts, record order
@@ -922,8 +936,9 @@ including the Yosys front end.
      - 475 s
      - pass
 
-The time of ``chbuf`` is from a run of the whole target with two jobs at a
-time, after the channel store gained the discard from the ingest. The times of
+The time of ``chbuf`` is from a run of that job alone (``make formal
+FORMAL_JOBS=chbuf``) under a load average of about 1, after the channel store
+gained its slots for discarded records. The times of
 ``iterctl``, ``records_order`` and ``records_live`` are from a run of the
 whole target after the channel store gained its records, which took about
 305 s with a load average of about 7. In the run

@@ -2468,6 +2468,10 @@ another unit test already builds, with a run argument that selects the case.
      - Copies of the marker that reach ``ACQ_THR`` while the first codeword waits for VERIFY, on five clean M = 16 frames with 10% input gaps: one copy 1,000 beats into frame 0's codeword, two copies 3 beats apart there, and one copy 5 beats ahead of frame 1's marker, over the end of frame 0's codeword. The input is checked first: only the five markers and the copies reach ``ACQ_THR``. The first copy moves VERIFY and discards frame 0's codeword without a record, a second copy comes while the old check beat is pending and does not move VERIFY, and frame 1's marker at the old check beat locks the old position. The sync states are SEARCH, VERIFY, LOCK, with one lock at the last beat of frame 1's marker and no loss, and frames 1 to 4 are offered as the model gives them. Each case runs again with the controller taking no codeword until the input has ended, so frames 1 to 3 are stored only if every discarded codeword gave its buffer back at once, and frame 4 is dropped (one codeword of 3,780 beats).
      - Sync states: a hit at ``ACQ_THR`` in VERIFY; Slot input: the buffer of a discarded codeword
      - passes (79,554 checks)
+   * - ``test-frontend-discard-room``
+     - Frames 0 and 1 wait while the controller takes no codeword, a late slip of 9 beats ends the FLYWHEEL codeword at the old position sync-lost, and frame 2's provisional codeword takes the third buffer, so four codewords wait. Frame 3's marker then comes 1 to 3 beats early (VERIFY moves) or late (VERIFY misses and SEARCH finds it), without gaps and at 2 beats with 10% input gaps, or on time with the descriptor withdrawn for two cycles just ahead of its check beat. Each discards frame 2's codeword within the compressor's latency before frame 3's first beat, which must be stored because only three accepted codewords wait and a buffer is free. Frame 4 is then dropped (one codeword of 3,780 beats), and frames 0, 1, the sync-lost codeword, 3 and 5 are offered, with the sync states, two locks and one loss.
+     - Slot input: a discarded codeword no longer counts among the codewords that wait
+     - passes (136,395 checks)
    * - ``test-inner-cancel``
      - At every M, a one-cycle cancel in the cycle after the start of a first
        pass. No request follows the cancel, done comes within 8 cycles, and a
