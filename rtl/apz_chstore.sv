@@ -241,11 +241,11 @@ module apz_chstore
     alloc_rec = rec_t'(onehot_index(INDEX_MAX'(rec_alloc_oh)));
   end
 
-  // A reservation in flight already counts against the free buffers, slots and accepted
-  // codewords. The buffer of a codeword that lost sync or was discarded is free for the next first
-  // beat, and a discarded codeword leaves the accepted count in the same cycle, while its record
-  // keeps a slot of its own until its event has passed the compressor. A codeword that lost sync
-  // ahead of its pending take has no buffer left when the take discards it.
+  // a reservation in flight already counts against the free buffers, slots and accepted
+  // codewords, and the buffer of a codeword that lost sync or was discarded is free for the next
+  // first beat; a discarded codeword also leaves the accepted count at once, while its record keeps
+  // its slot until its event has passed the compressor, and one that lost sync ahead of its pending
+  // take has no buffer left when the take discards it
   assign discard_free = i_cw_discard && !lost_r[cur_rec_r];
   assign discard_counted = i_cw_discard && live_r[cur_rec_r] && !discarded_r[cur_rec_r];
   assign buf_ok = i_cw_lost || discard_free || (i_cw_start ? buf_spare_r : buf_free_r);

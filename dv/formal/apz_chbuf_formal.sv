@@ -260,8 +260,8 @@ module apz_chbuf_formal
         assume (!i_cw_start && !i_cw_lost && u_ch.cur_live && !u_ch.cur_discarded &&
           !u_ch.cur_committed && !(i_ev_commit && u_ch.open_rec == u_ch.cur_rec_r));
 
-      // The ingest's pacing: it discards at most N_CHDISCARD codewords within the compressor's
-      // latency, so a discard finds fewer than N_CHDISCARD discarded records still draining.
+      // the ingest's pacing, at most N_CHDISCARD discards within the compressor's latency, so a
+      // discard finds fewer than N_CHDISCARD discarded records still draining
       if (i_cw_discard) assume (int'(u_ch.discarded_count) < N_CHDISCARD);
 
       // the inner siso reads rows of its own pass while busy
