@@ -132,6 +132,13 @@ module apz_ingest
   logic                                         recheck_moved_nxt;
   logic        [       FRAME_W-1:0]             recheck_pos_r;
   logic        [       FRAME_W-1:0]             recheck_pos_nxt;
+  logic                                         kept_r;
+  logic                                         kept_nxt;
+  logic        [       FRAME_W-1:0]             kept_pos_r;
+  logic        [       FRAME_W-1:0]             kept_pos_nxt;
+  beat_num_t                                    kept_first_r;
+  beat_num_t                                    kept_first_nxt;
+  logic                                         enter_kept;
 
   // order change and input switch
   logic                                         lb_prev_r;
@@ -324,11 +331,15 @@ module apz_ingest
     recheck_nxt = recheck_r;
     recheck_moved_nxt = recheck_moved_r;
     recheck_pos_nxt = recheck_pos_r;
+    kept_nxt = kept_r;
+    kept_pos_nxt = kept_pos_r;
+    kept_first_nxt = kept_first_r;
     change_pending_nxt = change_pending_r;
     chain_armed_nxt = chain_armed_r && !valid0_r;
     clear = 1'b0;
     reacquire = 1'b0;
     revert = 1'b0;
+    enter_kept = 1'b0;
     restart = 1'b0;
     marker_hit = 1'b0;
 
@@ -438,9 +449,16 @@ module apz_ingest
           end
           SYNC_LOCK: begin
             if (pos_r == '0) begin
+              kept_nxt = 1'b0;
               if (hit_lock) begin
                 miss_nxt   = '0;
                 marker_hit = 1'b1;
+              end else if (kept_r) begin
+                // the kept marker is verified, and this miss is not counted toward LOSS_COUNT
+                state_nxt  = SYNC_VERIFY;
+                enter_kept = 1'b1;
+                loss_nxt   = 1'b1;
+                miss_nxt   = '0;
               end else if (loss_limit == LOSS_W'(1)) begin
                 state_nxt = SYNC_SEARCH;
                 loss_nxt  = 1'b1;
@@ -455,6 +473,12 @@ module apz_ingest
               recheck_nxt = 1'b1;
               recheck_moved_nxt = 1'b0;
               recheck_pos_nxt = frame_beats - pos_r;
+            end else if (hit_acq) begin
+              // a marker inside a codeword is kept with the position that the expected beat will
+              // have behind it
+              kept_nxt = 1'b1;
+              kept_pos_nxt = frame_beats - pos_r;
+              kept_first_nxt = marker_first;
             end
           end
           default: begin
@@ -495,6 +519,9 @@ module apz_ingest
           cw_drop_nxt = 1'b0;
           pos_nxt = FRAME_W'(1);
           miss_nxt = '0;
+        end else if (enter_kept) begin
+          // no codeword starts before VERIFY's check, because the kept position is past its start
+          pos_nxt = (kept_pos_r == frame_beats - 1'b1) ? '0 : kept_pos_r + 1'b1;
         end else if (state_r != SYNC_SEARCH) begin
           pos_nxt = (pos_r == frame_beats - 1'b1) ? '0 : pos_r + 1'b1;
 
@@ -533,7 +560,7 @@ module apz_ingest
     end
 
     // a hit that sync acts on, never one of the encoder's stream
-    marker_set = (reacquire || marker_hit) && !lb_sel_r;
+    marker_set = (reacquire || marker_hit || enter_kept) && !lb_sel_r;
     marker_valid_nxt = marker_valid_r;
     marker_beat_nxt = marker_beat_r;
     if (ap_restart) begin
@@ -541,7 +568,7 @@ module apz_ingest
       marker_beat_nxt  = '0;
     end else if (marker_set) begin
       marker_valid_nxt = 1'b1;
-      marker_beat_nxt  = marker_first;
+      marker_beat_nxt  = enter_kept ? kept_first_r : marker_first;
     end
 
     // restart from SEARCH
@@ -561,6 +588,9 @@ module apz_ingest
       // and a kept arm would override a later clear and count a beat taken before that change
       chain_armed_nxt = 1'b0;
     end
+
+    // a kept marker lives only in LOCK
+    if (state_nxt != SYNC_LOCK) kept_nxt = 1'b0;
 
     // an order change behind an accepted codeword restarts the chain with the beat after its last
     chain_next_pos = {1'b0, pos_nxt} + (FRAME_W + 1)'(valid1_r) + (FRAME_W + 1)'(valid0_r);
@@ -588,6 +618,9 @@ module apz_ingest
       recheck_r <= 1'b0;
       recheck_moved_r <= 1'b0;
       recheck_pos_r <= '0;
+      kept_r <= 1'b0;
+      kept_pos_r <= '0;
+      kept_first_r <= '0;
       change_pending_r <= 1'b0;
       chain_armed_r <= 1'b0;
       fe_valid_r <= 1'b0;
@@ -617,6 +650,9 @@ module apz_ingest
       recheck_r <= recheck_nxt;
       recheck_moved_r <= recheck_moved_nxt;
       recheck_pos_r <= recheck_pos_nxt;
+      kept_r <= kept_nxt;
+      kept_pos_r <= kept_pos_nxt;
+      kept_first_r <= kept_first_nxt;
       change_pending_r <= change_pending_nxt;
       chain_armed_r <= chain_armed_nxt;
       fe_valid_r <= fe_valid_nxt;
@@ -717,6 +753,9 @@ module apz_ingest
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) recheck_r |-> state_r == SYNC_VERIFY)
   else $error("apz_ingest: old marker position checked outside VERIFY");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) kept_r |-> state_r == SYNC_LOCK)
+  else $error("apz_ingest: marker kept outside LOCK");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) chain_armed_r |-> change_pending_r)
   else $error("apz_ingest: correlator restart armed without an order change");
