@@ -3,7 +3,7 @@
 FRONTEND_TESTS := test-frontend-pstat test-frontend-acq test-frontend-sync test-frontend-drop \
 	test-frontend-ecc test-frontend-slip test-frontend-order test-frontend-order-gap \
 	test-frontend-input test-frontend-thr test-frontend-provisional test-frontend-aperture \
-	test-frontend-restart test-frontend-verify-move
+	test-frontend-restart test-frontend-verify-move test-frontend-early-slip
 TESTS += $(FRONTEND_TESTS)
 LINT_TOPS += apz_ingest:rtl/apz_frontend.f apz_pstat:rtl/apz_frontend.f apz_chstore:rtl/apz_frontend.f
 LINT_TOPS += apz_combine:rtl/apz_combine.f
@@ -13,7 +13,7 @@ FRONTEND_MODEL := $(MODEL_SRCS)
 FRONTEND_TB := dv/tb/apz_model_pkg.sv dv/tb/frontend/tb_frontend.sv
 FRONTEND_DEPS := rtl/apz_frontend.f $(shell cat rtl/apz_frontend.f) $(FRONTEND_TB) \
 	dv/tb/frontend/tb_frontend_tests.svh dv/tb/frontend/tb_frontend_edges.svh \
-	dv/tb/frontend/tb_frontend_aperture.svh $(FRONTEND_MODEL) \
+	dv/tb/frontend/tb_frontend_aperture.svh dv/tb/frontend/tb_frontend_early.svh $(FRONTEND_MODEL) \
 	$(wildcard dv/model/*.h)
 FRONTEND_RUN := +verilator+seed+7 +verilator+rand+reset+2
 
@@ -116,3 +116,8 @@ test-frontend-provisional:
 test-frontend-verify-move:
 	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
 	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=verify-move +seed=47 $(FRONTEND_RUN) $(call COV_RUN,$@)
+
+# early slips of a marker length or more in LOCK, and copies of the marker inside a locked codeword
+test-frontend-early-slip:
+	@$(FRONTEND_BUILD) $(FRONTEND_DIR)/nz4/Vtb_frontend
+	$(FRONTEND_DIR)/nz4/Vtb_frontend +test=early-slip +seed=53 $(FRONTEND_RUN) $(call COV_RUN,$@)

@@ -453,12 +453,18 @@ module tb_frontend;
   int unsigned n_loss = 0;
   int lock_beat = -1;
   int first_lock_beat = -1;
+  int loss_beat = -1;
+  longint unsigned loss_cycle = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (ev_drop_cw) n_drop_cw <= n_drop_cw + 1;
       if (ev_drop_beat) n_drop_beat <= n_drop_beat + 1;
-      if (ev_loss) n_loss <= n_loss + 1;
+      if (ev_loss) begin
+        n_loss <= n_loss + 1;
+        loss_beat <= accept_hist[(cycle+HIST-EVENT_LAT)%HIST];
+        loss_cycle <= cycle;
+      end
       if (ev_lock) begin
         n_lock <= n_lock + 1;
         lock_beat <= accept_hist[(cycle+HIST-EVENT_LAT)%HIST];
@@ -709,6 +715,7 @@ module tb_frontend;
     n_loss <= 0;
     lock_beat <= -1;
     first_lock_beat <= -1;
+    loss_beat <= -1;
     n_sec <= 0;
     n_ded <= 0;
     rows_checked <= 0;
@@ -779,6 +786,7 @@ module tb_frontend;
   `include "tb_frontend_tests.svh"
   `include "tb_frontend_edges.svh"
   `include "tb_frontend_aperture.svh"
+  `include "tb_frontend_early.svh"
 
   initial begin
     string test;
@@ -814,6 +822,7 @@ module tb_frontend;
       "aperture": test_aperture(seed);
       "restart": test_restart(seed);
       "verify-move": test_verify_move(seed);
+      "early-slip": test_early_slip(seed);
       default: check(1'b0, {"unknown test ", test});
     endcase
 
