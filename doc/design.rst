@@ -317,10 +317,21 @@ in SEARCH as well, because the first beats of the codeword behind a marker are
 already in the correlator pipeline when the marker's hit is seen, so the first
 codeword after a sync restart at a new M could not otherwise be held.
 
-An early hit in LOCK keeps the old marker position as a count of beats from
-the new one, and the VERIFY state checks ``LOCK_THR`` there once. A hit sends
-the machine back to LOCK with the frame position of the old marker and
-discards the provisional codeword, whose remaining beats are not forwarded.
+An early hit in LOCK between two codewords keeps the old marker position as a
+count of beats from the new one, and the VERIFY state checks ``LOCK_THR``
+there once. A hit sends the machine back to LOCK with the frame position of
+the old marker and discards the provisional codeword, whose remaining beats
+are not forwarded.
+
+An early hit while a codeword fills in LOCK, its last beat included, leaves
+the codeword filling. The machine keeps the hit (``kept_r``, the last one if
+there are several) with the frame position that the expected beat will have
+behind it and the number of the marker's first beat. A hit at the expected
+position drops the kept hit. A miss there enters VERIFY at the kept position,
+counts one loss and no miss, and writes ``MARKER_BEAT`` with the kept number.
+VERIFY's codeword start is then already past, so the first codeword at the new
+position starts after VERIFY's check, in LOCK. The kept hit is dropped
+whenever the machine leaves LOCK.
 
 In VERIFY a hit at ``ACQ_THR`` on any beat but the check beat is acted on as a
 re-acquisition, unless a check of an old position is still pending. The
