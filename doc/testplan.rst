@@ -2468,6 +2468,10 @@ another unit test already builds, with a run argument that selects the case.
      - Copies of the marker that reach ``ACQ_THR`` while the first codeword waits for VERIFY, on five clean M = 16 frames with 10% input gaps: one copy 1,000 beats into frame 0's codeword, two copies 3 beats apart there, and one copy 5 beats ahead of frame 1's marker, over the end of frame 0's codeword. The input is checked first: only the five markers and the copies reach ``ACQ_THR``. The first copy moves VERIFY and discards frame 0's codeword without a record, a second copy comes while the old check beat is pending and does not move VERIFY, and frame 1's marker at the old check beat locks the old position. The sync states are SEARCH, VERIFY, LOCK, with one lock at the last beat of frame 1's marker and no loss, and frames 1 to 4 are offered as the model gives them. Each case runs again with the controller taking no codeword until the input has ended, so frames 1 to 3 are stored only if every discarded codeword gave its buffer back at once, and frame 4 is dropped (one codeword of 3,780 beats).
      - Sync states: a hit at ``ACQ_THR`` in VERIFY; Slot input: the buffer of a discarded codeword
      - passes (79,554 checks)
+   * - ``test-frontend-early-slip``
+     - Early slips in LOCK on six clean M = 16 frames with 10% input gaps. The beats from the middle of frame 2's codeword on are moved 32 or 33 beats ahead, so frame 3's marker ends on the last beat of frame 2's codeword or one beat before it, at ``LOSS_COUNT`` 3 and 1. The input is checked first: only the markers reach ``ACQ_THR`` and the expected position stays below ``LOCK_THR``. Frame 2's codeword fills on at the old position and is accepted, sync goes SEARCH, VERIFY, LOCK, VERIFY, LOCK, the loss is counted once at the expected beat, ``MARKER_BEAT`` takes frame 3's marker in the cycle of the loss, in which ``STATUS.SYNC`` shows VERIFY, lock comes at the end of frame 4's marker, one frame period after the kept hit, and frames 4 and 5 are the next codewords, taken in LOCK. With a copy of the marker 1,000 beats into frame 2's codeword the copy is given up for the later hit, and ahead of a 5-beat slip the hit between codewords enters VERIFY at once and frame 3's codeword is committed. Copies in the middle, on the last and on the first beat of a locked codeword, with every marker in place, leave sync in LOCK with one lock, no loss, ``MARKER_BEAT`` at the markers alone and every frame as the model gives it.
+     - Slips: an early marker whose hit comes while a codeword fills; a false hit in LOCK costs nothing; lock-regain target
+     - passes (151,638 checks)
    * - ``test-inner-cancel``
      - At every M, a one-cycle cancel in the cycle after the start of a first
        pass. No request follows the cancel, done comes within 8 cycles, and a
