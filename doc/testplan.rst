@@ -2472,6 +2472,10 @@ another unit test already builds, with a run argument that selects the case.
      - Frames 0 and 1 wait while the controller takes no codeword, a late slip of 9 beats ends the FLYWHEEL codeword at the old position sync-lost, and frame 2's provisional codeword takes the third buffer, so four codewords wait. Frame 3's marker then comes 1 to 3 beats early (VERIFY moves) or late (VERIFY misses and SEARCH finds it), without gaps and at 2 beats with 10% input gaps, or on time with the descriptor withdrawn for two cycles just ahead of its check beat. Each discards frame 2's codeword within the compressor's latency before frame 3's first beat, which must be stored because only three accepted codewords wait and a buffer is free. Frame 4 is then dropped (one codeword of 3,780 beats), and frames 0, 1, the sync-lost codeword, 3 and 5 are offered, with the sync states, two locks and one loss.
      - Slot input: a discarded codeword no longer counts among the codewords that wait
      - passes (136,395 checks)
+   * - ``test-frontend-early-slip``
+     - Early slips in LOCK on six clean M = 16 frames with 10% input gaps. The beats from the middle of frame 2's codeword on are moved 32 or 33 beats ahead, so frame 3's marker ends on the last beat of frame 2's codeword or one beat before it, at ``LOSS_COUNT`` 3 and 1. The input is checked first: only the markers reach ``ACQ_THR`` and the expected position stays below ``LOCK_THR``. Frame 2's codeword fills on at the old position and is accepted, sync goes SEARCH, VERIFY, LOCK, VERIFY, LOCK, the loss is counted once at the expected beat, ``MARKER_BEAT`` takes frame 3's marker in the cycle of the loss, in which ``STATUS.SYNC`` shows VERIFY, lock comes at the end of frame 4's marker, one frame period after the kept hit, and frames 4 and 5 are the next codewords, taken in LOCK. With a copy of the marker 1,000 beats into frame 2's codeword the copy is given up for the later hit, and ahead of a 5-beat slip the hit between codewords enters VERIFY at once and frame 3's codeword is committed. Copies in the middle, on the last and on the first beat of a locked codeword, with every marker in place, leave sync in LOCK with one lock, no loss, ``MARKER_BEAT`` at the markers alone and every frame as the model gives it.
+     - Slips: an early marker whose hit comes while a codeword fills; a false hit in LOCK costs nothing; lock-regain target
+     - passes (151,638 checks)
    * - ``test-inner-cancel``
      - At every M, a one-cycle cancel in the cycle after the start of a first
        pass. No request follows the cancel, done comes within 8 cycles, and a
