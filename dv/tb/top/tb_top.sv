@@ -382,6 +382,7 @@ module tb_top #(
   `include "dv/tb/top/tb_top_flywheel.svh"
   `include "dv/tb/top/tb_top_verify.svh"
   `include "dv/tb/top/tb_top_falsehit.svh"
+  `include "dv/tb/top/tb_top_early.svh"
 
   // extrinsics of every pass against the model, from the codeword the ingest forwarded
   bind apz_scppm apz_ext_check #(
@@ -516,6 +517,7 @@ module tb_top #(
       "timeout-halt-cycle": test_gap_timeout_halt();
       "verify-slip": test_verify_slip();
       "falsehit-verify": test_falsehit_verify();
+      "early-slip": test_early_slip();
       default: known = 1'b0;
     endcase
     if (known) dispatch_close();
@@ -552,6 +554,7 @@ module tb_top #(
       "flywheel-verify": test_gap_flywheel_verify();
       "second-slip": test_gap_second_slip();
       "falsehit-false": test_falsehit_false();
+      "early-false": test_early_false();
       default: known = 1'b0;
     endcase
     if (known) dispatch_close();

@@ -359,12 +359,15 @@ only `LOSS_COUNT`.
   test target took 2,195 s of it for 265 tests, of which 36 are top-level
   runs of the slip, miss and false-hit cases of sync.
 - An early slip of a marker length or more in LOCK (32 beats at M = 16) is
-  not followed within the lock-regain target. Its marker arrives while a
-  codeword fills and is ignored, so sync enters FLYWHEEL at the expected
-  position, VERIFY at the next marker and LOCK at the one after, one marker
-  length past the two frame periods of the target (Performance analysis, Lock
-  time). This follows from the code and decoder specification (Slips) and was
-  found by reading it. The slip tests run slips of 1 and 3 beats only.
+  not followed within the lock-regain target. The code and decoder
+  specification (Slips) keeps the hit of such a marker, which arrives while a
+  codeword fills, and enters VERIFY at it on the miss at the expected
+  position. The RTL still ignores it, so sync enters FLYWHEEL (SEARCH at a
+  `LOSS_COUNT` of 1) at the expected position, VERIFY at the next marker and
+  LOCK at the one after, 2.010 (M = 16) to 2.015 (M = 128) frame periods after
+  the first beat of the slipped marker (Performance analysis, Lock time). The
+  thirteen runs `test-top-early-slip-*`, `test-top-early-ahead-m16-e200` and
+  `test-top-early-behind-m32-e1000` fail on it and are listed in KNOWN_FAIL.
 - No test places the first beat of a codeword in the second cycle after a
   register write that ends a job while the other buffers are held, which the
   interface specification (Slot input) gives as the first that finds the
