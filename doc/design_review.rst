@@ -3,12 +3,12 @@ Design review
 
 The architecture plan was reviewed independently before design work. They worked concrete cases through the plan and reported the
 faults they could show. A second reading of the plan against the requirements
-added the cases R1 to R6, and R7 to R25 were found later, by the tests, by a
+added the cases R1 to R6, and R7 to R28 were found later, by the tests, by a
 code review and by reading the units against the specification. The cases A1
 to A5 come from an independent review of aperture combining. Every fix below is part of the code and decoder specification
 or the interface specification. The last column names the make targets or
 runs that cover it and what they showed. Every test of ``make test`` named in
-the rows 1 to R25 passes on the present RTL, and so do ``make elab``, ``make
+the rows 1 to R28 passes on the present RTL, and so do ``make elab``, ``make
 formal``, ``make analysis`` and ``test-frontend-acq-every``. The rows A1 to A5
 name the tests and runs that cover them. ``test-combine``, the combiner proof
 of ``make formal``, ``test-frontend-aperture``, ``test-frontend-restart`` and
@@ -456,7 +456,7 @@ documents it names.
      - lost codeword
      - A discard goes straight from the ingest to the channel store, like a
        loss of sync, and frees the buffer for the next first beat. The
-       record stays until the discard event has passed the compressor.
+       discarded codeword leaves the waiting codewords at once (R27).
      - ``test-top-revert-busy`` (frame 2's codeword stored and decoded),
        ``test-frontend-verify-move``, ``make formal`` (channel buffer proof)
    * - R24
@@ -487,6 +487,55 @@ documents it names.
        beat.
      - ``test-top-verify-miss-*`` (every gap of one to eight beats, both
        rates), which failed before the fix
+   * - R26
+     - An early slip of a marker length or more in LOCK. The slipped marker
+       completed its hit while a codeword filled and LOCK ignored it, so
+       the expected marker missed, FLYWHEEL followed and the next marker
+       entered VERIFY. Lock came 2.010 frame periods after the first beat
+       of the slipped marker at M = 16 and 2.015 at M = 128, past the
+       two-codeword target.
+     - missed target
+     - LOCK keeps such a hit while the codeword fills on. A hit at the
+       expected position drops it, so a false hit costs nothing there. A
+       miss enters VERIFY at the kept position with one loss counted, and
+       lock comes one frame period after the kept hit (code and decoder
+       specification, Slips).
+     - ``test-top-early-slip-*`` (eleven runs at every M and ``LOSS_COUNT``
+       1 to 4, slips of a marker length, one beat more and up to half a
+       frame), ``test-top-early-ahead-m16-e200``,
+       ``test-top-early-behind-m32-e1000``, ``test-frontend-early-slip``,
+       which failed before the fix; ``test-top-early-false-*`` (copies in a
+       locked codeword cost nothing)
+   * - R27
+     - A discard beside three waiting codewords. The discarded provisional
+       codeword gave its buffer back at once but kept its record until the
+       discard event had passed the compressor, 8 cycles later. With three
+       records held by waiting codewords the next first beat found no free
+       record and its codeword was dropped, although only three accepted
+       codewords waited. This held for a move of VERIFY, a miss in VERIFY,
+       a revert and a job end.
+     - lost codeword
+     - A discarded codeword leaves the count of waiting codewords in the
+       cycle of the discard (interface specification, Slot input). Its
+       record drains in one of three extra record slots, which the ingest
+       never fills, because it makes at most three discards within the
+       compressor's latency.
+     - ``test-top-discard-*`` and ``test-frontend-discard-room``, which
+       failed before the fix; ``make formal`` (channel buffer proof, with
+       the pacing of discards as an assumption)
+   * - R28
+     - A false kept hit in LOCK followed by a missed marker, such as an
+       erasure burst over it. Sync enters VERIFY at the false position
+       instead of FLYWHEEL, so lock drops without the hysteresis of
+       ``LOSS_COUNT`` and the codeword behind the missed marker is not
+       taken.
+     - lost codeword
+     - None. It needs a false hit at ``ACQ_THR`` in the frame before the
+       burst, fewer than one frame in a million at the reset thresholds,
+       and lock is regained within the target. The cost is stated in the
+       code and decoder specification (Slips).
+     - ``test-top-early-behind-m32-e1000`` (VERIFY entered at a copy of the
+       marker kept behind the true one, then moved by the next marker)
    * - A1
      - Beats were paired by arrival. At a restart with every delay 0, aperture
        1 runs 4 beats behind aperture 0, both first beats become one combined

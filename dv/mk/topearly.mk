@@ -18,8 +18,7 @@ TOP_EARLY_NAMES = $(foreach r,$(1),$(firstword $(subst :, ,$(r))))
 TOP_EARLY_RUNS := $(addprefix early-slip-,$(call TOP_EARLY_NAMES,$(TOP_EARLY_SLIPS))) \
 	$(addprefix early-,$(call TOP_EARLY_NAMES,$(TOP_EARLY_COPIES))) \
 	$(addprefix early-false-,$(call TOP_EARLY_NAMES,$(TOP_EARLY_FALSE)))
-TOP_EARLY_KNOWN_FAIL := $(addprefix early-slip-,$(call TOP_EARLY_NAMES,$(TOP_EARLY_SLIPS))) \
-	$(addprefix early-,$(call TOP_EARLY_NAMES,$(TOP_EARLY_COPIES)))
+TOP_EARLY_KNOWN_FAIL :=
 
 TESTS += $(addprefix test-top-,$(TOP_EARLY_RUNS))
 KNOWN_FAIL += $(addprefix test-top-,$(TOP_EARLY_KNOWN_FAIL))
