@@ -382,6 +382,7 @@ module tb_top #(
   `include "dv/tb/top/tb_top_flywheel.svh"
   `include "dv/tb/top/tb_top_verify.svh"
   `include "dv/tb/top/tb_top_falsehit.svh"
+  `include "dv/tb/top/tb_top_discard.svh"
 
   // extrinsics of every pass against the model, from the codeword the ingest forwarded
   bind apz_scppm apz_ext_check #(
@@ -552,6 +553,7 @@ module tb_top #(
       "flywheel-verify": test_gap_flywheel_verify();
       "second-slip": test_gap_second_slip();
       "falsehit-false": test_falsehit_false();
+      "discard": test_discard();
       default: known = 1'b0;
     endcase
     if (known) dispatch_close();
