@@ -365,6 +365,12 @@ only `LOSS_COUNT`.
   length past the two frame periods of the target (Performance analysis, Lock
   time). This follows from the code and decoder specification (Slips) and was
   found by reading it. The slip tests run slips of 1 and 3 beats only.
+- The present RTL still counts a discarded provisional codeword among the
+  codewords that wait to be taken, against the interface specification (Slot
+  input). With three accepted codewords waiting behind a full ring, the
+  codeword behind the discard is then dropped in place of the one after it.
+  The nine `test-top-discard-*` runs fail on it and are listed in
+  `KNOWN_FAIL`.
 - No test places the first beat of a codeword in the second cycle after a
   register write that ends a job while the other buffers are held, which the
   interface specification (Slot input) gives as the first that finds the
