@@ -438,7 +438,7 @@ Tests
    * - ``test-top-discard-revert-k12-j16``
      - As ``test-top-discard-move`` at rate 1/2 with k = 12, up to the slip. Frame 7's marker commits frame 6's codeword as SEQ 7, and frame 7's codeword finds four codewords waiting and is dropped: sync is in LOCK, ``NEXT_SEQ`` is 8, ``CNT_DROP_CW`` 1, ``CNT_LOCK`` 2 and ``IRQ_STATUS.DROP`` set, which is cleared. One entry is then read, which gives one more record, and the decoder takes codeword 4 and decodes it while frame 7's codeword goes by, so three codewords wait and a buffer is free. A copy of the marker 16 beats ahead of frame 8's marker (over the last 16 beats of frame 7's codeword and added to frame 8's own marker beats) enters VERIFY between two codewords in LOCK, and its provisional codeword is stored. Frame 8's marker at the expected position then returns sync to LOCK and discards it, and frame 8's codeword, whose first beat directly follows, is stored as SEQ 8: ahead of the copy sync is in LOCK with two records, ``RING_WR_IDX`` 0, ``NEXT_SEQ`` 8 and ``CNT_DROP_CW`` 1, and after frame 8's marker ``NEXT_SEQ`` is 9, ``CNT_DROP_CW`` still 1, ``CNT_LOCK`` 2, ``CNT_LOCK_LOSS`` 1 and neither ``IRQ_STATUS.LOSS`` nor ``DROP`` set. The input is checked first: the markers and the copy reach ``ACQ_THR``, no other position does, and frame 6's expected position stays below ``LOCK_THR``. ``STATUS.SYNC`` goes SEARCH, VERIFY, LOCK, FLYWHEEL, VERIFY, LOCK, VERIFY, LOCK (FLYWHEEL and the VERIFY of the copy may fall between reads), every counter read agrees with the state read next to it, and ``MARKER_BEAT`` takes the eleven markers in order, with the copy read, if at all, between frames 7 and 8. Eleven records in order: frames 0 to 5, SEQ 6 with ``SYNC_LOST`` alone, then SEQ 7 to 10 with the bytes of frames 6, 8, 9 and 10, each decoded as the model and good. At the end ``CNT_DROP_CW`` is 1, ``CNT_DROP_BEAT`` 3,780, and neither ``IRQ_STATUS.LOSS`` nor ``DROP`` is set.
      - Slot input and Slips: the provisional codeword of a false early hit, discarded at the return to LOCK, gives its buffer and its place among the waiting codewords back at once
-     - known issue: fails on the present RTL, which drops frame 8's codeword (``NEXT_SEQ`` 8 and ``CNT_DROP_CW`` 2 after frame 8's marker, ``CNT_DROP_BEAT`` 7,560) and writes ten records, SEQ 8 and 9 with frames 9 and 10 (19 of 22,664 checks fail)
+     - known issue: fails on the present RTL, which drops frame 8's codeword (``NEXT_SEQ`` 8 and ``CNT_DROP_CW`` 2 after frame 8's marker, ``CNT_DROP_BEAT`` 7,560) and writes ten records, SEQ 8 and 9 with frames 9 and 10 (19 of 22,665 checks fail)
 
 Run with ``+invert``, each of the tests from ``test-top-abort-soft`` to
 ``test-top-second-slip-late`` above turns one of its expectations around (the
