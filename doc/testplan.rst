@@ -434,11 +434,11 @@ Tests
    * - ``test-top-early-slip-m16-e32``, ``-m16-e33``, ``-m16-e200``, ``-m16-e1906``, ``-m32-e64``, ``-m32-e65``, ``-m32-e3056``, ``-m64-e128``, ``-m64-e5104``, ``-m128-e256``, ``-m128-e8768``
      - At the M of the name, seven clean frames back to back on aperture 0 with one beat in every cycle, one job with a limit of 4 and early stopping, ``LOSS_COUNT`` 1 to 4 (in the order of the names: 1, 2, 3, 4, 4, 1, 2, 3, 1, 2, 3) and ``IRQ_ENABLE.LOCK`` set. Frames 0 to 2 give LOCK and ``IRQ_STATUS`` is cleared after frame 1's marker. e beats, from the marker length to half a frame period, are then taken out of the middle of frame 2's codeword, so frame 3's marker comes e beats early and completes its hit while frame 2's codeword fills at the old position (on its last beat when e is the marker length). The input is checked first: only the seven markers reach ``ACQ_THR``, and frame 3's expected position stays below ``LOCK_THR``. From frame 2's marker up to frame 3's expected position every ``STATUS.SYNC`` read is LOCK and every ``MARKER_BEAT`` read frame 2's marker. After the expected position ``STATUS.SYNC`` is VERIFY, whatever ``LOSS_COUNT`` holds, ``MARKER_BEAT`` the first beat of frame 3's marker in every read up to frame 4's marker, ``CNT_LOCK_LOSS`` 1, ``NEXT_SEQ`` 3, nothing dropped and ``IRQ_STATUS`` holding ``LOSS`` without ``LOCK`` or ``DROP``. The lock interrupt must rise within ``LOCK_LATENCY`` beats of the end of frame 4's marker, one frame period after the kept hit, and no later than two frame periods, counted in beats taken, after the first beat of frame 3's marker (performance analysis, Lock time). ``NEXT_SEQ`` is then 4, ``CNT_LOCK`` 2 and ``IRQ_STATUS`` holds ``LOCK`` alone. ``STATUS.SYNC``, ``MARKER_BEAT``, ``CNT_LOCK_LOSS`` and ``CNT_LOCK`` are read in turn throughout. ``STATUS.SYNC`` goes SEARCH, VERIFY, LOCK, VERIFY, LOCK, every counter read agrees with the state read next to it, and ``MARKER_BEAT`` takes the markers of frames 0 to 6 in order. Six records in order: frames 0 and 1, frame 2's codeword as the ingest took it, decoded as the model and failed without ``SYNC_LOST``, then frames 4, 5 and 6 good as the model with their bytes. Frame 3's codeword is not taken. At the end ``CNT_GOOD`` is 5, ``CNT_FAILED`` 1, ``CNT_LOCK`` 2, ``CNT_LOCK_LOSS`` 1 and nothing is dropped.
      - Slips: an early marker of the marker length or more kept while a codeword fills, VERIFY entered at it by the miss at the expected position without a count toward ``LOSS_COUNT``, the codewords taken; Sync states: LOCK; Alignment: ``MARKER_BEAT`` at the kept marker; lock-regain target after an early slip
-     - known issue: each fails on the present design (12 to 29 failed checks a run), which ignores the kept hit, enters FLYWHEEL (SEARCH at ``LOSS_COUNT`` 1) at the expected position and locks at frame 5's marker. Lock 7,662 beats (2.010 frame periods) after the first beat of frame 3's marker at M = 16, 12,294 (2.011) at M = 32, 20,550 (2.013) at M = 64 and 35,334 (2.015) at M = 128, against 7,624, 12,224, 20,416 and 35,072.
+     - pass (14,909 to 70,381 checks). Lock 1.010 frame periods after the first beat of frame 3's marker at M = 16, 1.011 at M = 32, 1.013 at M = 64 and 1.015 at M = 128
    * - ``test-top-early-ahead-m16-e200``, ``test-top-early-behind-m32-e1000``
      - As ``test-top-early-slip`` with 200 beats early at M = 16 and ``LOSS_COUNT`` 2, and 1,000 beats early at M = 32 and ``LOSS_COUNT`` 3, with a copy of the marker that reaches ``ACQ_THR`` while frame 2's codeword fills as well. With ``-ahead`` it lies in frame 2's codeword ahead of the cut, so LOCK keeps the copy and then frame 3's marker, the outcome is that of ``test-top-early-slip`` and ``MARKER_BEAT`` never shows the copy. With ``-behind`` it lies in frame 3's codeword behind its marker, still inside frame 2's codeword at the old position, so LOCK keeps frame 3's marker and then the copy. The miss at the expected position enters VERIFY at the copy, with ``MARKER_BEAT`` at its first beat and one loss counted. Frame 4's marker moves VERIFY and the copy's check beat misses, so the lock interrupt rises within ``LOCK_LATENCY`` beats of the end of frame 5's marker, with ``NEXT_SEQ`` then 5. No lock-time bound applies there, because the copy is not clean input. The records are those of ``test-top-early-slip``, frame 4's codeword committed at frame 5's marker.
      - Slips: the last of several hits kept while a codeword fills; Sync states: a move in a VERIFY entered at a kept hit
-     - known issue: both fail on the present design (29 and 26 failed checks). ``-ahead`` locks 7,662 beats (2.010 frame periods) after the first beat of frame 3's marker.
+     - pass (16,054 and 24,557 checks). ``-ahead`` locks 1.010 frame periods after the first beat of frame 3's marker
    * - ``test-top-early-false-m16``, ``-false-m64``
      - At the M of the name, six clean frames back to back with the job and interrupt enable of ``test-top-early-slip`` and ``LOSS_COUNT`` 2 (M = 16) or 3 (M = 64). Copies of the marker lie at a third and at two thirds of frame 2's codeword, over beats that are otherwise silent, and frame 4's marker is erased. The input is checked first: the copies and every marker but frame 4's reach ``ACQ_THR``, no other position does, frame 4's expected position stays below ``LOCK_THR``, and frame 2's codeword with the copies passes its CRC in the model. From frame 2's marker up to frame 3's every ``STATUS.SYNC`` read is LOCK and every ``MARKER_BEAT`` read frame 2's marker. After frame 3's marker sync is in LOCK with ``MARKER_BEAT`` at it, ``NEXT_SEQ`` 4, no loss counted and ``IRQ_STATUS`` holding neither ``LOCK``, ``LOSS`` nor ``DROP``. The miss at frame 4's erased marker enters FLYWHEEL, not VERIFY at a copy, with ``MARKER_BEAT`` still at frame 3's marker, and frame 5's marker returns to LOCK. ``STATUS.SYNC`` goes SEARCH, VERIFY, LOCK, FLYWHEEL, LOCK, every counter read agrees with the state read next to it, ``MARKER_BEAT`` takes every marker but frame 4's and never a copy, and the lock interrupt rises once. Six records in order, frames 0 to 5 decoded as the model and good, frame 2 with the copies in it. At the end ``CNT_GOOD`` is 6, ``CNT_LOCK`` 1, ``CNT_LOCK_LOSS`` 0 and nothing is dropped.
      - Slips: a false hit at ``ACQ_THR`` in LOCK costs nothing when the expected marker is there, and the hit at the expected position drops the kept position
