@@ -89,7 +89,7 @@ store (known issues).
 | halt cycles of the AXI4 write master, late responses, marker hits on a last beat, VERIFY entered from FLYWHEEL, two slips one frame apart | as the specifications state | pass | `test-top-soft-halt-cycle`, `-bresp-halt-cycle`, `-timeout-halt-cycle`, `-late-okay`, `-hit-last-beat`, `-flywheel-verify`, `-second-slip-late`, `-second-slip-back` |
 | a second slip while sync verifies, entered from FLYWHEEL and from SEARCH, at every M, early by 1 to 40 beats | lock within 2 codewords, the codeword after the moved marker decoded | pass, lock 1.010 (M = 16), 1.011 (32), 1.013 (64) and 1.015 (128) frame periods from the first beat of the moved marker, 14 runs | `test-top-verify-slip-*`, `test-top-acquire-slip-*` |
 | a miss in VERIFY while two codewords decode, the next marker 1 to 8 beats later, and false hits while sync verifies | the next provisional codeword stored and decoded, the old position locked on time | pass, 9 runs at both rates, 6 cases of copies of the marker in the front end and 11 top-level runs of false hits at four orders | `test-top-verify-miss-*`, `test-top-falsehit-*`, `test-frontend-verify-move`, `test-top-revert-busy` |
-| mutants on the lines changed for aperture combining and since | each survivor tested or proved | rows 36 to 46 and 48 drawn by `scripts/mutants.py draw --seed 1101 --since 8d9375d` and `--seed 4801 --since 8fa89be`, row 49 by `--seed 4901 --since 8fa89be`, rows 30 and 47 left the table with their lines; all 40 rows: 37 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| mutants on the lines changed for aperture combining and since | each survivor tested or proved | rows 36 to 46 and 48 drawn by `scripts/mutants.py draw --seed 1101 --since 8d9375d` and `--seed 4801 --since 8fa89be`, row 49 by `--seed 4901 --since 8fa89be`, rows 50 to 53 by `--seed 3901 --since 207eccc`, rows 30 and 47 left the table with their lines; all 44 rows: 41 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | coverage | 90% of lines and branches, every cover point | 98.2% of lines (1,977 of 2,013), 96.0% of branch arms (1,545 of 1,610), all 76 cover points | `make coverage` |
 | CI | about 30 minutes | passed in 2,862 s from a fresh clone with an empty HOME, over the target: lint 111 s, elab 300 s, formal 10 of 10 tasks PASS, test 2,195 s (265 passed, 0 failed, no known issue failing), coverage 15 s, mutants 661 s | `.ci/run` |
 
