@@ -88,6 +88,10 @@ module apz_chstore
   logic       [ REC_SLOTS-1:0] older_nxt       [ REC_SLOTS];
   rec_t                        cur_rec_r;
   rec_t                        cur_rec_nxt;
+  logic                        cur_counted_r;
+  logic                        cur_counted_nxt;
+  logic                        cur_lost_r;
+  logic                        cur_lost_nxt;
   desc_t                       desc_r          [ REC_SLOTS];
   desc_t                       desc_nxt        [ REC_SLOTS];
   logic       [ OVF_CNT_W-1:0] ovf_r           [ REC_SLOTS];
@@ -246,8 +250,8 @@ module apz_chstore
   // first beat; a discarded codeword also leaves the accepted count at once, while its record keeps
   // its slot until its event has passed the compressor, and one that lost sync ahead of its pending
   // take has no buffer left when the take discards it
-  assign discard_free = i_cw_discard && !lost_r[cur_rec_r];
-  assign discard_counted = i_cw_discard && live_r[cur_rec_r] && !discarded_r[cur_rec_r];
+  assign discard_free = i_cw_discard && !cur_lost_r;
+  assign discard_counted = i_cw_discard && cur_counted_r;
   assign buf_ok = i_cw_lost || discard_free || (i_cw_start ? buf_spare_r : buf_free_r);
   assign accept_ok = i_cw_start ? accept_spare_r : (accept_free_r || discard_counted);
   assign slot_ok = i_cw_start ? slot_spare_r : slot_free_r;
@@ -384,6 +388,7 @@ module apz_chstore
           fill_nxt[r] = 1'b1;
           committed_nxt[r] = 1'b0;
           lost_nxt[r] = 1'b0;
+          discarded_nxt[r] = 1'b0;
           rec_buf_nxt[r] = alloc_oh;
           older_nxt[r] = '0;
         end else begin
@@ -391,6 +396,16 @@ module apz_chstore
         end
       end
       cur_rec_nxt = alloc_rec;
+    end
+
+    // the last reservation's flags are kept apart from its record, so that o_buf_free reads no
+    // record array through cur_rec_r
+    if (i_cw_start) begin
+      cur_counted_nxt = 1'b1;
+      cur_lost_nxt = 1'b0;
+    end else begin
+      cur_counted_nxt = cur_counted_r && live_nxt[cur_rec_r] && !i_cw_discard;
+      cur_lost_nxt = cur_lost_r || i_cw_lost || i_cw_discard;
     end
   end
 
@@ -407,6 +422,8 @@ module apz_chstore
       lost_r <= '0;
       discarded_r <= '0;
       cur_rec_r <= '0;
+      cur_counted_r <= 1'b0;
+      cur_lost_r <= 1'b0;
       gather_r <= '0;
       row_r <= '0;
       inj_arm_r <= 1'b0;
@@ -423,6 +440,8 @@ module apz_chstore
       lost_r <= lost_nxt;
       discarded_r <= discarded_nxt;
       cur_rec_r <= cur_rec_nxt;
+      cur_counted_r <= cur_counted_nxt;
+      cur_lost_r <= cur_lost_nxt;
       gather_r <= gather_nxt;
       row_r <= row_nxt;
       if (i_inj_arm) begin
@@ -731,6 +750,11 @@ module apz_chstore
       (slot_free_r == (free_slot_count >= REC_CNT_W'(1))) &&
       (slot_spare_r == (free_slot_count >= REC_CNT_W'(2))))
   else $error("apz_chstore: registered free counts differ from the buffers and records");
+
+  a_cur_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cur_counted_r == (cur_live && !cur_discarded)) && (cur_lost_r == cur_lost))
+  else $error("apz_chstore: flags of the last reservation differ from its record");
 
   // reads only from bound buffers
   a_read_bound :
