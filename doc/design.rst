@@ -464,12 +464,15 @@ The offer is decoded from the next state of the records and registered, so
 every ``o_rdy_*`` output leaves from a register with the value that a decode
 of the present records would give. The free buffers, the accepted records
 and the free slots are also counted from the next state and kept as six
-flags (room for one and for two of each), and ``o_buf_free`` is a gate from
-these flags, ``i_cw_start``, ``i_cw_lost`` and ``i_cw_discard``. Both are done
-because the clock reaches the unit's registers late once the tree is balanced
-with the macros, while the port delays refer to the ideal edge (Alpheratz-SCPPM layout, section
-"Results"). Assertions compare the registered offer and flags with a decode
-of the present records in every cycle. The buffer, descriptor, overflow count
+flags (room for one and for two of each). Two more flags repeat the
+sync-lost flag of the last reservation's record and whether that record still
+counts as accepted, so that ``o_buf_free`` is a gate from these eight flags,
+``i_cw_start``, ``i_cw_lost`` and ``i_cw_discard`` and reads no record. This
+is done because the clock reaches the unit's registers late once the tree is
+balanced with the macros, while the port delays refer to the ideal edge
+(Alpheratz-SCPPM layout, section "Results"). Assertions compare the
+registered offer and flags with a decode of the present records in every
+cycle. The buffer, descriptor, overflow count
 and sync-lost flag carry no meaning while ``o_rdy_valid`` is low, and in the
 first cycle after a reset, with ``o_rdy_valid`` low, they can differ from that
 decode.
@@ -510,14 +513,20 @@ latency after its last beat, and it can drain beside a sync-lost one.
 
 The ingest discards at most three codewords within the compressor's latency.
 Every discard concerns a reservation made after the previous discard, and a
-reservation can follow a discard within a few beats only when the frame
-position starts again, at a new marker or at a revert. A move of VERIFY
-leaves a check of the old position pending, which blocks further moves until
-the old check beat. After a restart of the frame position that beat is nearly
-a frame ahead, and a revert returns to LOCK, so the position starts again at
-most twice in a row. At most two codewords are therefore reserved and
-discarded behind the first discarded one (for example a miss at VERIFY's
-check beat with a hit there, a move two beats later and a job end).
+reservation can follow another within a few beats only when the frame
+position starts again between them, at a new marker or at a revert. Once the
+position has started again, VERIFY's own check and a hit between codewords in
+LOCK are at least a codeword ahead, so only a move of VERIFY or a revert at a
+pending check of an old position can follow within a few beats. A revert
+returns to LOCK, after which the position cannot start again before the next
+codeword has passed. A move that follows a restart within a few beats leaves
+a check pending at the old position's check beat, one frame after that
+restart, and no further move comes before it. The position therefore starts
+again at most twice within a few beats, and at most two codewords are
+reserved and discarded behind the first discarded one. At the reset
+thresholds this happens, for example, with a move on the beat before VERIFY's
+check beat, a miss at that check beat, where a codeword of the new position
+starts and is reserved, a second move on the next beat and the end of the job.
 Assertions check that no more than ``N_CHDISCARD`` discarded records wait for
 their events and that a slot is free whenever the accepted count allows a
 reservation, so the slots never drop a codeword.
