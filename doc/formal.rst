@@ -235,6 +235,8 @@ owner check, per buffer    a buffer is bound in the channel store exactly
 ``a_accept_limit``,        at most ``N_CHREC`` accepted and ``N_CHDISCARD``
 ``a_discard_limit``        discarded records are live
 ``a_discard_event``        a discard event retires a discarded record
+``a_cur_flags``            the flags of the last reservation that
+                           ``o_buf_free`` reads match its record
 ``a_take_in_order``        the store offers codewords in commit order, so
                            with consecutive sequence numbers
 ``a_rdy_stable``           an offer is held until it is taken
@@ -879,7 +881,7 @@ including the Yosys front end.
      - front-end rules, SISO handshake, DMA as above
      - k-induction
      - 6
-     - 59 s
+     - 64 s
      - pass
    * - ``dma``
      - ring index, response counts, record order
@@ -937,8 +939,8 @@ including the Yosys front end.
      - pass
 
 The time of ``chbuf`` is from a run of that job alone (``make formal
-FORMAL_JOBS=chbuf``) under a load average of about 1, after the channel store
-gained its slots for discarded records. The times of
+FORMAL_JOBS=chbuf``) under a load average of about 3.5, after the channel
+store gained the registered flags of the last reservation. The times of
 ``iterctl``, ``records_order`` and ``records_live`` are from a run of the
 whole target after the channel store gained its records, which took about
 305 s with a load average of about 7. In the run
