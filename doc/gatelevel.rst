@@ -235,10 +235,11 @@ seed 7). Each netlist run is limited to ``GATE_MEMORY`` and to
 Results
 *******
 
-Both checks ran on the whole-block netlist that ``make synth`` wrote for the
-present RTL at four apertures: 655,651 cells, of them 36
+Both checks ran on the whole-block netlist that ``make synth`` wrote at four
+apertures for the RTL of 254463e, which differs from the present RTL only in
+the gate of the channel store's ``o_buf_free``: 648,845 cells, of them 36
 ``fakeram7_256x256``, 67 ``fakeregfile_128x64`` and 57
-``fakeregfile_64x64``, in a 116 MB file. Times are wall-clock times on a
+``fakeregfile_64x64``, in a 115 MB file. Times are wall-clock times on a
 shared machine, beside other builds and layout flows, and memory is the peak
 resident size that GNU time gives.
 
@@ -249,18 +250,18 @@ resident size that GNU time gives.
    * - item
      - result
    * - compile (Icarus 13)
-     - 98 s, 7.0 GB
+     - 68 s, 7.0 GB
    * - simulation
-     - 563 cycles in 178 s, 2.4 GB
+     - 563 cycles in 132 s, 2.4 GB
    * - control outputs, port levels, register accesses
      - pass. Every control output known in all 547 cycles out of reset,
        levels, values and errors as specified.
 
-For ``make gate-decode`` the netlist became 1,627,245 Yosys gates, 82,948 of
-them flip-flops, beside the 160 macros, in a 121 MB file (249 s, 8.2 GB). The
-Verilator build of the netlist took 800 s at 8.8 GB. One ``make gate-decode``
+For ``make gate-decode`` the netlist became 1,601,686 Yosys cells, of them
+the 160 macros and 83,355 flip-flops, in a 120 MB file (216 s, 8.1 GB). The
+Verilator build of the netlist took 673 s at 8.6 GB. One ``make gate-decode``
 made the RTL build, the rewrite and the netlist build and ran every case on
-both, in 28 minutes.
+both, in 24 minutes.
 
 .. list-table:: Decode runs (``make gate-decode``)
    :header-rows: 1
@@ -274,28 +275,28 @@ both, in 28 minutes.
    * - ``clean``
      - 1, 1 and 1 iterations, ``FLAGS`` 0x203 each
      - 7,700, 17,418, 17,691
-     - pass, 5.3 s
-     - pass, 83.8 s
+     - pass, 2.6 s
+     - pass, 67.9 s
    * - ``noisy``
      - 5 iterations 0x203, 8 iterations 0x200, 4 iterations with
        ``OVF_COUNT`` 1 and 0x206, 4 iterations 0x203
      - 3,945, 31,217, 31,490
-     - pass, 6.4 s
-     - pass, 156.6 s
+     - pass, 4.2 s
+     - pass, 147.8 s
    * - ``m64``
      - 3 and 3 iterations, 0x203 each
      - 10,444, 32,691, 32,964
-     - pass, 9.6 s
-     - pass, 175.2 s
+     - pass, 4.8 s
+     - pass, 142.0 s
    * - ``m32``
      - 1 and 1 iterations, 0x203 each
      - 10,045, 19,093, 19,366
-     - pass, 5.8 s
-     - pass, 95.8 s
+     - pass, 3.0 s
+     - pass, 138.2 s
 
 The netlist ran every case in the same cycles as the RTL, with the same
 records, frame bytes and counters. Each netlist run used 49 MB. The four
-netlist runs took 511 s for 101,511 cycles, about 200 cycles a second. The
+netlist runs took 496 s for 101,511 cycles, about 200 cycles a second. The
 speed depends on the load of the machine.
 
 Release 1.0

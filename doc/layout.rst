@@ -310,7 +310,9 @@ time is the wall time of ``make synth`` and the peak memory the largest
 resident size of any of its steps, both from GNU time (``time -v``). Each
 run used one thread under ``nice -n 10``. The three largest units ran one
 after another, and the others ran beside them, with layout flows and
-testbench builds on the shared 8-core machine.
+testbench builds on the shared 8-core machine. The ingest and the channel
+store were run again on the present RTL with the default two threads and
+without ``nice``.
 
 ==================  =======  ======  =================  =================  =======  =======
 unit                cells    macros  worst slack (ps)   register to        minutes  peak GB
@@ -319,8 +321,8 @@ unit                cells    macros  worst slack (ps)   register to        minut
 ``apz_jobmgr``      2,122    0       +579.6             +1,215.6           0.2      0.3
 ``apz_regs``        8,363    0       +287.3             +1,268.8           0.5      0.3
 ``apz_pstat``       30,275   0       +387.6             +711.1             1.3      0.4
-``apz_ingest``      12,031   0       +510.1             +934.6             3.0      0.3
-``apz_chstore``     32,570   36      +508.8             +546.9             1.4      0.4
+``apz_ingest``      12,233   0       +464.3             +932.8             0.6      0.3
+``apz_chstore``     35,381   36      +480.4             +538.3             1.3      0.4
 ``apz_combine``     19,737   8       +461.4             +792.7             0.7      0.4
 ``apz_dma``         9,403    0       +423.7             +1,076.4           0.4      0.3
 ``apz_encoder``     8,114    8       +337.9             +337.9             0.4      0.3
@@ -391,7 +393,7 @@ unit                          size as run  cells            setup WC  setup BC  
 ``apz_iterctl``               whole        20,056 / 23,963  +165.4    +467.4    +70.0    +11.2    +29.3     +26.9     1,731    0    35       10.6
 ``apz_dma``                   whole        9,403 / 10,911   +261.7    +496.0    +51.4    +4.8     +16.2     +11.9     714      0    30       6.3
 ``apz_pstat``                 whole        30,275 / 32,904  +387.2    +869.2    +48.3    +3.9     -20.6     +14.4     2,090    0    78       10.1
-``apz_ingest``                whole        12,031 / 15,216  +273.4    +561.2    +40.7    +4.5     -15.5     -12.4     1,707    0    36       6.4
+``apz_ingest``                whole        12,233 / 15,496  +316.1    +525.7    +35.2    +0.7     -17.8     -13.7     1,808    0    20       5.6
 ``apz_inner_rec``             sub-module   725 / 889        +91.7     +547.1    +69.8    +8.7     -0.2      -0.1      16       0    5        1.2
 ``apz_inner_prep``            sub-module   5,662 / 7,290    +552.8    +948.2    +41.4    +3.7     -6.2      -5.5      707      0    17       3.0
 ``apz_inner_fetch``           sub-module   32,415 / 33,340  +95.1     +578.3    +44.8    +3.3     -12.5     -8.8      72       0    67       12.3
@@ -427,7 +429,7 @@ other flow beside it, because its detailed routing takes 12 GB. The outer SISO
 ran with ``DEFINES=APZ_N_OUTER=4`` and ``SYN_CORES=6``. The lane group ran with ``PARAMS="GROUP
 3"`` (Lane groups of the lane datapath).
 
-The channel store does not close in two attempts (``make pnr
+The channel store does not close in three attempts (``make pnr
 UNIT=apz_chstore FLIST=rtl/apz_frontend.f SYN_CORES=6``). The first ran on
 the RTL before the ready offer was registered (32,559 cells of synthesis),
 with the flow's own clock pin placement and clock tree. Clock-tree synthesis
@@ -448,6 +450,19 @@ attempt by a script outside the repository that applies the check's
 reference and arrival rules. In both attempts global routing had overflow
 and was still in its extra iterations when the flow was stopped, so neither
 has routed figures.
+
+A third attempt ran on the RTL with the record slots for discarded codewords,
+before the flags of the last reservation (35,300 cells of synthesis), with
+the same settings. After clock-tree synthesis no endpoint missed setup (worst
+slack +28.1 ps at WC on the placement estimate) and the hold repair added
+1,701 buffers. The clock-tree report gives register clock arrivals of 431.2
+to 570.5 ps at WC against 491.3 ps at the reference register, so the skew
+would again miss the check. Global routing reported overflow at 10,759
+gcells (15,106 tracks, 89 % of it on M6 over the macros, the only horizontal
+layer there) after five extra iterations and 14,230 tracks after ten, and
+the flow was stopped there after 89 minutes. The overflow comes from the read
+data of the macros, which crossed other quads on M6 to reach their row
+select, because the quads mixed the tile columns of the buffers.
 
 The crossbar has no register, so its port delays are on ``i_clk`` and it
 has no skew. Its worst setup path runs from a bank input (``i_bank``) to

@@ -56,9 +56,14 @@ codewords decode. A provisional codeword that is discarded gives its buffer
 back in the same way. A hit at the acquisition threshold away from VERIFY's
 check beat moves VERIFY to it, while the old check beat is still checked, so a
 second slip while sync verifies is followed at the next marker (code and
-decoder specification, Sync states). The channel store keeps four codeword records for its
-three buffers, and a codeword is also dropped while four accepted codewords
-wait to be taken (interface specification, Slot input). The layout
+decoder specification, Sync states). LOCK keeps a hit at the acquisition
+threshold that comes while a codeword fills and enters VERIFY at it when the
+expected marker misses, so an early slip of any length is followed within the
+lock target (code and decoder specification, Slips). The channel store keeps
+four records for the codewords that wait for its three buffers and three more
+for discarded codewords whose event has not yet passed the compressor. A
+codeword is also dropped while four codewords wait to be taken, and a
+discarded one leaves them at once (interface specification, Slot input). The layout
 constraints now carry clock uncertainty (50 ps for setup, 20 ps for hold and
 60 ps for the hold of port paths) and output loads, and `make pnr` checks the
 clock skew of every unit against the reference register of its port delays
@@ -80,15 +85,17 @@ store (known issues).
 | fixed against floating point at FER 1e-2, M = 16, four apertures of relative signal 1.0, 0.8, 0.6 and 0.4 at 4e-4 photons a slot each | within 0.2 dB | +0.011 dB (range -0.004 to +0.027), and +0.014 dB (-0.002 to +0.029) with a dead time of 16 slots, at least 100 errors a point (Performance analysis, Apertures) | `make -j4 fer-ap FER_AP_POINTS="..."` as that section gives |
 | the same at M = 64 | within 0.2 dB | no figure (known issues) | `make fer-ap` |
 | combining gain of four apertures over aperture 0 alone, M = 16 | reported | +4.35 dB in the floating-point decoder, +4.34 dB for the fixed-point decoder with four apertures | as above |
-| whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | 655,651 cells with 160 macros (36 `fakeram7_256x256`, 67 `fakeregfile_128x64`, 57 `fakeregfile_64x64`), 218,285 um2, worst setup +163.6 ps with 50 ps of setup uncertainty, register to register (inner forward recursion), +491.4 ps between units (74% of the period, outer SISO read step into the address generator of the extrinsic memory), 82 minutes at 4.7 GB beside other work | `make synth` |
-| gate level from reset on that netlist | every control output known | pass, 547 cycles after a 16-cycle reset (compile 98 s at 7.0 GB, run 178 s at 2.4 GB) | `make gate` |
-| decode on that netlist | the netlist passes one top-level test | the four cases pass on the RTL and on the netlist in the same cycles, on aperture 0 alone (clean frames through the loopback at M = 16 and 32, noisy frames at M = 16 and 64): 1,627,245 Yosys gates (rewrite 249 s at 8.2 GB, build 800 s at 8.8 GB), 101,511 cycles in 511 s (Gate-level checks, Results) | `make gate-decode` |
-| layout at 1,876 ps with clock uncertainty | closed at WC and BC | closed: combiner, job manager, register block, iteration controller, DMA, compressor, ingest, extrinsic-memory bank, crossbar and address generator, encoder, inner recursion, LLR front, channel fetch, control and lane group, super-gamma group and join, extrinsic lane group and join, outer SISO at four engines and outer recursion (twenty-two, worst setup +13.3 ps at WC at the crossbar, worst hold +1.3 ps at BC at the extrinsic-memory bank); the channel store misses after two attempts (known issues) (Layout, Results) | `make pnr UNIT=<module> FLIST=<list>` as Layout, Results gives |
+| whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | on the RTL of 254463e, which has every change above but the flags of the last reservation in the channel store (a change of its `o_buf_free` gate alone): 648,845 cells with 160 macros (36 `fakeram7_256x256`, 67 `fakeregfile_128x64`, 57 `fakeregfile_64x64`), 217,540 um2, worst setup +116.2 ps with 50 ps of setup uncertainty, register to register (inner forward recursion), +416.2 ps between units (78% of the period, outer SISO read step into the address generator of the extrinsic memory), 56 minutes at 4.7 GB beside other work | `make synth` |
+| gate level from reset on that netlist | every control output known | pass, 547 cycles after a 16-cycle reset (compile 68 s at 7.0 GB, run 132 s at 2.4 GB) | `make gate` |
+| decode on that netlist | the netlist passes one top-level test | the four cases pass on the RTL and on the netlist in the same cycles, on aperture 0 alone (clean frames through the loopback at M = 16 and 32, noisy frames at M = 16 and 64): 1,601,686 Yosys cells (rewrite 216 s at 8.1 GB, build 673 s at 8.6 GB), 101,511 cycles in 496 s (Gate-level checks, Results) | `make gate-decode` |
+| layout at 1,876 ps with clock uncertainty | closed at WC and BC | closed: combiner, job manager, register block, iteration controller, DMA, compressor, ingest, extrinsic-memory bank, crossbar and address generator, encoder, inner recursion, LLR front, channel fetch, control and lane group, super-gamma group and join, extrinsic lane group and join, outer SISO at four engines and outer recursion (twenty-two, worst setup +13.3 ps at WC at the crossbar, worst hold +0.7 ps at BC at the ingest, which was laid out again on the present RTL); the channel store misses after three attempts (known issues) (Layout, Results) | `make pnr UNIT=<module> FLIST=<list>` as Layout, Results gives |
 | late slip of 2 to 30 beats while two codewords decode, at both rates, and with the decoder held by a full ring | the provisional codeword stored, decoded in order with its frame's bytes | pass, 8 runs | `test-top-relock-busy-*`, `test-top-relock-ring-full-*` |
 | two and four late slips behind a ring that software does not read | as the interface specification (Ring, Slot input) gives | pass, the record limit of four waiting codewords reached with a channel buffer free | `test-top-relock-two-slips`, `test-top-record-limit`, `test-top-record-limit-lost` |
 | halt cycles of the AXI4 write master, late responses, marker hits on a last beat, VERIFY entered from FLYWHEEL, two slips one frame apart | as the specifications state | pass | `test-top-soft-halt-cycle`, `-bresp-halt-cycle`, `-timeout-halt-cycle`, `-late-okay`, `-hit-last-beat`, `-flywheel-verify`, `-second-slip-late`, `-second-slip-back` |
 | a second slip while sync verifies, entered from FLYWHEEL and from SEARCH, at every M, early by 1 to 40 beats | lock within 2 codewords, the codeword after the moved marker decoded | pass, lock 1.010 (M = 16), 1.011 (32), 1.013 (64) and 1.015 (128) frame periods from the first beat of the moved marker, 14 runs | `test-top-verify-slip-*`, `test-top-acquire-slip-*` |
 | a miss in VERIFY while two codewords decode, the next marker 1 to 8 beats later, and false hits while sync verifies | the next provisional codeword stored and decoded, the old position locked on time | pass, 9 runs at both rates, 6 cases of copies of the marker in the front end and 11 top-level runs of false hits at four orders | `test-top-verify-miss-*`, `test-top-falsehit-*`, `test-frontend-verify-move`, `test-top-revert-busy` |
+| an early slip in LOCK of a marker length, one beat more and up to half a frame, at every M and `LOSS_COUNT` 1 to 4 | lock within 2 codewords | pass, lock 1.010 (M = 16), 1.011 (32), 1.013 (64) and 1.015 (128) frame periods from the first beat of the slipped marker, 13 runs, and copies of the marker in a locked codeword cost nothing in 2 | `test-top-early-*`, `test-frontend-early-slip` |
+| a discarded provisional codeword beside three waiting codewords, at a move and a miss in VERIFY at both rates and at a revert | the next codeword stored and decoded, the one after it dropped | pass, 9 runs | `test-top-discard-*`, `test-frontend-discard-room` |
 | mutants on the lines changed for aperture combining and since | each survivor tested or proved | rows 36 to 46 and 48 drawn by `scripts/mutants.py draw --seed 1101 --since 8d9375d` and `--seed 4801 --since 8fa89be`, row 49 by `--seed 4901 --since 8fa89be`, rows 50 to 53 by `--seed 3901 --since 207eccc`, rows 30 and 47 left the table with their lines; all 44 rows: 41 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | coverage | 90% of lines and branches, every cover point | 98.2% of lines (1,977 of 2,013), 96.0% of branch arms (1,545 of 1,610), all 76 cover points | `make coverage` |
 | CI | about 30 minutes | passed in 2,862 s from a fresh clone with an empty HOME, over the target: lint 111 s, elab 300 s, formal 10 of 10 tasks PASS, test 2,195 s (265 passed, 0 failed, no known issue failing), coverage 15 s, mutants 661 s | `.ci/run` |
@@ -101,9 +108,9 @@ top level `apz_scppm`, and passes its own tests and the top-level tests
 
 | unit | module | tested by |
 | --- | --- | --- |
-| Ingest and sync: marker correlator over every enabled aperture, SEARCH/VERIFY/LOCK/FLYWHEEL, provisional codeword, slips, drops, loopback hold, restarts on an input switch, an order change or a combiner restart, the beat number of the last marker, the absent apertures of a codeword | `apz_ingest` | `test-frontend-acq`, `-sync`, `-slip`, `-drop`, `-input`, `-order`, `-order-gap`, `-thr`, `-provisional`, `-restart` |
+| Ingest and sync: marker correlator over every enabled aperture, SEARCH/VERIFY/LOCK/FLYWHEEL, provisional codeword, slips, drops, loopback hold, restarts on an input switch, an order change or a combiner restart, the beat number of the last marker, the absent apertures of a codeword | `apz_ingest` | `test-frontend-acq`, `-sync`, `-slip`, `-drop`, `-input`, `-order`, `-order-gap`, `-thr`, `-provisional`, `-restart`, `-early-slip`, `test-top-early-*` |
 | Partial statistics: pair metric summed over the apertures with each one's scale, NZ_MAX largest, one erasure span for each aperture, overflow | `apz_pstat` | `test-frontend-pstat`, `test-frontend-aperture` |
-| Channel store: three buffers of four-span symbols with SECDED, ownership, four codeword records in acceptance order, the buffer of a sync-lost or discarded codeword free at once | `apz_chstore` | `test-frontend-drop`, `test-frontend-ecc`, `test-frontend-slip`, `test-top-relock-*` |
+| Channel store: three buffers of four-span symbols with SECDED, ownership, four records of waiting codewords in acceptance order and three for discarded ones still draining, the buffer of a sync-lost or discarded codeword free at once | `apz_chstore` | `test-frontend-drop`, `test-frontend-ecc`, `test-frontend-slip`, `test-frontend-discard-room`, `test-top-relock-*`, `test-top-discard-*` |
 | Inner SISO: 64 slot lanes, channel metric from the pair metric and the erasure metrics of the spans, super gammas, windowed one-cycle recursion, M = 16 to 128 | `apz_inner_siso` | `test-inner`, `test-inner-cancel`, bit-exact against the C model |
 | Outer SISO: 4, 8 or 16 window engines, depuncturing, decisions | `apz_outer_siso` | `test-outer`, bit-exact against the C model |
 | Extrinsic memory: two slots of banked SECDED memory, QPP address generators, crossbars, write buffers that keep a read and a write out of one register-file word | `apz_ileave` | `test-ileave`, `test-ilv-check` |
@@ -219,7 +226,7 @@ placed in quads around shared channels. Every unit and sub-module closed under
 the constraints of release 1.0, which carried no clock uncertainty (worst
 setup +0.4 ps, worst hold +1.0 ps). Under the present constraints every unit and
 sub-module but the channel store has been laid out and closed, twenty-two in
-all (Layout, Results), and the channel store missed in two attempts (known
+all (Layout, Results), and the channel store missed in three attempts (known
 issues).
 
 ## Using it
@@ -337,15 +344,20 @@ only `LOSS_COUNT`.
   two seeds require the case to be reached. The interleaver checker does not
   count the evaluations of its write-position rule, and its outer side has no
   such rule. The `+invert` run of the meeting tests has no target.
-- The channel store misses its layout under the present constraints in two
+- The channel store misses its layout under the present constraints in three
   attempts (`make pnr UNIT=apz_chstore FLIST=rtl/apz_frontend.f`). In the
   second, on the RTL before the channel store took the ingest's discard
   straight, with the clock pin and clock tree of Layout,
   Flow and constraints, setup and hold were met after clock-tree synthesis,
   but the registers lay up to 55.8 ps from the reference register at WC,
   past the 40 ps that `make pnr` allows, and global routing did not remove
-  its overflow before the flow was stopped. The figures of both attempts are
-  in Layout, Results.
+  its overflow before the flow was stopped. A third attempt, on the RTL with
+  the record slots for discarded codewords, also met setup after clock-tree
+  synthesis, but its register clock arrivals spread from -60 to +79 ps
+  around the reference register at WC, and global routing still had
+  overflow on 14,230 tracks after ten extra iterations, mostly on M6 over the
+  macros, when it was stopped. The figures of all three attempts are in
+  Layout, Results.
 - Weaknesses of the latest timing changes. The channel fetch has no cycle to
   spare on the channel store's read latency of three cycles, which only a
   build-time check and an assertion guard. The layout of lane group 3 does
