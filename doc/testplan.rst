@@ -446,11 +446,11 @@ Tests
    * - ``test-top-discard-move-k2-j1``, ``-move-k30-j20``, ``-move-23-k16-j1``, ``-move-23-k9-j20``, ``-miss-k2-j1``, ``-miss-k30-j8``, ``-miss-23-k5-j1``, ``-miss-23-k24-j8``
      - At M = 16 and rate 1/2 (rate 2/3 with ``-23``), eleven clean frames back to back on aperture 0 with one beat in every cycle, one job with a limit of 2, early stopping and a count of 0, ``SYNC_ACQ``, ``SYNC_LOCK`` and ``SYNC_CFG`` read at their reset values, and a ring of two entries that software does not read. Codeword 0's record fills the ring, the decoder takes codewords 1 to 3, and codewords 4 and 5 wait in two buffers: ahead of frame 6's expected position sync is in LOCK, ``NEXT_SEQ`` is 6, ``RING_WR_IDX`` 1, one record is written and nothing is dropped. k silent beats ahead of frame 6 make a late slip. The codeword that FLYWHEEL starts at the old position in the third buffer is ended with ``SYNC_LOST`` by frame 6's hit and still waits, and frame 6's provisional codeword is stored in the buffer it gave back: after frame 6's marker sync is in VERIFY, ``NEXT_SEQ`` is 7, one loss is counted, nothing is dropped and ``IRQ_STATUS.LOSS`` is set. With ``-move`` j beats are taken out of the middle of frame 6's codeword, so frame 7's marker moves VERIFY j beats ahead of its check beat. With ``-miss`` j silent beats are put in there, so VERIFY misses at its check beat and frame 7's marker enters it again j beats later. Either discards frame 6's codeword, which then no longer waits, so three codewords wait and frame 7's provisional codeword is stored: after frame 7's marker sync is in VERIFY, ``NEXT_SEQ`` is still 7, ``CNT_DROP_CW`` and ``CNT_DROP_BEAT`` are 0 and ``IRQ_STATUS.DROP`` is clear. Frame 8's marker commits frame 7's codeword as SEQ 7, and frame 8's codeword finds four codewords waiting and is dropped: sync is in LOCK, ``NEXT_SEQ`` is 8, ``CNT_DROP_CW`` 1, ``CNT_LOCK`` 2 and ``IRQ_STATUS.DROP`` set. Software then reads every entry, ``CNT_DROP_BEAT`` is 3,780 ahead of frame 9's codeword, and frames 9 and 10 are accepted. The input is checked first: only the eleven markers reach ``ACQ_THR``, and frame 6's expected position and VERIFY's check beat stay below ``LOCK_THR``. ``STATUS.SYNC`` goes SEARCH, VERIFY, LOCK, FLYWHEEL, VERIFY, LOCK, with SEARCH and VERIFY after the miss in ``-miss`` (FLYWHEEL for k below 16 and SEARCH may fall between reads), every counter read agrees with the state read next to it, and ``MARKER_BEAT`` takes the eleven markers in order. Ten records in order: frames 0 to 5, SEQ 6 with ``SYNC_LOST`` alone, then SEQ 7 to 9 with the bytes of frames 7, 9 and 10, each decoded as the model and good. At the end ``CNT_GOOD`` is 9, ``CNT_FAILED`` 1, ``CNT_LOCK_LOSS`` 1, ``CNT_DROP_CW`` 1, ``CNT_DROP_BEAT`` 3,780, and ``IRQ_STATUS`` holds ``LOCK`` and ``DROP`` without ``LOSS``.
      - Slot input: a discarded provisional codeword no longer counts among the waiting codewords, at a move and at a miss in VERIFY; Ring: a full ring backs up the decoder and no accepted codeword is lost
-     - known issue: each fails on the present RTL, which drops frame 7's codeword at its marker (``CNT_DROP_CW`` 1, 49 or 50 beats in ``CNT_DROP_BEAT`` and ``IRQ_STATUS.DROP`` set after frame 7's marker) and accepts frame 8's as SEQ 7 (6 of about 22,700 checks fail in each run)
+     - pass (22,640 to 22,782 checks)
    * - ``test-top-discard-revert-k12-j16``
      - As ``test-top-discard-move`` at rate 1/2 with k = 12, up to the slip. Frame 7's marker commits frame 6's codeword as SEQ 7, and frame 7's codeword finds four codewords waiting and is dropped: sync is in LOCK, ``NEXT_SEQ`` is 8, ``CNT_DROP_CW`` 1, ``CNT_LOCK`` 2 and ``IRQ_STATUS.DROP`` set, which is cleared. One entry is then read, which gives one more record, and the decoder takes codeword 4 and decodes it while frame 7's codeword goes by, so three codewords wait and a buffer is free. A copy of the marker 16 beats ahead of frame 8's marker (over the last 16 beats of frame 7's codeword and added to frame 8's own marker beats) enters VERIFY between two codewords in LOCK, and its provisional codeword is stored. Frame 8's marker at the expected position then returns sync to LOCK and discards it, and frame 8's codeword, whose first beat directly follows, is stored as SEQ 8: ahead of the copy sync is in LOCK with two records, ``RING_WR_IDX`` 0, ``NEXT_SEQ`` 8 and ``CNT_DROP_CW`` 1, and after frame 8's marker ``NEXT_SEQ`` is 9, ``CNT_DROP_CW`` still 1, ``CNT_LOCK`` 2, ``CNT_LOCK_LOSS`` 1 and neither ``IRQ_STATUS.LOSS`` nor ``DROP`` set. The input is checked first: the markers and the copy reach ``ACQ_THR``, no other position does, and frame 6's expected position stays below ``LOCK_THR``. ``STATUS.SYNC`` goes SEARCH, VERIFY, LOCK, FLYWHEEL, VERIFY, LOCK, VERIFY, LOCK (FLYWHEEL and the VERIFY of the copy may fall between reads), every counter read agrees with the state read next to it, and ``MARKER_BEAT`` takes the eleven markers in order, with the copy read, if at all, between frames 7 and 8. Eleven records in order: frames 0 to 5, SEQ 6 with ``SYNC_LOST`` alone, then SEQ 7 to 10 with the bytes of frames 6, 8, 9 and 10, each decoded as the model and good. At the end ``CNT_DROP_CW`` is 1, ``CNT_DROP_BEAT`` 3,780, and neither ``IRQ_STATUS.LOSS`` nor ``DROP`` is set.
      - Slot input and Slips: the provisional codeword of a false early hit, discarded at the return to LOCK, gives its buffer and its place among the waiting codewords back at once
-     - known issue: fails on the present RTL, which drops frame 8's codeword (``NEXT_SEQ`` 8 and ``CNT_DROP_CW`` 2 after frame 8's marker, ``CNT_DROP_BEAT`` 7,560) and writes ten records, SEQ 8 and 9 with frames 9 and 10 (19 of 22,665 checks fail)
+     - pass (22,687 checks)
 
 Run with ``+invert``, each of the tests from ``test-top-abort-soft`` to
 ``test-top-second-slip-late`` above turns one of its expectations around (the
