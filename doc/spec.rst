@@ -363,17 +363,18 @@ A marker that comes as many beats early as the marker is long, or more,
 completes its hit while a codeword fills, that is on a beat at a codeword
 position of the old frame, whether or not that codeword is taken. The codeword
 fills on, and sync keeps the position of the hit, the last one when several
-come before the expected position. A hit between that codeword and the expected position is
-acted on at once, as above, and drops the kept position. A hit at the expected
-position keeps LOCK there and drops the kept position. A miss there enters VERIFY at the kept position with one
-loss of lock counted, and the miss is not counted toward ``LOSS_COUNT``.
-VERIFY then checks the next marker one frame period after the kept hit, and
-``MARKER_BEAT`` takes the kept marker when VERIFY is entered. No codeword starts
-at the old position after that miss. The codeword that filled at the old
-position is accepted and decoded as usual. The codeword behind the kept marker
-is not taken, because it started before sync entered VERIFY there, so the
-first codeword taken at the new position is the one behind the marker that
-VERIFY checks, which is committed in LOCK as any codeword there.
+come before the expected position. A hit between that codeword and the
+expected position is acted on at once, as above, and drops the kept position.
+A hit at the expected position keeps LOCK there and drops the kept position.
+A miss there enters VERIFY at the kept position with one loss of lock counted,
+and the miss is not counted toward ``LOSS_COUNT``. VERIFY then checks the next
+marker one frame period after the kept hit, and ``MARKER_BEAT`` takes the kept
+marker when VERIFY is entered. No codeword starts at the old position after
+that miss. The codeword that filled at the old position is accepted and
+decoded as usual. The codeword behind the kept marker is not taken, because it
+started before sync entered VERIFY there, so the first codeword taken at the
+new position is the one behind the marker that VERIFY checks, which is
+committed in LOCK as any codeword there.
 
 For a late and a short early slip, the codeword after the first marker at the
 new position is committed at the marker after it, so the first complete
@@ -383,14 +384,13 @@ first hit at the new position that sync acts on or keeps.
 
 An early hit keeps the new position only when the expected marker is missed
 as well, so a false hit at ``ACQ_THR`` in LOCK never ends an accepted codeword
-and costs nothing when the expected marker is there. A false kept hit followed
-by a miss at the expected position, such as an erasure burst over the marker,
-enters VERIFY at the false position without the hysteresis of
-``LOSS_COUNT``. The codeword behind the missed marker is then not taken, and
-sync returns to SEARCH at VERIFY's check and acquires again. The discarded
+and costs nothing when the expected marker is there. The discarded
 provisional codeword gives its channel buffer and its place among the waiting
 codewords back at once, so the codeword at the old position is stored as
-usual.
+usual. A false kept hit followed by a miss at the expected position, such as
+an erasure burst over the marker, enters VERIFY at the false position without
+the hysteresis of ``LOSS_COUNT``. The codeword behind the missed marker is
+then not taken, and sync follows the true marker again as after a slip.
 
 A false hit at ``ACQ_THR`` in VERIFY moves VERIFY and discards the provisional
 codeword, which is not decoded. When the position that VERIFY checked is true,
