@@ -596,11 +596,11 @@ taken provisionally in VERIFY and committed only by the marker after it, in
 cycle ``m + 4`` when the last beat of that marker is taken in cycle ``m``. The
 codeword behind it is committed no earlier than ``m + 7``, so one whose first
 beat directly follows the marker is committed three cycles after its check.
-After a hit that LOCK keeps (code and decoder specification, Slips) there is
-no provisional codeword, and the first codeword taken is committed in LOCK. A
-stream that ends behind such a codeword leaves it without a record, with
+A stream that ends behind such a codeword leaves it without a record, with
 ``STATUS.SYNC`` at VERIFY, until software sends the next marker of the same M
-(normally with the next frame).
+(normally with the next frame). After a hit that LOCK keeps (code and decoder
+specification, Slips) there is no provisional codeword, and the first
+codeword taken is committed in LOCK.
 
 The channel store holds three codewords, one filling and two decoding, and a
 codeword keeps its buffer from its first beat until its decode ends. A
@@ -615,10 +615,9 @@ longer counts among the codewords that wait to be taken. That holds for a
 miss in VERIFY, a move of VERIFY to a new marker, the return to LOCK after a
 false early hit, and a discard because the job ended, where a first beat
 checked from the second cycle after the access phase of the write that ended
-the job finds the buffer free and the discarded codeword no longer counted. The
-input
-keeps pace with the decoder when every marker arrives with at most two buffers
-held. Software that may not lose codewords paces the source with it, and
+the job finds the buffer free and the discarded codeword no longer counted.
+The input keeps pace with the decoder when every marker arrives with at most
+two buffers held. Software that may not lose codewords paces the source with it, and
 ``NEXT_SEQ`` less the records written bounds the accepted codewords still
 held, to which a provisional codeword adds one. A dropped codeword does not
 count toward ``JOB_COUNT``, so the head job takes the next codeword at its
