@@ -123,6 +123,17 @@ column count whose array is nearest a square of those that fit the core. The
 nine quads of the channel store at 40 % utilization form an array of 5 by 2
 quads. The script stops the flow when no arrangement fits.
 
+Each quad holds the four row tiles of one tile column of one buffer, so the
+row select of a read bit is made in the channel of its quad, which all four
+macros face with their pins. The quads are filled by tile column and then by
+buffer, and the upper row of the array is filled from right to left, so the
+three quads of a tile column stand side by side (the place at the left end
+of the upper row stays empty). The buffer select and the write data of a bit
+therefore stay within three neighbouring quads, and the raw macro outputs
+stay in their own quad. Over a macro the only horizontal routing layer is
+M6, because the macros block M1 to M4 and M5 and M7 run vertically, and it
+cannot carry the raw outputs of many tiles across the array.
+
 The registers of the channel store lie around and between the quads over
 the whole die, so its clock tree is as wide as the die, and its latency is
 paid in full by the maximum port delays, which refer to the ideal edge.

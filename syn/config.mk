@@ -37,7 +37,8 @@ export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
 # the channel store's macros in quads around shared channels, which keeps every leaf of the
-# macro clock tree a few microns long
+# macro clock tree a few microns long, and one tile column of one buffer in a quad, which keeps
+# the read selects off the single horizontal layer over the other macros
 ifeq ($(UNIT),apz_chstore)
 export MACRO_PLACEMENT_TCL = $(APZ_ROOT)/syn/macro_quads.tcl
 

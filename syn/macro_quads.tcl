@@ -7,11 +7,23 @@ set core_ly [expr {[$core yMin] / double($dbu)}]
 set core_w [expr {([$core xMax] - [$core xMin]) / double($dbu)}]
 set core_h [expr {([$core yMax] - [$core yMin]) / double($dbu)}]
 
-set macros {}
+# Each quad holds the four row tiles of one tile column of one buffer, and the quads of a tile
+# column sit side by side. The raw macro outputs then reach their row select inside their own
+# quad, off M6 over the other macros, which is the only horizontal layer there and has no room
+# for them.
+set keyed {}
 foreach inst [$block getInsts] {
-  if {[$inst isBlock]} { lappend macros [$inst getName] }
+  if {![$inst isBlock]} continue
+  set name [$inst getName]
+  set key $name
+  if {[regexp {g_buf\\?\[([0-9]+)\\?\].*g_row\\?\[([0-9]+)\\?\]\.g_col\\?\[([0-9]+)\\?\]} $name \
+    -> buffer row column]} {
+    set key [format "%04d.%04d.%04d" $column $buffer $row]
+  }
+  lappend keyed [list $key $name]
 }
-set macros [lsort -dictionary $macros]
+set macros {}
+foreach entry [lsort -dictionary -index 0 $keyed] { lappend macros [lindex $entry 1] }
 set count [llength $macros]
 if {$count == 0} return
 
@@ -48,8 +60,13 @@ set index 0
 foreach name $macros {
   set quad [expr {$index / 4}]
   set slot [expr {$index % 4}]
-  set qx [expr {$origin_x + ($quad % $columns) * $pitch_x}]
-  set qy [expr {$origin_y + ($quad / $columns) * $pitch_y}]
+  set quad_row [expr {$quad / $columns}]
+  set quad_column [expr {$quad % $columns}]
+
+  # odd rows run right to left, so that a tile column that turns a row end stays together
+  if {$quad_row % 2} { set quad_column [expr {$columns - 1 - $quad_column}] }
+  set qx [expr {$origin_x + $quad_column * $pitch_x}]
+  set qy [expr {$origin_y + $quad_row * $pitch_y}]
   switch $slot {
     0 { set x $qx; set y $qy; set orient MY }
     1 { set x $qx; set y [expr {$qy + $height + $gap}]; set orient R180 }
