@@ -306,8 +306,8 @@ The sync machine keeps the frame position of the current order and decides at
 a codeword's first beat whether it is stored, dropped or ignored. It is stored
 when a job accepts (a valid descriptor of the same order) and the channel
 store reports a free buffer and room for another accepted codeword
-(``i_buf_free``), and ``o_cw_start`` then reserves a buffer and a record. Otherwise the codeword is dropped whole and
-counted. A hit that
+(``i_buf_free``), and ``o_cw_start`` then reserves a buffer and a record.
+Otherwise the codeword is dropped whole and counted. A hit that
 enters VERIFY at a new position while a codeword fills at the old one ends
 that codeword with ``o_fe_lost``. The pulse goes to the compressor, behind the
 codeword's last stored beat, and also straight to the channel store, which
@@ -446,11 +446,12 @@ Codewords wait in records from their reservation until the iteration
 controller takes them. A record holds the codeword's buffer, a fill flag, a
 commit flag, a sync-lost flag, a discard flag, the descriptor, the overflow
 count and the absent apertures, and an age matrix records the reservation
-order. There are ``N_CHREC`` + ``N_CHDISCARD`` (4 + 3) record slots. At most
-``N_CHREC`` records, one more than there are buffers, are accepted (live and
-not discarded), so that a codeword ended by a loss of sync can wait beside a
-codeword in every buffer. The other slots hold discarded codewords until
-their discard event has passed the compressor. A reservation
+order. There are ``N_CHREC`` + ``N_CHDISCARD`` (4 + 3) record slots, all
+alike. At most ``N_CHREC`` records, one more than there are buffers, count as
+waiting (live and not discarded, provisional codewords included), so that a
+codeword ended by a loss of sync can wait beside a codeword in every buffer.
+The other three slots leave room for discarded codewords until their discard
+event has passed the compressor. A reservation
 (``i_cw_start``) takes the lowest free buffer and the lowest free slot.
 Symbols go to the oldest filling record, commits and discards to the oldest
 uncommitted one, and the offer comes from the oldest record. That record is
@@ -462,11 +463,11 @@ free, and counts a reservation already in flight against all three.
 
 The offer is decoded from the next state of the records and registered, so
 every ``o_rdy_*`` output leaves from a register with the value that a decode
-of the present records would give. The free buffers, the accepted records
+of the present records would give. The free buffers, the waiting records
 and the free slots are also counted from the next state and kept as six
-flags (room for one and for two of each). Two more flags repeat the
-sync-lost flag of the last reservation's record and whether that record still
-counts as accepted, so that ``o_buf_free`` is a gate from these eight flags,
+flags (room for one and for two of each). Two more flags repeat whether the
+last reservation's record has given its buffer back, after a loss of sync or
+a discard, and whether that record still counts as waiting, so that ``o_buf_free`` is a gate from these eight flags,
 ``i_cw_start``, ``i_cw_lost`` and ``i_cw_discard`` and reads no record. This
 is done because the clock reaches the unit's registers late once the tree is
 balanced with the macros, while the port delays refer to the ideal edge
@@ -492,7 +493,7 @@ apertures. The record is then offered with its sync-lost flag set, and the
 iteration controller takes it without a decode and releases no buffer for it.
 The buffer named on ``o_rdy_buf`` for such an offer has no meaning, since
 another codeword may already fill it. A sync-lost record stays accepted, so
-the limit of four accepted records bounds the codewords that wait in the store
+the limit of four waiting records bounds the codewords that wait in the store
 with or without a buffer. A codeword is therefore also refused when four
 codewords wait, which with a buffer free takes at least two sync-lost codewords
 that the controller has not taken. Assertions check that a buffer has at most one owning
@@ -501,11 +502,12 @@ its lost event and that such a record never completes with a last row.
 
 A discard is handled the same way. ``i_cw_discard`` comes straight from the
 ingest in the cycle after the discard, frees the buffer of the last
-reservation, leaves its record without a buffer and sets its discard flag,
-which takes it out of the accepted count. ``o_buf_free`` counts the buffer
-and the accepted record as free in the same cycle. A codeword that lost sync
+reservation, leaves its record without a buffer (its sync-lost flag is set
+as at a loss of sync) and sets its discard flag, which takes it out of the
+waiting count. ``o_buf_free`` counts the buffer
+and the waiting record as free in the same cycle. A codeword that lost sync
 ahead of its pending take has no buffer left when the take discards it, and
-only leaves the accepted count. The record keeps its slot until the discard
+only leaves the waiting count. The record keeps its slot until the discard
 event (``i_ev_discard``) arrives through the compressor and retires it, so it
 is never offered. Unlike a sync-lost codeword, a discarded one can still
 complete with its last row, when it was discarded within the compressor's
@@ -528,7 +530,7 @@ thresholds this happens, for example, with a move on the beat before VERIFY's
 check beat, a miss at that check beat, where a codeword of the new position
 starts and is reserved, a second move on the next beat and the end of the job.
 Assertions check that no more than ``N_CHDISCARD`` discarded records wait for
-their events and that a slot is free whenever the accepted count allows a
+their events and that a slot is free whenever the waiting count allows a
 reservation, so the slots never drop a codeword.
 
 Each symbol is registered ahead of the check-bit encoder, and a row is written
@@ -922,8 +924,8 @@ unmarked, because its descriptor was taken after the abort write. A codeword
 whose entry is marked, or which is taken in the cycle of an abort of its id,
 is taken without a decode and reported aborted. Codewords in a context are
 stopped by the job-id match on the context. The queue has ``N_CHREC`` (4)
-entries, because an accepted codeword holds a record in the channel store from
-its reservation until the take. Aborted ids with sequence
+entries, because the channel store lets at most ``N_CHREC`` codewords wait,
+and an accepted codeword counts there from its reservation until the take. Aborted ids with sequence
 boundaries would need an entry for every id that software aborts while a
 codeword waits, which is not bounded, so the marks are kept per codeword.
 

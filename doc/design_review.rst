@@ -8,7 +8,7 @@ code review and by reading the units against the specification. The cases A1
 to A5 come from an independent review of aperture combining. Every fix below is part of the code and decoder specification
 or the interface specification. The last column names the make targets or
 runs that cover it and what they showed. Every test of ``make test`` named in
-the rows 1 to R28 passes on the present RTL, and so do ``make elab``, ``make
+the rows R1 to R28 passes on the present RTL, and so do ``make elab``, ``make
 formal``, ``make analysis`` and ``test-frontend-acq-every``. The rows A1 to A5
 name the tests and runs that cover them. ``test-combine``, the combiner proof
 of ``make formal``, ``test-frontend-aperture``, ``test-frontend-restart`` and
@@ -440,9 +440,9 @@ documents it names.
        fixed number of records covers every sequence of losses and
        restarts while the decoder is held.
      - lost codeword, specification gap
-     - Four records for three buffers. The interface specification (Slot
-       input) drops a codeword also while four accepted codewords wait to
-       be taken, and says that a backed-up decoder still takes a codeword
+     - Four waiting codewords for three buffers. The interface
+       specification (Slot input) drops a codeword also while four
+       codewords, accepted or provisional, wait to be taken, and says that a backed-up decoder still takes a codeword
        that needs no decode.
      - ``test-top-record-limit-lost`` (four lost codewords wait with
        every buffer free), ``test-top-relock-two-slips``,
@@ -509,7 +509,7 @@ documents it names.
    * - R27
      - A discard beside three waiting codewords. The discarded provisional
        codeword gave its buffer back at once but kept its record until the
-       discard event had passed the compressor, 8 cycles later. With three
+       discard event had passed the compressor, about nine cycles later. With three
        records held by waiting codewords the next first beat found no free
        record and its codeword was dropped, although only three accepted
        codewords waited. This held for a move of VERIFY, a miss in VERIFY,
@@ -517,9 +517,10 @@ documents it names.
      - lost codeword
      - A discarded codeword leaves the count of waiting codewords in the
        cycle of the discard (interface specification, Slot input). Its
-       record drains in one of three extra record slots, which the ingest
-       never fills, because it makes at most three discards within the
-       compressor's latency.
+       record drains in a slot of its own. The channel store has seven
+       record slots, at most four of them for waiting codewords, and the
+       ingest makes at most three discards within the compressor's latency,
+       so a slot is always free.
      - ``test-top-discard-*`` and ``test-frontend-discard-room``, which
        failed before the fix; ``make formal`` (channel buffer proof, with
        the pacing of discards as an assumption)

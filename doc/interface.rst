@@ -598,8 +598,8 @@ codeword behind it is committed no earlier than ``m + 7``, so one whose first
 beat directly follows the marker is committed three cycles after its check.
 A stream that ends behind such a codeword leaves it without a record, with
 ``STATUS.SYNC`` at VERIFY, until software sends the next marker of the same M
-(normally with the next frame). After a hit that LOCK keeps (code and decoder
-specification, Slips) there is no provisional codeword, and the first
+(normally with the next frame). When VERIFY is entered at a hit that LOCK kept (code and decoder
+specification, Slips), there is no provisional codeword, and the first
 codeword taken is committed in LOCK.
 
 The channel store holds three codewords, one filling and two decoding, and a
@@ -1346,7 +1346,8 @@ Fields
      - ``LOSS_COUNT``
      - 19..16
      - consecutive misses that drop lock, 1 to 15 (reset 3). A value of 0
-       acts as 1.
+       acts as 1. A miss behind a hit that LOCK kept drops lock at once (code
+       and decoder specification, Slips).
    * - ``WDOG_CYCLES``
      - ``CYCLES``
      - 31..0
@@ -1513,7 +1514,8 @@ becomes nonzero and low in the cycle after it becomes zero.
      - sync entered LOCK from VERIFY
    * - 4
      - ``LOSS``
-     - sync dropped lock (LOSS_COUNT misses, or a re-acquisition). A sync
+     - sync dropped lock (``LOSS_COUNT`` misses, a re-acquisition, or a miss
+       at the expected position behind a hit that LOCK kept). A sync
        restart for a new M, at a soft reset, at a switch of
        ``CTRL.LOOPBACK`` or at a restart of the combiner does not set it.
    * - 5
@@ -1561,7 +1563,7 @@ because the datapath is held).
      - counts
    * - 0x100
      - ``CNT_DROP_CW``
-     - codewords dropped at their marker for want of a channel buffer
+     - codewords dropped at their marker (see `Slot input`_)
    * - 0x104
      - ``CNT_DROP_BEAT``
      - combined beats of dropped codewords
@@ -1814,8 +1816,8 @@ The top-level behaviour above relies on these rules between units.
 * The iteration controller receives an ``i_accept`` pulse with the job id
   (``i_accept_job``) in the cycle of every ``o_desc_take``. At most four
   accepted codewords are not yet taken by the controller at any time, because
-  each holds one of the channel store's four records, and every codeword
-  offered to it was accepted.
+  the channel store lets at most four codewords wait (Slot input), and every
+  codeword offered to it was accepted.
   The controller stops every codeword with job id ``i_abort_job`` accepted
   before the ``i_abort`` pulse whose decode has not ended, including codewords
   still in the front end or the channel store, whatever other aborts and

@@ -257,7 +257,7 @@ number at its stated background per aperture.
      - 8
 
 ``LOSS_COUNT`` (reset value 3) consecutive misses at the expected position
-drop lock.
+drop lock, and a miss behind a hit that LOCK kept drops it at once (Slips).
 
 Sync states
 ===========

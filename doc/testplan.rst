@@ -2004,7 +2004,10 @@ them, and each passes alone in about 30 s. The expectations of
 ``test-top-relock-two-slips`` were then revised to the interface specification
 (Ring), and ``test-top-record-limit`` and ``test-top-record-limit-lost`` joined
 the suite. Run four at a time on a loaded machine, the three took 311, 307 and
-313 s. The
+313 s. The runs ``test-top-verify-slip-*``, ``-acquire-slip-*``,
+``-verify-miss-*``, ``-falsehit-*``, ``-revert-busy``, ``-early-*`` and
+``-discard-*`` joined later. Their results are in the tables of their tests
+above, and every one passed in the last run of ``.ci/run`` (291 tests). The
 random mix has also made a third soft reset on some seeds since that run, so
 the checks and times of its runs above predate it (Random mix on further
 seeds).
@@ -2415,8 +2418,9 @@ number of apertures enabled.
    * - ``make top-suite-n1``
      - The release 1.0 top-level suite on the build with one aperture (outside
        CI).
-     - 38 of the 158 tests run on the present RTL, all passing; the rest
-       not run
+     - 38 of the 158 tests run on the RTL before the kept hit in LOCK and
+       the record slots for discarded codewords, all passing. The rest were
+       not run, and none was run on the present RTL.
 
 Every release 1.0 test drives aperture 0 with consecutive beat numbers from a
 start drawn from the seed, with the other apertures idle. Six of them (decode,
@@ -2793,8 +2797,8 @@ Coverage results
 ================
 
 In the last run of ``.ci/run`` (``make test`` followed by ``make coverage``),
-with all 192 tests passing, 1,830 of 1,865 design lines (98.1%) and 1,445 of
-1,508 branch arms (95.8%) were hit, with the 10 exclusions applied, and all 43
+with all 291 tests passing, 2,002 of 2,038 design lines (98.2%) and 1,559 of
+1,625 branch arms (95.9%) were hit, with the 10 exclusions applied, and all 76
 cover points were hit.
 
 Most of the branch arms that were not hit are in two groups. In the first are

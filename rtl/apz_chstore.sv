@@ -245,11 +245,11 @@ module apz_chstore
     alloc_rec = rec_t'(onehot_index(INDEX_MAX'(rec_alloc_oh)));
   end
 
-  // a reservation in flight already counts against the free buffers, slots and accepted
-  // codewords, and the buffer of a codeword that lost sync or was discarded is free for the next
-  // first beat; a discarded codeword also leaves the accepted count at once, while its record keeps
-  // its slot until its event has passed the compressor, and one that lost sync ahead of its pending
-  // take has no buffer left when the take discards it
+  // A reservation in flight already counts against the free buffers, slots and waiting codewords.
+  // The buffer of a codeword that lost sync or was discarded is free for the next first beat, and
+  // a discarded codeword also leaves the waiting count at once, while its record keeps a slot until
+  // its event has passed the compressor. A codeword that lost sync ahead of its pending take has
+  // no buffer left when the take discards it.
   assign discard_free = i_cw_discard && !cur_lost_r;
   assign discard_counted = i_cw_discard && cur_counted_r;
   assign buf_ok = i_cw_lost || discard_free || (i_cw_start ? buf_spare_r : buf_free_r);
@@ -882,10 +882,10 @@ module apz_chstore
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cw_discard || !cur_discarded)
   else $error("apz_chstore: second discard of a codeword");
 
-  // discarded records in slots of their own, and the slots never what drops a codeword
+  // waiting and discarded record limits
   a_accept_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accepted_count <= REC_CNT_W'(N_CHREC))
-  else $error("apz_chstore: more accepted codewords than records");
+  else $error("apz_chstore: more waiting codewords than N_CHREC");
 
   a_discard_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

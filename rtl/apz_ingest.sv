@@ -28,7 +28,7 @@ module apz_ingest
     input  desc_t i_desc,
     output logic  o_desc_take,
 
-    // free channel store buffer
+    // room in the channel store
     input logic i_buf_free,
 
     // beats to the compressor

@@ -232,8 +232,8 @@ module apz_chbuf_formal
   always_comb begin
     if (!started_r) assume (!i_rst_n);
     if (i_rst_n && started_r) begin
-      // front end events, as the channel store requires them; a reservation needs a free buffer
-      // and fewer than N_CHREC accepted codewords, and finding a free record slot is proved
+      // Front end events, as the channel store requires them. A reservation needs a free buffer
+      // and fewer than N_CHREC waiting codewords, and that it finds a free record slot is proved.
       if (i_cw_start) assume ((|u_ch.is_free) && int'(u_ch.accepted_count) < N_CHREC);
       if (i_sym_valid || i_ev_lost) assume (|u_ch.is_fill);
       if (i_ev_commit || i_ev_discard) assume (|u_ch.is_open);

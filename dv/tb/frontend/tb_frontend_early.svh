@@ -85,8 +85,8 @@ task automatic run_early_slip(input int seed, input int early, input int loss_co
   check(kept == ((kept_hit - marker + 1) % period <= cw), $sformatf(
         "input, %s: frame 3's hit at frame position %0d", name, (kept_hit - marker + 1) % period));
 
-  // frame 2's codeword fills at the old position across the slip; frame 3's is taken only when
-  // its marker is acted on between codewords
+  // frame 2's codeword fills at the old position across the slip, and frame 3's is taken only
+  // when its marker is acted on between codewords
   expect_frame(f[0]);
   expect_frame(f[1]);
   expect_unchecked();
@@ -107,8 +107,8 @@ task automatic run_early_slip(input int seed, input int early, input int loss_co
   check(verify_takes == 0, $sformatf("%s: %0d descriptor takes in VERIFY", name, verify_takes));
   check(n_drop_cw == 0, $sformatf("%s: %0d codewords dropped", name, n_drop_cw));
 
-  // MARKER_BEAT takes every marker in order, and never the copy; a kept marker is written with
-  // VERIFY, in the cycle of the loss, and one acted on at once at its hit
+  // MARKER_BEAT takes every marker in order and never the copy. A kept marker is written with
+  // VERIFY in the cycle of the loss, and one acted on at once at its hit.
   for (int i = 0; i < 3; i++) want_beat[i] = beat_num_base + beat_num_t'(i * period);
   for (int i = 3; i < 6; i++) want_beat[i] = beat_num_base + beat_num_t'(i * period - early);
   check(marker_log.size() == 6, $sformatf("%s: %0d marker beat changes, expected 6", name,

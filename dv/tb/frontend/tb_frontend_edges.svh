@@ -187,7 +187,7 @@ endtask
 // moves), `shift` beats late (variant 1, VERIFY misses and SEARCH finds it), or on time with the
 // job's descriptor withdrawn for two cycles just before it (variant 2). The discard of frame 2's
 // codeword leaves three accepted codewords and a free buffer, so frame 3 is stored, and frame 4 is
-// dropped because four accepted codewords wait.
+// dropped because four codewords wait.
 task automatic run_discard_room(input int seed, input int variant, input int shift,
                                 input int gaps);
   int f[6];

@@ -824,7 +824,8 @@
   endfunction
 
   // Marker hits completed by the last beat of a codeword at the old position, at M = 16. Frame 2
-  // carries marker pulses over its codeword's last marker beats, which in LOCK must be ignored.
+  // carries marker pulses over its codeword's last marker beats, which LOCK keeps and then drops
+  // at the next marker.
   // The marker of frame 4 is erased, so sync is in FLYWHEEL while frame 4's codeword fills, and
   // the same pulses over its last beats must end it with SYNC_LOST and enter VERIFY there. The
   // marker of frame 5 is erased too, so the check one frame period later misses and sync searches
@@ -907,9 +908,9 @@
     wait_cycles(64);
     window_end = cycle;
     gap_wait_beats(4 * period, at, "frame 4");
-    reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, 0, "hit ignored in LOCK: CNT_LOCK_LOSS");
-    reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, 1, "hit ignored in LOCK: CNT_LOCK");
-    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_LOSS), 0, "hit ignored in LOCK: IRQ_STATUS.LOSS");
+    reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, 0, "hit kept and dropped in LOCK: CNT_LOCK_LOSS");
+    reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, 1, "hit kept and dropped in LOCK: CNT_LOCK");
+    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_LOSS), 0, "hit kept and dropped in LOCK: IRQ_STATUS.LOSS");
     gap_wait_beats(FRAMES * period, at, "frame 7");
     wait_records(FRAMES - 1, 100_000, "records");
     wait_cycles(200);

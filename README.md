@@ -55,13 +55,15 @@ hit, so the provisional codeword behind a late slip is stored while two
 codewords decode. A provisional codeword that is discarded gives its buffer
 back in the same way. A hit at the acquisition threshold away from VERIFY's
 check beat moves VERIFY to it, while the old check beat is still checked, so a
-second slip while sync verifies is followed at the next marker (code and
-decoder specification, Sync states). LOCK keeps a hit at the acquisition
+second slip while sync verifies is followed at the next marker, and the old
+check beat itself never moves VERIFY (code and decoder specification, Sync
+states). LOCK keeps a hit at the acquisition
 threshold that comes while a codeword fills and enters VERIFY at it when the
 expected marker misses, so an early slip of any length is followed within the
-lock target (code and decoder specification, Slips). The channel store keeps
-four records for the codewords that wait for its three buffers and three more
-for discarded codewords whose event has not yet passed the compressor. A
+lock target (code and decoder specification, Slips). The channel store has
+seven record slots. At most four hold waiting codewords, one more than its
+three buffers, which leaves three for discarded codewords whose event has not
+yet passed the compressor. A
 codeword is also dropped while four codewords wait to be taken, and a
 discarded one leaves them at once (interface specification, Slot input). The layout
 constraints now carry clock uncertainty (50 ps for setup, 20 ps for hold and
@@ -88,16 +90,16 @@ store (known issues).
 | whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | on the RTL of 254463e, which has every change above but the flags of the last reservation in the channel store (a change of its `o_buf_free` gate alone): 648,845 cells with 160 macros (36 `fakeram7_256x256`, 67 `fakeregfile_128x64`, 57 `fakeregfile_64x64`), 217,540 um2, worst setup +116.2 ps with 50 ps of setup uncertainty, register to register (inner forward recursion), +416.2 ps between units (78% of the period, outer SISO read step into the address generator of the extrinsic memory), 56 minutes at 4.7 GB beside other work | `make synth` |
 | gate level from reset on that netlist | every control output known | pass, 547 cycles after a 16-cycle reset (compile 68 s at 7.0 GB, run 132 s at 2.4 GB) | `make gate` |
 | decode on that netlist | the netlist passes one top-level test | the four cases pass on the RTL and on the netlist in the same cycles, on aperture 0 alone (clean frames through the loopback at M = 16 and 32, noisy frames at M = 16 and 64): 1,601,686 Yosys cells (rewrite 216 s at 8.1 GB, build 673 s at 8.6 GB), 101,511 cycles in 496 s (Gate-level checks, Results) | `make gate-decode` |
-| layout at 1,876 ps with clock uncertainty | closed at WC and BC | closed: combiner, job manager, register block, iteration controller, DMA, compressor, ingest, extrinsic-memory bank, crossbar and address generator, encoder, inner recursion, LLR front, channel fetch, control and lane group, super-gamma group and join, extrinsic lane group and join, outer SISO at four engines and outer recursion (twenty-two, worst setup +13.3 ps at WC at the crossbar, worst hold +0.7 ps at BC at the ingest, which was laid out again on the present RTL); the channel store misses after three attempts (known issues) (Layout, Results) | `make pnr UNIT=<module> FLIST=<list>` as Layout, Results gives |
+| layout at 1,876 ps with clock uncertainty | closed at WC and BC | closed: combiner, job manager, register block, iteration controller, DMA, compressor, ingest, extrinsic-memory bank, crossbar and address generator, encoder, inner recursion, LLR front, channel fetch, control and lane group, super-gamma group and join, extrinsic lane group and join, outer SISO at four engines and outer recursion (twenty-two, worst setup +13.3 ps at WC at the crossbar, worst hold +0.7 ps at BC at the ingest, which was laid out again on the present RTL). The channel store misses after three attempts (known issues, Layout, Results) | `make pnr UNIT=<module> FLIST=<list>` as Layout, Results gives |
 | late slip of 2 to 30 beats while two codewords decode, at both rates, and with the decoder held by a full ring | the provisional codeword stored, decoded in order with its frame's bytes | pass, 8 runs | `test-top-relock-busy-*`, `test-top-relock-ring-full-*` |
 | two and four late slips behind a ring that software does not read | as the interface specification (Ring, Slot input) gives | pass, the record limit of four waiting codewords reached with a channel buffer free | `test-top-relock-two-slips`, `test-top-record-limit`, `test-top-record-limit-lost` |
 | halt cycles of the AXI4 write master, late responses, marker hits on a last beat, VERIFY entered from FLYWHEEL, two slips one frame apart | as the specifications state | pass | `test-top-soft-halt-cycle`, `-bresp-halt-cycle`, `-timeout-halt-cycle`, `-late-okay`, `-hit-last-beat`, `-flywheel-verify`, `-second-slip-late`, `-second-slip-back` |
 | a second slip while sync verifies, entered from FLYWHEEL and from SEARCH, at every M, early by 1 to 40 beats | lock within 2 codewords, the codeword after the moved marker decoded | pass, lock 1.010 (M = 16), 1.011 (32), 1.013 (64) and 1.015 (128) frame periods from the first beat of the moved marker, 14 runs | `test-top-verify-slip-*`, `test-top-acquire-slip-*` |
 | a miss in VERIFY while two codewords decode, the next marker 1 to 8 beats later, and false hits while sync verifies | the next provisional codeword stored and decoded, the old position locked on time | pass, 9 runs at both rates, 6 cases of copies of the marker in the front end and 11 top-level runs of false hits at four orders | `test-top-verify-miss-*`, `test-top-falsehit-*`, `test-frontend-verify-move`, `test-top-revert-busy` |
-| an early slip in LOCK of a marker length, one beat more and up to half a frame, at every M and `LOSS_COUNT` 1 to 4 | lock within 2 codewords | pass, lock 1.010 (M = 16), 1.011 (32), 1.013 (64) and 1.015 (128) frame periods from the first beat of the slipped marker, 13 runs, and copies of the marker in a locked codeword cost nothing in 2 | `test-top-early-*`, `test-frontend-early-slip` |
-| a discarded provisional codeword beside three waiting codewords, at a move and a miss in VERIFY at both rates and at a revert | the next codeword stored and decoded, the one after it dropped | pass, 9 runs | `test-top-discard-*`, `test-frontend-discard-room` |
-| mutants on the lines changed for aperture combining and since | each survivor tested or proved | rows 36 to 46 and 48 drawn by `scripts/mutants.py draw --seed 1101 --since 8d9375d` and `--seed 4801 --since 8fa89be`, row 49 by `--seed 4901 --since 8fa89be`, rows 50 to 53 by `--seed 3901 --since 207eccc`, rows 30 and 47 left the table with their lines; all 44 rows: 41 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| coverage | 90% of lines and branches, every cover point | 98.1% of lines (2,002 of 2,040), 95.9% of branch arms (1,559 of 1,625), all 76 cover points | `make coverage` |
+| an early slip in LOCK of a marker length, one beat more and up to half a frame, at every M and `LOSS_COUNT` 1 to 4 | lock within 2 codewords | pass in 13 runs, lock 1.010 (M = 16), 1.011 (32), 1.013 (64) and 1.015 (128) frame periods from the first beat of the slipped marker in the 12 with clean input after the slip, and copies of the marker in a locked codeword cost nothing in 2 | `test-top-early-*`, `test-frontend-early-slip` |
+| a discarded provisional codeword beside three waiting codewords, at a move and a miss in VERIFY at both rates and at a revert | the next codeword stored and decoded, and a codeword dropped only while four wait | pass, 9 runs | `test-top-discard-*`, `test-frontend-discard-room` |
+| mutants on the lines changed for aperture combining and since | each survivor tested or proved | rows 36 to 46 and 48 drawn by `scripts/mutants.py draw --seed 1101 --since 8d9375d` and `--seed 4801 --since 8fa89be`, row 49 by `--seed 4901 --since 8fa89be`, rows 50 to 53 by `--seed 3901 --since 207eccc`, rows 30 and 47 left the table with their lines, and of all 44 rows: 41 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| coverage | 90% of lines and branches, every cover point | 98.2% of lines (2,002 of 2,038), 95.9% of branch arms (1,559 of 1,625), all 76 cover points, on the test data of that CI run with two exclusions of the design package moved to the lines they name | `make coverage` |
 | CI | about 30 minutes | passed in 2,152 s from a fresh clone with an empty HOME, over the target: lint 66 s, elab 152 s, formal 10 of 10 tasks PASS, test 1,356 s (291 passed, 0 failed, no known issue failing), coverage 6 s, mutants 790 s (41 killed, 2 proved equivalent, 1 waived) | `.ci/run` |
 
 ## Features
@@ -110,7 +112,7 @@ top level `apz_scppm`, and passes its own tests and the top-level tests
 | --- | --- | --- |
 | Ingest and sync: marker correlator over every enabled aperture, SEARCH/VERIFY/LOCK/FLYWHEEL, provisional codeword, slips, drops, loopback hold, restarts on an input switch, an order change or a combiner restart, the beat number of the last marker, the absent apertures of a codeword | `apz_ingest` | `test-frontend-acq`, `-sync`, `-slip`, `-drop`, `-input`, `-order`, `-order-gap`, `-thr`, `-provisional`, `-restart`, `-early-slip`, `test-top-early-*` |
 | Partial statistics: pair metric summed over the apertures with each one's scale, NZ_MAX largest, one erasure span for each aperture, overflow | `apz_pstat` | `test-frontend-pstat`, `test-frontend-aperture` |
-| Channel store: three buffers of four-span symbols with SECDED, ownership, four records of waiting codewords in acceptance order and three for discarded ones still draining, the buffer of a sync-lost or discarded codeword free at once | `apz_chstore` | `test-frontend-drop`, `test-frontend-ecc`, `test-frontend-slip`, `test-frontend-discard-room`, `test-top-relock-*`, `test-top-discard-*` |
+| Channel store: three buffers of four-span symbols with SECDED, ownership, seven record slots, at most four for waiting codewords in acceptance order and the rest for discarded ones still draining, the buffer of a sync-lost or discarded codeword free at once | `apz_chstore` | `test-frontend-drop`, `test-frontend-ecc`, `test-frontend-slip`, `test-frontend-discard-room`, `test-top-relock-*`, `test-top-discard-*` |
 | Inner SISO: 64 slot lanes, channel metric from the pair metric and the erasure metrics of the spans, super gammas, windowed one-cycle recursion, M = 16 to 128 | `apz_inner_siso` | `test-inner`, `test-inner-cancel`, bit-exact against the C model |
 | Outer SISO: 4, 8 or 16 window engines, depuncturing, decisions | `apz_outer_siso` | `test-outer`, bit-exact against the C model |
 | Extrinsic memory: two slots of banked SECDED memory, QPP address generators, crossbars, write buffers that keep a read and a write out of one register-file word | `apz_ileave` | `test-ileave`, `test-ilv-check` |
@@ -352,7 +354,8 @@ only `LOSS_COUNT`.
   but the registers lay up to 55.8 ps from the reference register at WC,
   past the 40 ps that `make pnr` allows, and global routing did not remove
   its overflow before the flow was stopped. A third attempt, on the RTL with
-  the record slots for discarded codewords, also met setup after clock-tree
+  the record slots for discarded codewords but before the registered flags of
+  the last reservation, also met setup after clock-tree
   synthesis, but its register clock arrivals spread from -60 to +79 ps
   around the reference register at WC, and global routing still had
   overflow on 14,230 tracks after ten extra iterations, mostly on M6 over the
@@ -418,7 +421,8 @@ only `LOSS_COUNT`.
   in loopback with random `AP_CTRL` and `AP_DELAY` writes and noise on the
   apertures, `AP_ABSENT_CNT` differing from the model by 3 to 15.
 - `make top-suite-n1` (the release 1.0 top-level suite with one aperture)
-  has run 38 of its 158 tests on this RTL, all passing, and the N_APERTURE =
+  has run 38 of its 158 tests on the RTL before the kept hit in LOCK and
+  the record slots for discarded codewords, all passing, none since, and the N_APERTURE =
   2 decode runs only in CI (`test-top-ap-n2`, smoke and M = 16 at two
   apertures). The mutant of row 40 (the reset value of a combiner lane's
   `took_r`) is proved equivalent by a SymbiYosys miter at a buffer of 4
@@ -473,4 +477,13 @@ only `LOSS_COUNT`.
   not bound the decode time, and it counts a ring read from the write of
   the entry, so its bound grows in tests whose software leaves entries
   unread (`test-top-smoke` ends on its own record timeout before the check
-  fires on a DMA that stops taking completions).
+  fires on a DMA that stops taking completions). The channel buffer proof
+  assumes that the ingest never has more than three discarded codewords
+  waiting for their events to pass the compressor. The design description
+  (Channel store) argues it and an assertion checks it in every simulation,
+  but no proof covers the ingest's side.
+- A false hit at `ACQ_THR` that LOCK keeps, followed by a missed marker such
+  as an erasure burst, enters VERIFY at the false position without the
+  hysteresis of `LOSS_COUNT`, and the codeword behind the missed marker is
+  not taken (Design review, R28). The test plan has no cover point for
+  VERIFY entered at a kept hit.
