@@ -324,8 +324,9 @@ the ranges (NZ_MAX 2, LLR_W 5 and 4 engines, and NZ_MAX 8, LLR_W 8 and 16
 engines) for one decode each (`test-top-params-low`, `test-top-params-high`).
 `make sweep` builds the values between the range ends (the decoder core at
 LLR_W 6, the inner SISO at NZ_MAX 3, 5, 6 and 7, and the front end at every
-NZ_MAX from 2 to 8). All six of its tests pass on the present RTL (`make
-sweep`, 814 s with two jobs and other builds beside it).
+NZ_MAX from 2 to 8). All six of its tests passed on the RTL before the kept
+hit in LOCK and the record slots for discarded codewords (`make sweep`, 814 s
+with two jobs and other builds beside it), and were not run since.
 
 Jobs of different M can be queued back to back with no register write
 between them. Every PPM order has its own acquisition and lock thresholds
