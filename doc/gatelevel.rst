@@ -235,9 +235,8 @@ seed 7). Each netlist run is limited to ``GATE_MEMORY`` and to
 Results
 *******
 
-Both checks ran on the whole-block netlist that ``make synth`` wrote at four
-apertures for the RTL of 254463e, which differs from the present RTL only in
-the gate of the channel store's ``o_buf_free``: 648,845 cells, of them 36
+Both checks ran on the whole-block netlist that ``make synth`` wrote for the
+present RTL at four apertures: 652,947 cells, of them 36
 ``fakeram7_256x256``, 67 ``fakeregfile_128x64`` and 57
 ``fakeregfile_64x64``, in a 115 MB file. Times are wall-clock times on a
 shared machine, beside other builds and layout flows, and memory is the peak
@@ -250,9 +249,9 @@ resident size that GNU time gives.
    * - item
      - result
    * - compile (Icarus 13)
-     - 68 s, 7.0 GB
+     - 64 s, 7.0 GB
    * - simulation
-     - 563 cycles in 132 s, 2.4 GB
+     - 563 cycles in 105 s, 2.4 GB
    * - control outputs, port levels, register accesses
      - pass. Every control output known in all 547 cycles out of reset,
        levels, values and errors as specified.

@@ -440,7 +440,7 @@ other flow beside it, because its detailed routing takes 12 GB. The outer SISO
 ran with ``DEFINES=APZ_N_OUTER=4`` and ``SYN_CORES=6``. The lane group ran with ``PARAMS="GROUP
 3"`` (Lane groups of the lane datapath).
 
-The channel store does not close in three attempts (``make pnr
+The channel store does not close in four attempts (``make pnr
 UNIT=apz_chstore FLIST=rtl/apz_frontend.f SYN_CORES=6``). The first ran on
 the RTL before the ready offer was registered (32,559 cells of synthesis),
 with the flow's own clock pin placement and clock tree. Clock-tree synthesis
@@ -474,6 +474,20 @@ layer there) after five extra iterations and 14,230 tracks after ten, and
 the flow was stopped there after 89 minutes. The overflow comes from the read
 data of the macros, which crossed other quads on M6 to reach their row
 select, because the quads mixed the tile columns of the buffers.
+
+The fourth attempt ran on the present RTL (35,381 cells of synthesis) with
+each quad holding one tile column of one buffer (Macros of the channel
+store). Global routing had no overflow, and detailed routing left no
+violation, with every one of the 54,120 nets routed (73,854 standard cells
+and the 36 macros). Setup was met at both corners (+79.0 ps at WC at a read
+data register, +540.4 ps at BC at ``o_buf_free``) and hold at WC (+24.0 ps),
+after 2,660 hold buffers. At BC, 506 endpoints missed hold, the worst by
+25.3 ps (total -4,336.3 ps), all at write-data pins of the macros. The
+register clock arrived 416.9 to 556.2 ps after the edge at WC against 443.8
+to 468.0 ps at the reference register, a largest difference of +88.2 ps at
+WC and +66.1 ps at BC at a read hold register of the macro tiles, past the
+40 ps of the check. The flow took 112 minutes at a peak of 16.9 GB, beside
+the synthesis of the whole block.
 
 The crossbar has no register, so its port delays are on ``i_clk`` and it
 has no skew. Its worst setup path runs from a bank input (``i_bank``) to

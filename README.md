@@ -87,10 +87,10 @@ store (known issues).
 | fixed against floating point at FER 1e-2, M = 16, four apertures of relative signal 1.0, 0.8, 0.6 and 0.4 at 4e-4 photons a slot each | within 0.2 dB | +0.011 dB (range -0.004 to +0.027), and +0.014 dB (-0.002 to +0.029) with a dead time of 16 slots, at least 100 errors a point (Performance analysis, Apertures) | `make -j4 fer-ap FER_AP_POINTS="..."` as that section gives |
 | the same at M = 64 | within 0.2 dB | no figure (known issues) | `make fer-ap` |
 | combining gain of four apertures over aperture 0 alone, M = 16 | reported | +4.35 dB in the floating-point decoder, +4.34 dB for the fixed-point decoder with four apertures | as above |
-| whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | on the RTL of 254463e, which has every change above but the flags of the last reservation in the channel store (a change of its `o_buf_free` gate alone): 648,845 cells with 160 macros (36 `fakeram7_256x256`, 67 `fakeregfile_128x64`, 57 `fakeregfile_64x64`), 217,540 um2, worst setup +116.2 ps with 50 ps of setup uncertainty, register to register (inner forward recursion), +416.2 ps between units (78% of the period, outer SISO read step into the address generator of the extrinsic memory), 56 minutes at 4.7 GB beside other work | `make synth` |
-| gate level from reset on that netlist | every control output known | pass, 547 cycles after a 16-cycle reset (compile 68 s at 7.0 GB, run 132 s at 2.4 GB) | `make gate` |
+| whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | 652,947 cells with 160 macros (36 `fakeram7_256x256`, 67 `fakeregfile_128x64`, 57 `fakeregfile_64x64`), 218,061 um2, worst setup +203.1 ps with 50 ps of setup uncertainty (from `i_rst_n` to `o_ap_tready[0]`), +204.1 ps register to register (inner forward recursion), +435.8 ps between units (77% of the period, outer SISO read step into the address generator of the extrinsic memory), 43 minutes at 4.7 GB beside a layout flow | `make synth` |
+| gate level from reset on that netlist | every control output known | pass, 547 cycles after a 16-cycle reset (compile 64 s at 7.0 GB, run 105 s at 2.4 GB) | `make gate` |
 | decode on that netlist | the netlist passes one top-level test | the four cases pass on the RTL and on the netlist in the same cycles, on aperture 0 alone (clean frames through the loopback at M = 16 and 32, noisy frames at M = 16 and 64): 1,601,686 Yosys cells (rewrite 216 s at 8.1 GB, build 673 s at 8.6 GB), 101,511 cycles in 496 s (Gate-level checks, Results) | `make gate-decode` |
-| layout at 1,876 ps with clock uncertainty | closed at WC and BC | closed: combiner, job manager, register block, iteration controller, DMA, compressor, ingest, extrinsic-memory bank, crossbar and address generator, encoder, inner recursion, LLR front, channel fetch, control and lane group, super-gamma group and join, extrinsic lane group and join, outer SISO at four engines and outer recursion (twenty-two, worst setup +13.3 ps at WC at the crossbar, worst hold +0.7 ps at BC at the ingest, which was laid out again on the present RTL). The channel store misses after three attempts (known issues, Layout, Results) | `make pnr UNIT=<module> FLIST=<list>` as Layout, Results gives |
+| layout at 1,876 ps with clock uncertainty | closed at WC and BC | closed: combiner, job manager, register block, iteration controller, DMA, compressor, ingest, extrinsic-memory bank, crossbar and address generator, encoder, inner recursion, LLR front, channel fetch, control and lane group, super-gamma group and join, extrinsic lane group and join, outer SISO at four engines and outer recursion (twenty-two, worst setup +13.3 ps at WC at the crossbar, worst hold +0.7 ps at BC at the ingest, which was laid out again on the present RTL). The channel store misses after four attempts (known issues, Layout, Results) | `make pnr UNIT=<module> FLIST=<list>` as Layout, Results gives |
 | late slip of 2 to 30 beats while two codewords decode, at both rates, and with the decoder held by a full ring | the provisional codeword stored, decoded in order with its frame's bytes | pass, 8 runs | `test-top-relock-busy-*`, `test-top-relock-ring-full-*` |
 | two and four late slips behind a ring that software does not read | as the interface specification (Ring, Slot input) gives | pass, the record limit of four waiting codewords reached with a channel buffer free | `test-top-relock-two-slips`, `test-top-record-limit`, `test-top-record-limit-lost` |
 | halt cycles of the AXI4 write master, late responses, marker hits on a last beat, VERIFY entered from FLYWHEEL, two slips one frame apart | as the specifications state | pass | `test-top-soft-halt-cycle`, `-bresp-halt-cycle`, `-timeout-halt-cycle`, `-late-okay`, `-hit-last-beat`, `-flywheel-verify`, `-second-slip-late`, `-second-slip-back` |
@@ -228,7 +228,7 @@ placed in quads around shared channels. Every unit and sub-module closed under
 the constraints of release 1.0, which carried no clock uncertainty (worst
 setup +0.4 ps, worst hold +1.0 ps). Under the present constraints every unit and
 sub-module but the channel store has been laid out and closed, twenty-two in
-all (Layout, Results), and the channel store missed in three attempts (known
+all (Layout, Results), and the channel store missed in four attempts (known
 issues).
 
 ## Using it
@@ -347,7 +347,7 @@ only `LOSS_COUNT`.
   two seeds require the case to be reached. The interleaver checker does not
   count the evaluations of its write-position rule, and its outer side has no
   such rule. The `+invert` run of the meeting tests has no target.
-- The channel store misses its layout under the present constraints in three
+- The channel store misses its layout under the present constraints in four
   attempts (`make pnr UNIT=apz_chstore FLIST=rtl/apz_frontend.f`). In the
   second, on the RTL before the channel store took the ingest's discard
   straight, with the clock pin and clock tree of Layout,
@@ -360,8 +360,12 @@ only `LOSS_COUNT`.
   synthesis, but its register clock arrivals spread from -60 to +79 ps
   around the reference register at WC, and global routing still had
   overflow on 14,230 tracks after ten extra iterations, mostly on M6 over the
-  macros, when it was stopped. The figures of all three attempts are in
-  Layout, Results.
+  macros, when it was stopped. A fourth attempt, on the present RTL with
+  each macro quad holding one tile column of one buffer, routed every net
+  with no overflow and no router violation and met setup at both corners,
+  but missed hold at BC at 506 write-data pins of the macros (worst -25.3 ps)
+  and the skew check (+88.2 ps at WC, +66.1 ps at BC). No further attempt was
+  made. The figures of all four attempts are in Layout, Results.
 - Weaknesses of the latest timing changes. The channel fetch has no cycle to
   spare on the channel store's read latency of three cycles, which only a
   build-time check and an assertion guard. The layout of lane group 3 does
