@@ -256,11 +256,11 @@ resident size that GNU time gives.
      - pass. Every control output known in all 547 cycles out of reset,
        levels, values and errors as specified.
 
-For ``make gate-decode`` the netlist became 1,601,686 Yosys cells, of them
-the 160 macros and 83,355 flip-flops, in a 120 MB file (216 s, 8.1 GB). The
-Verilator build of the netlist took 673 s at 8.6 GB. One ``make gate-decode``
+For ``make gate-decode`` the netlist became 1,615,870 Yosys cells, of them
+the 160 macros and 83,358 flip-flops, in a 121 MB file (225 s, 8.2 GB). The
+Verilator build of the netlist took 648 s at 8.7 GB. One ``make gate-decode``
 made the RTL build, the rewrite and the netlist build and ran every case on
-both, in 24 minutes.
+both, in 22 minutes.
 
 .. list-table:: Decode runs (``make gate-decode``)
    :header-rows: 1
@@ -275,27 +275,27 @@ both, in 24 minutes.
      - 1, 1 and 1 iterations, ``FLAGS`` 0x203 each
      - 7,700, 17,418, 17,691
      - pass, 2.6 s
-     - pass, 67.9 s
+     - pass, 74.7 s
    * - ``noisy``
      - 5 iterations 0x203, 8 iterations 0x200, 4 iterations with
        ``OVF_COUNT`` 1 and 0x206, 4 iterations 0x203
      - 3,945, 31,217, 31,490
-     - pass, 4.2 s
-     - pass, 147.8 s
+     - pass, 4.9 s
+     - pass, 121.0 s
    * - ``m64``
      - 3 and 3 iterations, 0x203 each
      - 10,444, 32,691, 32,964
-     - pass, 4.8 s
-     - pass, 142.0 s
+     - pass, 6.0 s
+     - pass, 119.6 s
    * - ``m32``
      - 1 and 1 iterations, 0x203 each
      - 10,045, 19,093, 19,366
-     - pass, 3.0 s
-     - pass, 138.2 s
+     - pass, 3.6 s
+     - pass, 60.3 s
 
 The netlist ran every case in the same cycles as the RTL, with the same
 records, frame bytes and counters. Each netlist run used 49 MB. The four
-netlist runs took 496 s for 101,511 cycles, about 200 cycles a second. The
+netlist runs took 376 s for 101,511 cycles, about 270 cycles a second. The
 speed depends on the load of the machine.
 
 Release 1.0

@@ -89,7 +89,7 @@ store (known issues).
 | combining gain of four apertures over aperture 0 alone, M = 16 | reported | +4.35 dB in the floating-point decoder, +4.34 dB for the fixed-point decoder with four apertures | as above |
 | whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | 652,947 cells with 160 macros (36 `fakeram7_256x256`, 67 `fakeregfile_128x64`, 57 `fakeregfile_64x64`), 218,061 um2, worst setup +203.1 ps with 50 ps of setup uncertainty (from `i_rst_n` to `o_ap_tready[0]`), +204.1 ps register to register (inner forward recursion), +435.8 ps between units (77% of the period, outer SISO read step into the address generator of the extrinsic memory), 43 minutes at 4.7 GB beside a layout flow | `make synth` |
 | gate level from reset on that netlist | every control output known | pass, 547 cycles after a 16-cycle reset (compile 64 s at 7.0 GB, run 105 s at 2.4 GB) | `make gate` |
-| decode on that netlist | the netlist passes one top-level test | the four cases pass on the RTL and on the netlist in the same cycles, on aperture 0 alone (clean frames through the loopback at M = 16 and 32, noisy frames at M = 16 and 64): 1,601,686 Yosys cells (rewrite 216 s at 8.1 GB, build 673 s at 8.6 GB), 101,511 cycles in 496 s (Gate-level checks, Results) | `make gate-decode` |
+| decode on that netlist | the netlist passes one top-level test | the four cases pass on the RTL and on the netlist in the same cycles, on aperture 0 alone (clean frames through the loopback at M = 16 and 32, noisy frames at M = 16 and 64): 1,615,870 Yosys cells (rewrite 225 s at 8.2 GB, build 648 s at 8.7 GB), 101,511 cycles in 376 s (Gate-level checks, Results) | `make gate-decode` |
 | layout at 1,876 ps with clock uncertainty | closed at WC and BC | closed: combiner, job manager, register block, iteration controller, DMA, compressor, ingest, extrinsic-memory bank, crossbar and address generator, encoder, inner recursion, LLR front, channel fetch, control and lane group, super-gamma group and join, extrinsic lane group and join, outer SISO at four engines and outer recursion (twenty-two, worst setup +13.3 ps at WC at the crossbar, worst hold +0.7 ps at BC at the ingest, which was laid out again on the present RTL). The channel store misses after four attempts (known issues, Layout, Results) | `make pnr UNIT=<module> FLIST=<list>` as Layout, Results gives |
 | late slip of 2 to 30 beats while two codewords decode, at both rates, and with the decoder held by a full ring | the provisional codeword stored, decoded in order with its frame's bytes | pass, 8 runs | `test-top-relock-busy-*`, `test-top-relock-ring-full-*` |
 | two and four late slips behind a ring that software does not read | as the interface specification (Ring, Slot input) gives | pass, the record limit of four waiting codewords reached with a channel buffer free | `test-top-relock-two-slips`, `test-top-record-limit`, `test-top-record-limit-lost` |
