@@ -99,8 +99,8 @@ store (known issues).
 | an early slip in LOCK of a marker length, one beat more and up to half a frame, at every M and `LOSS_COUNT` 1 to 4 | lock within 2 codewords | pass in 13 runs, lock 1.010 (M = 16), 1.011 (32), 1.013 (64) and 1.015 (128) frame periods from the first beat of the slipped marker in the 12 with clean input after the slip, and copies of the marker in a locked codeword cost nothing in 2 | `test-top-early-*`, `test-frontend-early-slip` |
 | a discarded provisional codeword beside three waiting codewords, at a move and a miss in VERIFY at both rates and at a revert | the next codeword stored and decoded, and a codeword dropped only while four wait | pass, 9 runs | `test-top-discard-*`, `test-frontend-discard-room` |
 | mutants on the lines changed for aperture combining and since | each survivor tested or proved | rows 36 to 46 and 48 drawn by `scripts/mutants.py draw --seed 1101 --since 8d9375d` and `--seed 4801 --since 8fa89be`, row 49 by `--seed 4901 --since 8fa89be`, rows 50 to 53 by `--seed 3901 --since 207eccc`, rows 30 and 47 left the table with their lines, and of all 44 rows: 41 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| coverage | 90% of lines and branches, every cover point | 98.2% of lines (2,002 of 2,038), 95.9% of branch arms (1,559 of 1,625), all 76 cover points, on the test data of that CI run with two exclusions of the design package moved to the lines they name | `make coverage` |
-| CI | about 30 minutes | passed in 2,152 s from a fresh clone with an empty HOME, over the target: lint 66 s, elab 152 s, formal 10 of 10 tasks PASS, test 1,356 s (291 passed, 0 failed, no known issue failing), coverage 6 s, mutants 790 s (41 killed, 2 proved equivalent, 1 waived) | `.ci/run` |
+| coverage | 90% of lines and branches, every cover point | 98.2% of lines (2,002 of 2,038), 95.9% of branch arms (1,559 of 1,625), all 76 cover points | `make coverage` |
+| CI | about 30 minutes | passed in 2,071 s from a fresh clone with an empty HOME, over the target: lint 51 s, elab 152 s, formal 10 of 10 tasks PASS, test 1,284 s (291 passed, 0 failed, no known issue failing), coverage 6 s, mutants 786 s (41 killed, 2 proved equivalent, 1 waived) | `.ci/run` |
 
 ## Features
 
@@ -375,10 +375,10 @@ only `LOSS_COUNT`.
   buffer tree of the mode register, and meet timing today. The registered
   ready offer of the channel store was checked against the earlier decode by
   the record proof and a lockstep simulation, not by an equivalence proof.
-- CI took 2,152 s from a fresh clone, past its aim of about 30 minutes. The
-  test target took 1,356 s of it for 291 tests, of which 58 are the top-level
+- CI took 2,071 s from a fresh clone, past its aim of about 30 minutes. The
+  test target took 1,284 s of it for 291 tests, of which 58 are the top-level
   runs `test-top-verify-slip-*`, `-acquire-slip-*`, `-verify-miss-*`,
-  `-falsehit-*`, `-early-*` and `-discard-*`, and the mutants 790 s.
+  `-falsehit-*`, `-early-*` and `-discard-*`, and the mutants 786 s.
 - No test places the first beat of a codeword in the second cycle after a
   register write that ends a job while the other buffers are held, which the
   interface specification (Slot input) gives as the first that finds the
