@@ -910,7 +910,8 @@
     gap_wait_beats(4 * period, at, "frame 4");
     reg_check(REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, 0, "hit kept and dropped in LOCK: CNT_LOCK_LOSS");
     reg_check(REG_CNT_LOCK, 32'hFFFF_FFFF, 1, "hit kept and dropped in LOCK: CNT_LOCK");
-    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_LOSS), 0, "hit kept and dropped in LOCK: IRQ_STATUS.LOSS");
+    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_LOSS), 0,
+              "hit kept and dropped in LOCK: IRQ_STATUS.LOSS");
     gap_wait_beats(FRAMES * period, at, "frame 7");
     wait_records(FRAMES - 1, 100_000, "records");
     wait_cycles(200);
