@@ -1,7 +1,10 @@
 # synthesis and layout on ASAP7 through the OpenROAD flow, for the whole subsystem, one unit or
 # one sub-module: UNIT is the top module, FLIST its file list, PARAMS its top-level parameters as
 # name-value pairs ("FORWARD 0"), DEFINES its build defines ("APZ_N_OUTER=4") and SDC its
-# constraints; pnr runs outside CI
+# constraints; pnr runs outside CI, and without UNIT it runs every layout of PNR_LAYOUTS
+
+# a plain make pnr, with no UNIT given, lays out the block unit by unit
+PNR_ALL := $(if $(filter undefined,$(origin UNIT)),1)
 
 UNIT ?= apz_scppm
 FLIST ?= rtl/$(UNIT).f
@@ -9,6 +12,59 @@ PARAMS ?=
 DEFINES ?=
 SDC ?= syn/constraints.sdc
 SYN_CORES ?= 2
+
+# The layouts of a plain make pnr, each as the variables of one make pnr call. Units up to 40,000
+# cells go through whole, the outer SISO at four engines, and the inner SISO and the extrinsic
+# memory, which are larger, by their sub-modules at the parameters of their instances.
+PNR_LAYOUTS := jobmgr regs combine encoder iterctl dma pstat ingest chstore \
+	inner_rec inner_prep inner_fetch inner_ctrl inner_lanegroup0 inner_lanegroup1 \
+	inner_lanegroup2 inner_lanegroup3 inner_sggroup inner_sgjoin inner_extgroup0 \
+	inner_extgroup1 inner_extgroup2 inner_extgroup3 inner_extjoin inner_wstore inner_bstore \
+	outer_siso outer_recursion ileave_wbuf ileave_xbar_addr ileave_xbar_data ileave_qpp
+PNR_RESULTS = $(BUILD)/syn/layouts
+
+pnr_jobmgr := UNIT=apz_jobmgr FLIST=rtl/apz_ctrl.f
+pnr_regs := UNIT=apz_regs FLIST=rtl/apz_ctrl.f
+pnr_combine := UNIT=apz_combine FLIST=rtl/apz_combine.f SYN_CORES=4
+pnr_encoder := UNIT=apz_encoder FLIST=rtl/apz_encoder.f
+pnr_iterctl := UNIT=apz_iterctl FLIST=rtl/apz_iterctl.f SYN_CORES=6
+pnr_dma := UNIT=apz_dma FLIST=rtl/apz_dma.f
+pnr_pstat := UNIT=apz_pstat FLIST=rtl/apz_frontend.f SYN_CORES=4
+pnr_ingest := UNIT=apz_ingest FLIST=rtl/apz_frontend.f SYN_CORES=4
+pnr_chstore := UNIT=apz_chstore FLIST=rtl/apz_frontend.f SYN_CORES=6
+pnr_inner_rec := UNIT=apz_inner_rec FLIST=rtl/apz_inner_siso.f
+pnr_inner_prep := UNIT=apz_inner_prep FLIST=rtl/apz_inner_siso.f
+pnr_inner_fetch := UNIT=apz_inner_fetch FLIST=rtl/apz_inner_siso.f SYN_CORES=8
+pnr_inner_ctrl := UNIT=apz_inner_ctrl FLIST=rtl/apz_inner_siso.f
+pnr_inner_lanegroup0 := UNIT=apz_inner_lanegroup FLIST=rtl/apz_inner_siso.f PARAMS="GROUP 0" \
+	SYN_CORES=4
+pnr_inner_lanegroup1 := UNIT=apz_inner_lanegroup FLIST=rtl/apz_inner_siso.f PARAMS="GROUP 1" \
+	SYN_CORES=4
+pnr_inner_lanegroup2 := UNIT=apz_inner_lanegroup FLIST=rtl/apz_inner_siso.f PARAMS="GROUP 2" \
+	SYN_CORES=4
+pnr_inner_lanegroup3 := UNIT=apz_inner_lanegroup FLIST=rtl/apz_inner_siso.f PARAMS="GROUP 3" \
+	SYN_CORES=4
+pnr_inner_sggroup := UNIT=apz_inner_sggroup FLIST=rtl/apz_inner_siso.f
+pnr_inner_sgjoin := UNIT=apz_inner_sgjoin FLIST=rtl/apz_inner_siso.f
+pnr_inner_extgroup0 := UNIT=apz_inner_extgroup FLIST=rtl/apz_inner_siso.f PARAMS="GROUP 0" \
+	SYN_CORES=4
+pnr_inner_extgroup1 := UNIT=apz_inner_extgroup FLIST=rtl/apz_inner_siso.f PARAMS="GROUP 1" \
+	SYN_CORES=4
+pnr_inner_extgroup2 := UNIT=apz_inner_extgroup FLIST=rtl/apz_inner_siso.f PARAMS="GROUP 2" \
+	SYN_CORES=4
+pnr_inner_extgroup3 := UNIT=apz_inner_extgroup FLIST=rtl/apz_inner_siso.f PARAMS="GROUP 3" \
+	SYN_CORES=4
+pnr_inner_extjoin := UNIT=apz_inner_extjoin FLIST=rtl/apz_inner_siso.f SDC=syn/internal.sdc \
+	SYN_CORES=4
+pnr_inner_wstore := UNIT=apz_inner_wstore FLIST=rtl/apz_inner_siso.f PARAMS="DELAY 13" \
+	SYN_CORES=4
+pnr_inner_bstore := UNIT=apz_inner_bstore FLIST=rtl/apz_inner_siso.f SYN_CORES=4
+pnr_outer_siso := UNIT=apz_outer_siso FLIST=rtl/apz_outer_siso.f DEFINES=APZ_N_OUTER=4 SYN_CORES=6
+pnr_outer_recursion := UNIT=apz_outer_recursion FLIST=rtl/apz_outer_siso.f
+pnr_ileave_wbuf := UNIT=apz_ileave_wbuf FLIST=rtl/apz_ileave.f
+pnr_ileave_xbar_addr := UNIT=apz_ileave_xbar FLIST=rtl/apz_ileave.f PARAMS="DATA_W 10"
+pnr_ileave_xbar_data := UNIT=apz_ileave_xbar FLIST=rtl/apz_ileave.f PARAMS="DATA_W 22"
+pnr_ileave_qpp := UNIT=apz_ileave_qpp FLIST=rtl/apz_ileave.f
 
 syn_empty :=
 syn_space := $(syn_empty) $(syn_empty)
@@ -28,7 +84,7 @@ SYN_FLOW := TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefil
 	UNIT=$(UNIT) FLIST=$(FLIST) APZ_PARAMS="$(PARAMS)" \
 	APZ_DEFINES="$(DEFINES)" APZ_SDC=$(SDC) NUM_CORES=$(SYN_CORES)
 
-.PHONY: synth pnr pnr-check syn-check
+.PHONY: synth pnr pnr-check syn-check $(addprefix pnr-layout-,$(PNR_LAYOUTS))
 
 syn-check:
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME is not set"; false)
@@ -57,9 +113,28 @@ synth: syn-check
 				exit 1; }; \
 	done
 
+ifeq ($(PNR_ALL),1)
+# every layout runs, and the target fails at the end when any of them failed or left no result
+pnr: $(addprefix pnr-layout-,$(PNR_LAYOUTS))
+	@failed=0; for layout in $(PNR_LAYOUTS); do \
+		result=$$(cat $(PNR_RESULTS)/$$layout 2>/dev/null || echo "no result"); \
+		printf "pnr: %-18s %s\n" $$layout "$$result"; \
+		test "$$result" = pass || failed=1; \
+	done; \
+	test $$failed = 0 || { echo "pnr: a layout missed"; exit 1; }
+else
 pnr: syn-check
 	$(SYN_FLOW) >$(SYN_DIR)/pnr.log 2>&1 || (tail -n 30 $(SYN_DIR)/pnr.log; false)
 	@$(MAKE) --no-print-directory pnr-check
+endif
+
+# one layout of the list by its name, which records its result and leaves the verdict to pnr
+$(addprefix pnr-layout-,$(PNR_LAYOUTS)): pnr-layout-%:
+	@test -n "$(pnr_$*)" || { echo "pnr: no layout named $*"; exit 1; }
+	@mkdir -p $(PNR_RESULTS); rm -f $(PNR_RESULTS)/$*
+	@echo "pnr: $* ($(pnr_$*))"
+	@if $(MAKE) --no-print-directory pnr $(pnr_$*); then result=pass; else result=fail; fi; \
+		echo $$result >$(PNR_RESULTS)/$*
 
 # the check times both corners on the routed design and fails on any missing or unparsed report
 pnr-check: syn-check
