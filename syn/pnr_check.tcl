@@ -68,6 +68,18 @@ proc parse_section {text heading patterns} {
 
 set number {(-?[0-9]+(?:\.[0-9]+)?(?:e[-+]?[0-9]+)?)}
 
+# the slow and the fast corner, each on its own cell libraries
+foreach {corner speed} {WC SS BC FF} {
+  if {$corner ni $::env(CORNERS)} {
+    fail "corner $corner is not timed"
+    continue
+  }
+  set cell_libraries [lsearch -all -inline $::env(${corner}_LIB_FILES) *asap7sc7p5t_*]
+  if {[llength $cell_libraries] == 0 || [lsearch -not $cell_libraries *_${speed}_*] >= 0} {
+    fail "the cell libraries of $corner are not all $speed"
+  }
+}
+
 # design size, from the flow's metrics of the final step
 set metrics [read_report LOG_DIR 6_report.json]
 foreach {key label} {finish__design__instance__count__stdcell "standard cells"
@@ -103,9 +115,13 @@ if {[llength $counts] == 0} {
   if {$violations != 0} { fail "router DRC violations $violations" }
 }
 if {[file exists $::env(REPORTS_DIR)/5_route_drc.rpt]} {
-  set drc_entries [regexp -all {violation type:} [read_report REPORTS_DIR 5_route_drc.rpt]]
+  set drc_report [read_report REPORTS_DIR 5_route_drc.rpt]
+  set drc_entries [regexp -all {violation type:} $drc_report]
   figure "router DRC report entries: $drc_entries"
   if {$drc_entries != 0} { fail "5_route_drc.rpt lists $drc_entries violations" }
+  if {$drc_entries == 0 && [string trim $drc_report] ne ""} {
+    fail "5_route_drc.rpt has text but no violation entry"
+  }
 } else {
   fail "5_route_drc.rpt is missing"
 }
@@ -119,6 +135,50 @@ if {![file readable $::env(RESULTS_DIR)/6_final.spef]} {
   read_spef $::env(RESULTS_DIR)/6_final.spef
 }
 set_propagated_clock [all_clocks]
+
+# The layout must be newer than every file the flow read. The flow remakes it after a change to the
+# netlist sources or the constraints, but not after one to the configuration or its Tcl hooks, so a
+# layout older than those must be removed and made again.
+set layout_time [file mtime $::env(RESULTS_DIR)/6_final.odb]
+set flow_inputs [list $::env(DESIGN_CONFIG) $::env(SDC_FILE) {*}$::env(VERILOG_FILES)]
+set hold_clock_file [file join [file dirname $::env(SDC_FILE)] hold_clock.tcl]
+if {[file exists $hold_clock_file]} { lappend flow_inputs $hold_clock_file }
+foreach name {PRE_CTS_TCL PRE_GLOBAL_ROUTE_TCL MACRO_PLACEMENT_TCL IO_CONSTRAINTS \
+  LAYER_PARASITICS_FILE} {
+  if {[info exists ::env($name)] && $::env($name) ne ""} { lappend flow_inputs $::env($name) }
+}
+set newer [lmap path $flow_inputs {
+  expr {[file mtime $path] > $layout_time ? [file tail $path] : [continue]}
+}]
+if {[llength $newer] != 0} {
+  fail "[llength $newer] files that the flow read are newer than 6_final.odb, among them\
+    [lindex $newer 0]"
+}
+
+# every driver of a net with a load has its parasitics from the SPEF
+sta::redirect_string_begin
+report_parasitic_annotation -report_unannotated
+set annotation [sta::redirect_string_end]
+set headings 0
+set unannotated 0
+foreach line [split $annotation "\n"] {
+  if {[regexp {^Found [0-9]+ (partially )?unannotated drivers\.$} $line]} {
+    incr headings
+  } elseif {[regexp {^ +(\S+)$} $line -> name]} {
+    set block [ord::get_db_block]
+    set terminal [$block findBTerm $name]
+    if {$terminal eq "NULL"} { set terminal [$block findITerm $name] }
+    set net [expr {$terminal eq "NULL" ? "NULL" : [$terminal getNet]}]
+    if {$net eq "NULL" || [llength [$net getITerms]] + [llength [$net getBTerms]] >= 2} {
+      incr unannotated
+    }
+  } elseif {[string trim $line] ne ""} {
+    fail "unparsed line in the parasitic annotation: $line"
+  }
+}
+figure "drivers without parasitics: $unannotated"
+if {$headings != 2} { fail "the parasitic annotation report has $headings of its 2 counts" }
+if {$unannotated != 0} { fail "$unannotated drivers of loaded nets have no parasitics" }
 
 # a signal net with two or more pins needs wires
 set routed 0
@@ -302,6 +362,141 @@ if {$reference eq ""} {
     }
   }
 }
+
+# clocks of the final constraints: i_clk at 1,876 ps, with the hold clock on the same port in a
+# unit with registers
+set clock_names {}
+foreach command [regexp -all -inline -line {^create_clock .*$} $final_sdc] {
+  if {![regexp {^create_clock -name (\S+) (?:-add )?-period ([0-9.]+) \[get_ports \{i_clk\}\]$} \
+    $command -> name period]} {
+    fail "unparsed clock in 6_final.sdc: $command"
+    continue
+  }
+  lappend clock_names $name
+  if {$period != 1876} { fail "clock $name has a period of $period ps, not 1876 ps" }
+}
+set expected_clocks [expr {$reference eq "" ? "i_clk" : "i_clk i_clk_hold"}]
+figure "clocks: [join $clock_names {, }]"
+if {[lsort $clock_names] ne $expected_clocks} {
+  fail "6_final.sdc defines the clocks '$clock_names', not '$expected_clocks'"
+}
+
+# every port but the clock has a minimum and a maximum delay on both edges
+set delays [dict create]
+set delay_lines [regexp -all -line {^set_(?:input|output)_delay } $final_sdc]
+set parsed 0
+set delay_pattern {^set_(input|output)_delay -?[0-9.]+ -clock \[get_clocks \{[^\}]*\}\] (.*)}
+append delay_pattern {\[get_ports \{([^\}]*)\}\]$}
+foreach {match direction flags port} [regexp -all -inline -line $delay_pattern $final_sdc] {
+  incr parsed
+  set words [split $flags]
+  set edges [lmap edge {rise fall} { expr {"-$edge" in $words ? $edge : [continue]} }]
+  set limits [lmap limit {min max} { expr {"-$limit" in $words ? $limit : [continue]} }]
+  if {$edges eq ""} { set edges {rise fall} }
+  if {$limits eq ""} { set limits {min max} }
+  foreach edge $edges {
+    foreach limit $limits { dict set delays "$direction $port" "$edge $limit" 1 }
+  }
+}
+if {$parsed != $delay_lines} {
+  fail "[expr {$delay_lines - $parsed}] port delays of 6_final.sdc do not parse"
+}
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] { lappend clock_ports [get_full_name $source] }
+}
+set missing {}
+set ports 0
+foreach {direction objects} [list input [all_inputs] output [all_outputs]] {
+  foreach object $objects {
+    set port [get_full_name $object]
+    if {$direction eq "input" && $port in $clock_ports} continue
+    incr ports
+    foreach key {{rise min} {fall min} {rise max} {fall max}} {
+      if {![dict exists $delays "$direction $port" $key]} {
+        lappend missing $port
+        break
+      }
+    }
+  }
+}
+figure "ports with minimum and maximum delays: [expr {$ports - [llength $missing]}] of $ports"
+if {[llength $missing] != 0} {
+  fail "[llength $missing] ports lack a minimum or maximum delay, among them [lindex $missing 0]"
+}
+
+# registers without a clock, endpoints without a check, ports without a delay and cut loops.
+# Every register sees both clocks, which the constraints intend, so multiple clocks are not checked.
+sta::redirect_string_begin
+check_setup -verbose -no_input_delay -no_output_delay -no_clock -unconstrained_endpoints -loops \
+  -generated_clocks
+set warnings [regexp -all -inline -line {^Warning: .*$} [sta::redirect_string_end]]
+figure "timing setup warnings: [llength $warnings]"
+foreach warning $warnings { fail "check_setup: $warning" }
+
+# Commands of the final constraints. The only timing exceptions are those of the hold clock: its
+# setup checks, its stops at the other clock pins, and its hold checks launched at the reference
+# register or captured at its data pins, which i_clk times already.
+set reference_outputs {}
+set reference_data {}
+if {$reference ne ""} {
+  foreach pin [get_pins -of_objects [get_cells -of_objects $reference]] {
+    set name [get_full_name $pin]
+    if {[get_property $pin direction] eq "output"} {
+      lappend reference_outputs $name
+    } elseif {$name ne $reference_name} {
+      lappend reference_data $name
+    }
+  }
+}
+
+# the pins of a -through list, if it holds nothing else, all of them among the allowed
+proc through_allowed {through allowed} {
+  set pins [lmap {match name} [regexp -all -inline {\[get_pins \{([^\}]*)\}\]} $through] {
+    set name
+  }]
+  regsub -all {\[get_pins \{[^\}]*\}\]} $through {} rest
+  if {[llength $pins] == 0 || [string trim [string map {{[list} {} {]} {}} $rest]] ne ""} {
+    return 0
+  }
+  foreach pin $pins {
+    if {$pin ni $allowed} { return 0 }
+  }
+  return 1
+}
+
+set exceptions 0
+foreach command [split [regsub -all {\\\n\s*} $final_sdc { }] "\n"] {
+  if {[string trim $command] eq "" || [string index $command 0] eq "#"} continue
+  regexp {^(\S+)} $command -> name
+  set form [string map {{[get_clocks {i_clk_hold}]} HOLD_CLOCK} $command]
+  switch -- $name {
+    current_design - create_clock - set_clock_uncertainty - set_propagated_clock -
+    set_input_delay - set_output_delay - set_driving_cell - set_load {}
+    set_sense {
+      set pattern {^set_sense -type clock -stop_propagation -clock HOLD_CLOCK }
+      append pattern {\[get_pins \{[^\}]*\}\]$}
+      if {[regexp $pattern $form]} {
+        incr exceptions
+      } else {
+        fail "clock sense in 6_final.sdc: $command"
+      }
+    }
+    set_false_path {
+      if {[regexp {^set_false_path -setup -(from|to) HOLD_CLOCK$} $form]
+        || ([regexp {^set_false_path -hold -from HOLD_CLOCK -through (.*)$} $form -> through]
+          && [through_allowed $through $reference_outputs])
+        || ([regexp {^set_false_path -hold -through (.*) -to HOLD_CLOCK$} $form -> through]
+          && [through_allowed $through $reference_data])} {
+        incr exceptions
+      } else {
+        fail "timing exception in 6_final.sdc: $command"
+      }
+    }
+    default { fail "unexpected command in 6_final.sdc: $command" }
+  }
+}
+figure "exceptions and clock stops of i_clk_hold: $exceptions"
 
 # the flow's worst slacks, over both corners, must be the worst of the corners timed here
 set finish [read_report REPORTS_DIR 6_finish.rpt]
