@@ -367,8 +367,10 @@ if {$reference eq ""} {
 # unit with registers
 set clock_names {}
 foreach command [regexp -all -inline -line {^create_clock .*$} $final_sdc] {
-  if {![regexp {^create_clock -name (\S+) (?:-add )?-period ([0-9.]+) \[get_ports \{i_clk\}\]$} \
-    $command -> name period]} {
+  # a unit without a clock port, such as the crossbar, times its ports on a virtual clock
+  if {![regexp {^create_clock -name (\S+) (?:-add )?-period ([0-9.]+) ?(\[get_ports \{i_clk\}\])?$} \
+    $command -> name period source]
+    || ($source eq "") != ([get_ports -quiet i_clk] eq "")} {
     fail "unparsed clock in 6_final.sdc: $command"
     continue
   }
