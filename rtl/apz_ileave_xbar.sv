@@ -24,6 +24,7 @@ module apz_ileave_xbar #(
       for (int n = 0; n < LANES; n++) begin
         hit[b][n] = i_en[n] && (i_bank[n] == BANK_W'(b));
       end
+      o_en[b]   = |hit[b];
       o_data[b] = '0;
       for (int n = 0; n < LANES; n++) begin
         o_data[b] = o_data[b] | (i_data[n] & {DATA_W{hit[b][n]}});
@@ -31,10 +32,10 @@ module apz_ileave_xbar #(
     end
   end
 
-  // any hit and two or more hits in a bank, from a balanced tree of lane pairs
+  // two or more hits in a bank, from a balanced tree of lane pairs that carry one and two hits
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    logic [LEVELS:0][SPAN-1:0] one;
-    logic [LEVELS:0][SPAN-1:0] two;
+    logic [LEVELS-1:0][SPAN-1:0] one;
+    logic [  LEVELS:0][SPAN-1:0] two;
 
     assign one[0] = SPAN'(hit[b]);
     assign two[0] = '0;
@@ -43,14 +44,18 @@ module apz_ileave_xbar #(
       localparam int unsigned PAIRS = SPAN >> (l + 1);
 
       for (genvar k = 0; k < PAIRS; k++) begin : g_pair
-        assign one[l+1][k] = one[l][2*k] || one[l][2*k+1];
         assign two[l+1][k] = two[l][2*k] || two[l][2*k+1] || (one[l][2*k] && one[l][2*k+1]);
       end
-      assign one[l+1][SPAN-1:PAIRS] = '0;
       assign two[l+1][SPAN-1:PAIRS] = '0;
+
+      if (l + 1 < LEVELS) begin : g_one
+        for (genvar k = 0; k < PAIRS; k++) begin : g_pair
+          assign one[l+1][k] = one[l][2*k] || one[l][2*k+1];
+        end
+        assign one[l+1][SPAN-1:PAIRS] = '0;
+      end
     end
 
-    assign o_en[b]     = one[LEVELS][0];
     assign multiple[b] = two[LEVELS][0];
   end
 

@@ -130,9 +130,9 @@ endif
 
 # one layout of the list by its name, which records its result and leaves the verdict to pnr
 $(addprefix pnr-layout-,$(PNR_LAYOUTS)): pnr-layout-%:
-	@test -n "$(pnr_$*)" || { echo "pnr: no layout named $*"; exit 1; }
+	$(if $(pnr_$*),,$(error no layout named $*))
 	@mkdir -p $(PNR_RESULTS); rm -f $(PNR_RESULTS)/$*
-	@echo "pnr: $* ($(pnr_$*))"
+	@echo 'pnr: $* ($(pnr_$*))'
 	@if $(MAKE) --no-print-directory pnr $(pnr_$*); then result=pass; else result=fail; fi; \
 		echo $$result >$(PNR_RESULTS)/$*
 
