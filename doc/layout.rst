@@ -11,11 +11,21 @@ through at a reduced build size or by their sub-modules.
 Flow and constraints
 ********************
 
-``make pnr UNIT=<module> FLIST=<file list>`` runs the flow to the end in
-``build/syn/<module>``. ``PARAMS`` sets top-level parameters of the module,
-``DEFINES`` sets build defines (``APZ_N_OUTER=4``) and ``SDC`` selects other
-constraints. The flow reads the RAM macros of the platform, so every RAM
-wrapper is laid out as it is built.
+A plain ``make pnr`` lays out the block unit by unit. It runs the layouts
+named in ``PNR_LAYOUTS`` of ``dv/mk/syn.mk`` one after another, each with
+the variables given there, and each records its result in
+``build/syn/layouts``. A layout that fails does not stop the others. At the
+end the target prints one line a layout and fails when any of them failed
+or left no result. The whole sequence takes about 15 hours on an 8-core
+machine with 24 GB (the sum of the run times in Results), and the channel
+store needs 17 GB of it. ``make pnr-layout-<name>`` runs one layout of the
+list.
+
+``make pnr UNIT=<module> FLIST=<file list>`` runs the flow for one module to
+the end in ``build/syn/<module>``. ``PARAMS`` sets top-level parameters of
+the module, ``DEFINES`` sets build defines (``APZ_N_OUTER=4``) and ``SDC``
+selects other constraints. The flow reads the RAM macros of the platform, so
+every RAM wrapper is laid out as it is built.
 
 ========================  ===============================================
 setting                   value
@@ -170,17 +180,20 @@ Check after the flow
 
 After the flow, ``syn/pnr_check.tcl`` reads its reports and times the routed
 design once more at each corner, because the finish report gives only the
-worst slack over both corners. An endpoint that is checked on both clocks is
-counted once. The check finds the reference pin by the rule of the
-constraints and takes the skew allowance as the difference of the two hold
-uncertainties, both from ``syn/hold_clock.tcl``. It prints one line a figure
-and writes them to ``pnr_check.txt`` in the flow's reports. ``make
-pnr-check`` with the same variables runs the check alone on an existing flow
-output. ``make pnr`` fails when any of these holds:
+worst slack over both corners. It first checks that the slow corner (WC) is
+timed on the SS libraries and the fast corner (BC) on the FF libraries. An
+endpoint that is checked on both clocks is counted once. The check finds the
+reference pin by the rule of the constraints and takes the skew allowance as
+the difference of the two hold uncertainties, both from
+``syn/hold_clock.tcl``. It prints one line a figure and writes them to
+``pnr_check.txt`` in the flow's reports. ``make pnr-check`` with the same
+variables runs the check alone on an existing flow output. ``make pnr``
+fails when any of these holds:
 
 - a signal net with two or more pins has no wires, or the last global route
   has overflow,
-- the detailed router ends with a violation, or its DRC report lists one,
+- the detailed router ends with a violation, or its DRC report lists one or
+  has text that does not parse,
 - the worst setup or hold slack at WC or at BC is negative,
 - the worst slacks of the finish report differ by more than 1 ps from the
   worst of the two corners timed by the check,
@@ -189,9 +202,28 @@ output. ``make pnr`` fails when any of these holds:
   and late arrivals likewise),
 - the reference pin is not the one the flow's final constraints name, or a
   hold path of ``i_clk_hold`` starts or ends at a register,
+- a clock of the final constraints has a period other than 1,876 ps, or the
+  clocks are not ``i_clk`` and, in a unit with registers, ``i_clk_hold`` (a
+  unit without a clock port, such as the crossbar, times its ports on a
+  virtual ``i_clk``),
+- a port other than the clock lacks a minimum or a maximum delay on either
+  edge, or ``check_setup`` reports an unclocked register, an unconstrained
+  endpoint, a port without a delay or a loop,
+- the final constraints contain a command other than those of the
+  constraints files, or a timing exception other than the setup false paths
+  of ``i_clk_hold``, its stops at clock pins and its hold false paths
+  through the pins of the reference register,
+- a driver of a net with a load has no parasitics from the extracted SPEF,
+- the layout is older than a file the flow read (the configuration, the
+  constraints, ``syn/hold_clock.tcl``, a hook script or an RTL file), so it
+  must be removed and made again,
 - a report, a section of the finish report, a figure or the clock arrival
   at a register or macro is missing, or a line of a section read by the
   check does not parse.
+
+The ASAP7 LEF files carry no antenna rules, so antenna violations are
+neither reported nor checked, and no connectivity check is made beyond nets
+without wires.
 
 At each corner the check prints the clock arrival of the reference pin, the
 range over the registers and their largest difference from the reference,
@@ -202,13 +234,13 @@ Units past 40,000 cells
 
 Three units are too large to lay out whole in the time and memory the flow
 needs (about 18 GB at 60,000 cells). Each is taken through at a smaller size
-or by its sub-modules, as listed below. The super-gamma and extrinsic trees
-of the inner SISO are each split into a lane group and a join that are laid
-out alone, and its lane datapath is built from four lane groups, of which
-the largest is laid out.
+or by its sub-modules, each at the parameters of its instances, as listed
+below. The super-gamma and extrinsic trees of the inner SISO are each split
+into lane groups and a join that are laid out alone, and its lane datapath
+is built from four lane groups.
 
 ================  =========  ======================================================
-unit              cells      split as
+unit              cells      laid out as
 ================  =========  ======================================================
 Outer SISO        63,611     the whole unit at four engines
                              (``DEFINES=APZ_N_OUTER=4``, inside the supported
@@ -218,20 +250,33 @@ Outer SISO        63,611     the whole unit at four engines
 Inner SISO        368,683    every distinct sub-module alone: the recursion
                              ``apz_inner_rec``, the LLR front ``apz_inner_prep``,
                              the control ``apz_inner_ctrl``, the channel fetch
-                             ``apz_inner_fetch``, one lane group of the lane
-                             datapath (``apz_inner_lanegroup`` with
-                             ``PARAMS="GROUP 3"``, 20,133 cells, of which the
-                             datapath has four), and the lane groups and joins
-                             of the super-gamma tree (``apz_inner_sggroup``,
-                             ``apz_inner_sgjoin`` of 7,268 cells) and of the
-                             extrinsic tree (``apz_inner_extgroup``,
+                             ``apz_inner_fetch``, the window store
+                             ``apz_inner_wstore`` (``PARAMS="DELAY 13"``), the
+                             boundary store ``apz_inner_bstore``, the four lane
+                             groups of the lane datapath (``apz_inner_lanegroup``
+                             with ``PARAMS="GROUP 0"`` to ``"GROUP 3"``), the lane
+                             group and join of the super-gamma tree
+                             (``apz_inner_sggroup``, ``apz_inner_sgjoin``) and the
+                             four lane groups and the join of the extrinsic tree
+                             (``apz_inner_extgroup`` with ``GROUP`` 0 to 3,
                              ``apz_inner_extjoin``)
 Extrinsic memory  92,607     one bank ``apz_ileave_wbuf`` with its two
                              register-file macros and the write buffer in front
                              of them, of which the unit has 32, the address
-                             generator ``apz_ileave_qpp`` and the crossbar
-                             ``apz_ileave_xbar``
+                             generator ``apz_ileave_qpp``, and the crossbar
+                             ``apz_ileave_xbar`` at the widths of its address
+                             and data instances (``PARAMS="DATA_W 10"`` and
+                             ``"DATA_W 22"``)
 ================  =========  ======================================================
+
+The logic that these units hold outside their sub-modules is not laid out
+alone. In the inner SISO these are the pipeline registers between the
+sub-modules and the 226 prior and half-flag delay registers of each lane
+datapath (about 29,800 generic Yosys gates with the window store and the
+boundary store, about 3,400 without them). In the extrinsic memory they are
+its own registers and address split, the lane position decoders
+``apz_ileave_lanes`` and the 64 SECDED coders (about 19,600 gates). That
+logic is synthesized and timed with the whole block (``make synth``).
 
 Every sub-module but the extrinsic join is timed with the unit constraints
 (``syn/constraints.sdc``), which give its ports the same budget as a unit
@@ -264,9 +309,9 @@ The groups differ in constants alone: the lane numbers that fix the edge
 slots, the segment that the group reads at M = 16 and M = 32, and the word
 bits 4 and 5 that its prior sums add. Group 3 reads segment 3, 1 or 0 by
 mode and adds both bits, so it is the largest group and has the longest
-prior sum. It is laid out with ``make pnr UNIT=apz_inner_lanegroup
-FLIST=rtl/apz_inner_siso.f PARAMS="GROUP 3" SYN_CORES=4`` and stands for the
-other three.
+prior sum. Each group is laid out alone (``make pnr UNIT=apz_inner_lanegroup
+FLIST=rtl/apz_inner_siso.f PARAMS="GROUP 3" SYN_CORES=4`` and likewise for the
+others).
 
 The builds below were synthesized with ``make synth
 FLIST=rtl/apz_inner_siso.f SYN_CORES=1`` and the unit, build defines
@@ -381,7 +426,13 @@ Results
 *******
 
 The units and sub-modules below were laid out with the present constraints
-and flow configuration (Flow and constraints). The figures are those printed
+and flow configuration (Flow and constraints), on the present RTL. The rows
+of the crossbar were checked by the present check. The other rows were
+checked before the check also read the clocks, port delays and timing
+exceptions of the final constraints, the parasitic annotation and the age of
+the layout, and were not laid out again since. The lane groups 0 to 2 of the
+lane datapath and 1 to 3 of the extrinsic tree, the window store and the
+boundary store are in the list of ``make pnr`` and have not been laid out. The figures are those printed
 by the check. The cell counts are those of synthesis and of the routed
 design, which adds buffers, tap cells and the hold repair, macros included.
 Slacks are in ps. The skew is the largest difference between the clock
@@ -412,12 +463,13 @@ unit                          size as run  cells            setup WC  setup BC  
 ``apz_inner_lanegroup``       group 3      20,133 / 21,579  +294.1    +803.4    +40.4    +8.2     +11.5     +9.8      956      0    36       6.8
 ``apz_inner_sggroup``         sub-module   9,571 / 10,853   +288.7    +832.5    +53.2    +7.6     -5.1      +4.5      458      0    9        3.9
 ``apz_inner_sgjoin``          sub-module   7,268 / 8,853    +313.6    +593.3    +42.7    +5.1     +8.0      +6.8      954      0    18       2.8
-``apz_inner_extgroup``        sub-module   22,277 / 23,744  +319.0    +852.2    +49.5    +8.7     -19.5     -13.5     771      0    22       7.3
+``apz_inner_extgroup``        group 0      22,277 / 23,744  +319.0    +852.2    +49.5    +8.7     -19.5     -13.5     771      0    22       7.3
 ``apz_inner_extjoin``         sub-module   25,404 / 29,396  +326.8    +1,024.0  +38.4    +2.5     +23.3     +15.6     2,894    0    105      8.9
 ``apz_outer_siso``            4 engines    33,895 / 38,130  +64.8     +969.0    +37.0    +4.2     +28.9     +18.5     2,077    0    73       12.8
 ``apz_outer_recursion``       sub-module   1,905 / 2,599    +198.8    +961.0    +61.0    +9.6     +5.8      +5.1      428      0    16       3.5
 ``apz_ileave_wbuf``           sub-module   1,495 / 1,966    +310.6    +812.0    +52.7    +1.3     +5.6      -0.7      89       0    9        1.8
-``apz_ileave_xbar``           sub-module   2,389 / 2,930    +13.3     +392.4    +156.3   +70.6    none      none      0        0    37       2.7
+``apz_ileave_xbar``           DATA_W 10    2,717 / 3,142    +68.7     +417.7    +155.3   +69.7    none      none      0        0    22       4.0
+``apz_ileave_xbar``           DATA_W 22    5,104 / 5,702    +50.2     +404.3    +155.3   +70.4    none      none      0        0    34       2.8
 ``apz_ileave_qpp``            sub-module   10,380 / 10,221  +144.7    +431.1    +61.4    +9.4     +4.9      +4.3      0        0    13       4.0
 ============================  ===========  ===============  ========  ========  =======  =======  ========  ========  =======  ===  =======  =======
 
@@ -489,9 +541,56 @@ WC and +66.1 ps at BC at a read hold register of the macro tiles, past the
 40 ps of the check. The flow took 112 minutes at a peak of 16.9 GB, beside
 the synthesis of the whole block.
 
-The crossbar has no register, so its port delays are on ``i_clk`` and it
-has no skew. Its worst setup path runs from a bank input (``i_bank``) to
-``o_conflict``.
+A fifth run of the same RTL and settings from a clean checkout gave the same
+figures to the picosecond (2 hours 58 minutes at a peak of 16.6 GB, beside
+other flows). On the placement estimate after clock-tree synthesis, the
+register clock arrived 427.1 to 558.8 ps at WC against 492.8 to 514.0 ps at
+the reference register, a largest difference of -65.7 ps. After routing the
+registers kept nearly the same range while the reference register, which
+sits with the record registers at the upper edge away from the macros,
+arrived about 47 ps earlier, so the largest difference moved to the late
+side. The tree is built and balanced on estimates without coupling, and the
+clock wires over the macro array share M6 with the read data of the tiles.
+
+Clock-tree synthesis alone was then run on that placement with other
+options, each followed by the detailed placement of the flow and timed on
+the placement estimate by the rule of the check (a study run outside the
+flow, whose scripts are not kept). The largest differences from the
+reference register at WC were:
+
+====================================================  ==================
+tree options                                          difference at WC
+====================================================  ==================
+buffers 150 um apart, not obstruction-aware (flow)    -68.9 to +44.8 ps
+the same, obstruction-aware                           -42.8 to +78.5 ps
+the same as the flow, sink clusters of 10 in 25 um    -65.7 to +67.8 ps
+the same as the flow, one tree for macros and flops   -56.4 to +274.5 ps
+buffers 100 um apart, not obstruction-aware           -59.8 to +45.3 ps
+buffers 60 um apart, not obstruction-aware            -46.1 to +46.3 ps
+buffer distance of the tool, not obstruction-aware    -44.9 to +41.2 ps
+the same, obstruction-aware                           -33.5 to +91.8 ps
+the same, sink clusters of 30 in 60 um                -75.7 to +138.5 ps
+the same, sink clusters of 10 in 50 um, two levels    -30.2 to +149.7 ps
+the same, sink buffer capacitance derated to 0.5      -53.1 to +113.5 ps
+the same, cluster unbalance ratio 0.3                 -49.0 to +130.1 ps
+====================================================  ==================
+
+The spread comes from the last levels of the tree, where a branch buffer
+drives 2 to 23 leaf buffers over up to 60 um and its delay varies by about
+20 ps with that load.
+
+The crossbar has no register and no clock port, so its port delays are on
+a virtual ``i_clk`` and it has no skew. It is laid out at the widths of its
+instances in the extrinsic memory, the 10-bit bank addresses of the read
+crossbars and the 22-bit address and code words of the write crossbars. An
+earlier layout at its default width of 8, which no instance has, met timing
+by 13.3 ps. At a width of 10 the flow missed setup at WC by 1.8 ps, on the
+path from a bank input (``i_bank``) to ``o_conflict``, which took the borrow
+chain of a subtract for each bank. The flag is now formed by a balanced tree
+of lane pairs that carry one hit and two hits, proved equivalent to the
+subtract by eqy (Equivalence proofs), and the worst path still ends at
+``o_conflict``. The flag feeds only simulation assertions of the extrinsic
+memory, so the netlist of the whole block does not hold it.
 
 The worst hold slack at BC of the extrinsic memory bank is at a read
 address pin of a register-file macro, on a path from a register.
@@ -515,12 +614,12 @@ as in its synthesis.
 Equivalence proofs
 ==================
 
-Two cleanups of the DMA and the split of the lane datapath are proved
-equivalent to the text before them with eqy, and the iteration controller
+Two cleanups of the DMA, the split of the lane datapath and the conflict
+tree of the crossbar are proved equivalent to the text before them with eqy, and the iteration controller
 text of commit ``7a4f937`` to the present text. Both sides were read by ``read_slang`` and prepared
 with ``prep`` and ``memory_map``, and every partition was proved with the
 SymbiYosys strategy (``smtbmc`` with Yices in prove mode, k-induction of
-depth 5):
+depth 5, or depth 1 for the crossbar, which has no state):
 
 ==========================  ============================================  ==========  ==========
 change                      design as read                                partitions  result
@@ -529,7 +628,14 @@ one DMA response pair       ``apz_dma_resp`` with ``-D SYNTHESIS``        128   
 DMA error event             ``apz_dma`` flattened, with ``-D SYNTHESIS``  1,844       equivalent
 controller of ``7a4f937``   ``apz_iterctl`` with ``-D SYNTHESIS``         377         equivalent
 lane datapath split         ``apz_inner_lanes`` with ``-D SYNTHESIS``     2,689       equivalent
+crossbar conflict tree      ``apz_ileave_xbar``, ``DATA_W`` 22            289         equivalent
+the same, widest build      ``apz_ileave_xbar``, 32 lanes, 48 banks       1,633       equivalent
 ==========================  ============================================  ==========  ==========
+
+The crossbar proof (``dv/formal/xbar_conflict.eqy``) compares the text
+before the conflict tree with the present one at the width of the write
+crossbars, and it was run once more with 32 lanes, 48 banks and a width of
+10, the read crossbars of the build with 16 engines.
 
 The partitions that read the live response pair of the DMA take in its
 logic (``amend``), because the two response pairs and the error event agree

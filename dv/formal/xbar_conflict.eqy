@@ -1,4 +1,4 @@
-# the crossbar with its bank-enable and conflict trees, against the text before them, at the
+# the crossbar with its conflict tree, against the text before it, at the
 # parameters of the extrinsic memory's data crossbars, run from the top of the tree:
 # eqy -f -j 4 -d build/eqy/xbar_conflict dv/formal/xbar_conflict.eqy
 [gold]

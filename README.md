@@ -214,22 +214,27 @@ each). Frames, status records, AXI fields, counters and interrupts are as the
 specification and the model give, in the same cycles on both, and the netlist
 ran the four cases (101,377 cycles) in 395 s (Gate-level checks, Results).
 
-`make pnr` takes one unit through the OpenROAD flow from `syn/config.mk` and
+A plain `make pnr` lays out the block unit by unit, one layout after
+another from the list in `dv/mk/syn.mk`, and fails at the end when any of
+them missed or left no result (Layout, Flow and constraints). Each layout
+takes one module through the OpenROAD flow from `syn/config.mk` and
 `syn/constraints.sdc` (separate minimum and maximum delays on every port, the
 minimum delays taken from the unit's own propagated clock, clock uncertainty
 and output loads), and `syn/pnr_check.tcl` fails it on an unrouted net, a
 router violation, a negative slack at WC or BC, a register whose clock
-latency is more than 40 ps from the reference register of the port delays,
-or a missing or unparsed report line. Units under 40,000
-cells go through whole. The inner SISO, the extrinsic memory and the outer
-SISO go through by their sub-modules, and the outer SISO also whole at four
-engines (Layout, Units past 40,000 cells). The channel store's macros are
-placed in quads around shared channels. Every unit and sub-module closed under
-the constraints of release 1.0, which carried no clock uncertainty (worst
-setup +0.4 ps, worst hold +1.0 ps). Under the present constraints every unit and
-sub-module but the channel store has been laid out and closed, twenty-two in
-all (Layout, Results), and the channel store missed in four attempts (known
-issues).
+latency is more than 40 ps from the reference register of the port delays, a
+clock other than 1,876 ps, a port without both delays, a timing exception
+other than those of the hold clock, a layout older than its inputs, or a
+missing or unparsed report line. Units under 40,000 cells go through whole.
+The outer SISO goes through whole at four engines and its recursion alone,
+and the inner SISO and the extrinsic memory by their sub-modules, each at the
+parameters of its instances (Layout, Units past 40,000 cells). The logic that
+those two hold outside their sub-modules is synthesized and timed with the
+whole block but not laid out (known issues). The channel store's macros are
+placed in quads around shared channels. The whole sequence takes about 15
+hours on an 8-core machine with 24 GB. `make pnr UNIT=<module>
+FLIST=<list>` runs one module, and `make pnr-layout-<name>` one layout of the
+list.
 
 ## Using it
 
@@ -366,6 +371,18 @@ only `LOSS_COUNT`.
   but missed hold at BC at 506 write-data pins of the macros (worst -25.3 ps)
   and the skew check (+88.2 ps at WC, +66.1 ps at BC). No further attempt was
   made. The figures of all four attempts are in Layout, Results.
+- A plain `make pnr` has not been run to its end on the present tree. Of its
+  32 layouts, 25 have figures on the present RTL and settings (Layout,
+  Results). LAYOUTS_NOT_RUN
+- The inner SISO and the extrinsic memory are laid out by their sub-modules,
+  and the logic that each holds outside them is not laid out alone: about
+  3,400 generic gates of pipeline and delay registers in the inner SISO, and
+  about 19,600 in the extrinsic memory (its own registers and address split,
+  the lane position decoders and the SECDED coders). It is synthesized and
+  timed with the whole block (`make synth`). Laying it out would take the
+  flow's hierarchical mode, with the sub-modules as abstracts, which the
+  project does not use. The outer SISO is laid out at four engines, where its
+  window store is smaller than in the shipped build of eight.
 - Weaknesses of the latest timing changes. The channel fetch has no cycle to
   spare on the channel store's read latency of three cycles, which only a
   build-time check and an assertion guard. The layout of lane group 3 does
