@@ -12,20 +12,22 @@ Flow and constraints
 ********************
 
 A plain ``make pnr`` lays out the block unit by unit. It runs the layouts
-named in ``PNR_LAYOUTS`` of ``dv/mk/syn.mk`` one after another, each with
-the variables given there, and each records its result in
-``build/syn/layouts``. A layout that fails does not stop the others. At the
-end the target prints one line a layout and fails when any of them failed
-or left no result. The whole sequence takes about 15 hours on an 8-core
-machine with 24 GB (the sum of the run times in Results), and the channel
-store needs 17 GB of it. ``make pnr-layout-<name>`` runs one layout of the
-list.
+named in ``PNR_LAYOUTS`` of ``dv/mk/syn.mk`` one after another whatever the
+job count, each with the variables given there, and each records its result
+in ``build/syn/layouts``. A layout that fails does not stop the others. At
+the end the target prints one line a layout and fails when any of them
+failed or left no result. The 24 layouts with figures took about 15 hours
+together on an 8-core machine with 24 GB (the sum of the run times in
+Results), and the eight not yet run are not in that figure. The channel
+store needs 17 GB. ``make pnr-layout-<name>`` runs one layout of the list.
 
 ``make pnr UNIT=<module> FLIST=<file list>`` runs the flow for one module to
-the end in ``build/syn/<module>``. ``PARAMS`` sets top-level parameters of
-the module, ``DEFINES`` sets build defines (``APZ_N_OUTER=4``) and ``SDC``
-selects other constraints. The flow reads the RAM macros of the platform, so
-every RAM wrapper is laid out as it is built.
+the end in ``build/syn/<module>``, with the parameters and defines appended
+to the folder name (``build/syn/apz_ileave_xbar_DATA_W_22``). ``PARAMS``
+sets top-level parameters of the module, ``DEFINES`` sets build defines
+(``APZ_N_OUTER=4``) and ``SDC`` selects other constraints. The flow reads
+the RAM macros of the platform, so every RAM wrapper is laid out as it is
+built.
 
 ========================  ===============================================
 setting                   value
@@ -65,8 +67,8 @@ unit's registers as their reference pin (the first by name that is not a
 RAM macro). The timer adds that pin's propagated latency at each corner,
 and before clock-tree synthesis the latency is zero. A reference pin on
 ``i_clk`` itself would not do, because a port delay takes one reference pin
-for its minimum and maximum values alike. A unit without registers (the
-crossbar) keeps the minimum delays on ``i_clk``.
+for its minimum and maximum values alike. A unit without registers or a
+clock port (the crossbar) times its ports on a virtual ``i_clk``.
 
 The second clock carries the hold checks of the port paths and nothing
 else. Its setup checks are false paths, it is stopped at every register and
@@ -167,13 +169,13 @@ Routing of the crossbar
 
 The crossbar ``apz_ileave_xbar`` has no register and is built almost
 entirely from wide and-or cells (``AO22x1``, ``AO221x1``, ``AO32x1``) on a
-small core. In its layout (``make pnr UNIT=apz_ileave_xbar
-FLIST=rtl/apz_ileave.f``, Results) the first pass of the detailed router
-leaves about one violation a cell, most of them end-of-line keep-out and
-shorts and most on M2, and the router clears them in seven passes (2,698,
-1,242, 1,156, 101, 5, 5 and 0 violations). Detailed routing takes 31 of the
-37 minutes of the flow, longer than the whole flow of units several times
-its size.
+small core. In its layout at the width of the write crossbars (``make
+pnr-layout-ileave_xbar_data``, Results) the first pass of the detailed
+router leaves about one violation a cell, most of them end-of-line keep-out
+and shorts and most on M2, and the router clears them in nine passes (5,735,
+2,034, 2,031, 150, 4, 3, 1, 1 and 0 violations). Detailed routing takes 28
+of the 34 minutes of the flow, longer than the whole flow of units several
+times its size.
 
 Check after the flow
 ====================
@@ -234,10 +236,10 @@ Units past 40,000 cells
 
 Three units are too large to lay out whole in the time and memory the flow
 needs (about 18 GB at 60,000 cells). Each is taken through at a smaller size
-or by its sub-modules, each at the parameters of its instances, as listed
-below. The super-gamma and extrinsic trees of the inner SISO are each split
-into lane groups and a join that are laid out alone, and its lane datapath
-is built from four lane groups.
+or by its sub-modules at the parameters of their instances, as listed below.
+The super-gamma and extrinsic trees of the inner SISO are each split into
+lane groups and a join that are laid out alone, and its lane datapath is
+built from four lane groups.
 
 ================  =========  ======================================================
 unit              cells      laid out as
@@ -432,17 +434,18 @@ checked before the check also read the clocks, port delays and timing
 exceptions of the final constraints, the parasitic annotation and the age of
 the layout, and were not laid out again since. The lane groups 0 to 2 of the
 lane datapath and 1 to 3 of the extrinsic tree, the window store and the
-boundary store are in the list of ``make pnr`` and have not been laid out. The figures are those printed
-by the check. The cell counts are those of synthesis and of the routed
-design, which adds buffers, tap cells and the hold repair, macros included.
-Slacks are in ps. The skew is the largest difference between the clock
-arrival at a register and at the reference pin, and the hold buffers are
-those that the repair added after clock-tree synthesis and after global
-routing together. Every unit listed had every net routed, no global route
-overflow and no router violation, and no endpoint failed at either corner.
-The run time is the wall time of the flow on the shared 8-core machine,
-with other work running, and the peak memory is the largest resident size
-of any step, both as measured by GNU time (``time -v``) around ``make pnr``.
+boundary store are in the list of ``make pnr`` and have not been laid out.
+The figures are those printed by the check. The cell counts are those of
+synthesis and of the routed design, which adds buffers, tap cells and the
+hold repair, macros included. Slacks are in ps. The skew is the largest
+difference between the clock arrival at a register and at the reference pin,
+and the hold buffers are those that the repair added after clock-tree
+synthesis and after global routing together. Every unit listed had every net
+routed, no global route overflow and no router violation, and no endpoint
+failed at either corner. The run time is the wall time of the flow on the
+shared 8-core machine, with other work running, and the peak memory is the
+largest resident size of any step, both as measured by GNU time (``time
+-v``) around ``make pnr``.
 
 ============================  ===========  ===============  ========  ========  =======  =======  ========  ========  =======  ===  =======  =======
 unit                          size as run  cells            setup WC  setup BC  hold WC  hold BC  skew WC   skew BC   hold     DRC  minutes  peak GB
@@ -489,8 +492,12 @@ stopped after its global route to free memory and resumed from there. The
 join of the extrinsic tree ran with ``SDC=syn/internal.sdc`` and ``SYN_CORES=4``
 (Units past 40,000 cells), and the channel fetch with ``SYN_CORES=8`` and no
 other flow beside it, because its detailed routing takes 12 GB. The outer SISO
-ran with ``DEFINES=APZ_N_OUTER=4`` and ``SYN_CORES=6``. The lane group ran with ``PARAMS="GROUP
-3"`` (Lane groups of the lane datapath).
+ran with ``DEFINES=APZ_N_OUTER=4`` and ``SYN_CORES=6``. The lane group ran
+with ``PARAMS="GROUP 3"`` (Lane groups of the lane datapath), the extrinsic
+lane group at its default ``GROUP`` of 0, and the crossbar with ``PARAMS="DATA_W
+10"`` and ``PARAMS="DATA_W 22"`` by ``make pnr-layout-ileave_xbar_addr`` and
+``make pnr-layout-ileave_xbar_data``. The variables of every layout of the
+list are those of ``PNR_LAYOUTS``.
 
 The channel store does not close in four attempts (``make pnr
 UNIT=apz_chstore FLIST=rtl/apz_frontend.f SYN_CORES=6``). The first ran on
@@ -615,11 +622,13 @@ Equivalence proofs
 ==================
 
 Two cleanups of the DMA, the split of the lane datapath and the conflict
-tree of the crossbar are proved equivalent to the text before them with eqy, and the iteration controller
-text of commit ``7a4f937`` to the present text. Both sides were read by ``read_slang`` and prepared
-with ``prep`` and ``memory_map``, and every partition was proved with the
-SymbiYosys strategy (``smtbmc`` with Yices in prove mode, k-induction of
-depth 5, or depth 1 for the crossbar, which has no state):
+tree of the crossbar are proved equivalent to the text before them with eqy,
+and the iteration controller text of commit ``7a4f937`` to the present text.
+Both sides were read by ``read_slang`` and prepared with ``prep`` and
+``memory_map`` (the crossbar, which has no memory, with ``prep`` alone), and
+every partition was proved with the SymbiYosys strategy (``smtbmc`` with
+Yices in prove mode, k-induction of depth 5, or depth 1 for the crossbar,
+which has no state):
 
 ==========================  ============================================  ==========  ==========
 change                      design as read                                partitions  result
@@ -634,8 +643,9 @@ the same, widest build      ``apz_ileave_xbar``, 32 lanes, 48 banks       1,633 
 
 The crossbar proof (``dv/formal/xbar_conflict.eqy``) compares the text
 before the conflict tree with the present one at the width of the write
-crossbars, and it was run once more with 32 lanes, 48 banks and a width of
-10, the read crossbars of the build with 16 engines.
+crossbars, and it was run once more with ``-G LANES=32 -G BANKS=48 -G
+DATA_W=10`` on both sides, the lanes and banks of the build with 16 engines
+at one bit more than its read crossbars' width of 9.
 
 The partitions that read the live response pair of the DMA take in its
 logic (``amend``), because the two response pairs and the error event agree

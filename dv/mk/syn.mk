@@ -64,7 +64,7 @@ pnr_outer_recursion := UNIT=apz_outer_recursion FLIST=rtl/apz_outer_siso.f
 pnr_ileave_wbuf := UNIT=apz_ileave_wbuf FLIST=rtl/apz_ileave.f
 pnr_ileave_xbar_addr := UNIT=apz_ileave_xbar FLIST=rtl/apz_ileave.f PARAMS="DATA_W 10"
 pnr_ileave_xbar_data := UNIT=apz_ileave_xbar FLIST=rtl/apz_ileave.f PARAMS="DATA_W 22"
-pnr_ileave_qpp := UNIT=apz_ileave_qpp FLIST=rtl/apz_ileave.f
+pnr_ileave_qpp := UNIT=apz_ileave_qpp FLIST=rtl/apz_ileave.f SYN_CORES=4
 
 syn_empty :=
 syn_space := $(syn_empty) $(syn_empty)
@@ -114,8 +114,13 @@ synth: syn-check
 	done
 
 ifeq ($(PNR_ALL),1)
-# every layout runs, and the target fails at the end when any of them failed or left no result
-pnr: $(addprefix pnr-layout-,$(PNR_LAYOUTS))
+# The layouts run one after another, whatever the job count, because the largest takes most of the
+# machine's memory. Every layout runs, and the target fails at the end when any of them failed or
+# left no result.
+pnr:
+	@for layout in $(PNR_LAYOUTS); do \
+		$(MAKE) --no-print-directory pnr-layout-$$layout || exit 1; \
+	done
 	@failed=0; for layout in $(PNR_LAYOUTS); do \
 		result=$$(cat $(PNR_RESULTS)/$$layout 2>/dev/null || echo "no result"); \
 		printf "pnr: %-18s %s\n" $$layout "$$result"; \

@@ -75,9 +75,16 @@ symbol, and it registers the row it reads ahead of the SECDED decoders, so a
 row read takes three cycles. Its ready offer leaves from registers loaded
 from the next state of its records. The inner SISO's lane datapath is built from four
 lane groups, proved equivalent to the single module by eqy (Layout, Results).
-The layouts of release 1.0 had none of these. Every unit and sub-module has
-been laid out again under the present constraints and closed but the channel
-store (known issues).
+The layouts of release 1.0 had none of these. A plain `make pnr` now lays
+out every unit whole, the outer SISO at four engines, and the sub-modules of
+the inner SISO and the extrinsic memory at the parameters of their
+instances, one after another, and fails when any of them misses. The
+crossbar of the extrinsic memory forms its conflict flag from a tree of lane
+pairs (proved equivalent by eqy), and with it the crossbar closes at the
+widths of its instances. Twenty-three of the 32 layouts have closed under
+the present constraints, 21 of them checked before the check's latest
+additions, the channel store misses, and eight have not been run (known
+issues).
 
 | figure | target | result | make target |
 | --- | --- | --- | --- |
@@ -90,7 +97,7 @@ store (known issues).
 | whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | 652,947 cells with 160 macros (36 `fakeram7_256x256`, 67 `fakeregfile_128x64`, 57 `fakeregfile_64x64`), 218,061 um2, worst setup +203.1 ps with 50 ps of setup uncertainty (from `i_rst_n` to `o_ap_tready[0]`), +204.1 ps register to register (inner forward recursion), +435.8 ps between units (77% of the period, outer SISO read step into the address generator of the extrinsic memory), 43 minutes at 4.7 GB beside a layout flow | `make synth` |
 | gate level from reset on that netlist | every control output known | pass, 547 cycles after a 16-cycle reset (compile 64 s at 7.0 GB, run 105 s at 2.4 GB) | `make gate` |
 | decode on that netlist | the netlist passes one top-level test | the four cases pass on the RTL and on the netlist in the same cycles, on aperture 0 alone (clean frames through the loopback at M = 16 and 32, noisy frames at M = 16 and 64): 1,615,870 Yosys cells (rewrite 225 s at 8.2 GB, build 648 s at 8.7 GB), 101,511 cycles in 376 s (Gate-level checks, Results) | `make gate-decode` |
-| layout at 1,876 ps with clock uncertainty | closed at WC and BC | closed: combiner, job manager, register block, iteration controller, DMA, compressor, ingest, extrinsic-memory bank, crossbar and address generator, encoder, inner recursion, LLR front, channel fetch, control and lane group, super-gamma group and join, extrinsic lane group and join, outer SISO at four engines and outer recursion (twenty-two, worst setup +13.3 ps at WC at the crossbar, worst hold +0.7 ps at BC at the ingest, which was laid out again on the present RTL). The channel store misses after four attempts (known issues, Layout, Results) | `make pnr UNIT=<module> FLIST=<list>` as Layout, Results gives |
+| layout at 1,876 ps with clock uncertainty | closed at WC and BC | closed: combiner, job manager, register block, iteration controller, DMA, compressor, ingest, extrinsic-memory bank, both crossbar widths and address generator, encoder, inner recursion, LLR front, channel fetch, control, lane group 3, super-gamma group and join, extrinsic lane group 0 and join, outer SISO at four engines and outer recursion (twenty-three, 21 of them by the earlier check, worst setup +50.2 ps at WC at the data crossbar, worst hold +0.7 ps at BC at the ingest). The channel store misses after CHS_ATTEMPTS attempts, and lane groups 0 to 2, extrinsic lane groups 1 to 3, the window store and the boundary store have not been run (known issues, Layout, Results) | `make pnr UNIT=<module> FLIST=<list>` with the variables of `PNR_LAYOUTS`, or `make pnr-layout-<name>` (Layout, Results) |
 | late slip of 2 to 30 beats while two codewords decode, at both rates, and with the decoder held by a full ring | the provisional codeword stored, decoded in order with its frame's bytes | pass, 8 runs | `test-top-relock-busy-*`, `test-top-relock-ring-full-*` |
 | two and four late slips behind a ring that software does not read | as the interface specification (Ring, Slot input) gives | pass, the record limit of four waiting codewords reached with a channel buffer free | `test-top-relock-two-slips`, `test-top-record-limit`, `test-top-record-limit-lost` |
 | halt cycles of the AXI4 write master, late responses, marker hits on a last beat, VERIFY entered from FLYWHEEL, two slips one frame apart | as the specifications state | pass | `test-top-soft-halt-cycle`, `-bresp-halt-cycle`, `-timeout-halt-cycle`, `-late-okay`, `-hit-last-beat`, `-flywheel-verify`, `-second-slip-late`, `-second-slip-back` |
@@ -231,8 +238,9 @@ and the inner SISO and the extrinsic memory by their sub-modules, each at the
 parameters of its instances (Layout, Units past 40,000 cells). The logic that
 those two hold outside their sub-modules is synthesized and timed with the
 whole block but not laid out (known issues). The channel store's macros are
-placed in quads around shared channels. The whole sequence takes about 15
-hours on an 8-core machine with 24 GB. `make pnr UNIT=<module>
+placed in quads around shared channels. The 24 layouts with figures took
+about 15 hours together on an 8-core machine with 24 GB, and the channel
+store needs 17 GB. `make pnr UNIT=<module>
 FLIST=<list>` runs one module, and `make pnr-layout-<name>` one layout of the
 list.
 
@@ -372,8 +380,14 @@ only `LOSS_COUNT`.
   and the skew check (+88.2 ps at WC, +66.1 ps at BC). No further attempt was
   made. The figures of all four attempts are in Layout, Results.
 - A plain `make pnr` has not been run to its end on the present tree. Of its
-  32 layouts, 25 have figures on the present RTL and settings (Layout,
-  Results). LAYOUTS_NOT_RUN
+  32 layouts, 24 have figures on the present RTL and settings (Layout,
+  Results): 23 closed and the channel store missed (above). The lane groups
+  0 to 2 of the lane datapath, the extrinsic lane groups 1 to 3, the window
+  store and the boundary store, which the list names for the first time,
+  have not been laid out, so whether they pass is not known. The 21 layouts
+  made before the crossbar's were checked before the check also read the
+  clocks, port delays and timing exceptions of the final constraints, the
+  parasitic annotation and the age of the layout, and were not run again.
 - The inner SISO and the extrinsic memory are laid out by their sub-modules,
   and the logic that each holds outside them is not laid out alone: about
   3,400 generic gates of pipeline and delay registers in the inner SISO, and
