@@ -47,8 +47,9 @@ core utilization          40 %, placement density 0.60
 macro halo                2 um
 channel store macros      in quads (``syn/macro_quads.tcl``)
 channel store clock pin   middle of the lower edge (``syn/clock_pin.tcl``)
-channel store clock tree  routed on M6 and M7, buffers 150 um apart,
-                          not obstruction-aware
+channel store clock tree  routed on M6 and M7 with double spacing on
+                          every level, not obstruction-aware
+channel store hold repair 45 ps past zero
 setup corner (WC)         RVT SS libraries
 hold corner (BC)          RVT FF libraries
 ========================  ===============================================
@@ -157,10 +158,15 @@ cross the macros because these block M1 to M4 alone, and whose resistance is
 about a quarter of that of the lower layers. The wire estimates of the flow
 take the clock wires from those two layers (``syn/clock_rc.tcl`` through
 ``LAYER_PARASITICS_FILE``), so clock-tree synthesis and the repairs before
-global routing see the wires that the router will lay. The tree buffers
-stand 150 um apart (``CTS_BUF_DISTANCE``), and clock-tree synthesis places
-them without regard to the macros (``-no_obstruction_aware``), leaving them
-to detailed placement. Branches that bend around the macros reach the
+global routing see the wires that the router will lay. Every level of the
+tree keeps double spacing (``-apply_ndr full``), because the wires over the
+macro array share M6 with the read data of the tiles. The tree buffers stand
+at the distance that clock-tree synthesis chooses itself, which gave the
+narrowest spread of the options tried (Results), and it places them without
+regard to the macros (``-no_obstruction_aware``), leaving them to detailed
+placement. The hold repair of the channel store aims 45 ps past zero
+(``HOLD_SLACK_MARGIN``), because detailed routing took about 35 ps from the
+hold slack at the write-data pins of its macros. Branches that bend around the macros reach the
 registers in the channels late, and the skew that they add is larger than
 the few microns that detailed placement moves a buffer.
 
@@ -499,7 +505,7 @@ lane group at its default ``GROUP`` of 0, and the crossbar with ``PARAMS="DATA_W
 ``make pnr-layout-ileave_xbar_data``. The variables of every layout of the
 list are those of ``PNR_LAYOUTS``.
 
-The channel store does not close in four attempts (``make pnr
+The channel store does not close in six attempts (``make pnr
 UNIT=apz_chstore FLIST=rtl/apz_frontend.f SYN_CORES=6``). The first ran on
 the RTL before the ready offer was registered (32,559 cells of synthesis),
 with the flow's own clock pin placement and clock tree. Clock-tree synthesis
@@ -585,6 +591,22 @@ the same, cluster unbalance ratio 0.3                 -49.0 to +130.1 ps
 The spread comes from the last levels of the tree, where a branch buffer
 drives 2 to 23 leaf buffers over up to 60 um and its delay varies by about
 20 ps with that load.
+
+The sixth attempt used the buffer distance of the tool, double spacing on
+every level of the tree and a hold repair aimed 45 ps past zero, from the
+placement of the fifth, which these settings do not change. Global routing
+had no overflow, and detailed routing left no violation, with every one of
+the 60,194 nets routed (79,918 standard cells and the 36 macros, after 8,599
+hold buffers). Setup was met at both corners (+100.5 ps at WC at
+``o_rd_sym[286]``, +471.8 ps at BC at ``o_buf_free``) and hold at both
+corners (+56.8 ps at WC, +4.6 ps at BC at a write-data pin of a macro). The
+register clock arrived 586.4 to 735.7 ps after the edge at WC against 620.9
+to 645.4 ps at the reference register, a largest difference of +90.3 ps at
+WC and +63.4 ps at BC, again at a read hold register of the macro tiles, so
+the skew check still fails. The check also found 284 drivers of loaded nets
+without parasitics in the extracted SPEF, which were not examined. The flow
+took 3 hours 3 minutes from the placement at a peak of 17.2 GB, beside small
+flows. The settings of this attempt are those of ``syn/config.mk``.
 
 The crossbar has no register and no clock port, so its port delays are on
 a virtual ``i_clk`` and it has no skew. It is laid out at the widths of its

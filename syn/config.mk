@@ -46,13 +46,13 @@ export MACRO_PLACEMENT_TCL = $(APZ_ROOT)/syn/macro_quads.tcl
 export IO_CONSTRAINTS = $(APZ_ROOT)/syn/clock_pin.tcl
 
 # Its clock tree spans the die, so the clock is routed on M6 and M7 and estimated with their
-# resistance, about a quarter of that of the lower layers. The buffers are 150 um apart and are
-# placed without regard to the macros, because branches that bend around them reach the
-# registers in the channels late. Detailed placement moves the buffers off the macros.
+# resistance, about a quarter of that of the lower layers. The buffers are placed without regard
+# to the macros, because branches that bend around them reach the registers in the channels late,
+# and detailed placement moves them off the macros. Every level of the tree keeps double spacing,
+# because the wires over the macros share M6 with the read data of the tiles.
 export MIN_CLK_ROUTING_LAYER = M6
 export LAYER_PARASITICS_FILE = $(APZ_ROOT)/syn/clock_rc.tcl
-export CTS_BUF_DISTANCE = 150
-export APZ_CTS_ARGS = -no_obstruction_aware
+export APZ_CTS_ARGS = -no_obstruction_aware -apply_ndr full
 endif
 
 # the repair times on estimated wires and detailed routing moves a slack by a few ps, so it
@@ -63,6 +63,12 @@ export HOLD_SLACK_MARGIN = 10
 # detailed routing of the iteration controller takes more than 10 ps from a repaired hold slack
 ifeq ($(UNIT),apz_iterctl)
 export HOLD_SLACK_MARGIN = 20
+endif
+
+# detailed routing of the channel store takes about 35 ps from the hold slack at the write-data
+# pins of its macros
+ifeq ($(UNIT),apz_chstore)
+export HOLD_SLACK_MARGIN = 45
 endif
 
 # the hold clock of the constraints shares the clock port, and the hold repair after the clock

@@ -97,7 +97,7 @@ issues).
 | whole-block synthesis at 1,876 ps, slow corner | synthesized and timed at full size | 652,947 cells with 160 macros (36 `fakeram7_256x256`, 67 `fakeregfile_128x64`, 57 `fakeregfile_64x64`), 218,061 um2, worst setup +203.1 ps with 50 ps of setup uncertainty (from `i_rst_n` to `o_ap_tready[0]`), +204.1 ps register to register (inner forward recursion), +435.8 ps between units (77% of the period, outer SISO read step into the address generator of the extrinsic memory), 43 minutes at 4.7 GB beside a layout flow | `make synth` |
 | gate level from reset on that netlist | every control output known | pass, 547 cycles after a 16-cycle reset (compile 64 s at 7.0 GB, run 105 s at 2.4 GB) | `make gate` |
 | decode on that netlist | the netlist passes one top-level test | the four cases pass on the RTL and on the netlist in the same cycles, on aperture 0 alone (clean frames through the loopback at M = 16 and 32, noisy frames at M = 16 and 64): 1,615,870 Yosys cells (rewrite 225 s at 8.2 GB, build 648 s at 8.7 GB), 101,511 cycles in 376 s (Gate-level checks, Results) | `make gate-decode` |
-| layout at 1,876 ps with clock uncertainty | closed at WC and BC | closed: combiner, job manager, register block, iteration controller, DMA, compressor, ingest, extrinsic-memory bank, both crossbar widths and address generator, encoder, inner recursion, LLR front, channel fetch, control, lane group 3, super-gamma group and join, extrinsic lane group 0 and join, outer SISO at four engines and outer recursion (twenty-three, 21 of them by the earlier check, worst setup +50.2 ps at WC at the data crossbar, worst hold +0.7 ps at BC at the ingest). The channel store misses after CHS_ATTEMPTS attempts, and lane groups 0 to 2, extrinsic lane groups 1 to 3, the window store and the boundary store have not been run (known issues, Layout, Results) | `make pnr UNIT=<module> FLIST=<list>` with the variables of `PNR_LAYOUTS`, or `make pnr-layout-<name>` (Layout, Results) |
+| layout at 1,876 ps with clock uncertainty | closed at WC and BC | closed: combiner, job manager, register block, iteration controller, DMA, compressor, ingest, extrinsic-memory bank, both crossbar widths and address generator, encoder, inner recursion, LLR front, channel fetch, control, lane group 3, super-gamma group and join, extrinsic lane group 0 and join, outer SISO at four engines and outer recursion (twenty-three, 21 of them by the earlier check, worst setup +50.2 ps at WC at the data crossbar, worst hold +0.7 ps at BC at the ingest). The channel store misses the skew check after six attempts, and lane groups 0 to 2, extrinsic lane groups 1 to 3, the window store and the boundary store have not been run (known issues, Layout, Results) | `make pnr UNIT=<module> FLIST=<list>` with the variables of `PNR_LAYOUTS`, or `make pnr-layout-<name>` (Layout, Results) |
 | late slip of 2 to 30 beats while two codewords decode, at both rates, and with the decoder held by a full ring | the provisional codeword stored, decoded in order with its frame's bytes | pass, 8 runs | `test-top-relock-busy-*`, `test-top-relock-ring-full-*` |
 | two and four late slips behind a ring that software does not read | as the interface specification (Ring, Slot input) gives | pass, the record limit of four waiting codewords reached with a channel buffer free | `test-top-relock-two-slips`, `test-top-record-limit`, `test-top-record-limit-lost` |
 | halt cycles of the AXI4 write master, late responses, marker hits on a last beat, VERIFY entered from FLYWHEEL, two slips one frame apart | as the specifications state | pass | `test-top-soft-halt-cycle`, `-bresp-halt-cycle`, `-timeout-halt-cycle`, `-late-okay`, `-hit-last-beat`, `-flywheel-verify`, `-second-slip-late`, `-second-slip-back` |
@@ -360,25 +360,22 @@ only `LOSS_COUNT`.
   two seeds require the case to be reached. The interleaver checker does not
   count the evaluations of its write-position rule, and its outer side has no
   such rule. The `+invert` run of the meeting tests has no target.
-- The channel store misses its layout under the present constraints in four
-  attempts (`make pnr UNIT=apz_chstore FLIST=rtl/apz_frontend.f`). In the
-  second, on the RTL before the channel store took the ingest's discard
-  straight, with the clock pin and clock tree of Layout,
-  Flow and constraints, setup and hold were met after clock-tree synthesis,
-  but the registers lay up to 55.8 ps from the reference register at WC,
-  past the 40 ps that `make pnr` allows, and global routing did not remove
-  its overflow before the flow was stopped. A third attempt, on the RTL with
-  the record slots for discarded codewords but before the registered flags of
-  the last reservation, also met setup after clock-tree
-  synthesis, but its register clock arrivals spread from -60 to +79 ps
-  around the reference register at WC, and global routing still had
-  overflow on 14,230 tracks after ten extra iterations, mostly on M6 over the
-  macros, when it was stopped. A fourth attempt, on the present RTL with
-  each macro quad holding one tile column of one buffer, routed every net
-  with no overflow and no router violation and met setup at both corners,
-  but missed hold at BC at 506 write-data pins of the macros (worst -25.3 ps)
-  and the skew check (+88.2 ps at WC, +66.1 ps at BC). No further attempt was
-  made. The figures of all four attempts are in Layout, Results.
+- The channel store misses its layout under the present constraints in six
+  attempts (`make pnr-layout-chstore`), on the skew check alone in the
+  last. Its registers lie around and between the macro quads over the whole
+  die, and the register clock tree spreads further than the 40 ps that the
+  check allows around the reference register. The best attempt, the sixth,
+  with the tree and hold settings of `syn/config.mk`, routed every net with
+  no overflow and no router violation and met setup (+100.5 ps at WC) and
+  hold (+56.8 ps at WC, +4.6 ps at BC) at both corners, but a read hold
+  register of the macro tiles took its clock +90.3 ps after the reference
+  register at WC and +63.4 ps at BC. Its check also found 284 drivers of
+  loaded nets without parasitics in the extracted SPEF, which were not
+  examined. Before it, hold had missed at BC at 506 write-data pins of the
+  macros (worst -25.3 ps). Clock-tree synthesis alone with twelve sets of
+  tree options on the same placement gave none within the 40 ps on the
+  placement estimate. The figures of every attempt and of the tree options
+  are in Layout, Results.
 - A plain `make pnr` has not been run to its end on the present tree. Of its
   32 layouts, 24 have figures on the present RTL and settings (Layout,
   Results): 23 closed and the channel store missed (above). The lane groups
